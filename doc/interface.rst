@@ -1,0 +1,450 @@
+.. ============================================================================
+.. interface.rst : Azumaya-RDC interface specification
+.. ============================================================================
+
+==================================
+Azumaya-RDC Interface Specification
+==================================
+
+1. Design
+=========
+
+Azumaya-RDC decodes 4 KiB hard-disk sectors. It takes 6-bit ADC samples,
+equalizes them, buffers whole sectors, and decodes each sector by alternating
+a 16-state pattern-dependent noise-predictive max-log-MAP detector with a
+layered min-sum LDPC decoder. A double-error-correcting BCH code over
+GF(2^16) protects the information word. Decoded sectors leave on a 128-bit
+AXI4-Stream in the order in which they arrived. An APB4 slave holds the
+configuration, status, counters and the interrupt.
+
+The block has one clock ``clk`` and one active-low asynchronous reset
+``rst_n``. Everything in this document is defined on ``clk``.
+
+1.1 Builds
+----------
+
+One package parameter selects the build. The two builds differ as shown in
+the following table and are otherwise identical, so every result in this
+document holds for both.
+
+============================== =========== ===========
+Quantity                       Large       Small
+============================== =========== ===========
+Samples per clock (P)          8           4
+Window engines (E)             16          8
+LDPC circulants per clock      2           1
+Sector time, full line rate    4,640 clk   9,280 clk
+Latency allowance default      6,960 clk   13,920 clk
+============================== =========== ===========
+
+2. Ports
+========
+
+The top level ``azr_top`` has the ports listed in the following table.
+
+=================== ===== ======= ==============================================
+Port                Dir   Width   Description
+=================== ===== ======= ==============================================
+clk                 in    1       Clock, 360 MHz
+rst_n               in    1       Reset, active low, asynchronous assertion,
+                                  deassertion synchronous to ``clk``
+adc_valid           in    1       A beat of P samples is present
+adc_start           in    1       Lane 0 of this beat is sample 0 of a sector
+adc_data            in    6P      Lane i in bits [6i+5:6i], two's complement,
+                                  lane 0 is the earliest sample
+m_axis_tvalid       out   1       AXI4-Stream valid
+m_axis_tready       in    1       AXI4-Stream ready
+m_axis_tdata        out   128     AXI4-Stream data
+m_axis_tlast        out   1       Last beat of a frame
+m_axis_tuser        out   1       Status beat or LLR header beat
+m_axis_tdest        out   1       0 sector frame, 1 LLR frame
+paddr               in    12      APB address, byte address of a 32-bit word
+psel                in    1       APB select
+penable             in    1       APB enable
+pwrite              in    1       APB write
+pwdata              in    32      APB write data
+pstrb               in    4       Ignored, every write covers the whole word
+pprot               in    3       Ignored
+prdata              out   32      APB read data
+pready              out   1       APB ready
+pslverr             out   1       APB error
+irq                 out   1       Interrupt, level, active high
+=================== ===== ======= ==============================================
+
+3. Sample input
+===============
+
+3.1 Stream
+----------
+
+The sample input has no backpressure. A beat with ``adc_valid`` high carries
+P samples, and a clock with ``adc_valid`` low carries none. Samples are
+numbered in stream order, and the index advances only on valid beats.
+Every sample feeds the equalizer, including samples outside sectors and
+samples that arrive while the block is disabled.
+
+``adc_start`` is sampled only with ``adc_valid``. When it is high, the
+sample on lane 0 of that beat is sample 0 of a new sector. A sector is
+37,120 samples long (4,640 beats large, 9,280 beats small). Samples after
+the end of a sector and before the next marker belong to no sector and are
+not stored.
+
+A marker is accepted only while ``CTRL.ENABLE`` is set. A marker that is
+not accepted is ignored, and the samples after it belong to no sector.
+
+3.2 Truncation
+--------------
+
+A marker accepted before the current sector has received 37,120 samples
+ends that sector as truncated and starts a new one at once. The truncated
+sector leaves as a status-only frame with reason truncated (Section 6).
+
+4. Output stream
+================
+
+4.1 Frames
+----------
+
+Every accepted sector produces exactly one sector frame on TDEST 0, unless
+a reset discards it. Sector frames leave in sequence order without gaps.
+A sector frame is one of the following.
+
+* A full frame of 259 beats. Beat 0 is the status beat (TUSER 1). Beats 1 to
+  258 carry the 33,024 information bits (TUSER 0). Information bit j is in
+  beat 1 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 258.
+* A status-only frame of one beat, the status beat, with TUSER and TLAST
+  set. Truncated and overrun sectors leave this way.
+
+A failed sector also produces an LLR frame on TDEST 1 when ``CTRL.LLR_MODE``
+is 1, and every sector with a full frame produces one when it is 2. An LLR
+frame has 2,065 beats. Beat 0 is the header (TUSER 1) with the sequence
+number in TDATA[11:0] and zeros above. Beat 1 + b carries the reported LLRs
+of information bits 16b to 16b + 15, bit 16b + i in TDATA[8i+7:8i], as
+two's complement. TLAST is set on beat 2,064.
+
+LLR frames leave in sequence order among themselves. The LLR frame of a
+sector always follows its own sector frame, and it may follow the sector
+frames of later sectors. The beats of one frame are never interleaved with
+another frame. When a sector frame and an LLR frame could both start, the
+sector frame starts first.
+
+The stream follows AXI4-Stream rules. Once TVALID is high, TDATA, TLAST,
+TUSER and TDEST hold until the beat is taken with TREADY. TREADY may stay
+low for any time. Backpressure never stalls sample input.
+
+4.2 Status beat
+---------------
+
+The status beat carries the fields in the following table. Bit 0 is the
+least significant bit of TDATA.
+
+=========== ====== ==========================================================
+Bits        Name   Meaning
+=========== ====== ==========================================================
+[11:0]      SEQ    Sequence number, 0 for the first sector after reset,
+                   then one more per accepted marker, modulo 4,096
+[13:12]     OUT    0 clean, 1 corrected by BCH, 2 failed, 3 status only
+[16:14]     RSN    0 none, 1 global iteration limit, 2 credit,
+                   3 latency guard, 4 buffer full, 5 truncated,
+                   6 overrun, 7 wrong codeword
+[18:17]     BCH    0 not run, 1 syndrome zero, 2 corrected,
+                   3 uncorrectable
+[22:19]     GI     Global iterations done, 0 to 8
+[54:23]     ITERS  LDPC iterations of global iteration g in bits
+                   [23+4g+3:23+4g], 0 for iterations not done
+[102:55]    CORR   Three corrected positions, 16 bits each from bit 55,
+                   0xFFFF where unused
+[114:103]   ERASED Erased samples of the sector, saturating at 4,095
+[115]       LMSV   An equalizer update has been applied since reset
+[127:116]   LMSSRC Sequence number of the sector whose update was applied last
+=========== ====== ==========================================================
+
+The outcome and reason combine as follows. A sector that converged in its
+last LDPC run with both BCH syndromes zero is clean (OUT 0, RSN 0, BCH 1).
+One that converged with a nonzero syndrome failed as a wrong codeword
+(OUT 2, RSN 7, BCH 0) and is not corrected. A sector that did not converge
+carries the reason it stopped iterating (RSN 1 to 4) and the outer decoder's
+result (OUT 0 with BCH 1, OUT 1 with BCH 2, or OUT 2 with BCH 3). Until the
+soft-aided outer decoder is present, an unconverged sector leaves as failed
+with BCH 0. A status-only frame has OUT 3 and RSN 5 or 6.
+
+4.3 Information word
+--------------------
+
+The 33,024 information bits are 32,768 user data bits (positions 0 to
+32,767), 224 metadata bits (32,768 to 32,991) and 32 BCH parity bits
+(32,992 to 33,023). They are LDPC codeword positions 0 to 33,023. LDPC
+parity occupies positions 33,024 to 37,119. Codeword position n is sample n
+of the sector.
+
+5. Processing
+=============
+
+This section defines every value the block computes, as integer arithmetic.
+Intermediate values are exact unless a saturation or clamp is stated.
+``a >>> s`` is an arithmetic right shift (floor division by 2^s).
+``sat(x, m)`` limits x to [-m, m]. A bit b maps to the symbol a = 2b - 1,
+so bit 1 is +1. A log-likelihood ratio is positive when bit 0 is more
+likely, and the hard decision of an LLR is its sign bit (1 when negative,
+0 when zero or positive).
+
+5.1 Equalizer
+-------------
+
+The equalizer is a 10-tap FIR over the sample stream. For stream sample n
+with raw value x_n (6-bit signed), the equalized sample is
+
+``y_n = max(-127, min(127, (sum_{i=0..9} h_i * x_{n-i} + 32) >>> 6))``
+
+where h_i is ``FIR_TAP[i]`` (8-bit signed). Samples before the first one
+after reset are zero. Sector position k holds y and the sign of x of the
+stream sample with index k after the sector's sample 0. The erasure flag of
+every position is 0 in this release.
+
+5.2 Detector
+------------
+
+**Trellis.** The state after position k is (b_k, b_{k-1}, b_{k-2}, b_{k-3})
+with index 8 b_k + 4 b_{k-1} + 2 b_{k-2} + b_{k-3}. A branch at position k
+goes from the state after k-1 with new bit b_k, so it spans the five bits
+b_k to b_{k-4}. Its pattern is p = 4 b_k + 2 b_{k-1} + b_{k-2}.
+
+**Ideal values.** With target g0, g1, g2 (``TARGET``, 8-bit signed),
+s(u, v, w) = g0 a_u + g1 a_v + g2 a_w for three bits u, v, w (newest first).
+For a branch with pattern p and NP coefficients a1_p, a2_p (8-bit signed,
+``NP[p]``), the ideal value is
+
+``c = s_k - ((a1_p * s_{k-1} + a2_p * s_{k-2} + 64) >>> 7)``
+
+with s_k = s(b_k, b_{k-1}, b_{k-2}), s_{k-1} = s(b_{k-1}, b_{k-2}, b_{k-3})
+and s_{k-2} = s(b_{k-2}, b_{k-3}, b_{k-4}).
+
+**Branch metric.** The filtered sample of pattern p at position k is
+
+``z_p = y_k - ((a1_p * y_{k-1} + a2_p * y_{k-2} + 64) >>> 7)``
+
+where y at a position before 0 is 0. With e = min(|z_p - c|, 255), weight
+w_p and offset d_p (8-bit unsigned, ``NP[p]``), the channel term is
+
+``gamma_ch = min(((w_p * e * e) >> 10) + d_p, 1023)``
+
+and 0 at an erased position. The a priori term for La_k, the Le_ldpc value
+of position k (0 on a sector's first pass), is max(La_k, 0) for b_k = 1 and
+max(-La_k, 0) for b_k = 0. The branch metric gamma is their sum.
+
+**Recursions.** Metrics are costs, and the smaller wins. The forward metric
+alpha_k(s) belongs to the state before position k:
+
+``alpha_{k+1}(t) = min over branches s->t of (alpha_k(s) + gamma_k(s,t)) - alpha_k(0)``
+
+The backward metric beta_k(s) also belongs to the state before position k:
+
+``beta_k(s) = min over branches s->t of (gamma_k(s,t) + beta_{k+1}(t)) - beta_{k+1}(0)``
+
+Subtracting state 0's metric keeps every metric in [-4,600, 5,750], so any
+width that holds this range gives the same results.
+
+**Segments and windows.** A sector is split into 32 segments that start on
+64-position boundaries. Segments 0 to 27 are 1,152 positions long and
+segments 28 to 31 are 1,216, so segment j starts at 1,152 j for j < 28 and
+at 32,256 + 1,216 (j - 28) otherwise. For a segment starting at S, alpha is
+0 for every state at position S - 32, and the forward recursion runs from
+there through the segment. At S = 0 it starts at position 0 with all zeros.
+The segment is divided into windows of 64 positions from its start. For a
+window [a, a + 64), beta is 0 for every state at position
+e = min(a + 96, 37,120), and the backward recursion runs from e - 1 down to
+a. The acquisition positions before S and after a + 64 use their own samples
+and a priori values.
+
+**Extrinsic output.** For position k, M_b is the least
+alpha_k(s) + gamma_k(s,t) + beta_{k+1}(t) over the 16 branches with
+b_k = b. Then APP = M_1 - M_0 and
+
+``Le_det_k = sat(APP - La_k, 63)``
+
+which is forced to 0 at an erased position.
+
+5.3 LDPC code
+-------------
+
+The parity-check matrix has 16 block rows (layers) and 145 block columns of
+256 x 256 circulant permutation matrices. Block (r, c) with shift s has a
+one in row 256 r + i and column 256 c + ((i + s) mod 256) for i = 0 to 255.
+The circulants, their shifts and the order of layers and of the circulants
+within each layer are the constant tables of ``azr_ldpc_code_pkg``. Every
+block column has four circulants, and no block column appears in two
+consecutive layers, counting layer 15 and layer 0 as consecutive. The rank
+of H is 4,095. The LDPC encoder sets parity position ``FREE_PARITY_POS`` of
+that package to zero and solves the other 4,095 parity bits.
+
+5.4 LDPC decoding
+-----------------
+
+A run decodes one sector from its channel values lambda_v = Le_det_v. Each
+iteration visits the layers in table order. For each of the layer's 256
+checks and each circulant of the layer in table order, with v the column of
+that check in the circulant:
+
+#. L_read is lambda_v if this is the run's first read of v, else L_v.
+#. R_old is 0 in the run's first iteration, else the check's message to v
+   from the previous iteration.
+#. Q_v = L_read - R_old and Qs_v = sat(Q_v, 31).
+
+For each check, P is the XOR of the sign bits of Qs over its columns, m1 and
+m2 are the smallest and second smallest |Qs| (m2 = m1 when the smallest
+occurs twice), and i1 is the first column in table order with |Qs| = m1.
+The new message to column v has magnitude ((v = i1 ? m2 : m1) * ``NORM``)
+>> 3 and a sign bit equal to P XOR the sign bit of Qs_v. Then
+L_v = sat(Q_v + R_new, 511). The result is that of visiting layers one
+after another, whatever the decoder's pipeline.
+
+A check is satisfied in an iteration when the XOR of the hard decisions of
+its L_read values is 0. An iteration is clean when every check is satisfied
+and no update in it changed the hard decision of L_v from its L_read. The
+run stops after a clean iteration or after ``cap`` iterations, whichever is
+first, and reports the iterations done and whether the last one was clean
+(converged).
+
+The end pass follows. For every position v it writes
+Le_ldpc_v = sat(L_v - lambda_v, 127), and for every information position the
+hard decision of L_v.
+
+5.5 BCH code
+------------
+
+GF(2^16) is built on the primitive polynomial x^16 + x^12 + x^3 + x + 1
+with alpha = x. Information position j corresponds to alpha^(33,023 - j).
+The syndromes of a word with hard decisions d_j are
+
+``s1 = sum of alpha^(33,023 - j) over d_j = 1``, and
+``s3 = sum of alpha^(3 (33,023 - j)) over d_j = 1``.
+
+The generator polynomial is m1(x) m3(x), the product of the minimal
+polynomials of alpha and alpha^3, of degree 32. The encoder takes the
+32,992 user and metadata bits as the coefficients of x^33,023 down to
+x^32 and places the remainder of that polynomial modulo the generator at
+positions 32,992 to 33,023 (x^31 down to x^0).
+
+5.6 Reported LLR
+----------------
+
+The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127), where
+Le_ldpc_v is 0 before the sector's first end pass. The hard decisions of a
+sector frame are those of the last end pass.
+
+6. Scheduling and outcomes
+==========================
+
+6.1 Sector life
+---------------
+
+An accepted marker takes a sample array and a result set and assigns the
+next sequence number. The first detector pass streams as the sector arrives.
+A global iteration is one detector pass followed by one LDPC run, whose cap
+is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` afterwards.
+In this release every sector gets exactly one global iteration. A converged
+sector, or one that has reached its limit, is retired and handed to the outer
+decoder and output in sequence order.
+
+6.2 Error outcomes
+------------------
+
+The following table lists every error event and its outcome.
+
+============================================== =================================================
+Event                                          Outcome
+============================================== =================================================
+Marker before 37,120 samples of the current    That sector leaves as status only, RSN 5, with
+sector                                         the iterations done so far
+Marker while every sample array is taken       Oldest sector in the loop retired, RSN 4
+Marker while no result set is free             Oldest sector whose frame has not started leaves
+                                               as status only, RSN 6
+LDPC converged, BCH syndrome nonzero           OUT 2, RSN 7, no correction
+Status queue full when a status-only frame     Sector counted in ``CNT_LOST``, ``ERROR.LOST``
+is due                                         set, interrupt source LOST raised
+APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
+address
+============================================== =================================================
+
+7. Registers
+============
+
+7.1 Access
+----------
+
+The APB slave has no wait states. PREADY is high except in reset. PSTRB and
+PPROT are ignored. A read returns PRDATA in the access phase. A read of an
+unmapped address returns zero with PSLVERR. A write to a read-only or
+unmapped address returns PSLVERR and changes nothing.
+
+The configuration is locked while ``CTRL.ENABLE`` is set or the block is not
+idle (``STATUS.IDLE`` clear). A write to a configuration register while
+locked returns PSLVERR and changes nothing. ``CTRL`` is special. Its ENABLE
+bit can always be written, and a write while locked that would change
+``LLR_MODE`` returns PSLVERR and changes nothing, ENABLE included.
+
+7.2 Map
+-------
+
+The registers are listed in the following table. Offsets are byte
+addresses. Reset values apply to both builds unless two are given.
+
+======= ============== ====== ============= ===============================================
+Offset  Name           Access Reset         Fields
+======= ============== ====== ============= ===============================================
+0x000   CTRL           RW     0x00000002    [0] ENABLE, [2:1] LLR_MODE (0 none, 1 failed,
+                                            2 all)
+0x004   STATUS         RO     0x00000001    [0] IDLE, [1] RECEIVING, [5:2] sectors held
+0x008   IRQ_STATUS     W1C    0             [0] FAILED, [1] LOST, [2] OVERRUN,
+                                            [3] TRUNCATED, [4] FRAME
+0x00C   IRQ_ENABLE     RW     0             Same bits as IRQ_STATUS, always writable
+0x010   ERROR          W1C    0             [0] LOST, sticky
+0x020   FIR0           RW     0x00000040    FIR_TAP[0] to FIR_TAP[3], 8 bits each from bit 0
+0x024   FIR1           RW     0             FIR_TAP[4] to FIR_TAP[7]
+0x028   FIR2           RW     0             FIR_TAP[8] in [7:0], FIR_TAP[9] in [15:8]
+0x030   TARGET         RW     0x00102010    [7:0] g0, [15:8] g1, [23:16] g2
+0x040   NP0 to NP7     RW     0x00400000    One word per pattern p at 0x040 + 4p: [7:0] a1,
+                                            [15:8] a2, [23:16] weight, [31:24] offset
+0x060   LDPC           RW     0x00008886    [3:0] NORM, [7:4] CAP_FIRST, [11:8] CAP_LATER,
+                                            [15:12] GI_LIMIT
+0x064   BUDGET         RW     0x1B300004    [3:0] POOL_SECTORS, [31:16] LATENCY_ALLOW
+                              0x36600004    (small build)
+0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
+                                            [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
+0x06C   ADAPT          RW     0             [3:0] LMS_STEP, [15:8] BCH_BIAS
+0x080   CNT_IN         RO     0             Accepted markers
+0x084   CNT_OUT        RO     0             Sector frames sent
+0x088   CNT_CLEAN      RO     0             Frames with OUT 0
+0x08C   CNT_CORRECTED  RO     0             Frames with OUT 1
+0x090   CNT_FAILED     RO     0             Frames with OUT 2
+0x094   CNT_TRUNCATED  RO     0             Frames with RSN 5
+0x098   CNT_OVERRUN    RO     0             Frames with RSN 6
+0x09C   CNT_LOST       RO     0             Sectors lost from a full status queue
+0x0FC   ID             RO     0x415A5200    [0] is 1 in the small build
+                              0x415A5201
+======= ============== ====== ============= ===============================================
+
+Unlisted bits read as zero and ignore writes. Counters are 32 bits and wrap.
+A counter counts a frame when its status beat is taken. IRQ_STATUS bit
+FAILED and FRAME are set by the same event, TRUNCATED and OVERRUN when the
+status beat of such a frame is taken, and LOST with ``CNT_LOST``. ``irq`` is
+high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. STATUS.IDLE is set
+when no sector is held and no frame is being sent.
+
+The register header ``sw/azr_regs.h`` gives the same map.
+
+8. Reset and enable
+===================
+
+While ``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr`` and
+``irq`` are low, sample input is ignored, and no APB access completes. A
+reset discards every sector in flight without a frame, returns every
+register to its reset value, clears the counters and restarts sequence
+numbers at 0. The equalizer history is cleared. After reset the block is
+disabled, so sample input is ignored until ``CTRL.ENABLE`` is set and a
+marker arrives. An APB access and a sample beat are both taken in the first
+clock after ``rst_n`` rises.
+
+Clearing ``CTRL.ENABLE`` stops markers from being accepted. A sector being
+received continues to its end, every sector in flight completes and leaves
+with its frames, and ``STATUS.IDLE`` is then set.
