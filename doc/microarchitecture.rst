@@ -122,3 +122,147 @@ area by wide reads and the LLR arrays by narrow reads.
 ``azr_output`` raises ``azr_events_t`` pulses when a status beat is taken,
 and ``azr_sched`` raises ``sector_in`` and ``lost``. ``azr_regs`` ORs the
 event structs and counts.
+
+5. Module ports
+===============
+
+The unit top modules have exactly the ports below, in addition to ``clk``,
+``rst_n`` and ``cfg`` (``azr_cfg_t``, input). A request port ``x`` is the
+signal triple ``x_valid``, ``x_ready`` and ``x`` (payload). A response port
+``x_rsp`` is ``x_rsp_valid`` and ``x_rsp_data``. An event ``x`` is
+``x_valid`` and ``x`` (payload).
+
+5.1 azr_intake
+--------------
+
+============== ===== ======================== ===================================
+Port           Dir   Type                     Notes
+============== ===== ======================== ===================================
+adc_valid      in    logic                    top-level port
+adc_start      in    logic                    top-level port
+adc_data       in    logic [6*P-1:0]          top-level port
+smp_sel        in    logic [SMP_SEL_W-1:0]    from the scheduler
+evt            out   azr_intake_evt_t         to the scheduler
+smp_wr_valid   out   logic                    always granted
+smp_wr         out   azr_smp_wr_t
+============== ===== ======================== ===================================
+
+5.2 azr_sector_buffer
+---------------------
+
+============================== ===== ==================================== ======================
+Port                           Dir   Type                                 Agent
+============================== ===== ==================================== ======================
+smp_wr_valid, smp_wr           in    azr_smp_wr_t                         intake
+det_smp_rd (request)           in    azr_smp_addr_t                       detector
+det_smp_rsp                    out   logic [SMP_WORD_W-1:0]               detector
+det_led_wr (request)           in    azr_led_wr_t                         detector
+det_lel_rd (request)           in    azr_set_addr_t                       detector
+det_lel_rsp                    out   logic [LEL_WORD_W-1:0]               detector
+ldpc_led_rd (request)          in    azr_set_wide_addr_t                  LDPC
+ldpc_led_rsp                   out   logic [LED_WIDE_W-1:0]               LDPC
+ldpc_lel_wr (request)          in    azr_lel_wrw_t                        LDPC
+ldpc_dat_wr (request)          in    azr_dat_wrw_t                        LDPC
+out_led_rd (request)           in    azr_set_addr_t                       output
+out_led_rsp                    out   logic [LED_WORD_W-1:0]               output
+out_lel_rd (request)           in    azr_set_addr_t                       output
+out_lel_rsp                    out   logic [LEL_WORD_W-1:0]               output
+out_dat_rd (request)           in    azr_set_wide_addr_t                  output
+out_dat_rsp                    out   logic [DAT_WIDE_W-1:0]               output
+============================== ===== ==================================== ======================
+
+5.3 azr_detector
+----------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+job (request)             in    azr_job_t
+job_done (event)          out   azr_job_done_t
+cancel (event)            in    logic [SET_SEL_W-1:0] (cancel_valid, cancel_tag)
+smp_rd (request)          out   azr_smp_addr_t
+smp_rsp                   in    logic [SMP_WORD_W-1:0]
+led_wr (request)          out   azr_led_wr_t
+lel_rd (request)          out   azr_set_addr_t
+lel_rsp                   in    logic [LEL_WORD_W-1:0]
+========================= ===== ==================================
+
+5.4 azr_ldpc
+------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+run (request)             in    azr_run_t
+run_done (event)          out   azr_run_done_t
+syn (event)               out   azr_syndrome_t
+led_rd (request)          out   azr_set_wide_addr_t
+led_rsp                   in    logic [LED_WIDE_W-1:0]
+lel_wr (request)          out   azr_lel_wrw_t
+dat_wr (request)          out   azr_dat_wrw_t
+========================= ===== ==================================
+
+5.5 azr_sched
+-------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+evt                       in    azr_intake_evt_t
+smp_sel                   out   logic [SMP_SEL_W-1:0]
+job (request)             out   azr_job_t
+job_done (event)          in    azr_job_done_t
+cancel (event)            out   cancel_valid, cancel_tag
+run (request)             out   azr_run_t
+run_done (event)          in    azr_run_done_t
+handoff (request)         out   azr_handoff_t
+set_free (event)          in    set_free_valid, set_free_tag
+idle                      out   logic, no sector held and output idle
+receiving                 out   logic
+held                      out   logic [3:0]
+events                    out   azr_events_t, sector_in and lost only
+output_busy               in    logic
+========================= ===== ==================================
+
+5.6 azr_outer
+-------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+syn (event)               in    azr_syndrome_t
+handoff (request)         in    azr_handoff_t
+frame (request)           out   azr_frame_req_t
+========================= ===== ==================================
+
+5.7 azr_output
+--------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+frame (request)           in    azr_frame_req_t
+dat_rd (request)          out   azr_set_wide_addr_t
+dat_rsp                   in    logic [DAT_WIDE_W-1:0]
+led_rd (request)          out   azr_set_addr_t
+led_rsp                   in    logic [LED_WORD_W-1:0]
+lel_rd (request)          out   azr_set_addr_t
+lel_rsp                   in    logic [LEL_WORD_W-1:0]
+m_axis_tvalid ... tdest   out   top-level ports, tready in
+set_free (event)          out   set_free_valid, set_free_tag
+events                    out   azr_events_t
+busy                      out   logic, a frame is being sent or queued
+========================= ===== ==================================
+
+5.8 azr_regs
+------------
+
+========================= ===== ==================================
+Port                      Dir   Type
+========================= ===== ==================================
+paddr ... pslverr         -     top-level APB ports
+cfg                       out   azr_cfg_t
+idle, receiving, held     in    from the scheduler
+events                    in    azr_events_t, OR of scheduler and output
+irq                       out   logic
+========================= ===== ==================================
