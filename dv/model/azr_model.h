@@ -47,6 +47,14 @@ void azr_m_data_beat(int b, azr_vec_t *beat);
 void azr_m_llr_beat(int b, azr_vec_t *beat);
 
 // ----------------------------------------------------------------------------
+// Encoder, for the channel model
+// ----------------------------------------------------------------------------
+
+// 32,992 user and metadata bits (one per byte, 0 or 1) to the 37,120-bit
+// codeword: BCH parity at 32,992..33,023, LDPC parity from 33,024.
+void azr_enc_sector(const uint8_t *info, uint8_t *codeword);
+
+// ----------------------------------------------------------------------------
 // Unit level, for the LDPC and window engine testbenches
 // ----------------------------------------------------------------------------
 
