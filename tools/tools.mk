@@ -1,0 +1,16 @@
+# ============================================================================
+# tools.mk : commands of the simulator and synthesis front end
+# ============================================================================
+
+# Simulator: compile and run in one step, exit 1 on $error or assertion
+SIM_RUN      = poppy sim
+SIM_SEED     = --seed
+SIM_TOP      = --top
+
+# Synthesis read of the whole design for elab
+SYN_LINT     = gatesyn lint --rules chip --no-latches --clock clk --reset rst_n
+SYN_VERSION  = gatesyn --version
+SIM_VERSION  = poppy --version
+
+# Presence of the tools above
+TOOLS_NEEDED = poppy gatesyn
