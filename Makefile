@@ -1,0 +1,81 @@
+# ============================================================================
+# Makefile : lint, test and elab of Azumaya-RDC
+# ============================================================================
+
+include tools/tools.mk
+
+SHELL        := /bin/bash
+.SHELLFLAGS  := -eu -o pipefail -c
+BUILD        ?= build
+JOBS         ?= $(shell nproc)
+BUILDS       := large small
+
+MODEL_SRC    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
+MODEL_HDR    := $(wildcard dv/model/*.h)
+CXXFLAGS     := -O2 -std=c++17 -Wall -Wextra -Idv/model
+
+VLT_FLAGS    := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
+                --build-jobs $(JOBS) -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model"
+VLT_WAIVERS  := rtl/azr_lint.vlt
+
+# ============================================================================
+# Top level
+# ============================================================================
+
+.PHONY: all lint test elab gen gen-check tools-check clean
+all: lint test elab
+
+# ============================================================================
+# Lint
+# ============================================================================
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	verilator --lint-only -Wall $(VLT_WAIVERS) -f rtl/azr_$*.f --top-module azr_top
+	slang -f rtl/azr_$*.f --top azr_top --error-limit 20
+
+# ============================================================================
+# Elaboration by synthesis
+# ============================================================================
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	mkdir -p $(BUILD)/elab-$*
+	$(SYN_LINT) --top azr_top -f rtl/azr_$*.f > $(BUILD)/elab-$*/lint.log 2>&1 \
+	  || { cat $(BUILD)/elab-$*/lint.log; exit 1; }
+	tail -n 5 $(BUILD)/elab-$*/lint.log
+
+# ============================================================================
+# Tests
+# ============================================================================
+
+# Model self-test
+$(BUILD)/model/azr_model_test: dv/model/azr_model_test.cpp $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -o $@ dv/model/azr_model_test.cpp $(MODEL_SRC)
+
+test-model: $(BUILD)/model/azr_model_test
+	$<
+
+include dv/tests.mk
+
+test: test-model test-units test-top
+
+# ============================================================================
+# Generated tables
+# ============================================================================
+
+gen:
+	python3 scripts/azr_gen_ldpc.py
+	python3 scripts/azr_gen_gf.py
+
+gen-check: gen
+	git diff --exit-code rtl/azr_ldpc_code_pkg.sv dv/model/azr_ldpc_code.h rtl/azr_gf_pkg.sv
+
+tools-check:
+	for tool in $(TOOLS_NEEDED); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+
+clean:
+	rm -rf $(BUILD)
