@@ -366,6 +366,32 @@ APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
 address
 ============================================== =================================================
 
+6.3 Later global iterations and outer decoding
+-----------------------------------------------
+
+The rules in this section govern features that are not present in this
+release. They are stated here so that the design and the model follow one
+definition when they are added.
+
+A sector that has not converged starts another global iteration only while
+it is below ``GI_LIMIT``, the credit pool holds a pass and a run at
+``CAP_LATER``, and the latency guard passes. The guard models a timeline in
+which every younger sector still in its first global iteration, arrived or
+arriving, is received and decoded alongside the older sector's pass. The
+older sector's run is then capped by the time left before the earliest such
+deadline (last sample plus ``LATENCY_ALLOW``). Younger sectors that have
+converged and wait for output count as well.
+
+A sector retired because every sample array is taken has its LDPC run stopped
+at once, unless the run's end pass has begun. The LLRs already stored are
+reported for it.
+
+The outer decoder accepts a BCH correction of an unconverged sector only if
+the corrected hard decisions also satisfy every LDPC check. Candidates are
+tried in order of summed \|LLR\|, ties to the pair and then to the earlier
+trial, and the first candidate that the LDPC checks confirm is applied. When
+no candidate is confirmed, the sector leaves as failed (BCH 3) with its LLRs.
+
 7. Registers
 ============
 
