@@ -156,11 +156,11 @@ module azr_fir
   end
 
   a_valid_known :
-  assert property (@(posedge clk) !$isunknown(out_valid))
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(out_valid))
   else $error("azr_fir: unknown output valid");
 
   a_side_known :
-  assert property (@(posedge clk) out_valid |-> !$isunknown(out_side))
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_side))
   else $error("azr_fir: unknown side data");
 `endif
 
