@@ -1,0 +1,269 @@
+// ============================================================================
+// azr_dpi.cpp : case settings and sample stream for the testbench
+// ============================================================================
+
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <map>
+#include <memory>
+#include <random>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "azr_channel.h"
+
+namespace {
+
+constexpr int kSectorSamples = 37120;
+
+// ============================================================================
+// Case settings
+// ============================================================================
+
+// Every key a case file may set, with its default
+const std::map<std::string, double> kDefaults = {
+    {"small", 0},            // 1 for the small build
+    {"seed", 1},
+    {"sectors", 3},
+    {"snr", 30.0},           // dB, 20 log10(Vp / sigma)
+    {"density", 2.5},        // PW50 over the user bit period
+    {"jitter", 0.03},        // rms, channel bit periods
+    {"ta_fraction", 0.0},
+    {"dropout_fraction", 0.0},
+    {"np", 1},               // noise predictors per pattern
+    {"llr_units", 2.0},      // branch metric units per nat
+    {"llr_mode", 0},
+    {"ldpc", -1},            // LDPC register value, -1 leaves the reset value
+    {"bp", 0},               // percent of clocks with TREADY low
+    {"valid_pct", 100},      // percent of clocks with a sample beat
+    {"lead_beats", 64},      // beats before the first marker
+    {"gap_beats", 0},        // beats of no sector between sectors
+    {"gap_idle", 0},         // clocks without a beat between sectors
+    {"tail_beats", 64},      // beats after the last sector
+    {"trunc_sector", -1},    // sector cut short by the next marker
+    {"trunc_beat", 0},
+    {"reset_sector", -1},    // sector during which reset is asserted
+    {"reset_beat", 0},
+    {"reset_clocks", 8},
+    {"regcheck", 0},         // register access checks
+    {"watchdog", 200000},    // clocks without an output beat
+    {"max_cycles", 0},       // 0 sets the limit from the stream length
+};
+
+std::map<std::string, double> settings = kDefaults;
+
+// ============================================================================
+// Stream
+// ============================================================================
+
+enum : int {
+  kValid  = 1,
+  kStart  = 2,
+  kReset  = 4,
+  kFinish = 8,
+};
+
+struct clock_entry {
+  int  flags;
+  long sample;
+};
+
+struct stream_state {
+  std::unique_ptr<azr_channel> channel;
+  std::vector<int8_t>          adc;
+  std::vector<clock_entry>     clocks;
+  size_t                       next  = 0;
+  int                          lanes = 8;
+  std::mt19937_64              ready_rng;
+  std::vector<std::pair<int, uint32_t>> registers;
+};
+
+stream_state stream;
+
+long setting(const char *key) { return std::lround(settings.at(key)); }
+
+uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
+
+void plan_registers() {
+  const azr_eq_design &d = stream.channel->design();
+  auto                &r = stream.registers;
+  r.clear();
+  r.push_back({0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) |
+                          byte_of(d.fir[3], 3)});
+  r.push_back({0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) |
+                          byte_of(d.fir[7], 3)});
+  r.push_back({0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1)});
+  r.push_back({0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2)});
+  for (int p = 0; p < 8; ++p)
+    r.push_back({0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
+                                    byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3)});
+  if (setting("ldpc") >= 0) r.push_back({0x060, static_cast<uint32_t>(setting("ldpc"))});
+}
+
+}  // namespace
+
+// ============================================================================
+// Entry points
+// ============================================================================
+
+extern "C" {
+
+// Reads "key value" lines, # starts a comment. Returns 0, or -1 when the
+// file can't be read or holds an unknown key.
+int azr_tb_case_load(const char *path) {
+  std::ifstream file(path);
+  if (!file) {
+    std::printf("azr_tb: cannot read case file %s\n", path);
+    return -1;
+  }
+  std::string line;
+  int         status = 0;
+  while (std::getline(file, line)) {
+    line = line.substr(0, line.find('#'));
+    std::istringstream words(line);
+    std::string        key;
+    std::string        value;
+    if (!(words >> key)) continue;
+    if (!(words >> value) || kDefaults.count(key) == 0) {
+      std::printf("azr_tb: bad case line in %s: %s\n", path, line.c_str());
+      status = -1;
+      continue;
+    }
+    settings[key] = std::strtod(value.c_str(), nullptr);
+  }
+  return status;
+}
+
+// Returns 0, or -1 for an unknown key
+int azr_tb_case_set(const char *key, const char *value) {
+  if (kDefaults.count(key) == 0) return -1;
+  settings[key] = std::strtod(value, nullptr);
+  return 0;
+}
+
+double azr_tb_case_get(const char *key) {
+  auto it = settings.find(key);
+  return it == settings.end() ? 0.0 : it->second;
+}
+
+// Builds the channel and plans every clock of the sample stream. Returns
+// the number of planned clocks.
+int azr_tb_stream_build(int lanes) {
+  azr_channel_cfg cfg;
+  cfg.user_density     = settings.at("density");
+  cfg.snr_db           = settings.at("snr");
+  cfg.jitter           = settings.at("jitter");
+  cfg.ta_fraction      = settings.at("ta_fraction");
+  cfg.dropout_fraction = settings.at("dropout_fraction");
+  cfg.llr_units        = settings.at("llr_units");
+  cfg.noise_predict    = setting("np") != 0;
+  cfg.seed             = static_cast<uint64_t>(setting("seed"));
+
+  stream         = stream_state();
+  stream.lanes   = lanes;
+  stream.channel = std::make_unique<azr_channel>(cfg);
+  stream.ready_rng.seed(cfg.seed * 0x5851f42d4c957f2dULL + 11);
+  plan_registers();
+
+  azr_channel                           &ch = *stream.channel;
+  std::mt19937_64                        shape(cfg.seed * 0x14057b7ef767814fULL + 3);
+  std::uniform_real_distribution<double> uniform(0.0, 1.0);
+  const long                             sector_beats = kSectorSamples / lanes;
+  const long                             trunc_sector = setting("trunc_sector");
+  const long                             reset_sector = setting("reset_sector");
+  const double                           valid_pct    = settings.at("valid_pct");
+  std::vector<uint8_t>                   codeword;
+
+  auto beat = [&](int flags) {
+    while (valid_pct < 100.0 && uniform(shape) * 100.0 >= valid_pct)
+      stream.clocks.push_back({0, -1});
+    long sample = static_cast<long>(ch.bits());
+    stream.clocks.push_back({kValid | flags, sample});
+    ch.append_random(lanes);
+  };
+
+  for (long b = 0; b < setting("lead_beats"); ++b) beat(0);
+
+  for (long s = 0; s < setting("sectors"); ++s) {
+    long first = static_cast<long>(ch.bits());
+    long beats = s == trunc_sector ? setting("trunc_beat") : sector_beats;
+    if (beats < 1 || beats > sector_beats) beats = sector_beats;
+
+    // Impairments may start before the marker, so some straddle sectors
+    if (uniform(shape) < cfg.ta_fraction)
+      ch.add_asperity(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)));
+    if (uniform(shape) < cfg.dropout_fraction)
+      ch.add_dropout(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)),
+                     256 + static_cast<long>(uniform(shape) * 512));
+
+    ch.sector_codeword(codeword);
+    for (long b = 0; b < beats; ++b) {
+      int flags = b == 0 ? kStart : 0;
+      if (s == reset_sector && b == setting("reset_beat")) flags |= kReset;
+      while (valid_pct < 100.0 && uniform(shape) * 100.0 >= valid_pct)
+        stream.clocks.push_back({0, -1});
+      stream.clocks.push_back({kValid | flags, static_cast<long>(ch.bits())});
+      ch.append_bits(codeword.data() + b * lanes, lanes);
+    }
+
+    for (long c = 0; c < setting("gap_idle"); ++c) stream.clocks.push_back({0, -1});
+    for (long b = 0; b < setting("gap_beats"); ++b) beat(0);
+  }
+
+  for (long b = 0; b < setting("tail_beats"); ++b) beat(0);
+
+  // Tails of the last transitions
+  ch.append_random(128);
+  ch.render(stream.adc);
+  return static_cast<int>(stream.clocks.size());
+}
+
+int azr_tb_reg_count(void) { return static_cast<int>(stream.registers.size()); }
+int azr_tb_reg_addr(int index) { return stream.registers.at(index).first; }
+int azr_tb_reg_data(int index) { return static_cast<int>(stream.registers.at(index).second); }
+
+// Next clock of the stream: flags valid, start, reset request and finished,
+// with the beat in adc (6 bits a lane, lane 0 lowest)
+int azr_tb_clock(uint32_t *adc) {
+  adc[0] = 0;
+  adc[1] = 0;
+  if (stream.next >= stream.clocks.size()) return kFinish;
+  const clock_entry &entry = stream.clocks[stream.next++];
+  if (entry.flags & kValid) {
+    for (int lane = 0; lane < stream.lanes; ++lane) {
+      uint64_t value = static_cast<uint8_t>(stream.adc[entry.sample + lane]) & 0x3fu;
+      int      bit   = 6 * lane;
+      adc[bit / 32] |= static_cast<uint32_t>(value << (bit % 32));
+      if (bit % 32 > 26) adc[bit / 32 + 1] |= static_cast<uint32_t>(value >> (32 - bit % 32));
+    }
+  }
+  return entry.flags | (stream.next >= stream.clocks.size() ? kFinish : 0);
+}
+
+// TREADY of the next clock
+int azr_tb_ready(void) {
+  std::uniform_real_distribution<double> uniform(0.0, 100.0);
+  return uniform(stream.ready_rng) >= settings.at("bp") ? 1 : 0;
+}
+
+void azr_tb_report(void) {
+  const azr_eq_design &d = stream.channel->design();
+  std::printf("azr_tb: channel PW50/T %.3f (user density %.2f), SNR %.1f dB, jitter %.3f\n",
+              settings.at("density") * 37120.0 / 32768.0, settings.at("density"),
+              settings.at("snr"), settings.at("jitter"));
+  std::printf("azr_tb: phase %.2f, ADC gain %.2f LSB/Vp, noise %.2f LSB, equalized mse %.1f\n",
+              d.phase, d.gain, d.sigma_adc, d.mse);
+  std::printf("azr_tb: target %d %d %d, FIR", d.target[0], d.target[1], d.target[2]);
+  for (int i = 0; i < 10; ++i) std::printf(" %d", d.fir[i]);
+  std::printf("\n");
+  for (int p = 0; p < 8; ++p)
+    std::printf("azr_tb: NP[%d] a1 %4d a2 %4d weight %3d offset %2d (sigma %.2f)\n", p,
+                d.np_a1[p], d.np_a2[p], d.np_weight[p], d.np_offset[p], d.sigma_np[p]);
+  std::fflush(stdout);
+}
+
+}  // extern "C"

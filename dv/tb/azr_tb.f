@@ -1,0 +1,2 @@
+dv/tb/azr_tb_dpi_pkg.sv
+dv/tb/azr_tb.sv

@@ -1,0 +1,716 @@
+// ============================================================================
+// azr_tb.sv : top-level self-checking testbench
+// ============================================================================
+
+module azr_tb;
+
+  import azr_pkg::*;
+  import azr_tb_dpi_pkg::*;
+
+  // ==========================================================================
+  // Constants
+  // ==========================================================================
+
+  localparam logic [11:0] REG_CTRL = 12'h000;
+  localparam logic [11:0] REG_STATUS = 12'h004;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h00C;
+  localparam logic [11:0] REG_ERROR = 12'h010;
+  localparam logic [11:0] REG_FIR0 = 12'h020;
+  localparam logic [11:0] REG_TARGET = 12'h030;
+  localparam logic [11:0] REG_NP0 = 12'h040;
+  localparam logic [11:0] REG_LDPC = 12'h060;
+  localparam logic [11:0] REG_BUDGET = 12'h064;
+  localparam logic [11:0] REG_CNT_IN = 12'h080;
+  localparam logic [11:0] REG_CNT_OUT = 12'h084;
+  localparam logic [11:0] REG_CNT_CLEAN = 12'h088;
+  localparam logic [11:0] REG_CNT_CORRECTED = 12'h08C;
+  localparam logic [11:0] REG_CNT_FAILED = 12'h090;
+  localparam logic [11:0] REG_CNT_TRUNCATED = 12'h094;
+  localparam logic [11:0] REG_CNT_OVERRUN = 12'h098;
+  localparam logic [11:0] REG_CNT_LOST = 12'h09C;
+  localparam logic [11:0] REG_ID = 12'h0FC;
+  localparam logic [11:0] REG_UNMAPPED = 12'h0F0;
+
+  localparam int DATA_BEATS = K_BITS / 128;
+  localparam int LLR_BEATS = K_BITS / 16;
+  localparam int FRAME_BEATS = DATA_BEATS + LLR_BEATS + 2;
+  localparam int FIELDS = 10;
+
+  localparam int FIELD_LO[FIELDS] = '{0, 12, 14, 17, 19, 23, 55, 103, 115, 116};
+  localparam int FIELD_W[FIELDS] = '{12, 2, 3, 2, 4, 32, 48, 12, 1, 12};
+  localparam string FIELD_NAME[FIELDS] = '{
+      "SEQ",
+      "OUT",
+      "RSN",
+      "BCH",
+      "GI",
+      "ITERS",
+      "CORR",
+      "ERASED",
+      "LMSV",
+      "LMSSRC"
+  };
+
+  localparam int PRINT_LIMIT = 4;
+
+  typedef enum int {
+    FRAME_NONE,
+    FRAME_SECTOR,
+    FRAME_LLR
+  } frame_e;
+
+  // ==========================================================================
+  // Ports of the block
+  // ==========================================================================
+
+  logic                clk;
+  // The clock process samples reset as the model's view of it, while the
+  // block resets asynchronously.
+  /* verilator lint_off SYNCASYNCNET */
+  logic                rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  logic                adc_valid;
+  logic                adc_start;
+  logic [ADC_BITS-1:0] adc_data;
+  logic                m_axis_tvalid;
+  logic                m_axis_tready;
+  logic [       127:0] m_axis_tdata;
+  logic                m_axis_tlast;
+  logic                m_axis_tuser;
+  logic                m_axis_tdest;
+  logic [        11:0] paddr;
+  logic                psel;
+  logic                penable;
+  logic                pwrite;
+  logic [        31:0] pwdata;
+  logic [         3:0] pstrb;
+  logic [         2:0] pprot;
+  logic [        31:0] prdata;
+  logic                pready;
+  logic                pslverr;
+  logic                irq;
+
+  azr_top u_dut (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .adc_valid    (adc_valid),
+      .adc_start    (adc_start),
+      .adc_data     (adc_data),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(m_axis_tready),
+      .m_axis_tdata (m_axis_tdata),
+      .m_axis_tlast (m_axis_tlast),
+      .m_axis_tuser (m_axis_tuser),
+      .m_axis_tdest (m_axis_tdest),
+      .paddr        (paddr),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  // Case
+  int             seed;
+  int             llr_mode;
+  int             reset_clocks;
+  int             watchdog;
+  longint         max_cycles;
+  bit             regcheck;
+
+  // Progress
+  bit             started;
+  bit             stream_done;
+  bit             reset_request;
+  bit             in_reset;
+  bit             enabled;
+  bit             apb_error_expected;
+  longint         cycle;
+  longint         idle_clocks;
+  int             errors;
+  int             markers;
+
+  // Scoreboard, cleared by reset
+  frame_e         frame_kind;
+  bit             frame_dest;
+  int             frame_beat;
+  int             frame_seq;
+  int             frame_errors;
+  bit     [127:0] frame_status;
+  int             next_seq;
+  int             sector_frames;
+  int             last_replayed;
+  bit     [127:0] replayed_status;
+  int             llr_pending        [$];
+  bit     [127:0] status_of          [int];
+  int             count_out          [4];
+  int             count_truncated;
+  int             count_overrun;
+
+  // Totals over the run
+  int             total_frames;
+  int             total_llr_frames;
+  int             total_resets;
+  int             total_outcome      [4];
+  int             total_reason       [8];
+  longint         total_stalls;
+  longint         total_beats;
+
+  // ==========================================================================
+  // Reporting
+  // ==========================================================================
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("seed %0d cycle %0d: %s", seed, cycle, message);
+  endfunction
+
+  function automatic void mismatch(input int seq, input string field, input logic [127:0] expected,
+                                   input logic [127:0] got);
+    frame_errors++;
+    errors++;
+    if (frame_errors <= PRINT_LIMIT)
+      $error(
+          "MISMATCH seed %0d sector %0d field %s expected %0h got %0h",
+          seed,
+          seq,
+          field,
+          expected,
+          got
+      );
+  endfunction
+
+  function automatic logic [127:0] field_of(input logic [127:0] word, input int lo,
+                                            input int width);
+    return (word >> lo) & ((128'd1 << width) - 128'd1);
+  endfunction
+
+  // ==========================================================================
+  // Scoreboard
+  // ==========================================================================
+
+  function automatic void scoreboard_clear();
+    frame_kind      = FRAME_NONE;
+    frame_beat      = 0;
+    next_seq        = 0;
+    sector_frames   = 0;
+    last_replayed   = -1;
+    markers         = 0;
+    count_truncated = 0;
+    count_overrun   = 0;
+    llr_pending.delete();
+    status_of.delete();
+    foreach (count_out[i]) count_out[i] = 0;
+  endfunction
+
+  function automatic int outstanding();
+    return azr_m_sectors() - sector_frames + llr_pending.size() +
+        (frame_kind != FRAME_NONE ? 1 : 0);
+  endfunction
+
+  // Expected status of the sector in replayed_status
+  function automatic void replay(input int seq, input bit [127:0] status_in);
+    if (azr_m_replay(seq, status_in, replayed_status) != 0) begin
+      fail($sformatf("model does not know sector %0d", seq));
+      replayed_status = '0;
+    end
+    last_replayed = seq;
+  endfunction
+
+  function automatic void sector_summary();
+    string fields;
+    fields = $sformatf(
+        "OUT %0d RSN %0d BCH %0d GI %0d ITERS %08h CORR %012h",
+        frame_status[13:12],
+        frame_status[16:14],
+        frame_status[18:17],
+        frame_status[22:19],
+        frame_status[54:23],
+        frame_status[102:55]
+    );
+    $display("sector %4d %s ERASED %0d LMS %0d/%0d %s", frame_status[11:0], fields,
+             frame_status[114:103], frame_status[115], frame_status[127:116],
+             frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", frame_errors));
+  endfunction
+
+  // Status beat of a sector frame
+  function automatic void status_beat();
+    bit [127:0] expected;
+    bit         status_only;
+    int         seq;
+    int         length_expected;
+    int         length_got;
+
+    seq          = int'(m_axis_tdata[11:0]);
+    frame_seq    = seq;
+    frame_errors = 0;
+    if (seq != next_seq % 4096) mismatch(seq, "sequence", 128'(next_seq % 4096), 128'(seq));
+    next_seq = seq + 1;
+
+    replay(seq, m_axis_tdata);
+    expected = replayed_status;
+    for (int f = 0; f < FIELDS; f++)
+    if (field_of(
+            m_axis_tdata, FIELD_LO[f], FIELD_W[f]
+        ) !== field_of(
+            expected, FIELD_LO[f], FIELD_W[f]
+        ))
+      mismatch(seq, FIELD_NAME[f], field_of(expected, FIELD_LO[f], FIELD_W[f]), field_of(
+               m_axis_tdata, FIELD_LO[f], FIELD_W[f]));
+
+    frame_status   = expected;
+    status_of[seq] = m_axis_tdata;
+    sector_frames++;
+    total_frames++;
+    count_out[expected[13:12]]++;
+    total_outcome[expected[13:12]]++;
+    total_reason[expected[16:14]]++;
+    if (expected[16:14] == RSN_TRUNCATED) count_truncated++;
+    if (expected[16:14] == RSN_OVERRUN) count_overrun++;
+
+    status_only     = expected[13:12] == OUT_STATUS_ONLY;
+    length_expected = status_only ? 1 : DATA_BEATS + 1;
+    length_got      = m_axis_tlast ? 1 : DATA_BEATS + 1;
+    if (length_got != length_expected)
+      mismatch(seq, "frame length", 128'(length_expected), 128'(length_got));
+    if (m_axis_tlast) sector_summary();
+    else begin
+      frame_kind = FRAME_SECTOR;
+      frame_dest = 1'b0;
+      frame_beat = 0;
+    end
+  endfunction
+
+  // Header beat of an LLR frame
+  function automatic void llr_header();
+    int seq;
+
+    seq          = int'(m_axis_tdata[11:0]);
+    frame_seq    = seq;
+    frame_errors = 0;
+    frame_kind   = FRAME_LLR;
+    frame_dest   = 1'b1;
+    frame_beat   = 0;
+    if (m_axis_tdata[127:12] !== '0) mismatch(seq, "LLR header", '0, m_axis_tdata);
+    if (llr_pending.size() == 0) begin
+      mismatch(seq, "LLR frame without sector", '0, 128'(seq));
+      return;
+    end
+    if (llr_pending[0] != seq) mismatch(seq, "LLR sequence", 128'(llr_pending[0]), 128'(seq));
+    void'(llr_pending.pop_front());
+    if (!status_of.exists(seq)) begin
+      mismatch(seq, "LLR frame before its sector frame", '0, 128'(seq));
+      return;
+    end
+    if (last_replayed != seq) replay(seq, status_of[seq]);
+  endfunction
+
+  function automatic void data_beat();
+    bit [127:0] expected;
+    int         last_beat;
+    bit         llr_wanted;
+
+    last_beat = frame_kind == FRAME_SECTOR ? DATA_BEATS - 1 : LLR_BEATS - 1;
+    if (m_axis_tdest !== frame_dest)
+      mismatch(frame_seq, "TDEST inside frame", 128'(frame_dest), 128'(m_axis_tdest));
+    if (m_axis_tuser !== 1'b0) mismatch(frame_seq, "TUSER inside frame", '0, 128'(m_axis_tuser));
+
+    if (frame_kind == FRAME_SECTOR) azr_m_data_beat(frame_beat, expected);
+    else azr_m_llr_beat(frame_beat, expected);
+    if (m_axis_tdata !== expected)
+      mismatch(frame_seq, $sformatf(
+               "%s beat %0d", frame_kind == FRAME_SECTOR ? "data" : "LLR", frame_beat), expected,
+               m_axis_tdata);
+    if (m_axis_tlast !== (frame_beat == last_beat))
+      mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + 1),
+               128'(frame_beat == last_beat), 128'(m_axis_tlast));
+
+    if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
+      if (frame_kind == FRAME_SECTOR) begin
+        sector_summary();
+        llr_wanted = llr_mode == 2 || (llr_mode == 1 && frame_status[13:12] == OUT_FAILED);
+        if (llr_wanted) llr_pending.push_back(frame_seq);
+      end else begin
+        total_llr_frames++;
+        $display("llr    %4d %s", frame_seq, frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES",
+                                                                                  frame_errors));
+      end
+      frame_kind = FRAME_NONE;
+    end else frame_beat++;
+  endfunction
+
+  function automatic void take_beat();
+    total_beats++;
+    if (frame_kind != FRAME_NONE) data_beat();
+    else if (m_axis_tuser !== 1'b1) begin
+      frame_errors = 0;
+      mismatch(next_seq, "first beat without TUSER", 128'(1), 128'(m_axis_tuser));
+    end else if (m_axis_tdest === 1'b0) status_beat();
+    else llr_header();
+  endfunction
+
+  // ==========================================================================
+  // Clock process: model feed, APB mirror, sink, next stimulus
+  // ==========================================================================
+
+  // Every action on a clock edge happens here in a fixed order, so the model
+  // sees beats and register writes in the order the block takes them.
+  // Blocking assignments keep that order visible to the functions called.
+  /* verilator lint_off BLKSEQ */
+  always @(posedge clk) begin : tick
+    bit [ 3:0] flags;
+    // The stream always returns eight lanes, the small build drives four
+    /* verilator lint_off UNUSEDSIGNAL */
+    bit [47:0] next_adc;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    if (started) begin
+      cycle++;
+
+      // Reset of the model
+      if (!rst_n) begin
+        if (!in_reset) begin
+          azr_m_reset(int'(SMALL_BUILD));
+          scoreboard_clear();
+          enabled = 1'b0;
+        end
+        in_reset = 1'b1;
+      end else in_reset = 1'b0;
+
+      // Samples
+      if (rst_n && adc_valid) begin
+        azr_m_push_beat(int'(adc_start), adc_data);
+        if (adc_start && enabled) markers++;
+      end
+
+      // Register writes
+      if (rst_n && psel && penable && pready && pwrite && !pslverr && !apb_error_expected) begin
+        azr_m_apb_write(int'(paddr), int'(pwdata));
+        if (paddr == REG_CTRL) enabled = pwdata[0];
+      end
+
+      // Output stream
+      if (rst_n && m_axis_tvalid && !m_axis_tready) total_stalls++;
+      if (rst_n && m_axis_tvalid && m_axis_tready) begin
+        take_beat();
+        idle_clocks = 0;
+      end else if (outstanding() > 0) idle_clocks++;
+      else idle_clocks = 0;
+
+      if (idle_clocks > longint'(watchdog)) begin
+        fail($sformatf(
+             "no output beat for %0d clocks with %0d frames outstanding", watchdog, outstanding()));
+        finish_run();
+      end
+      if (cycle > max_cycles) begin
+        fail($sformatf("cycle limit %0d reached", max_cycles));
+        finish_run();
+      end
+
+      // Next beat and sink ready
+      flags = 4'(azr_tb_clock(next_adc));
+      adc_valid     <= flags[0];
+      adc_start     <= flags[1];
+      adc_data      <= next_adc[ADC_BITS-1:0];
+      m_axis_tready <= azr_tb_ready() != 0;
+      if (flags[2]) reset_request = 1'b1;
+      if (flags[3]) stream_done = 1'b1;
+    end
+  end
+  /* verilator lint_on BLKSEQ */
+
+  // ==========================================================================
+  // APB driver
+  // ==========================================================================
+
+  // Each access starts on the clock edge it is called at, so back-to-back
+  // calls keep PSEL high between accesses.
+  task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] data,
+                            input bit error_expected, output logic [31:0] read_data);
+    apb_error_expected <= error_expected;
+    psel    <= 1'b1;
+    penable <= 1'b0;
+    pwrite  <= write;
+    paddr   <= addr;
+    pwdata  <= write ? data : 32'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1) fail($sformatf("PREADY low in the access phase at %03h", addr));
+    if (pslverr !== error_expected)
+      fail($sformatf(
+           "%s %03h: PSLVERR expected %0d got %0d",
+           write ? "write" : "read",
+           addr,
+           error_expected,
+           pslverr
+           ));
+    read_data = prdata;
+    psel    <= 1'b0;
+    penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
+                           input bit error_expected = 1'b0);
+    logic [31:0] unused;
+    apb_access(addr, 1'b1, data, error_expected, unused);
+  endtask
+
+  task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
+                            input bit error_expected = 1'b0);
+    logic [31:0] got;
+    apb_access(addr, 1'b0, 32'h0, error_expected, got);
+    if (got !== expected) fail($sformatf("read %03h: expected %08h got %08h", addr, expected, got));
+  endtask
+
+  // ==========================================================================
+  // Sequences
+  // ==========================================================================
+
+  function automatic logic [31:0] ctrl_word(input bit enable);
+    return {29'h0, 2'(llr_mode), enable};
+  endfunction
+
+  // Reset values, read-only and unmapped addresses
+  task automatic check_reset_registers();
+    apb_expect(REG_CTRL, 32'h0000_0002);
+    apb_expect(REG_STATUS, 32'h0000_0001);
+    apb_expect(REG_IRQ_STATUS, 32'h0);
+    apb_expect(REG_FIR0, 32'h0000_0040);
+    apb_expect(REG_TARGET, 32'h0010_2010);
+    apb_expect(REG_NP0 + 12'h1C, 32'h0040_0000);
+    apb_expect(REG_LDPC, 32'h0000_8886);
+    apb_expect(REG_BUDGET, SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004);
+    apb_expect(REG_CNT_IN, 32'h0);
+    apb_expect(REG_ID, 32'h415A_5200 | 32'(SMALL_BUILD));
+    apb_expect(REG_UNMAPPED, 32'h0, 1'b1);
+    apb_write(REG_STATUS, 32'hFFFF_FFFF, 1'b1);
+    apb_write(REG_ID, 32'h0, 1'b1);
+    apb_write(REG_UNMAPPED, 32'h1234_5678, 1'b1);
+  endtask
+
+  // Locked configuration while enabled
+  task automatic check_locked_registers();
+    apb_write(REG_FIR0, 32'h0000_0040, 1'b1);
+    apb_expect(REG_FIR0, 32'(azr_tb_reg_data(0)));
+    apb_write(REG_CTRL, ctrl_word(1'b1) ^ 32'h2, 1'b1);
+    apb_expect(REG_CTRL, ctrl_word(1'b1));
+    apb_write(REG_CTRL, ctrl_word(1'b1));
+  endtask
+
+  // Releases reset on the current edge and programs the block, with an
+  // access and a sample beat in the first clock after reset
+  task automatic release_and_program();
+    rst_n <= 1'b1;
+    if (regcheck) check_reset_registers();
+    for (int i = 0; i < azr_tb_reg_count(); i++)
+      apb_write(12'(azr_tb_reg_addr(i)), 32'(azr_tb_reg_data(i)));
+    apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
+    apb_write(REG_CTRL, ctrl_word(1'b1));
+    if (regcheck) check_locked_registers();
+  endtask
+
+  task automatic final_checks();
+    logic [31:0] irq_status;
+
+    apb_expect(REG_STATUS, 32'h0000_0001);
+    apb_expect(REG_CNT_IN, 32'(azr_m_sectors()));
+    apb_expect(REG_CNT_OUT, 32'(sector_frames));
+    apb_expect(REG_CNT_CLEAN, 32'(count_out[OUT_CLEAN]));
+    apb_expect(REG_CNT_CORRECTED, 32'(count_out[OUT_CORRECTED]));
+    apb_expect(REG_CNT_FAILED, 32'(count_out[OUT_FAILED]));
+    apb_expect(REG_CNT_TRUNCATED, 32'(count_truncated));
+    apb_expect(REG_CNT_OVERRUN, 32'(count_overrun));
+    apb_expect(REG_CNT_LOST, 32'h0);
+    apb_expect(REG_ERROR, 32'h0);
+
+    // Interrupt sources after the run, then cleared
+    apb_access(REG_IRQ_STATUS, 1'b0, 32'h0, 1'b0, irq_status);
+    if (irq_status[0] !== (count_out[OUT_FAILED] > 0))
+      fail($sformatf(
+           "IRQ_STATUS.FAILED %0d with %0d failed frames", irq_status[0], count_out[OUT_FAILED]));
+    if (irq_status[31:5] !== '0) fail("IRQ_STATUS unlisted bits set");
+    if (irq_status[1] !== 1'b0) fail("IRQ_STATUS.LOST set");
+    if (irq_status[2] !== (count_overrun > 0))
+      fail($sformatf("IRQ_STATUS.OVERRUN %0d with %0d overrun frames", irq_status[2], count_overrun
+           ));
+    if (irq_status[3] !== (count_truncated > 0))
+      fail($sformatf(
+           "IRQ_STATUS.TRUNCATED %0d with %0d truncated frames", irq_status[3], count_truncated));
+    if (irq_status[4] !== (sector_frames > 0))
+      fail($sformatf("IRQ_STATUS.FRAME %0d with %0d frames", irq_status[4], sector_frames));
+    if (irq !== (irq_status[4:0] != 5'h0)) fail("irq does not follow IRQ_STATUS");
+    apb_write(REG_IRQ_STATUS, 32'h0000_001F);
+    apb_expect(REG_IRQ_STATUS, 32'h0);
+    @(posedge clk);
+    if (irq !== 1'b0) fail("irq high after IRQ_STATUS was cleared");
+
+    if (markers != azr_m_sectors())
+      fail($sformatf(
+           "model accepted %0d markers, %0d were sent while enabled", azr_m_sectors(), markers));
+  endtask
+
+  task automatic finish_run();
+    $display("summary: %0d sector frames, %0d LLR frames, %0d resets, %0d beats, %0d stalls",
+             total_frames, total_llr_frames, total_resets, total_beats, total_stalls);
+    $display("summary: OUT clean %0d corrected %0d failed %0d status-only %0d", total_outcome[0],
+             total_outcome[1], total_outcome[2], total_outcome[3]);
+    $display("summary: RSN %0d %0d %0d %0d %0d %0d %0d %0d", total_reason[0], total_reason[1],
+             total_reason[2], total_reason[3], total_reason[4], total_reason[5], total_reason[6],
+             total_reason[7]);
+    if (errors == 0) begin
+      $display("PASS seed %0d cycles %0d", seed, cycle);
+      $finish;
+    end else $fatal(1, "FAIL seed %0d cycles %0d errors %0d", seed, cycle, errors);
+  endtask
+
+  // ==========================================================================
+  // Main sequence
+  // ==========================================================================
+
+  localparam int SETTINGS = 26;
+  localparam string SETTING_NAME[SETTINGS] = '{
+      "small",
+      "seed",
+      "sectors",
+      "snr",
+      "density",
+      "jitter",
+      "ta_fraction",
+      "dropout_fraction",
+      "np",
+      "llr_units",
+      "llr_mode",
+      "ldpc",
+      "bp",
+      "valid_pct",
+      "lead_beats",
+      "gap_beats",
+      "gap_idle",
+      "tail_beats",
+      "trunc_sector",
+      "trunc_beat",
+      "reset_sector",
+      "reset_beat",
+      "reset_clocks",
+      "regcheck",
+      "watchdog",
+      "max_cycles"
+  };
+
+  initial begin : main
+    string case_file;
+    string value;
+    int    planned;
+
+    rst_n         = 1'b0;
+    psel          = 1'b0;
+    penable       = 1'b0;
+    pwrite        = 1'b0;
+    paddr         = '0;
+    pwdata        = '0;
+    pstrb         = 4'hF;
+    pprot         = 3'h0;
+    adc_valid     = 1'b0;
+    adc_start     = 1'b0;
+    adc_data      = '0;
+    m_axis_tready = 1'b0;
+
+    // Settings
+    if ($value$plusargs("case=%s", case_file))
+      if (azr_tb_case_load(case_file) != 0) $fatal(1, "FAIL case file %s", case_file);
+    foreach (SETTING_NAME[i])
+    if ($value$plusargs({SETTING_NAME[i], "=%s"}, value))
+      void'(azr_tb_case_set(SETTING_NAME[i], value));
+    seed         = int'(azr_tb_case_get("seed"));
+    llr_mode     = int'(azr_tb_case_get("llr_mode"));
+    reset_clocks = int'(azr_tb_case_get("reset_clocks"));
+    watchdog     = int'(azr_tb_case_get("watchdog"));
+    regcheck     = azr_tb_case_get("regcheck") != 0.0;
+    if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)
+      $fatal(1, "FAIL case is for the %s build", SMALL_BUILD ? "large" : "small");
+
+    planned    = azr_tb_stream_build(P);
+    max_cycles = longint'(azr_tb_case_get("max_cycles"));
+    if (max_cycles == 0)
+      max_cycles = longint'(planned) + 4 * longint'(SECTOR_CLOCKS) + longint'(azr_tb_case_get(
+          "sectors"
+      )) * longint'(FRAME_BEATS) * 4;
+    $display("azr_tb: case %s seed %0d sectors %0d, %0d planned clocks, P %0d", case_file, seed,
+             int'(azr_tb_case_get("sectors")), planned, P);
+    azr_tb_report();
+
+    // Power-on reset, then traffic with resets on request
+    started = 1'b1;
+    repeat (4) @(posedge clk);
+    release_and_program();
+    while (!stream_done) begin
+      @(negedge clk);
+      if (reset_request) begin
+        reset_request = 1'b0;
+        total_resets++;
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (reset_clocks) @(posedge clk);
+        release_and_program();
+      end
+    end
+
+    // Drain with markers off
+    @(posedge clk);
+    apb_write(REG_CTRL, ctrl_word(1'b0));
+    while (outstanding() > 0) @(posedge clk);
+    repeat (32) @(posedge clk);
+    final_checks();
+    finish_run();
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Outputs in reset
+  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid && !pready && !pslverr && !irq)
+  else fail("TVALID, PREADY, PSLVERR or irq high in reset");
+
+  // No wait states
+  assert property (@(posedge clk) disable iff (!rst_n) pready)
+  else fail("PREADY low out of reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_axis_tvalid, pready, irq}))
+  else fail("unknown value on TVALID, PREADY or irq");
+
+  // AXI4-Stream hold
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid)
+  else fail("TVALID dropped before TREADY");
+
+  assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready |=> $stable(
+      {m_axis_tdata, m_axis_tlast, m_axis_tuser, m_axis_tdest}
+  ))
+  else fail("TDATA, TLAST, TUSER or TDEST changed before TREADY");
+
+  // Stimulus reached
+  cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && m_axis_tlast ##1 m_axis_tvalid && m_axis_tuser);
+  cover property (@(posedge clk) m_axis_tvalid ##1 !rst_n);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tready && m_axis_tuser && m_axis_tdest);
+`endif
+
+endmodule
