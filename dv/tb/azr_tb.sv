@@ -688,7 +688,7 @@ module azr_tb;
   else fail("TVALID, PREADY, PSLVERR or irq high in reset");
 
   // No wait states
-  assert property (@(posedge clk) disable iff (!rst_n) pready)
+  assert property (@(posedge clk) rst_n |-> pready)
   else fail("PREADY low out of reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({m_axis_tvalid, pready, irq}))
