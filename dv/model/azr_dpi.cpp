@@ -70,12 +70,14 @@ enum : int {
 struct clock_entry {
   int  flags;
   long sample;
+  int  sector;
 };
 
 struct stream_state {
   std::unique_ptr<azr_channel> channel;
   std::vector<int8_t>          adc;
   std::vector<clock_entry>     clocks;
+  std::vector<long>            sector_first;
   size_t                       next  = 0;
   int                          lanes = 8;
   std::mt19937_64              ready_rng;
@@ -180,9 +182,9 @@ int azr_tb_stream_build(int lanes) {
 
   auto beat = [&](int flags) {
     while (valid_pct < 100.0 && uniform(shape) * 100.0 >= valid_pct)
-      stream.clocks.push_back({0, -1});
+      stream.clocks.push_back({0, -1, -1});
     long sample = static_cast<long>(ch.bits());
-    stream.clocks.push_back({kValid | flags, sample});
+    stream.clocks.push_back({kValid | flags, sample, -1});
     ch.append_random(lanes);
   };
 
@@ -190,6 +192,7 @@ int azr_tb_stream_build(int lanes) {
 
   for (long s = 0; s < setting("sectors"); ++s) {
     long first = static_cast<long>(ch.bits());
+    stream.sector_first.push_back(first);
     long beats = s == trunc_sector ? setting("trunc_beat") : sector_beats;
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
@@ -205,12 +208,12 @@ int azr_tb_stream_build(int lanes) {
       int flags = b == 0 ? kStart : 0;
       if (s == reset_sector && b == setting("reset_beat")) flags |= kReset;
       while (valid_pct < 100.0 && uniform(shape) * 100.0 >= valid_pct)
-        stream.clocks.push_back({0, -1});
-      stream.clocks.push_back({kValid | flags, static_cast<long>(ch.bits())});
+        stream.clocks.push_back({0, -1, static_cast<int>(s)});
+      stream.clocks.push_back({kValid | flags, static_cast<long>(ch.bits()), static_cast<int>(s)});
       ch.append_bits(codeword.data() + b * lanes, lanes);
     }
 
-    for (long c = 0; c < setting("gap_idle"); ++c) stream.clocks.push_back({0, -1});
+    for (long c = 0; c < setting("gap_idle"); ++c) stream.clocks.push_back({0, -1, -1});
     for (long b = 0; b < setting("gap_beats"); ++b) beat(0);
   }
 
@@ -242,6 +245,19 @@ int azr_tb_clock(uint32_t *adc) {
     }
   }
   return entry.flags | (stream.next >= stream.clocks.size() ? kFinish : 0);
+}
+
+// Sector of the clock last returned, -1 outside sectors
+int azr_tb_clock_sector(void) {
+  return stream.next == 0 ? -1 : stream.clocks[stream.next - 1].sector;
+}
+
+// Information bits 128 b to 128 b + 127 as written for a sector
+void azr_tb_written_beat(int sector, int b, uint32_t *beat) {
+  for (int w = 0; w < 4; ++w) beat[w] = 0;
+  long first = stream.sector_first.at(sector);
+  for (int i = 0; i < 128; ++i)
+    if (stream.channel->bit(first + 128L * b + i)) beat[i / 32] |= 1u << (i % 32);
 }
 
 // TREADY of the next clock

@@ -142,6 +142,7 @@ module azr_tb;
   longint         idle_clocks;
   int             errors;
   int             markers;
+  int             driven_sector;
 
   // Scoreboard, cleared by reset
   frame_e         frame_kind;
@@ -153,6 +154,8 @@ module azr_tb;
   int             next_seq;
   int             sector_frames;
   int             last_replayed;
+  int             frame_written;
+  int             written_sector     [int];
   bit     [127:0] replayed_status;
   int             llr_pending        [$];
   bit     [127:0] status_of          [int];
@@ -213,6 +216,7 @@ module azr_tb;
     count_overrun   = 0;
     llr_pending.delete();
     status_of.delete();
+    written_sector.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
@@ -273,6 +277,7 @@ module azr_tb;
 
     frame_status   = expected;
     status_of[seq] = m_axis_tdata;
+    frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
     sector_frames++;
     total_frames++;
     count_out[expected[13:12]]++;
@@ -320,6 +325,7 @@ module azr_tb;
 
   function automatic void data_beat();
     bit [127:0] expected;
+    bit [127:0] written;
     int         last_beat;
     bit         llr_wanted;
 
@@ -334,6 +340,14 @@ module azr_tb;
       mismatch(frame_seq, $sformatf(
                "%s beat %0d", frame_kind == FRAME_SECTOR ? "data" : "LLR", frame_beat), expected,
                m_axis_tdata);
+
+    // A clean or corrected sector must also give back the data written
+    if (frame_kind == FRAME_SECTOR && frame_written >= 0 &&
+        (frame_status[13:12] == OUT_CLEAN || frame_status[13:12] == OUT_CORRECTED)) begin
+      azr_tb_written_beat(frame_written, frame_beat, written);
+      if (m_axis_tdata !== written)
+        mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
+    end
     if (m_axis_tlast !== (frame_beat == last_beat))
       mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + 1),
                128'(frame_beat == last_beat), 128'(m_axis_tlast));
@@ -393,7 +407,10 @@ module azr_tb;
       // Samples
       if (rst_n && adc_valid) begin
         azr_m_push_beat(int'(adc_start), adc_data);
-        if (adc_start && enabled) markers++;
+        if (adc_start && enabled) begin
+          written_sector[markers] = driven_sector;
+          markers++;
+        end
       end
 
       // Register writes
@@ -422,6 +439,7 @@ module azr_tb;
 
       // Next beat and sink ready
       flags = 4'(azr_tb_clock(next_adc));
+      driven_sector = azr_tb_clock_sector();
       adc_valid     <= flags[0];
       adc_start     <= flags[1];
       adc_data      <= next_adc[ADC_BITS-1:0];

@@ -49,6 +49,12 @@ package azr_tb_dpi_pkg;
   import "DPI-C" function int azr_tb_reg_addr(input int index);
   import "DPI-C" function int azr_tb_reg_data(input int index);
   import "DPI-C" function int azr_tb_clock(output bit [47:0] adc);
+  import "DPI-C" function int azr_tb_clock_sector();
+  import "DPI-C" function void azr_tb_written_beat(
+    input int sector,
+    input int b,
+    output bit [127:0] beat
+  );
   import "DPI-C" function int azr_tb_ready();
   import "DPI-C" function void azr_tb_report();
 
