@@ -1,0 +1,87 @@
+// ============================================================================
+// azr_det_pkg.sv : detector widths, trellis types and engine records
+// ============================================================================
+
+package azr_det_pkg;
+
+  import azr_pkg::*;
+
+  // ==========================================================================
+  // Trellis
+  // ==========================================================================
+
+  localparam int STATES = 16;
+  localparam int BRANCHES = 32;
+  localparam int PATTERNS = 8;
+
+  // ==========================================================================
+  // Widths
+  // ==========================================================================
+
+  localparam int IDEAL_W = 12;  // ideal value c
+  localparam int Z_W = 10;  // filtered sample z_p
+  localparam int E_W = 8;  // clamped error
+  localparam int E_MAX = 255;
+  localparam int BM_W = 11;  // gamma with a priori
+  localparam int METRIC_W = 14;  // path metric
+  localparam int METRIC_MIN = -4600;
+  localparam int METRIC_MAX = 5750;
+  localparam int SUM_W = 16;  // alpha + gamma + beta
+  localparam int APP_W = 18;
+
+  // ==========================================================================
+  // Engine geometry
+  // ==========================================================================
+
+  localparam int RING = 6;  // window buffer words
+  localparam int RING_W = 3;
+  localparam int IDX_W = 6;  // lane in a word
+  localparam int WORD_W = WORD_IDX_W;  // word of a sector
+  localparam int WIN_W = 5;  // window of a segment
+  localparam int ENG_W = (E > 1) ? $clog2(E) : 1;
+  localparam int CTX = 2;  // jobs held per engine
+  localparam int ACCEPT_WIN = 4;  // windows left to take a job
+
+  // ==========================================================================
+  // Types
+  // ==========================================================================
+
+  typedef logic signed [METRIC_W-1:0] metric_t;
+  typedef metric_t [STATES-1:0] metric_vec_t;
+  typedef logic [BM_W-1:0] bm_t;
+  typedef bm_t [BRANCHES-1:0] bm_vec_t;
+  typedef logic signed [IDEAL_W-1:0] ideal_t;
+  typedef ideal_t [BRANCHES-1:0] ideal_vec_t;
+
+  // One position as seen by a branch metric unit
+  typedef struct packed {
+    logic signed [EQ_W-1:0]      y0;      // y_k
+    logic signed [EQ_W-1:0]      y1;      // y_(k-1)
+    logic signed [EQ_W-1:0]      y2;      // y_(k-2)
+    logic                        erased;
+    logic signed [LE_LDPC_W-1:0] la;
+  } pos_t;
+
+  // Recursion start for the first step of a run
+  typedef enum logic [1:0] {
+    INIT_HOLD = 2'd0,
+    INIT_ZERO = 2'd1,
+    INIT_ACQ  = 2'd2
+  } init_e;
+
+  // Segment geometry
+  function automatic logic [WORD_W-1:0] seg_first_word(input logic [SEG_W-1:0] seg);
+    logic [WORD_W-1:0] s;
+    s = WORD_W'(seg);
+    if (seg < SEG_W'(SHORT_SEGS)) begin
+      return (s << 4) + (s << 1);
+    end
+    return WORD_W'(SHORT_SEGS * SEG_SHORT / WORD_POS) + ((s - WORD_W'(SHORT_SEGS)) << 4) +
+        ((s - WORD_W'(SHORT_SEGS)) << 1) + (s - WORD_W'(SHORT_SEGS));
+  endfunction
+
+  function automatic logic [WIN_W-1:0] seg_windows(input logic [SEG_W-1:0] seg);
+    return (seg < SEG_W'(SHORT_SEGS)) ? WIN_W'(SEG_SHORT / WORD_POS) : WIN_W'(SEG_LONG / WORD_POS);
+  endfunction
+
+endpackage
