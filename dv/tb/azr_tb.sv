@@ -138,6 +138,7 @@ module azr_tb;
   bit             in_reset;
   bit             enabled;
   bit             apb_error_expected;
+  logic   [ 31:0] apb_read_data;
   longint         cycle;
   longint         idle_clocks;
   int             errors;
@@ -196,6 +197,10 @@ module azr_tb;
       );
   endfunction
 
+  function automatic logic [127:0] wide(input int value);
+    return 128'($unsigned(value));
+  endfunction
+
   function automatic logic [127:0] field_of(input logic [127:0] word, input int lo,
                                             input int width);
     return (word >> lo) & ((128'd1 << width) - 128'd1);
@@ -252,45 +257,44 @@ module azr_tb;
 
   // Status beat of a sector frame
   function automatic void status_beat();
-    bit [127:0] expected;
-    bit         status_only;
-    int         seq;
-    int         length_expected;
-    int         length_got;
+    bit   [127:0] expected;
+    bit           status_only;
+    int           seq;
+    int           length_expected;
+    int           length_got;
+    logic [127:0] field_expected;
+    logic [127:0] field_got;
 
     seq          = int'(m_axis_tdata[11:0]);
     frame_seq    = seq;
     frame_errors = 0;
-    if (seq != next_seq % 4096) mismatch(seq, "sequence", 128'(next_seq % 4096), 128'(seq));
+    if (seq != next_seq % 4096) mismatch(seq, "sequence", wide(next_seq % 4096), wide(seq));
     next_seq = seq + 1;
 
     replay(seq, m_axis_tdata);
     expected = replayed_status;
-    for (int f = 0; f < FIELDS; f++)
-    if (field_of(
-            m_axis_tdata, FIELD_LO[f], FIELD_W[f]
-        ) !== field_of(
-            expected, FIELD_LO[f], FIELD_W[f]
-        ))
-      mismatch(seq, FIELD_NAME[f], field_of(expected, FIELD_LO[f], FIELD_W[f]), field_of(
-               m_axis_tdata, FIELD_LO[f], FIELD_W[f]));
+    for (int f = 0; f < FIELDS; f++) begin
+      field_expected = field_of(expected, FIELD_LO[f], FIELD_W[f]);
+      field_got      = field_of(m_axis_tdata, FIELD_LO[f], FIELD_W[f]);
+      if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
+    end
 
     frame_status   = expected;
     status_of[seq] = m_axis_tdata;
     frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
     sector_frames++;
     total_frames++;
-    count_out[expected[13:12]]++;
+    count_out[azr_outcome_e'(expected[13:12])]++;
     total_outcome[expected[13:12]]++;
     total_reason[expected[16:14]]++;
-    if (expected[16:14] == RSN_TRUNCATED) count_truncated++;
-    if (expected[16:14] == RSN_OVERRUN) count_overrun++;
+    if (azr_reason_e'(expected[16:14]) == RSN_TRUNCATED) count_truncated++;
+    if (azr_reason_e'(expected[16:14]) == RSN_OVERRUN) count_overrun++;
 
-    status_only     = expected[13:12] == OUT_STATUS_ONLY;
+    status_only     = azr_outcome_e'(expected[13:12]) == OUT_STATUS_ONLY;
     length_expected = status_only ? 1 : DATA_BEATS + 1;
     length_got      = m_axis_tlast ? 1 : DATA_BEATS + 1;
     if (length_got != length_expected)
-      mismatch(seq, "frame length", 128'(length_expected), 128'(length_got));
+      mismatch(seq, "frame length", wide(length_expected), wide(length_got));
     if (m_axis_tlast) sector_summary();
     else begin
       frame_kind = FRAME_SECTOR;
@@ -311,13 +315,13 @@ module azr_tb;
     frame_beat   = 0;
     if (m_axis_tdata[127:12] !== '0) mismatch(seq, "LLR header", '0, m_axis_tdata);
     if (llr_pending.size() == 0) begin
-      mismatch(seq, "LLR frame without sector", '0, 128'(seq));
+      mismatch(seq, "LLR frame without sector", '0, wide(seq));
       return;
     end
-    if (llr_pending[0] != seq) mismatch(seq, "LLR sequence", 128'(llr_pending[0]), 128'(seq));
+    if (llr_pending[0] != seq) mismatch(seq, "LLR sequence", wide(llr_pending[0]), wide(seq));
     void'(llr_pending.pop_front());
     if (!status_of.exists(seq)) begin
-      mismatch(seq, "LLR frame before its sector frame", '0, 128'(seq));
+      mismatch(seq, "LLR frame before its sector frame", '0, wide(seq));
       return;
     end
     if (last_replayed != seq) replay(seq, status_of[seq]);
@@ -342,8 +346,11 @@ module azr_tb;
                m_axis_tdata);
 
     // A clean or corrected sector must also give back the data written
-    if (frame_kind == FRAME_SECTOR && frame_written >= 0 &&
-        (frame_status[13:12] == OUT_CLEAN || frame_status[13:12] == OUT_CORRECTED)) begin
+    if (frame_kind == FRAME_SECTOR && frame_written >= 0 && (outcome_of(
+            frame_status
+        ) == OUT_CLEAN || outcome_of(
+            frame_status
+        ) == OUT_CORRECTED)) begin
       azr_tb_written_beat(frame_written, frame_beat, written);
       if (m_axis_tdata !== written)
         mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
@@ -355,7 +362,7 @@ module azr_tb;
     if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
       if (frame_kind == FRAME_SECTOR) begin
         sector_summary();
-        llr_wanted = llr_mode == 2 || (llr_mode == 1 && frame_status[13:12] == OUT_FAILED);
+        llr_wanted = llr_mode == 2 || (llr_mode == 1 && azr_outcome_e'(frame_status[13:12]) == OUT_FAILED);
         if (llr_wanted) llr_pending.push_back(frame_seq);
       end else begin
         total_llr_frames++;
@@ -438,7 +445,7 @@ module azr_tb;
       end
 
       // Next beat and sink ready
-      flags = 4'(azr_tb_clock(next_adc));
+      flags = 4'($unsigned(azr_tb_clock(next_adc)));
       driven_sector = azr_tb_clock_sector();
       adc_valid     <= flags[0];
       adc_start     <= flags[1];
@@ -456,14 +463,15 @@ module azr_tb;
 
   // Each access starts on the clock edge it is called at, so back-to-back
   // calls keep PSEL high between accesses.
+  // PRDATA of the last access is left in apb_read_data.
   task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] data,
-                            input bit error_expected, output logic [31:0] read_data);
+                            input bit error_expected);
     apb_error_expected <= error_expected;
-    psel    <= 1'b1;
-    penable <= 1'b0;
-    pwrite  <= write;
-    paddr   <= addr;
-    pwdata  <= write ? data : 32'h0;
+    psel               <= 1'b1;
+    penable            <= 1'b0;
+    pwrite             <= write;
+    paddr              <= addr;
+    pwdata             <= write ? data : 32'h0;
     @(posedge clk);
     penable <= 1'b1;
     @(posedge clk);
@@ -476,22 +484,21 @@ module azr_tb;
            error_expected,
            pslverr
            ));
-    read_data = prdata;
+    apb_read_data = prdata;
     psel    <= 1'b0;
     penable <= 1'b0;
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input bit error_expected = 1'b0);
-    logic [31:0] unused;
-    apb_access(addr, 1'b1, data, error_expected, unused);
+    apb_access(addr, 1'b1, data, error_expected);
   endtask
 
   task automatic apb_expect(input logic [11:0] addr, input logic [31:0] expected,
                             input bit error_expected = 1'b0);
-    logic [31:0] got;
-    apb_access(addr, 1'b0, 32'h0, error_expected, got);
-    if (got !== expected) fail($sformatf("read %03h: expected %08h got %08h", addr, expected, got));
+    apb_access(addr, 1'b0, 32'h0, error_expected);
+    if (apb_read_data !== expected)
+      fail($sformatf("read %03h: expected %08h got %08h", addr, expected, apb_read_data));
   endtask
 
   // ==========================================================================
@@ -523,7 +530,7 @@ module azr_tb;
   // Locked configuration while enabled
   task automatic check_locked_registers();
     apb_write(REG_FIR0, 32'h0000_0040, 1'b1);
-    apb_expect(REG_FIR0, 32'(azr_tb_reg_data(0)));
+    apb_expect(REG_FIR0, $unsigned(azr_tb_reg_data(0)));
     apb_write(REG_CTRL, ctrl_word(1'b1) ^ 32'h2, 1'b1);
     apb_expect(REG_CTRL, ctrl_word(1'b1));
     apb_write(REG_CTRL, ctrl_word(1'b1));
@@ -535,7 +542,7 @@ module azr_tb;
     rst_n <= 1'b1;
     if (regcheck) check_reset_registers();
     for (int i = 0; i < azr_tb_reg_count(); i++)
-      apb_write(12'(azr_tb_reg_addr(i)), 32'(azr_tb_reg_data(i)));
+      apb_write(12'($unsigned(azr_tb_reg_addr(i))), $unsigned(azr_tb_reg_data(i)));
     apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
     apb_write(REG_CTRL, ctrl_word(1'b1));
     if (regcheck) check_locked_registers();
@@ -545,18 +552,19 @@ module azr_tb;
     logic [31:0] irq_status;
 
     apb_expect(REG_STATUS, 32'h0000_0001);
-    apb_expect(REG_CNT_IN, 32'(azr_m_sectors()));
-    apb_expect(REG_CNT_OUT, 32'(sector_frames));
-    apb_expect(REG_CNT_CLEAN, 32'(count_out[OUT_CLEAN]));
-    apb_expect(REG_CNT_CORRECTED, 32'(count_out[OUT_CORRECTED]));
-    apb_expect(REG_CNT_FAILED, 32'(count_out[OUT_FAILED]));
-    apb_expect(REG_CNT_TRUNCATED, 32'(count_truncated));
-    apb_expect(REG_CNT_OVERRUN, 32'(count_overrun));
+    apb_expect(REG_CNT_IN, $unsigned(azr_m_sectors()));
+    apb_expect(REG_CNT_OUT, $unsigned(sector_frames));
+    apb_expect(REG_CNT_CLEAN, $unsigned(count_out[OUT_CLEAN]));
+    apb_expect(REG_CNT_CORRECTED, $unsigned(count_out[OUT_CORRECTED]));
+    apb_expect(REG_CNT_FAILED, $unsigned(count_out[OUT_FAILED]));
+    apb_expect(REG_CNT_TRUNCATED, $unsigned(count_truncated));
+    apb_expect(REG_CNT_OVERRUN, $unsigned(count_overrun));
     apb_expect(REG_CNT_LOST, 32'h0);
     apb_expect(REG_ERROR, 32'h0);
 
     // Interrupt sources after the run, then cleared
-    apb_access(REG_IRQ_STATUS, 1'b0, 32'h0, 1'b0, irq_status);
+    apb_access(REG_IRQ_STATUS, 1'b0, 32'h0, 1'b0);
+    irq_status = apb_read_data;
     if (irq_status[0] !== (count_out[OUT_FAILED] > 0))
       fail($sformatf(
            "IRQ_STATUS.FAILED %0d with %0d failed frames", irq_status[0], count_out[OUT_FAILED]));
@@ -650,9 +658,10 @@ module azr_tb;
     // Settings
     if ($value$plusargs("case=%s", case_file))
       if (azr_tb_case_load(case_file) != 0) $fatal(1, "FAIL case file %s", case_file);
-    foreach (SETTING_NAME[i])
-    if ($value$plusargs({SETTING_NAME[i], "=%s"}, value))
-      void'(azr_tb_case_set(SETTING_NAME[i], value));
+    foreach (SETTING_NAME[i]) begin
+      if ($value$plusargs({SETTING_NAME[i], "=%s"}, value))
+        void'(azr_tb_case_set(SETTING_NAME[i], value));
+    end
     seed         = int'(azr_tb_case_get("seed"));
     llr_mode     = int'(azr_tb_case_get("llr_mode"));
     reset_clocks = int'(azr_tb_case_get("reset_clocks"));
