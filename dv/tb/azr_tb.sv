@@ -328,10 +328,11 @@ module azr_tb;
   endfunction
 
   function automatic void data_beat();
-    bit [127:0] expected;
-    bit [127:0] written;
-    int         last_beat;
-    bit         llr_wanted;
+    bit           [127:0] expected;
+    bit           [127:0] written;
+    azr_outcome_e         outcome;
+    int                   last_beat;
+    bit                   llr_wanted;
 
     last_beat = frame_kind == FRAME_SECTOR ? DATA_BEATS - 1 : LLR_BEATS - 1;
     if (m_axis_tdest !== frame_dest)
@@ -346,11 +347,9 @@ module azr_tb;
                m_axis_tdata);
 
     // A clean or corrected sector must also give back the data written
-    if (frame_kind == FRAME_SECTOR && frame_written >= 0 && (outcome_of(
-            frame_status
-        ) == OUT_CLEAN || outcome_of(
-            frame_status
-        ) == OUT_CORRECTED)) begin
+    outcome = azr_outcome_e'(frame_status[13:12]);
+    if (frame_kind == FRAME_SECTOR && frame_written >= 0 &&
+        (outcome == OUT_CLEAN || outcome == OUT_CORRECTED)) begin
       azr_tb_written_beat(frame_written, frame_beat, written);
       if (m_axis_tdata !== written)
         mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
