@@ -361,7 +361,7 @@ module azr_tb;
     if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
       if (frame_kind == FRAME_SECTOR) begin
         sector_summary();
-        llr_wanted = llr_mode == 2 || (llr_mode == 1 && azr_outcome_e'(frame_status[13:12]) == OUT_FAILED);
+        llr_wanted = llr_mode == 2 || (llr_mode == 1 && outcome == OUT_FAILED);
         if (llr_wanted) llr_pending.push_back(frame_seq);
       end else begin
         total_llr_frames++;
