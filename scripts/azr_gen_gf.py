@@ -1,0 +1,442 @@
+#!/usr/bin/env python3
+# ============================================================================
+# azr_gen_gf.py : GF(2^16) constants, BCH generator and log tables
+# ============================================================================
+
+import argparse
+import itertools
+import os
+import random
+import sys
+
+M = 16
+ORDER = (1 << M) - 1
+POLY = (1 << 16) | (1 << 12) | (1 << 3) | (1 << 1) | 1
+K_BITS = 33024
+DATA_META_BITS = 32992
+INFO_COLS = 129
+Z = 256
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(HERE)
+
+
+class CheckFailed(Exception):
+    pass
+
+
+def require(condition, message):
+    if not condition:
+        raise CheckFailed(message)
+
+
+# ----------------------------------------------------------------------------
+# Field arithmetic
+# ----------------------------------------------------------------------------
+
+def mul(a, b):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        b >>= 1
+        a <<= 1
+        if a >> M:
+            a ^= POLY
+    return product
+
+
+def build_tables():
+    exp = [0] * (2 * ORDER)
+    log = [-1] * (1 << M)
+    x = 1
+    for k in range(ORDER):
+        require(log[x] < 0, f"alpha^{k} repeats an earlier power, the polynomial is not primitive")
+        exp[k] = x
+        log[x] = k
+        x = mul(x, 2)
+    require(x == 1, "alpha^65535 is not 1")
+    for k in range(ORDER, 2 * ORDER):
+        exp[k] = exp[k - ORDER]
+    return exp, log
+
+
+def power(exp, k):
+    return exp[k % ORDER]
+
+
+# ----------------------------------------------------------------------------
+# Polynomials
+# ----------------------------------------------------------------------------
+
+def minimal_polynomial(exp, k):
+    """Coefficients over GF(2^16), lowest first, of the product over the coset of k."""
+    coset = []
+    e = k % ORDER
+    while e not in coset:
+        coset.append(e)
+        e = (2 * e) % ORDER
+    poly = [1]
+    for e in coset:
+        root = power(exp, e)
+        nxt = [0] * (len(poly) + 1)
+        for i, c in enumerate(poly):
+            nxt[i + 1] ^= c
+            nxt[i] ^= mul(c, root)
+        poly = nxt
+    require(all(c in (0, 1) for c in poly), f"minimal polynomial of alpha^{k} is not binary")
+    return sum(c << i for i, c in enumerate(poly)), len(coset)
+
+
+def clmul(a, b):
+    product = 0
+    while b:
+        if b & 1:
+            product ^= a
+        b >>= 1
+        a <<= 1
+    return product
+
+
+def evaluate(exp, poly, x):
+    acc = 0
+    for i in range(poly.bit_length() - 1, -1, -1):
+        acc = mul(acc, x) ^ ((poly >> i) & 1)
+    return acc
+
+
+def poly_mod(value, divisor):
+    degree = divisor.bit_length() - 1
+    while value.bit_length() - 1 >= degree:
+        value ^= divisor << (value.bit_length() - 1 - degree)
+    return value
+
+
+def matrix_columns(constant):
+    """Column k is the product of x^k and the constant."""
+    return [mul(1 << k, constant) for k in range(M)]
+
+
+def matrix_columns_power(exponent):
+    """Column k is (x^k)^exponent, for a linear power such as x^256."""
+    columns = []
+    for k in range(M):
+        value = 1
+        for _ in range(exponent):
+            value = mul(value, 1 << k)
+        columns.append(value)
+    return columns
+
+
+def mul_by_matrix(a, columns):
+    out = 0
+    for k in range(M):
+        if (a >> k) & 1:
+            out ^= columns[k]
+    return out
+
+
+# ----------------------------------------------------------------------------
+# Discrete logarithm
+# ----------------------------------------------------------------------------
+
+def gather(x, bits):
+    out = 0
+    for i, b in enumerate(bits):
+        out |= ((x >> b) & 1) << i
+    return out
+
+
+def index257(v, bits255, frob):
+    """Trace part v + v^256 by the subfield bits, and one bit telling v from 1/v."""
+    trace = mul_by_matrix(v, frob) ^ v
+    select = (trace & -trace).bit_length() - 1 if trace else 0
+    return gather(trace, bits255) | (((v >> select) & 1) << len(bits255))
+
+
+def find_projection(elements, width_min):
+    for width in range(width_min, M + 1):
+        for bits in itertools.combinations(range(M), width):
+            images = {gather(x, bits) for x in elements}
+            if len(images) == len(elements):
+                return list(bits)
+    raise CheckFailed("no bit projection is injective")
+
+
+# ----------------------------------------------------------------------------
+# Output
+# ----------------------------------------------------------------------------
+
+def sv_hex(values, digits, width, indent, per_line):
+    lines = []
+    for i in range(0, len(values), per_line):
+        lines.append(indent + ", ".join(f"{width}'h{v:0{digits}X}" for v in values[i:i + per_line]))
+    return ",\n".join(lines)
+
+
+def write_sv(path, c):
+    t = []
+    t.append("// " + "=" * 76)
+    t.append("// azr_gf_pkg.sv : GF(2^16) arithmetic, BCH and logarithm constants")
+    t.append("// " + "=" * 76)
+    t.append("// Generated by scripts/azr_gen_gf.py. Do not edit.")
+    t.append("")
+    t.append("package azr_gf_pkg;")
+    t.append("")
+    t.append("  // The formatter would put every table value on a line of its own.")
+    t.append("  // verilog_format: off")
+    t.append("")
+    t.append("  // " + "=" * 74)
+    t.append("  // Field and code")
+    t.append("  // " + "=" * 74)
+    t.append("")
+    t.append("  localparam int          GF_M     = 16;")
+    t.append(f"  localparam logic [16:0] GF_POLY  = 17'h{POLY:05X};")
+    t.append(f"  localparam logic [16:0] BCH_M1   = 17'h{c['m1']:05X};")
+    t.append(f"  localparam logic [16:0] BCH_M3   = 17'h{c['m3']:05X};")
+    t.append(f"  localparam logic [32:0] BCH_GEN  = 33'h{c['gen']:09X};")
+    t.append("")
+    t.append("  // Column k of a constant multiplier is the product of x^k and the constant")
+    t.append("  typedef logic [GF_M-1:0] azr_gf_matrix_t[GF_M];")
+    t.append("")
+    t.append("  localparam azr_gf_matrix_t MUL_A256 = '{")
+    t.append(sv_hex(c["a256"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("  localparam azr_gf_matrix_t MUL_A768 = '{")
+    t.append(sv_hex(c["a768"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("")
+    t.append("  // " + "=" * 74)
+    t.append("  // Syndrome lanes")
+    t.append("  // " + "=" * 74)
+    t.append("")
+    t.append("  // Lane i of a block column weighs alpha^(255-i) for s1 and alpha^(3(255-i))")
+    t.append("  // for s3. Columns enter in ascending order, and the running sums are")
+    t.append("  // multiplied by alpha^256 and alpha^768 before each one is added.")
+    t.append("  localparam logic [GF_M-1:0] S1_LANE[256] = '{")
+    t.append(sv_hex(c["s1_lane"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("  localparam logic [GF_M-1:0] S3_LANE[256] = '{")
+    t.append(sv_hex(c["s3_lane"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("")
+    t.append("  // " + "=" * 74)
+    t.append("  // Discrete logarithm")
+    t.append("  // " + "=" * 74)
+    t.append("")
+    t.append("  // For x != 0, u = x^257 lies in GF(2^8)* and v = x^255 in the subgroup of")
+    t.append("  // order 257. LOG255_TABLE, indexed by the listed bits of u, gives")
+    t.append("  // a = log(x) mod 255. LOG257_TABLE gives b = log(x) mod 257 and is indexed")
+    t.append("  // by those bits of t = v + v^256 with bit 8 set to v[k], k being the lowest")
+    t.append("  // set bit of t (0 when t is 0). The extra bit tells v from 1/v = v^256,")
+    t.append("  // which share t, because no set of up to 12 bits of v separates the")
+    t.append("  // subgroup. Then")
+    t.append("  // log(x) = a + 255 * (((b - a) * LOG_GARNER) mod 257), or equivalently")
+    t.append("  // (a * LOG_CRT_255 + b * LOG_CRT_257) mod 65535.")
+    w255 = len(c["bits255"])
+    t.append(f"  localparam int LOG255_IDX_W = {w255};")
+    t.append(f"  localparam int LOG257_IDX_W = {w255 + 1};")
+    t.append("  localparam int LOG_GARNER   = 128;")
+    t.append("  localparam int LOG_CRT_255  = 32896;")
+    t.append("  localparam int LOG_CRT_257  = 32640;")
+    t.append("")
+    t.append("  localparam int LOG255_BITS[LOG255_IDX_W] = '{"
+             + ", ".join(str(b) for b in c["bits255"]) + "};")
+    t.append("")
+    t.append("  // Column k is (x^k)^256, so the product with a vector is its 256th power")
+    t.append("  localparam azr_gf_matrix_t FROB256 = '{")
+    t.append(sv_hex(c["frob"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("")
+    t.append("  localparam logic [7:0] LOG255_TABLE[2**LOG255_IDX_W] = '{")
+    t.append(sv_hex(c["log255"], 2, 8, "    ", 12))
+    t.append("  };")
+    t.append("  localparam logic [8:0] LOG257_TABLE[2**LOG257_IDX_W] = '{")
+    t.append(sv_hex(c["log257"], 3, 9, "    ", 12))
+    t.append("  };")
+    t.append("")
+    t.append("  // verilog_format: on")
+    t.append("")
+    t.append("  // " + "=" * 74)
+    t.append("  // Functions")
+    t.append("  // " + "=" * 74)
+    t.append("")
+    t.append("  function automatic logic [GF_M-1:0] gf_mul(input logic [GF_M-1:0] a, input logic [GF_M-1:0] b);")
+    t.append("    logic [GF_M-1:0] product;")
+    t.append("    logic [GF_M-1:0] shifted;")
+    t.append("    product = '0;")
+    t.append("    shifted = a;")
+    t.append("    for (int i = 0; i < GF_M; i++) begin")
+    t.append("      if (b[i]) product = product ^ shifted;")
+    t.append("      shifted = {shifted[GF_M-2:0], 1'b0} ^ (shifted[GF_M-1] ? GF_POLY[GF_M-1:0] : '0);")
+    t.append("    end")
+    t.append("    return product;")
+    t.append("  endfunction")
+    t.append("")
+    t.append("  function automatic logic [GF_M-1:0] gf_mul_const(input logic [GF_M-1:0] a,")
+    t.append("                                                   input azr_gf_matrix_t m);")
+    t.append("    logic [GF_M-1:0] product;")
+    t.append("    product = '0;")
+    t.append("    for (int k = 0; k < GF_M; k++) begin")
+    t.append("      if (a[k]) product = product ^ m[k];")
+    t.append("    end")
+    t.append("    return product;")
+    t.append("  endfunction")
+    t.append("")
+    t.append("  function automatic logic [LOG255_IDX_W-1:0] log255_index(input logic [GF_M-1:0] u);")
+    t.append("    logic [LOG255_IDX_W-1:0] index;")
+    t.append("    for (int i = 0; i < LOG255_IDX_W; i++) index[i] = u[LOG255_BITS[i]];")
+    t.append("    return index;")
+    t.append("  endfunction")
+    t.append("")
+    t.append("  function automatic logic [LOG257_IDX_W-1:0] log257_index(input logic [GF_M-1:0] v);")
+    t.append("    logic [GF_M-1:0] trace;")
+    t.append("    logic            select;")
+    t.append("    logic            found;")
+    t.append("    trace  = v ^ gf_mul_const(v, FROB256);")
+    t.append("    select = v[0];")
+    t.append("    found  = 1'b0;")
+    t.append("    for (int k = 0; k < GF_M; k++) begin")
+    t.append("      if (trace[k] && !found) begin")
+    t.append("        select = v[k];")
+    t.append("        found  = 1'b1;")
+    t.append("      end")
+    t.append("    end")
+    t.append("    return {select, log255_index(trace)};")
+    t.append("  endfunction")
+    t.append("")
+    t.append("endpackage")
+    t.append("")
+    with open(path, "w") as f:
+        f.write("\n".join(t))
+
+
+# ----------------------------------------------------------------------------
+# Main
+# ----------------------------------------------------------------------------
+
+def main():
+    parser = argparse.ArgumentParser(description="Generate and verify the GF(2^16) package.")
+    parser.add_argument("--sv", default=os.path.join(ROOT, "rtl", "azr_gf_pkg.sv"))
+    args = parser.parse_args()
+
+    try:
+        exp, log = build_tables()
+        print("x^16 + x^12 + x^3 + x + 1 is primitive: alpha = x has order 65,535")
+
+        # BCH generator
+        m1, size1 = minimal_polynomial(exp, 1)
+        m3, size3 = minimal_polynomial(exp, 3)
+        require(m1 == POLY, "m1 differs from the field polynomial")
+        require(size1 == 16 and size3 == 16, "a cyclotomic coset is not of size 16")
+        require(evaluate(exp, m1, power(exp, 1)) == 0, "m1(alpha) != 0")
+        require(evaluate(exp, m3, power(exp, 3)) == 0, "m3(alpha^3) != 0")
+        gen = clmul(m1, m3)
+        require(gen.bit_length() - 1 == 32, "generator degree is not 32")
+        require(evaluate(exp, gen, power(exp, 1)) == 0 and evaluate(exp, gen, power(exp, 3)) == 0,
+                "generator does not vanish at alpha and alpha^3")
+        print(f"m1 = 0x{m1:05X}, m3 = 0x{m3:05X}, generator = 0x{gen:09X} (degree 32)")
+
+        # syndrome lanes and constant multipliers
+        s1_lane = [power(exp, 255 - i) for i in range(Z)]
+        s3_lane = [power(exp, 3 * (255 - i)) for i in range(Z)]
+        a256 = matrix_columns(power(exp, 256))
+        a768 = matrix_columns(power(exp, 768))
+        for x in range(1 << M):
+            require(mul_by_matrix(x, a256) == mul(x, power(exp, 256)), "alpha^256 matrix wrong")
+            require(mul_by_matrix(x, a768) == mul(x, power(exp, 768)), "alpha^768 matrix wrong")
+        print("constant multipliers by alpha^256 and alpha^768 checked for every input")
+
+        rng = random.Random(2024)
+        for trial in range(4):
+            if trial < 2:
+                word = [rng.getrandbits(1) for _ in range(K_BITS)]
+            else:
+                # systematic encoding: data as x^33023 .. x^32, remainder below
+                data = [rng.getrandbits(1) for _ in range(DATA_META_BITS)]
+                value = 0
+                for bit in data:
+                    value = (value << 1) | bit
+                remainder = poly_mod(value << 32, gen)
+                word = data + [(remainder >> (31 - i)) & 1 for i in range(32)]
+            direct1 = 0
+            direct3 = 0
+            for j, bit in enumerate(word):
+                if bit:
+                    direct1 ^= power(exp, K_BITS - 1 - j)
+                    direct3 ^= power(exp, 3 * (K_BITS - 1 - j))
+            horner1 = 0
+            horner3 = 0
+            for col in range(INFO_COLS):
+                horner1 = mul_by_matrix(horner1, a256)
+                horner3 = mul_by_matrix(horner3, a768)
+                for i in range(Z):
+                    if word[Z * col + i]:
+                        horner1 ^= s1_lane[i]
+                        horner3 ^= s3_lane[i]
+            require(horner1 == direct1 and horner3 == direct3, "lane syndromes differ from direct sums")
+            if trial >= 2:
+                require(direct1 == 0 and direct3 == 0, "encoded word has a nonzero syndrome")
+        print("column-serial syndromes match direct sums, encoded words have zero syndromes")
+
+        # logarithm subgroups and projections
+        sub255 = sorted({power(exp, 257 * k) for k in range(255)})
+        sub257 = sorted({power(exp, 255 * k) for k in range(257)})
+        require(len(sub255) == 255 and len(sub257) == 257, "subgroup sizes wrong")
+        bits255 = find_projection(sub255, 8)
+        print(f"log index bits of the order-255 subgroup: {bits255}")
+        # No set of up to 12 bits separates the order-257 subgroup, so its index
+        # is built from v + 1/v = v + v^256 and one bit telling v from 1/v.
+        for width in range(9, 13):
+            for bits in itertools.combinations(range(M), width):
+                require(len({gather(v, bits) for v in sub257}) < len(sub257),
+                        "a bit subset separates the order-257 subgroup")
+        frob = matrix_columns_power(256)
+        for x in range(1, 1 << M):
+            require(mul_by_matrix(x, frob) == power(exp, 256 * log[x]), "x^256 matrix wrong")
+        indices = {index257(v, bits255, frob) for v in sub257}
+        require(len(indices) == len(sub257), "order-257 index is not injective")
+        print("order-257 index: 8 subfield bits of v + v^256 and one bit of v, injective")
+        log255 = [0] * (1 << len(bits255))
+        log257 = [0] * (1 << (len(bits255) + 1))
+        for u in sub255:
+            log255[gather(u, bits255)] = log[u] // 257
+        for v in sub257:
+            log257[index257(v, bits255, frob)] = log[v] // 255
+
+        for x in range(1, 1 << M):
+            u = power(exp, 257 * log[x])
+            v = power(exp, 255 * log[x])
+            a = log255[gather(u, bits255)]
+            b = log257[index257(v, bits255, frob)]
+            garner = a + 255 * (((b - a) * 128) % 257)
+            crt = (a * 32896 + b * 32640) % ORDER
+            require(garner == log[x] and crt == log[x], f"logarithm of 0x{x:04X} wrong")
+        # the powers above come from the log table; check them by multiplication too
+        for x in rng.sample(range(1, 1 << M), 512):
+            u = 1
+            v = 1
+            for _ in range(257):
+                u = mul(u, x)
+            for _ in range(255):
+                v = mul(v, x)
+            require(u == power(exp, 257 * log[x]) and v == power(exp, 255 * log[x]),
+                    "x^257 or x^255 differs from the log table")
+        print("discrete logarithm checked for all 65,535 nonzero elements")
+
+        constants = {
+            "m1": m1, "m3": m3, "gen": gen, "a256": a256, "a768": a768,
+            "s1_lane": s1_lane, "s3_lane": s3_lane, "bits255": bits255, "frob": frob,
+            "log255": log255, "log257": log257,
+        }
+        write_sv(args.sv, constants)
+        print(f"wrote {args.sv}")
+    except CheckFailed as failure:
+        print(f"FAILED: {failure}", file=sys.stderr)
+        return 1
+    print("all GF checks passed")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
