@@ -1,0 +1,352 @@
+// ============================================================================
+// azr_ldpc_pmem.sv : banked posterior memory with write buffer
+// ============================================================================
+
+module azr_ldpc_pmem
+  import azr_pkg::*;
+#(
+    parameter  int NSLOT  = 2,
+    parameter  int NWB    = 8,
+    localparam int NBANK  = 4 * NSLOT,
+    localparam int BANK_W = $clog2(NBANK),
+    localparam int WORD_W = Z * POST_W,
+    localparam int WB_W   = $clog2(NWB + 1)
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    // Columns that may be read this clock, banks kept free of writes
+    input  logic [NSLOT-1:0]             resv_valid,
+    input  logic [NSLOT-1:0][ COL_W-1:0] resv_col,
+    // Reads, data one clock later
+    input  logic [NSLOT-1:0]             rd_valid,
+    input  logic [NSLOT-1:0][ COL_W-1:0] rd_col,
+    output logic [NSLOT-1:0][WORD_W-1:0] rd_data,
+    // Updates
+    input  logic [NSLOT-1:0]             wr_valid,
+    input  logic [NSLOT-1:0][ COL_W-1:0] wr_col,
+    input  logic [NSLOT-1:0][WORD_W-1:0] wr_data,
+    output logic [ WB_W-1:0]             wb_used
+);
+
+  localparam int NUM_COLS = BLOCK_COLS;
+  localparam int NUM_CIRC = azr_ldpc_code_pkg::NUM_CIRC;
+
+  // ==========================================================================
+  // Bank map
+  // ==========================================================================
+
+  // The columns read together in one clock are coloured into different banks,
+  // greedily, with the least loaded allowed bank taken. Every column meets at
+  // most four partners, so NBANK >= 5 always succeeds and four banks suffice
+  // for one read per clock.
+
+  typedef logic [NUM_COLS-1:0][BANK_W-1:0] bank_map_t;
+  typedef logic [NUM_COLS-1:0][7:0] addr_map_t;
+
+  function automatic bank_map_t build_bank_map();
+    bank_map_t map;
+    int        partner [NUM_COLS*4];
+    int        partners[  NUM_COLS];
+    int        count   [     NBANK];
+    for (int c = 0; c < NUM_COLS; c++) begin
+      partners[c] = 0;
+    end
+    for (int b = 0; b < NBANK; b++) begin
+      count[b] = 0;
+    end
+    if (NSLOT > 1) begin
+      for (int g = 0; g < NUM_CIRC; g += 2) begin
+        int c0;
+        int c1;
+        c0 = azr_ldpc_code_pkg::CIRC_COL[g];
+        c1 = azr_ldpc_code_pkg::CIRC_COL[g+1];
+        partner[c0*4+partners[c0]] = c1;
+        partner[c1*4+partners[c1]] = c0;
+        partners[c0]++;
+        partners[c1]++;
+      end
+    end
+    map = '0;
+    for (int c = 0; c < NUM_COLS; c++) begin
+      logic [NBANK-1:0] forbid;
+      int               best;
+      forbid = '0;
+      for (int n = 0; n < partners[c]; n++) begin
+        if (partner[c*4+n] < c) begin
+          forbid[map[partner[c*4+n]]] = 1'b1;
+        end
+      end
+      best = -1;
+      for (int b = 0; b < NBANK; b++) begin
+        if (!forbid[b] && ((best < 0) || (count[b] < count[best]))) begin
+          best = b;
+        end
+      end
+      map[c] = BANK_W'(best);
+      count[best]++;
+    end
+    return map;
+  endfunction
+
+  function automatic addr_map_t build_addr_map(bank_map_t map);
+    addr_map_t addr;
+    int        count[NBANK];
+    for (int b = 0; b < NBANK; b++) begin
+      count[b] = 0;
+    end
+    for (int c = 0; c < NUM_COLS; c++) begin
+      addr[c] = 8'(count[map[c]]);
+      count[map[c]]++;
+    end
+    return addr;
+  endfunction
+
+  function automatic int map_depth(bank_map_t map);
+    int count [NBANK];
+    int depth;
+    depth = 0;
+    for (int b = 0; b < NBANK; b++) begin
+      count[b] = 0;
+    end
+    for (int c = 0; c < NUM_COLS; c++) begin
+      count[map[c]]++;
+      if (count[map[c]] > depth) begin
+        depth = count[map[c]];
+      end
+    end
+    return depth;
+  endfunction
+
+  localparam bank_map_t BANK_MAP = build_bank_map();
+  localparam addr_map_t ADDR_MAP = build_addr_map(BANK_MAP);
+  localparam int DEPTH = map_depth(BANK_MAP);
+  localparam int ADDR_W = $clog2(DEPTH);
+
+  // ==========================================================================
+  // Write buffer
+  // ==========================================================================
+
+  logic [  NWB-1:0]             ent_valid;
+  logic [  NWB-1:0][ COL_W-1:0] ent_col;
+  logic [  NWB-1:0][BANK_W-1:0] ent_bank;
+  logic [  NWB-1:0][WORD_W-1:0] ent_data;
+  logic [NBANK-1:0]             resv;
+  logic [NBANK-1:0][   NWB-1:0] retire_sel;
+  logic [  NWB-1:0]             retire;
+
+  always_comb begin
+    resv = '0;
+    for (int s = 0; s < NSLOT; s++) begin
+      if (resv_valid[s]) begin
+        resv[BANK_MAP[resv_col[s]]] = 1'b1;
+      end
+    end
+  end
+
+  // Retire, oldest-index first per free bank
+  always_comb begin
+    retire = '0;
+    for (int b = 0; b < NBANK; b++) begin
+      logic taken;
+      taken = resv[b];
+      retire_sel[b] = '0;
+      for (int e = 0; e < NWB; e++) begin
+        if (!taken && ent_valid[e] && (ent_bank[e] == BANK_W'(b))) begin
+          retire_sel[b][e] = 1'b1;
+          taken = 1'b1;
+        end
+      end
+      retire = retire | retire_sel[b];
+    end
+  end
+
+  // Insert, merging into an entry of the same column
+  logic [NSLOT-1:0][NWB-1:0] ins_sel;
+
+  always_comb begin
+    logic [NWB-1:0] free;
+    free = ~ent_valid;
+    for (int s = 0; s < NSLOT; s++) begin
+      logic [NWB-1:0] same;
+      ins_sel[s] = '0;
+      same = '0;
+      for (int e = 0; e < NWB; e++) begin
+        same[e] = ent_valid[e] && (ent_col[e] == wr_col[s]);
+      end
+      if (wr_valid[s]) begin
+        if (|same) begin
+          ins_sel[s] = same;
+        end else begin
+          for (int e = 0; e < NWB; e++) begin
+            if (free[e] && (ins_sel[s] == '0)) begin
+              ins_sel[s][e] = 1'b1;
+            end
+          end
+          free = free & ~ins_sel[s];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_valid <= '0;
+    end else begin
+      logic [NWB-1:0] inserted;
+      inserted = '0;
+      for (int s = 0; s < NSLOT; s++) begin
+        inserted = inserted | ins_sel[s];
+      end
+      ent_valid <= (ent_valid & ~retire) | inserted;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSLOT; s++) begin
+      for (int e = 0; e < NWB; e++) begin
+        if (ins_sel[s][e]) begin
+          ent_col[e]  <= wr_col[s];
+          ent_bank[e] <= BANK_MAP[wr_col[s]];
+          ent_data[e] <= wr_data[s];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    wb_used = '0;
+    for (int e = 0; e < NWB; e++) begin
+      wb_used = wb_used + WB_W'(ent_valid[e]);
+    end
+  end
+
+  // ==========================================================================
+  // Banks
+  // ==========================================================================
+
+  logic [NBANK-1:0][WORD_W-1:0] bank_rdata;
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank
+    logic              ram_re;
+    logic              ram_we;
+    logic [ADDR_W-1:0] ram_addr;
+    logic [WORD_W-1:0] ram_wdata;
+
+    always_comb begin
+      ram_re    = 1'b0;
+      ram_we    = 1'b0;
+      ram_addr  = '0;
+      ram_wdata = '0;
+      for (int e = 0; e < NWB; e++) begin
+        if (retire_sel[b][e]) begin
+          ram_we    = 1'b1;
+          ram_addr  = ADDR_W'(ADDR_MAP[ent_col[e]]);
+          ram_wdata = ent_data[e];
+        end
+      end
+      for (int s = 0; s < NSLOT; s++) begin
+        if (rd_valid[s] && (BANK_MAP[rd_col[s]] == BANK_W'(b))) begin
+          ram_re   = 1'b1;
+          ram_addr = ADDR_W'(ADDR_MAP[rd_col[s]]);
+        end
+      end
+    end
+
+    azr_ram_sp #(
+        .DEPTH(DEPTH),
+        .WIDTH(WORD_W)
+    ) u_ram (
+        .clk  (clk),
+        .en   (ram_re || ram_we),
+        .we   (ram_we),
+        .addr (ram_addr),
+        .wdata(ram_wdata),
+        .rdata(bank_rdata[b])
+    );
+  end
+
+  // ==========================================================================
+  // Read data and bypass
+  // ==========================================================================
+
+  logic [NSLOT-1:0][BANK_W-1:0] rd_bank_q;
+  logic [NSLOT-1:0]             byp_q;
+  logic [NSLOT-1:0][WORD_W-1:0] byp_data_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_bank_q <= '0;
+      byp_q     <= '0;
+    end else begin
+      for (int s = 0; s < NSLOT; s++) begin
+        logic hit;
+        hit = 1'b0;
+        for (int e = 0; e < NWB; e++) begin
+          hit = hit || (ent_valid[e] && (ent_col[e] == rd_col[s]));
+        end
+        if (rd_valid[s]) begin
+          rd_bank_q[s] <= BANK_MAP[rd_col[s]];
+          byp_q[s]     <= hit;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < NSLOT; s++) begin
+      for (int e = 0; e < NWB; e++) begin
+        if (rd_valid[s] && ent_valid[e] && (ent_col[e] == rd_col[s])) begin
+          byp_data_q[s] <= ent_data[e];
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int s = 0; s < NSLOT; s++) begin
+      rd_data[s] = byp_q[s] ? byp_data_q[s] : bank_rdata[rd_bank_q[s]];
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  for (genvar s = 0; s < NSLOT; s++) begin : g_slot_checks
+    a_read_reserved :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> resv[BANK_MAP[rd_col[s]]])
+    else $error("azr_ldpc_pmem: read of column %0d on a bank not reserved", rd_col[s]);
+
+    a_insert_room :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[s] |-> (|ins_sel[s]))
+    else $error("azr_ldpc_pmem: write buffer overflow, column %0d", wr_col[s]);
+
+    a_rd_col_range :
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> (int'(rd_col[s]) < NUM_COLS))
+    else $error("azr_ldpc_pmem: read column out of range");
+
+    a_wr_col_range :
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[s] |-> (int'(wr_col[s]) < NUM_COLS))
+    else $error("azr_ldpc_pmem: write column out of range");
+  end
+
+  if (NSLOT > 1) begin : g_pair_checks
+    a_read_banks_differ :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (&rd_valid) |-> (BANK_MAP[rd_col[0]] != BANK_MAP[rd_col[1]]))
+    else $error("azr_ldpc_pmem: two reads of bank %0d in one clock", BANK_MAP[rd_col[0]]);
+
+    a_write_cols_differ :
+    assert property (@(posedge clk) disable iff (!rst_n) (&wr_valid) |-> (wr_col[0] != wr_col[1]))
+    else $error("azr_ldpc_pmem: one column written twice in one clock");
+  end
+
+  for (genvar b = 0; b < NBANK; b++) begin : g_bank_checks
+    a_one_access_per_bank :
+    assert property (@(posedge clk) disable iff (!rst_n) !(g_bank[b].ram_re && g_bank[b].ram_we))
+    else $error("azr_ldpc_pmem: bank %0d read and written in one clock", b);
+  end
+`endif
+
+endmodule

@@ -1,0 +1,94 @@
+// ============================================================================
+// azr_ldpc_qstore.sv : Q messages held from read to write-back
+// ============================================================================
+
+module azr_ldpc_qstore #(
+    parameter  int NSLOT  = 2,
+    parameter  int DEPTH  = 19,
+    parameter  int WIDTH  = 3072,
+    localparam int NBUF   = 3,
+    localparam int BUF_W  = 2,
+    localparam int ADDR_W = $clog2(DEPTH)
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic [ NSLOT-1:0]            wr_valid,
+    input  logic [ BUF_W-1:0]            wr_buf,
+    input  logic [ADDR_W-1:0]            wr_addr,
+    input  logic [ NSLOT-1:0][WIDTH-1:0] wr_data,
+    input  logic                         rd_valid,
+    input  logic [ BUF_W-1:0]            rd_buf,
+    input  logic [ADDR_W-1:0]            rd_addr,
+    output logic [ NSLOT-1:0][WIDTH-1:0] rd_data
+);
+
+  // One buffer per layer in flight, three layers deep, so the write of one
+  // layer and the read of an older one never meet in a RAM.
+
+  // ==========================================================================
+  // Buffers
+  // ==========================================================================
+
+  logic [ NBUF-1:0][NSLOT-1:0][WIDTH-1:0] ram_rdata;
+  logic [BUF_W-1:0]                       rd_buf_q;
+
+  for (genvar b = 0; b < NBUF; b++) begin : g_buf
+    for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+      logic              ram_we;
+      logic              ram_re;
+      logic [ADDR_W-1:0] ram_addr;
+
+      assign ram_we   = wr_valid[s] && (wr_buf == BUF_W'(b));
+      assign ram_re   = rd_valid && (rd_buf == BUF_W'(b));
+      assign ram_addr = ram_we ? wr_addr : rd_addr;
+
+      azr_ram_sp #(
+          .DEPTH(DEPTH),
+          .WIDTH(WIDTH)
+      ) u_ram (
+          .clk  (clk),
+          .en   (ram_we || ram_re),
+          .we   (ram_we),
+          .addr (ram_addr),
+          .wdata(wr_data[s]),
+          .rdata(ram_rdata[b][s])
+      );
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_buf_q <= '0;
+    end else if (rd_valid) begin
+      rd_buf_q <= rd_buf;
+    end
+  end
+
+  always_comb begin
+    rd_data = ram_rdata[0];
+    for (int b = 1; b < NBUF; b++) begin
+      if (rd_buf_q == BUF_W'(b)) begin
+        rd_data = ram_rdata[b];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_no_port_clash :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_valid && (|wr_valid)) |-> (rd_buf != wr_buf))
+  else $error("azr_ldpc_qstore: read and write of buffer %0d in one clock", rd_buf);
+
+  a_wr_buf_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (|wr_valid) |-> (int'(wr_buf) < NBUF))
+  else $error("azr_ldpc_qstore: write buffer index out of range");
+
+  a_rd_buf_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (int'(rd_buf) < NBUF))
+  else $error("azr_ldpc_qstore: read buffer index out of range");
+`endif
+
+endmodule
