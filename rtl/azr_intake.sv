@@ -166,8 +166,9 @@ module azr_intake
   // Sample array write
   // ==========================================================================
 
-  // The array is taken from smp_sel while the sector's first word completes,
-  // which is at least 64 / P clocks after the marker.
+  // smp_sel is sampled in the clock in which the first word completes, one
+  // clock before its write. The scheduler's answer to the marker is present
+  // by then.
   logic                          wr_valid_q;
   logic                          done_q;
   azr_smp_addr_t                 wr_addr_q;

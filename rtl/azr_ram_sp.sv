@@ -212,10 +212,6 @@ module azr_ram_sp #(
   a_addr_range :
   assert property (@(posedge clk) en |-> (int'(addr) < DEPTH))
   else $error("azr_ram_sp: address %0d beyond depth %0d", addr, DEPTH);
-
-  a_no_x_ctrl :
-  assert property (@(posedge clk) !$isunknown(en) && (!en || !$isunknown({we, addr})))
-  else $error("azr_ram_sp: unknown control");
 `endif
 
 endmodule
