@@ -90,7 +90,8 @@ the end of a sector and before the next marker belong to no sector and are
 not stored.
 
 A marker is accepted only while ``CTRL.ENABLE`` is set. A marker that is
-not accepted is ignored, and the samples after it belong to no sector.
+not accepted has no effect. A sector being received continues to its end,
+and when none is, the samples after the marker belong to no sector.
 
 3.2 Truncation
 --------------
