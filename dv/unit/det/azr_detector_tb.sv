@@ -1,0 +1,610 @@
+// ============================================================================
+// azr_detector_tb.sv : detector testbench against the reference model
+// ============================================================================
+
+// The scoreboard updates its own state with blocking assignments in the
+// clock processes, reads reset as data, and keeps its random source class
+// in this file.
+/* verilator lint_off BLKSEQ */
+/* verilator lint_off SYNCASYNCNET */
+/* verilator lint_off DECLFILENAME */
+/* verilator lint_off UNUSEDSIGNAL */
+
+module azr_detector_tb;
+
+  import azr_pkg::*;
+
+  import "DPI-C" function void azr_m_reset(input int small_build);
+  import "DPI-C" function void azr_m_apb_write(
+    input int addr,
+    input int data
+  );
+  import "DPI-C" function void azr_u_det_set(
+    input int k,
+    input int y,
+    input int erased,
+    input int la
+  );
+  import "DPI-C" function void azr_u_det_segment(input int seg);
+  import "DPI-C" function int azr_u_det_le(input int k);
+
+  localparam int ADDR_TARGET = 'h030;
+  localparam int ADDR_NP = 'h040;
+  localparam int TIMEOUT = 40000;
+
+  // ==========================================================================
+  // Random source
+  // ==========================================================================
+
+  class azr_det_rng;
+    int unsigned state;
+
+    function new(int unsigned seed);
+      state = (seed == 0) ? 32'h1234_5678 : seed;
+    endfunction
+
+    function int unsigned next();
+      state = state ^ (state << 13);
+      state = state ^ (state >> 17);
+      state = state ^ (state << 5);
+      return state;
+    endfunction
+
+    // Uniform in [lo, hi]
+    function int range(int lo, int hi);
+      return lo + int'(next() % (hi - lo + 1));
+    endfunction
+
+    function bit chance(int percent);
+      return (next() % 100) < percent;
+    endfunction
+  endclass
+
+  // ==========================================================================
+  // Device under test
+  // ==========================================================================
+
+  logic                           clk;
+  logic                           rst_n;
+  azr_cfg_t                       cfg;
+  logic                           job_valid;
+  logic                           job_ready;
+  azr_job_t                       job;
+  logic                           job_done_valid;
+  azr_job_done_t                  job_done;
+  logic                           cancel_valid;
+  logic          [ SET_SEL_W-1:0] cancel_tag;
+  logic                           smp_rd_valid;
+  logic                           smp_rd_ready;
+  azr_smp_addr_t                  smp_rd;
+  logic                           smp_rsp_valid;
+  logic          [SMP_WORD_W-1:0] smp_rsp_data;
+  logic                           led_wr_valid;
+  logic                           led_wr_ready;
+  azr_led_wr_t                    led_wr;
+  logic                           lel_rd_valid;
+  logic                           lel_rd_ready;
+  azr_set_addr_t                  lel_rd;
+  logic                           lel_rsp_valid;
+  logic          [LEL_WORD_W-1:0] lel_rsp_data;
+
+  azr_detector u_dut (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .job_done_valid(job_done_valid),
+      .job_done      (job_done),
+      .cancel_valid  (cancel_valid),
+      .cancel_tag    (cancel_tag),
+      .smp_rd_valid  (smp_rd_valid),
+      .smp_rd_ready  (smp_rd_ready),
+      .smp_rd        (smp_rd),
+      .smp_rsp_valid (smp_rsp_valid),
+      .smp_rsp_data  (smp_rsp_data),
+      .led_wr_valid  (led_wr_valid),
+      .led_wr_ready  (led_wr_ready),
+      .led_wr        (led_wr),
+      .lel_rd_valid  (lel_rd_valid),
+      .lel_rd_ready  (lel_rd_ready),
+      .lel_rd        (lel_rd),
+      .lel_rsp_valid (lel_rsp_valid),
+      .lel_rsp_data  (lel_rsp_data)
+  );
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ==========================================================================
+  // Testbench state
+  // ==========================================================================
+
+  typedef struct {
+    int tag;
+    int sel;
+    int seg;
+    bit first;
+    int release_at;
+  } job_rec_t;
+
+  azr_det_rng                   rng;
+  int unsigned                  seed;
+  int                           cycle;
+  int                           errors;
+  int                           checked_values;
+  int                           checked_jobs;
+
+  // Arrays of the sector buffer
+  logic        [SMP_WORD_W-1:0] smp_mem        [SAMPLE_ARRAYS] [SECTOR_WORDS];
+  logic        [LEL_WORD_W-1:0] lel_mem        [  RESULT_SETS] [SECTOR_WORDS];
+  logic        [LED_WORD_W-1:0] led_mem        [  RESULT_SETS] [SECTOR_WORDS];
+  int                           led_writes     [  RESULT_SETS] [SECTOR_WORDS];
+
+  // Jobs
+  job_rec_t                     plan           [            $];
+  job_rec_t                     running        [            $];
+  int                           cancel_at;
+  int                           cancel_set;
+  int                           cancel_accepts;
+  int                           cancelled_at   [  RESULT_SETS];
+  int                           done_clocks    [            $];
+  int                           first_accept;
+  int                           last_done;
+
+  // Port behaviour
+  int                           smp_ready_pct;
+  int                           lel_ready_pct;
+  int                           wr_ready_pct;
+
+  function automatic void fail(input string message);
+    errors++;
+    $error("seed %0d cycle %0d: %s", seed, cycle, message);
+  endfunction
+
+  function automatic int seg_start(input int seg);
+    return (seg < SHORT_SEGS) ? SEG_SHORT * seg : SHORT_SEGS * SEG_SHORT + SEG_LONG * (seg - SHORT_SEGS);
+  endfunction
+
+  function automatic int seg_len(input int seg);
+    return (seg < SHORT_SEGS) ? SEG_SHORT : SEG_LONG;
+  endfunction
+
+  // ==========================================================================
+  // Configuration and sector contents
+  // ==========================================================================
+
+  int g[3];
+
+  task automatic make_config();
+    int flavour;
+    flavour = rng.range(0, 2);
+    cfg = '0;
+    cfg.enable = 1'b1;
+    for (int i = 0; i < 3; i++) begin
+      g[i] = (flavour == 0) ? rng.range(4, 40) : rng.range(-128, 127);
+      cfg.target[i] = COEF_W'(g[i]);
+    end
+    for (int p = 0; p < 8; p++) begin
+      if (flavour == 0) begin
+        cfg.np[p].a1     = COEF_W'(rng.range(-40, 40));
+        cfg.np[p].a2     = COEF_W'(rng.range(-20, 20));
+        cfg.np[p].weight = 8'(rng.range(16, 96));
+        cfg.np[p].offset = 8'(rng.range(0, 16));
+      end else begin
+        cfg.np[p].a1     = COEF_W'(rng.range(-128, 127));
+        cfg.np[p].a2     = COEF_W'(rng.range(-128, 127));
+        cfg.np[p].weight = 8'(rng.range(0, 255));
+        cfg.np[p].offset = 8'(rng.range(0, 255));
+      end
+    end
+    azr_m_reset(int'(SMALL_BUILD));
+    azr_m_apb_write(ADDR_TARGET, {8'h00, cfg.target[2], cfg.target[1], cfg.target[0]});
+    for (int p = 0; p < 8; p++) begin
+      azr_m_apb_write(ADDR_NP + 4 * p, {
+                      cfg.np[p].offset, cfg.np[p].weight, cfg.np[p].a2, cfg.np[p].a1});
+    end
+    $display("azr_detector_tb: seed %0d config flavour %0d target %0d %0d %0d", seed, flavour,
+             g[0], g[1], g[2]);
+  endtask
+
+  // Noisy partial-response samples of random bits, with erased runs
+  task automatic make_samples(input int sel);
+    int bits[3];
+    int erase_left;
+    int noise;
+    noise      = rng.range(4, 60);
+    erase_left = 0;
+    bits       = '{0, 0, 0};
+    for (int w = 0; w < SECTOR_WORDS; w++) begin
+      for (int j = 0; j < WORD_POS; j++) begin
+        int y;
+        bit erased;
+        bits[2] = bits[1];
+        bits[1] = bits[0];
+        bits[0] = rng.range(0, 1);
+        y = 0;
+        for (int i = 0; i < 3; i++) begin
+          y += (bits[i] != 0) ? g[i] : -g[i];
+        end
+        y += rng.range(-noise, noise);
+        if (rng.chance(2)) begin
+          y = rng.range(-127, 127);
+        end
+        y = (y > 127) ? 127 : ((y < -127) ? -127 : y);
+        if (erase_left == 0 && rng.next() % 1000 < 3) begin
+          erase_left = rng.range(1, 40);
+        end
+        erased = erase_left > 0;
+        if (erase_left > 0) begin
+          erase_left--;
+        end
+        smp_mem[sel][w][SMP_FIELD_W*j+:SMP_FIELD_W] = {rng.range(0, 1) == 1, erased, EQ_W'(y)};
+      end
+    end
+  endtask
+
+  task automatic make_apriori(input int tag);
+    int spread;
+    spread = rng.range(8, 127);
+    for (int w = 0; w < SECTOR_WORDS; w++) begin
+      for (int j = 0; j < WORD_POS; j++) begin
+        lel_mem[tag][w][LE_LDPC_W*j+:LE_LDPC_W] = LE_LDPC_W'(rng.range(-spread, spread));
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Buffer ports
+  // ==========================================================================
+
+  logic [SMP_WORD_W-1:0] smp_pipe[BUF_RD_LAT];
+  logic [BUF_RD_LAT-1:0] smp_pipe_valid;
+  logic [LEL_WORD_W-1:0] lel_pipe[BUF_RD_LAT];
+  logic [BUF_RD_LAT-1:0] lel_pipe_valid;
+
+  assign smp_rsp_valid = smp_pipe_valid[BUF_RD_LAT-1];
+  assign smp_rsp_data  = smp_pipe[BUF_RD_LAT-1];
+  assign lel_rsp_valid = lel_pipe_valid[BUF_RD_LAT-1];
+  assign lel_rsp_data  = lel_pipe[BUF_RD_LAT-1];
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      smp_rd_ready <= rng.chance(smp_ready_pct);
+      lel_rd_ready <= rng.chance(lel_ready_pct);
+      led_wr_ready <= rng.chance(wr_ready_pct);
+    end
+  end
+
+  always @(posedge clk) begin
+    int word;
+    for (int s = BUF_RD_LAT - 1; s > 0; s--) begin
+      smp_pipe[s]       <= smp_pipe[s-1];
+      smp_pipe_valid[s] <= smp_pipe_valid[s-1];
+      lel_pipe[s]       <= lel_pipe[s-1];
+      lel_pipe_valid[s] <= lel_pipe_valid[s-1];
+    end
+    smp_pipe_valid[0] <= rst_n && smp_rd_valid && smp_rd_ready;
+    lel_pipe_valid[0] <= rst_n && lel_rd_valid && lel_rd_ready;
+    smp_pipe[0]       <= 'x;
+    lel_pipe[0]       <= 'x;
+    if (rst_n && smp_rd_valid && smp_rd_ready) begin
+      word = 4 * int'(smp_rd.col) + int'(smp_rd.sb);
+      if (word >= SECTOR_WORDS || int'(smp_rd.sel) >= SAMPLE_ARRAYS) begin
+        fail($sformatf("sample read outside the array: sel %0d word %0d", smp_rd.sel, word));
+      end else begin
+        smp_pipe[0] <= smp_mem[smp_rd.sel][word];
+      end
+    end
+    if (rst_n && lel_rd_valid && lel_rd_ready) begin
+      word = 4 * int'(lel_rd.col) + int'(lel_rd.sb);
+      if (word >= SECTOR_WORDS || int'(lel_rd.sel) >= RESULT_SETS) begin
+        fail($sformatf("Le_ldpc read outside the array: set %0d word %0d", lel_rd.sel, word));
+      end else begin
+        lel_pipe[0] <= lel_mem[lel_rd.sel][word];
+      end
+    end
+    if (rst_n && led_wr_valid && led_wr_ready) begin
+      word = 4 * int'(led_wr.addr.col) + int'(led_wr.addr.sb);
+      if (word >= SECTOR_WORDS || int'(led_wr.addr.sel) >= RESULT_SETS) begin
+        fail($sformatf("Le_det write outside the array: set %0d word %0d", led_wr.addr.sel, word));
+      end else begin
+        if (cancelled_at[led_wr.addr.sel] >= 0 && cycle > cancelled_at[led_wr.addr.sel] + 1) begin
+          fail($sformatf("Le_det write to set %0d after its cancel", led_wr.addr.sel));
+        end
+        led_mem[led_wr.addr.sel][word] <= led_wr.data;
+        led_writes[led_wr.addr.sel][word]++;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Job driver and completion check
+  // ==========================================================================
+
+  // A job waits while a job of its set and segment runs
+  function automatic bit set_busy(input job_rec_t r);
+    foreach (running[i]) begin
+      if (running[i].tag == r.tag && running[i].seg == r.seg) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic check_job(input job_rec_t r);
+    int start;
+    int len;
+    int lo;
+    int hi;
+    start = seg_start(r.seg);
+    len   = seg_len(r.seg);
+    lo    = (start >= 64) ? start - 64 : 0;
+    hi    = (start + len + 64 <= N_BITS) ? start + len + 64 : N_BITS;
+    for (int k = lo; k < hi; k++) begin
+      logic [SMP_FIELD_W-1:0] field;
+      logic [  LE_LDPC_W-1:0] la;
+      field = smp_mem[r.sel][k/WORD_POS][SMP_FIELD_W*(k%WORD_POS)+:SMP_FIELD_W];
+      la    = lel_mem[r.tag][k/WORD_POS][LE_LDPC_W*(k%WORD_POS)+:LE_LDPC_W];
+      azr_u_det_set(k, int'($signed(field[EQ_W-1:0])), int'(field[EQ_W]),
+                    r.first ? 0 : int'($signed(la)));
+    end
+    azr_u_det_segment(r.seg);
+    for (int w = start / WORD_POS; w < (start + len) / WORD_POS; w++) begin
+      if (led_writes[r.tag][w] != 1) begin
+        fail($sformatf(
+             "set %0d segment %0d word %0d written %0d times", r.tag, r.seg, w, led_writes[r.tag][w]
+             ));
+      end
+    end
+    for (int k = start; k < start + len; k++) begin
+      int exp_le;
+      int got_le;
+      exp_le = azr_u_det_le(k);
+      got_le = int'($signed(led_mem[r.tag][k/WORD_POS][LE_DET_W*(k%WORD_POS)+:LE_DET_W]));
+      checked_values++;
+      if (exp_le != got_le) begin
+        fail($sformatf(
+             "MISMATCH set %0d segment %0d position %0d expected %0d got %0d",
+             r.tag,
+             r.seg,
+             k,
+             exp_le,
+             got_le
+             ));
+        if (errors > 20) begin
+          $fatal(1, "FAIL seed %0d: too many mismatches", seed);
+        end
+      end
+    end
+    checked_jobs++;
+  endtask
+
+  always @(negedge clk) begin
+    job_valid    <= 1'b0;
+    cancel_valid <= 1'b0;
+    if (rst_n && plan.size() > 0 && plan[0].release_at <= cycle && !set_busy(plan[0])) begin
+      job_valid   <= 1'b1;
+      job.tag     <= SET_SEL_W'(plan[0].tag);
+      job.smp_sel <= SMP_SEL_W'(plan[0].sel);
+      job.seg     <= SEG_W'(plan[0].seg);
+      job.first   <= plan[0].first;
+    end
+    if (rst_n && cycle == cancel_at) begin
+      cancel_valid <= 1'b1;
+      cancel_tag   <= SET_SEL_W'(cancel_set);
+    end
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (rst_n && cancel_valid) begin
+      cancelled_at[cancel_tag] = cycle;
+      for (int i = running.size() - 1; i >= 0; i--) begin
+        if (running[i].tag == int'(cancel_tag)) begin
+          running.delete(i);
+        end
+      end
+    end
+    if (rst_n && job_valid && job_ready) begin
+      job_rec_t r;
+      r = plan.pop_front();
+      if (cancel_valid && int'(cancel_tag) == r.tag) begin
+        fail("job taken in its own cancel clock");
+      end
+      cancelled_at[r.tag] = -1;
+      running.push_back(r);
+      if (r.tag == cancel_set && cancel_at < 0) begin
+        cancel_accepts++;
+        if (cancel_accepts == 3) begin
+          cancel_at = cycle + rng.range(100, 900);
+        end
+      end
+      if (first_accept < 0) begin
+        first_accept = cycle;
+      end
+      for (
+          int w = seg_start(r.seg) / WORD_POS;
+          w < (seg_start(r.seg) + seg_len(r.seg)) / WORD_POS;
+          w++
+      ) begin
+        led_writes[r.tag][w] = 0;
+      end
+    end
+    if (rst_n && job_done_valid) begin
+      int found;
+      found = -1;
+      for (int i = 0; i < running.size(); i++) begin
+        if (running[i].tag == int'(job_done.tag) && running[i].seg == int'(job_done.seg)) begin
+          found = i;
+        end
+      end
+      if (found < 0) begin
+        fail($sformatf(
+             "job_done for set %0d segment %0d that is not running", job_done.tag, job_done.seg));
+      end else begin
+        check_job(running[found]);
+        done_clocks.push_back(int'(job_done.clocks));
+        // The charge runs from one last-word write to the next, so write
+        // stalls move a few clocks between neighbouring jobs.
+        if (int'(job_done.clocks) < seg_len(running[found].seg) - WIN_LEN) begin
+          fail($sformatf(
+               "job charged %0d clocks for %0d positions",
+               job_done.clocks,
+               seg_len(
+                   running[found].seg
+               )
+               ));
+        end
+        running.delete(found);
+        last_done = cycle;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Scenario
+  // ==========================================================================
+
+  task automatic add_job(input int tag, input int sel, input int seg, input bit first,
+                         input int release_at);
+    job_rec_t r;
+    r.tag        = tag;
+    r.sel        = sel;
+    r.seg        = seg;
+    r.first      = first;
+    r.release_at = release_at;
+    plan.push_back(r);
+  endtask
+
+  initial begin
+    int unsigned plus_seed;
+    int          t;
+    int          order     [SEGMENTS];
+    if ($value$plusargs("seed=%d", plus_seed)) begin
+      seed = plus_seed;
+    end else begin
+      seed = $urandom;
+    end
+    rng            = new(seed);
+    rst_n          = 1'b0;
+    cycle          = 0;
+    errors         = 0;
+    checked_values = 0;
+    checked_jobs   = 0;
+    first_accept   = -1;
+    last_done      = 0;
+    cancel_at      = -1;
+    cancel_accepts = 0;
+    cancel_set     = 0;
+    job_valid      = 1'b0;
+    job            = '0;
+    cancel_valid   = 1'b0;
+    cancel_tag     = '0;
+    smp_rd_ready   = 1'b0;
+    lel_rd_ready   = 1'b0;
+    led_wr_ready   = 1'b0;
+    smp_pipe_valid = '0;
+    lel_pipe_valid = '0;
+    for (int s = 0; s < RESULT_SETS; s++) begin
+      cancelled_at[s] = -1;
+      for (int w = 0; w < SECTOR_WORDS; w++) begin
+        led_mem[s][w]    = '0;
+        led_writes[s][w] = 0;
+      end
+    end
+    smp_ready_pct = rng.range(60, 100);
+    lel_ready_pct = rng.range(60, 100);
+    wr_ready_pct  = rng.range(50, 100);
+
+    make_config();
+    for (int a = 0; a < 3; a++) begin
+      make_samples(a);
+    end
+    for (int s = 0; s < 3; s++) begin
+      make_apriori(s);
+    end
+
+    // Later pass of set 1 at full rate, so engines take jobs back to back
+    for (int j = 0; j < SEGMENTS; j++) begin
+      order[j] = j;
+    end
+    for (int j = SEGMENTS - 1; j > 0; j--) begin
+      int k;
+      int tmp;
+      k        = rng.range(0, j);
+      tmp      = order[j];
+      order[j] = order[k];
+      order[k] = tmp;
+    end
+    for (int j = 0; j < SEGMENTS; j++) begin
+      add_job(1, 1, order[j], 1'b0, 0);
+    end
+
+    // First pass of set 0 streaming in segment order
+    t = 200;
+    for (int j = 0; j < SEGMENTS; j++) begin
+      add_job(0, 0, j, 1'b1, t);
+      t += rng.range(40, 160);
+    end
+
+    // Set 2 is cancelled while some of its jobs run and others wait
+    for (int j = 0; j < 8; j++) begin
+      add_job(2, 2, rng.range(4 * j, 4 * j + 3), 1'b0, t);
+    end
+    cancel_set = 2;
+
+    // Later pass of set 0 after its first pass
+    for (int j = 0; j < 6; j++) begin
+      add_job(0, 0, rng.range(0, SEGMENTS - 1) == j ? SEGMENTS - 1 : 5 * j + rng.range(0, 4), 1'b0,
+              t);
+    end
+    add_job(0, 0, SEGMENTS - 1, 1'b0, t);
+
+    repeat (5) @(posedge clk);
+    #0.5 rst_n = 1'b1;
+
+    while ((plan.size() > 0 || running.size() > 0) && cycle < TIMEOUT) begin
+      @(posedge clk);
+    end
+    repeat (20) @(posedge clk);
+
+    if (plan.size() > 0 || running.size() > 0) begin
+      fail($sformatf(
+           "%0d jobs not taken and %0d not done at the time limit", plan.size(), running.size()));
+    end
+    if (checked_jobs == 0) begin
+      fail("no job was checked");
+    end
+    if (cancel_at < 0 || cancel_at >= cycle) begin
+      fail("the cancel was never issued");
+    end
+    begin
+      int lo;
+      int hi;
+      lo = 1 << 30;
+      hi = 0;
+      foreach (done_clocks[i]) begin
+        lo = (done_clocks[i] < lo) ? done_clocks[i] : lo;
+        hi = (done_clocks[i] > hi) ? done_clocks[i] : hi;
+      end
+      $display(
+          "azr_detector_tb: %0d jobs, %0d values checked, charged clocks %0d to %0d, %0d clocks",
+          checked_jobs, checked_values, lo, hi, last_done - first_accept);
+      $display("azr_detector_tb: set %0d cancelled at cycle %0d", cancel_set, cancel_at);
+    end
+    if (errors == 0) begin
+      $display("PASS seed %0d cycles %0d", seed, cycle);
+      $finish;
+    end else begin
+      $fatal(1, "FAIL seed %0d cycles %0d errors %0d", seed, cycle, errors);
+    end
+  end
+
+endmodule
+
+/* verilator lint_on UNUSEDSIGNAL */
+/* verilator lint_on DECLFILENAME */
+/* verilator lint_on SYNCASYNCNET */
+/* verilator lint_on BLKSEQ */
