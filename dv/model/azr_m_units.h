@@ -1,0 +1,155 @@
+// ============================================================================
+// azr_m_units.h : fixed-point units of the reference model
+// ============================================================================
+
+#ifndef AZR_M_UNITS_H
+#define AZR_M_UNITS_H
+
+#include <cstdint>
+#include <vector>
+
+namespace azr {
+
+// ============================================================================
+// Geometry and widths
+// ============================================================================
+
+constexpr int kZ            = 256;
+constexpr int kBlockCols    = 145;
+constexpr int kInfoCols     = 129;
+constexpr int kN            = kZ * kBlockCols;   // 37,120
+constexpr int kK            = kZ * kInfoCols;    // 33,024
+constexpr int kUserBits     = 32992;             // data and metadata
+constexpr int kChecks       = 16 * kZ;
+constexpr int kSegments     = 32;
+constexpr int kAcqLen       = 32;
+constexpr int kWinLen       = 64;
+constexpr int kGiMax        = 8;
+
+constexpr int kLeDetMax     = 63;
+constexpr int kLeLdpcMax    = 127;
+constexpr int kLlrMax       = 127;
+constexpr int kMsgMax       = 31;
+constexpr int kPostMax      = 511;
+constexpr int kGammaMax     = 1023;
+constexpr int kMetricMin    = -4600;
+constexpr int kMetricMax    = 5750;
+
+inline int sat(int x, int m) { return x < -m ? -m : (x > m ? m : x); }
+
+// Floor division by 2^s, independent of the compiler's shift of negatives
+inline int asr(int x, int s) { return x >= 0 ? x >> s : -((-x + (1 << s) - 1) >> s); }
+
+inline int hard(int llr) { return llr < 0 ? 1 : 0; }
+
+// Reports a broken model invariant and stops; DPI callers get no exception
+[[noreturn]] void fail(const char *what);
+
+// ============================================================================
+// Configuration
+// ============================================================================
+
+struct NpCoef {
+  int a1;
+  int a2;
+  int weight;
+  int offset;
+};
+
+struct Config {
+  int    enable;
+  int    llr_mode;
+  int    fir_tap[10];
+  int    target[3];
+  NpCoef np[8];
+  int    norm;
+  int    cap_first;
+  int    cap_later;
+  int    gi_limit;
+  int    pool_sectors;
+  int    latency_allow;
+  int    ta_threshold;
+  int    dropout_threshold;
+  int    guard_before;
+  int    guard_after;
+  int    lms_step;
+  int    bch_bias;
+};
+
+// Register reset values
+void config_reset(Config &cfg, bool small_build);
+
+// Decodes one accepted APB write
+void config_write(Config &cfg, int addr, uint32_t data);
+
+// ============================================================================
+// Equalizer
+// ============================================================================
+
+class Equalizer {
+ public:
+  void reset();
+  int  step(const Config &cfg, int x);   // raw sample in, y out
+
+ private:
+  int history_[10] = {};
+};
+
+// ============================================================================
+// Detector
+// ============================================================================
+
+struct DetectorInput {
+  const int     *y;        // kN equalized samples
+  const uint8_t *erased;   // kN flags
+  const int     *la;       // kN Le_ldpc values
+};
+
+int segment_start(int seg);
+int segment_length(int seg);
+
+// Le_det of the positions of one segment
+void detect_segment(const Config &cfg, const DetectorInput &in, int seg, int *le_det);
+
+// Every segment of a sector
+void detect_pass(const Config &cfg, const DetectorInput &in, int *le_det);
+
+// ============================================================================
+// LDPC
+// ============================================================================
+
+struct LdpcResult {
+  int              iters     = 0;
+  bool             converged = false;
+  std::vector<int> le_ldpc;    // kN
+  std::vector<int> hd;         // kN, hard decisions of L
+};
+
+void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out);
+
+// H times a word of kN bits, number of unsatisfied checks
+int ldpc_unsatisfied(const uint8_t *word);
+
+// ============================================================================
+// BCH and GF(2^16)
+// ============================================================================
+
+int gf_mul(int a, int b);
+int gf_pow_alpha(long e);
+
+// Syndromes over information positions 0..kK-1
+void bch_syndromes(const int *hd, int &s1, int &s3);
+
+// Parity of kUserBits bits, written to positions kUserBits..kK-1
+void bch_encode(const uint8_t *info, uint8_t *word);
+
+// ============================================================================
+// Encoder
+// ============================================================================
+
+// kUserBits bits to the kN-bit codeword
+void encode_sector(const uint8_t *info, uint8_t *codeword);
+
+}  // namespace azr
+
+#endif

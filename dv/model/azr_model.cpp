@@ -1,0 +1,384 @@
+// ============================================================================
+// azr_model.cpp : sector-level reference model and DPI entry points
+// ============================================================================
+
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <memory>
+#include <vector>
+
+#include "azr_m_units.h"
+#include "azr_model.h"
+
+namespace azr {
+
+void fail(const char *what) {
+  std::fprintf(stderr, "azr model: %s\n", what);
+  std::fflush(stderr);
+  std::abort();
+}
+
+// ============================================================================
+// Registers
+// ============================================================================
+
+namespace {
+
+inline int s8(uint32_t v) { return static_cast<int8_t>(v & 0xFFu); }
+inline int u8(uint32_t v) { return static_cast<int>(v & 0xFFu); }
+
+}  // namespace
+
+void config_reset(Config &cfg, bool small_build) {
+  std::memset(&cfg, 0, sizeof(cfg));
+  config_write(cfg, 0x000, 0x00000002u);
+  config_write(cfg, 0x020, 0x00000040u);
+  config_write(cfg, 0x024, 0);
+  config_write(cfg, 0x028, 0);
+  config_write(cfg, 0x030, 0x00102010u);
+  for (int p = 0; p < 8; ++p) config_write(cfg, 0x040 + 4 * p, 0x00400000u);
+  config_write(cfg, 0x060, 0x00008886u);
+  config_write(cfg, 0x064, small_build ? 0x36600004u : 0x1B300004u);
+  config_write(cfg, 0x068, 0);
+  config_write(cfg, 0x06C, 0);
+}
+
+void config_write(Config &cfg, int addr, uint32_t data) {
+  if (addr >= 0x040 && addr < 0x060 && (addr & 3) == 0) {
+    NpCoef &np = cfg.np[(addr - 0x040) / 4];
+    np.a1     = s8(data);
+    np.a2     = s8(data >> 8);
+    np.weight = u8(data >> 16);
+    np.offset = u8(data >> 24);
+    return;
+  }
+  switch (addr) {
+    case 0x000:
+      cfg.enable   = data & 1u;
+      cfg.llr_mode = (data >> 1) & 3u;
+      break;
+    case 0x020:
+    case 0x024:
+      for (int i = 0; i < 4; ++i) cfg.fir_tap[(addr == 0x020 ? 0 : 4) + i] = s8(data >> (8 * i));
+      break;
+    case 0x028:
+      cfg.fir_tap[8] = s8(data);
+      cfg.fir_tap[9] = s8(data >> 8);
+      break;
+    case 0x030:
+      for (int i = 0; i < 3; ++i) cfg.target[i] = s8(data >> (8 * i));
+      break;
+    case 0x060:
+      cfg.norm      = data & 15u;
+      cfg.cap_first = (data >> 4) & 15u;
+      cfg.cap_later = (data >> 8) & 15u;
+      cfg.gi_limit  = (data >> 12) & 15u;
+      break;
+    case 0x064:
+      cfg.pool_sectors  = data & 15u;
+      cfg.latency_allow = (data >> 16) & 0xFFFFu;
+      break;
+    case 0x068:
+      cfg.ta_threshold      = u8(data);
+      cfg.dropout_threshold = u8(data >> 8);
+      cfg.guard_before      = u8(data >> 16);
+      cfg.guard_after       = u8(data >> 24);
+      break;
+    case 0x06C:
+      cfg.lms_step = data & 15u;
+      cfg.bch_bias = u8(data >> 8);
+      break;
+    default:
+      break;   // status, interrupt and counter registers hold no configuration
+  }
+}
+
+// ============================================================================
+// Sector model
+// ============================================================================
+
+namespace {
+
+constexpr int kSeqCount = 4096;
+
+// Global iterations every sector gets in this release
+constexpr int kReleaseGi = 1;
+
+// Status beat fields, low bit and width
+constexpr int kFSeq[2]    = {0, 12};
+constexpr int kFOut[2]    = {12, 2};
+constexpr int kFRsn[2]    = {14, 3};
+constexpr int kFBch[2]    = {17, 2};
+constexpr int kFGi[2]     = {19, 4};
+constexpr int kFIters     = 23;
+constexpr int kFCorr      = 55;
+constexpr int kFErased[2] = {103, 12};
+constexpr int kFLmsv[2]   = {115, 1};
+constexpr int kFLmsSrc[2] = {116, 12};
+
+enum Outcome { kOutClean = 0, kOutCorrected = 1, kOutFailed = 2, kOutStatusOnly = 3 };
+enum Reason { kRsnNone = 0, kRsnLimit = 1, kRsnBufFull = 4, kRsnTruncated = 5, kRsnOverrun = 6, kRsnWrongCw = 7 };
+enum BchResult { kBchNotRun = 0, kBchZero = 1 };
+
+uint32_t get_bits(const azr_vec_t *v, int lo, int width) {
+  uint32_t r = 0;
+  for (int i = 0; i < width; ++i) r |= ((v[(lo + i) / 32] >> ((lo + i) % 32)) & 1u) << i;
+  return r;
+}
+
+void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
+  for (int i = 0; i < width; ++i) {
+    const int b = lo + i;
+    v[b / 32] &= ~(1u << (b % 32));
+    v[b / 32] |= ((value >> i) & 1u) << (b % 32);
+  }
+}
+
+struct Sector {
+  int                 count     = 0;       // samples received
+  bool                truncated = false;
+  std::vector<int8_t> y         = std::vector<int8_t>(kN, 0);
+  std::vector<uint8_t> raw_sign = std::vector<uint8_t>(kN, 0);
+};
+
+struct Model {
+  bool                    small_build = false;
+  int                     lanes       = 8;
+  Config                  cfg{};
+  Equalizer               eq;
+  int                     accepted    = 0;
+  Sector                 *receiving   = nullptr;
+  std::unique_ptr<Sector> sectors[kSeqCount];
+
+  // Sector last replayed
+  bool             have_result = false;
+  std::vector<int> le_det      = std::vector<int>(kN, 0);
+  std::vector<int> le_ldpc     = std::vector<int>(kN, 0);
+  std::vector<int> hd          = std::vector<int>(kN, 0);
+
+  // Unit-level state
+  std::vector<int>     u_y       = std::vector<int>(kN, 0);
+  std::vector<uint8_t> u_erased  = std::vector<uint8_t>(kN, 0);
+  std::vector<int>     u_la      = std::vector<int>(kN, 0);
+  std::vector<int>     u_le_det  = std::vector<int>(kN, 0);
+  std::vector<int>     u_lambda  = std::vector<int>(kN, 0);
+  LdpcResult           u_run;
+  int                  u_s1      = 0;
+  int                  u_s3      = 0;
+
+  Model() { reset(false); }
+
+  void reset(bool small) {
+    small_build = small;
+    lanes       = small ? 4 : 8;
+    config_reset(cfg, small);
+    eq.reset();
+    accepted  = 0;
+    receiving = nullptr;
+    for (auto &s : sectors) s.reset();
+    have_result = false;
+  }
+
+  void push_beat(bool start, const azr_vec_t *adc) {
+    if (start && cfg.enable) {
+      if (receiving) receiving->truncated = true;
+      auto &slot = sectors[accepted % kSeqCount];
+      slot.reset(new Sector);
+      receiving = slot.get();
+      ++accepted;
+    }
+    for (int lane = 0; lane < lanes; ++lane) {
+      int x = static_cast<int>(get_bits(adc, 6 * lane, 6));
+      if (x & 32) x -= 64;
+      const int y = eq.step(cfg, x);
+      if (!receiving) continue;
+      receiving->y[receiving->count]        = static_cast<int8_t>(y);
+      receiving->raw_sign[receiving->count] = x < 0;
+      if (++receiving->count == kN) receiving = nullptr;
+    }
+  }
+
+  Sector *find(int seq) {
+    if (seq < 0 || seq >= kSeqCount) return nullptr;
+    return sectors[seq].get();
+  }
+
+  int replay(int seq, const azr_vec_t *in, azr_vec_t *out);
+};
+
+Model &model() {
+  static Model *m = new Model;   // lives for the whole simulation
+  return *m;
+}
+
+int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
+  Sector *s = find(seq);
+  if (!s) return -1;
+  if (!s->truncated && s->count < kN) return -1;
+
+  for (int w = 0; w < 4; ++w) out[w] = 0;
+  set_bits(out, kFSeq[0], kFSeq[1], static_cast<uint32_t>(seq));
+  for (int i = 0; i < 3; ++i) set_bits(out, kFCorr + 16 * i, 16, 0xFFFFu);
+  set_bits(out, kFErased[0], kFErased[1], 0);
+  set_bits(out, kFLmsv[0], kFLmsv[1], 0);
+  set_bits(out, kFLmsSrc[0], kFLmsSrc[1], 0);
+
+  have_result = false;
+  std::fill(le_det.begin(), le_det.end(), 0);
+  std::fill(le_ldpc.begin(), le_ldpc.end(), 0);
+  std::fill(hd.begin(), hd.end(), 0);
+
+  if (s->truncated) {
+    set_bits(out, kFOut[0], kFOut[1], kOutStatusOnly);
+    set_bits(out, kFRsn[0], kFRsn[1], kRsnTruncated);
+    return 0;
+  }
+
+  const int  out_in      = static_cast<int>(get_bits(in, kFOut[0], kFOut[1]));
+  const int  rsn_in      = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
+  const int  gi_in       = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
+  const bool overrun     = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
+  const int  gi_schedule = overrun ? (gi_in < kReleaseGi ? gi_in : kReleaseGi) : kReleaseGi;
+
+  std::vector<int>     y(s->y.begin(), s->y.end());
+  std::vector<uint8_t> erased(kN, 0);
+  std::vector<int>     la(kN, 0);
+  const DetectorInput  det_in = {y.data(), erased.data(), la.data()};
+
+  int  gi_done   = 0;
+  bool converged = false;
+  int  s1 = 0;
+  int  s3 = 0;
+  LdpcResult run;
+  for (int g = 0; g < gi_schedule && !converged; ++g) {
+    for (int k = 0; k < kN; ++k) la[k] = le_ldpc[k];
+    detect_pass(cfg, det_in, le_det.data());
+    ldpc_decode(le_det.data(), g == 0 ? cfg.cap_first : cfg.cap_later, cfg.norm, run);
+    le_ldpc   = run.le_ldpc;
+    hd        = run.hd;
+    converged = run.converged;
+    set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(run.iters));
+    ++gi_done;
+  }
+  if (gi_done > 0) bch_syndromes(hd.data(), s1, s3);
+  have_result = true;
+
+  set_bits(out, kFGi[0], kFGi[1], static_cast<uint32_t>(gi_done));
+  if (overrun) {
+    set_bits(out, kFOut[0], kFOut[1], kOutStatusOnly);
+    set_bits(out, kFRsn[0], kFRsn[1], kRsnOverrun);
+  } else if (converged && s1 == 0 && s3 == 0) {
+    set_bits(out, kFOut[0], kFOut[1], kOutClean);
+    set_bits(out, kFRsn[0], kFRsn[1], kRsnNone);
+    set_bits(out, kFBch[0], kFBch[1], kBchZero);
+  } else if (converged) {
+    set_bits(out, kFOut[0], kFOut[1], kOutFailed);
+    set_bits(out, kFRsn[0], kFRsn[1], kRsnWrongCw);
+  } else {
+    // The stop reason depends on timing, so it is taken from the design
+    const int rsn = rsn_in >= kRsnLimit && rsn_in <= kRsnBufFull ? rsn_in : kRsnLimit;
+    set_bits(out, kFOut[0], kFOut[1], kOutFailed);
+    set_bits(out, kFRsn[0], kFRsn[1], static_cast<uint32_t>(rsn));
+  }
+  return 0;
+}
+
+}  // namespace
+
+}  // namespace azr
+
+// ============================================================================
+// Entry points
+// ============================================================================
+
+using azr::kK;
+using azr::kN;
+using azr::model;
+
+extern "C" {
+
+void azr_m_reset(int small_build) { model().reset(small_build != 0); }
+
+void azr_m_apb_write(int addr, int data) {
+  azr::config_write(model().cfg, addr & 0xFFC, static_cast<uint32_t>(data));
+}
+
+void azr_m_push_beat(int start, const azr_vec_t *adc) { model().push_beat(start != 0, adc); }
+
+int azr_m_sectors(void) { return model().accepted; }
+
+int azr_m_sector_complete(int seq) {
+  azr::Sector *s = model().find(seq);
+  if (!s || s->truncated) return -1;
+  return s->count == kN ? 1 : 0;
+}
+
+int azr_m_replay(int seq, const azr_vec_t *status_in, azr_vec_t *status_exp) {
+  return model().replay(seq, status_in, status_exp);
+}
+
+void azr_m_data_beat(int b, azr_vec_t *beat) {
+  auto &m = model();
+  for (int w = 0; w < 4; ++w) beat[w] = 0;
+  if (b < 0 || b >= kK / 128) return;
+  for (int i = 0; i < 128; ++i)
+    if (m.hd[128 * b + i]) beat[i / 32] |= 1u << (i % 32);
+}
+
+void azr_m_llr_beat(int b, azr_vec_t *beat) {
+  auto &m = model();
+  for (int w = 0; w < 4; ++w) beat[w] = 0;
+  if (b < 0 || b >= kK / 16) return;
+  for (int i = 0; i < 16; ++i) {
+    const int v   = 16 * b + i;
+    const int llr = azr::sat(m.le_det[v] + m.le_ldpc[v], azr::kLlrMax);
+    beat[i / 4] |= (static_cast<uint32_t>(llr) & 0xFFu) << (8 * (i % 4));
+  }
+}
+
+void azr_enc_sector(const uint8_t *info, uint8_t *codeword) { azr::encode_sector(info, codeword); }
+
+void azr_u_det_set(int k, int y, int erased, int la) {
+  if (k < 0 || k >= kN) return;
+  auto &m = model();
+  m.u_y[k]      = y;
+  m.u_erased[k] = erased != 0;
+  m.u_la[k]     = la;
+}
+
+void azr_u_det_segment(int seg) {
+  auto &m = model();
+  const azr::DetectorInput in = {m.u_y.data(), m.u_erased.data(), m.u_la.data()};
+  azr::detect_segment(m.cfg, in, seg, m.u_le_det.data() + azr::segment_start(seg));
+}
+
+int azr_u_det_le(int k) { return k >= 0 && k < kN ? model().u_le_det[k] : 0; }
+
+void azr_u_ldpc_set_lambda(int v, int le_det) {
+  if (v >= 0 && v < kN) model().u_lambda[v] = le_det;
+}
+
+void azr_u_ldpc_run(int cap, int norm) {
+  auto &m = model();
+  azr::ldpc_decode(m.u_lambda.data(), cap, norm, m.u_run);
+  azr::bch_syndromes(m.u_run.hd.data(), m.u_s1, m.u_s3);
+}
+
+int azr_u_ldpc_iters(void) { return model().u_run.iters; }
+int azr_u_ldpc_converged(void) { return model().u_run.converged ? 1 : 0; }
+
+int azr_u_ldpc_le_ldpc(int v) {
+  auto &m = model();
+  return v >= 0 && v < static_cast<int>(m.u_run.le_ldpc.size()) ? m.u_run.le_ldpc[v] : 0;
+}
+
+int azr_u_ldpc_hd(int v) {
+  auto &m = model();
+  return v >= 0 && v < static_cast<int>(m.u_run.hd.size()) ? m.u_run.hd[v] : 0;
+}
+
+int azr_u_bch_s1(void) { return model().u_s1; }
+int azr_u_bch_s3(void) { return model().u_s3; }
+
+}  // extern "C"

@@ -1,0 +1,304 @@
+// ============================================================================
+// azr_model_test.cpp : self-test of the reference model
+// ============================================================================
+
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <random>
+#include <vector>
+
+#include "azr_ldpc_code.h"
+#include "azr_m_units.h"
+#include "azr_model.h"
+
+namespace {
+
+using azr::kK;
+using azr::kN;
+using azr::kUserBits;
+
+int g_failures = 0;
+int g_checks   = 0;
+
+void check(bool ok, const char *what) {
+  ++g_checks;
+  if (!ok) {
+    ++g_failures;
+    std::printf("FAIL  %s\n", what);
+  }
+}
+
+double seconds_since(std::chrono::steady_clock::time_point t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+std::vector<uint8_t> random_info(std::mt19937 &rng) {
+  std::vector<uint8_t> info(kUserBits);
+  for (auto &b : info) b = rng() & 1u;
+  return info;
+}
+
+uint32_t field(const azr_vec_t *v, int lo, int width) {
+  uint32_t r = 0;
+  for (int i = 0; i < width; ++i) r |= ((v[(lo + i) / 32] >> ((lo + i) % 32)) & 1u) << i;
+  return r;
+}
+
+// Syndromes straight from the definition, one power at a time
+void bch_reference(const std::vector<uint8_t> &word, int &s1, int &s3) {
+  s1 = 0;
+  s3 = 0;
+  for (int j = 0; j < kK; ++j) {
+    if (!word[j]) continue;
+    const int x = azr::gf_pow_alpha(kK - 1 - j);
+    s1 ^= x;
+    s3 ^= azr::gf_mul(x, azr::gf_mul(x, x));
+  }
+}
+
+// ============================================================================
+// Encoder
+// ============================================================================
+
+void test_encoder(std::mt19937 &rng, std::vector<uint8_t> &codeword_out) {
+  auto t0 = std::chrono::steady_clock::now();
+  std::vector<uint8_t> cw(kN);
+  azr_enc_sector(random_info(rng).data(), cw.data());
+  std::printf("encoder set-up and first sector: %.2f s\n", seconds_since(t0));
+
+  t0 = std::chrono::steady_clock::now();
+  const int sectors = 10;
+  for (int n = 0; n < sectors; ++n) {
+    const std::vector<uint8_t> info = random_info(rng);
+    azr_enc_sector(info.data(), cw.data());
+    bool systematic = true;
+    for (int j = 0; j < kUserBits; ++j) systematic &= cw[j] == info[j];
+    check(systematic, "encoder keeps the information bits");
+    check(azr::ldpc_unsatisfied(cw.data()) == 0, "encoded word satisfies every LDPC check");
+    int s1 = 0;
+    int s3 = 0;
+    bch_reference(cw, s1, s3);
+    check(s1 == 0 && s3 == 0, "encoded word has zero BCH syndromes");
+    std::vector<int> hd(cw.begin(), cw.end());
+    azr::bch_syndromes(hd.data(), s1, s3);
+    check(s1 == 0 && s3 == 0, "model BCH syndromes zero on a codeword");
+
+    // One error: s3 equals s1 cubed and s1 names the position
+    const int pos = static_cast<int>(rng() % kK);
+    hd[pos] ^= 1;
+    azr::bch_syndromes(hd.data(), s1, s3);
+    check(s1 == azr::gf_pow_alpha(kK - 1 - pos) && s3 == azr::gf_mul(s1, azr::gf_mul(s1, s1)),
+          "single-error BCH syndromes");
+  }
+  std::printf("encoder: %.3f s per sector\n", seconds_since(t0) / sectors);
+  check(cw[AZR_LDPC_FREE_PARITY_POS] == 0, "free parity position is zero");
+  codeword_out = cw;
+}
+
+// ============================================================================
+// Sector path
+// ============================================================================
+
+constexpr int kTargetReg = 0x00040804;   // g0 4, g1 8, g2 4, so the ideal output fits 6 bits
+
+void push_samples(const std::vector<int> &x, int lanes, bool start_first) {
+  for (size_t n = 0; n < x.size(); n += lanes) {
+    azr_vec_t beat[2] = {0, 0};
+    for (int lane = 0; lane < lanes; ++lane) {
+      const uint32_t v = static_cast<uint32_t>(x[n + lane]) & 63u;
+      for (int b = 0; b < 6; ++b) {
+        const int bit = 6 * lane + b;
+        beat[bit / 32] |= ((v >> b) & 1u) << (bit % 32);
+      }
+    }
+    azr_m_push_beat(start_first && n == 0, beat);
+  }
+}
+
+std::vector<int> ideal_samples(const std::vector<uint8_t> &cw) {
+  std::vector<int> x(kN);
+  for (int k = 0; k < kN; ++k) {
+    const int a0 = 2 * cw[k] - 1;
+    const int a1 = k >= 1 ? 2 * cw[k - 1] - 1 : 0;
+    const int a2 = k >= 2 ? 2 * cw[k - 2] - 1 : 0;
+    x[k] = 4 * a0 + 8 * a1 + 4 * a2;
+  }
+  return x;
+}
+
+bool data_matches(const std::vector<uint8_t> &cw) {
+  for (int b = 0; b < kK / 128; ++b) {
+    azr_vec_t beat[4];
+    azr_m_data_beat(b, beat);
+    for (int i = 0; i < 128; ++i)
+      if (((beat[i / 32] >> (i % 32)) & 1u) != cw[128 * b + i]) return false;
+  }
+  return true;
+}
+
+void test_sector(const std::vector<uint8_t> &cw, int small_build) {
+  const int lanes = small_build ? 4 : 8;
+  azr_m_reset(small_build);
+  azr_m_apb_write(0x030, kTargetReg);
+  azr_m_apb_write(0x000, 0x3);   // enable, LLR mode failed
+
+  // Clean sector
+  std::vector<int> x = ideal_samples(cw);
+  push_samples(x, lanes, true);
+  check(azr_m_sectors() == 1 && azr_m_sector_complete(0) == 1, "clean sector received");
+
+  azr_vec_t in[4]  = {0, 0, 0, 0};
+  azr_vec_t exp[4] = {0, 0, 0, 0};
+  auto t0 = std::chrono::steady_clock::now();
+  check(azr_m_replay(0, in, exp) == 0, "replay of sector 0");
+  std::printf("replay of a clean sector: %.3f s\n", seconds_since(t0));
+  check(field(exp, 12, 2) == 0 && field(exp, 14, 3) == 0 && field(exp, 17, 2) == 1, "clean outcome");
+  check(field(exp, 19, 4) == 1 && field(exp, 23, 4) == 1 && field(exp, 27, 28) == 0, "one global iteration, one LDPC iteration");
+  check(field(exp, 55, 16) == 0xFFFF && field(exp, 103, 25) == 0, "unused status fields");
+  check(data_matches(cw), "clean sector data");
+
+  // Positive LLR for bit 0 in every reported value
+  bool llr_sign = true;
+  for (int b = 0; b < kK / 16; ++b) {
+    azr_vec_t beat[4];
+    azr_m_llr_beat(b, beat);
+    for (int i = 0; i < 16; ++i) {
+      const int llr = static_cast<int8_t>((beat[i / 4] >> (8 * (i % 4))) & 0xFFu);
+      llr_sign &= (llr < 0) == (cw[16 * b + i] == 1) && llr != 0;
+    }
+  }
+  check(llr_sign, "reported LLR signs of a clean sector");
+
+  // Flipped channel values
+  std::mt19937 rng(7);
+  for (int n = 0; n < 40; ++n) {
+    const int k = static_cast<int>(rng() % kN);
+    x[k] = -x[k];
+  }
+  push_samples(x, lanes, true);
+  check(azr_m_sectors() == 2 && azr_m_sector_complete(1) == 1, "second sector received");
+  t0 = std::chrono::steady_clock::now();
+  check(azr_m_replay(1, in, exp) == 0, "replay of sector 1");
+  std::printf("replay of a sector with 40 flipped samples: %.3f s, %u LDPC iterations\n", seconds_since(t0),
+              field(exp, 23, 4));
+  check(field(exp, 0, 12) == 1, "sequence number 1");
+  check(field(exp, 12, 2) == 0 && field(exp, 17, 2) == 1, "flipped samples corrected");
+  check(data_matches(cw), "corrected sector data");
+
+  // Hopeless sector: random samples
+  std::vector<int> noise(kN);
+  for (auto &v : noise) v = static_cast<int>(rng() % 41) - 20;
+  push_samples(noise, lanes, true);
+  azr_vec_t limit_in[4] = {0, 0, 0, 0};
+  limit_in[0] = 3u << 14;   // RSN 3 from the design
+  check(azr_m_replay(2, limit_in, exp) == 0, "replay of sector 2");
+  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 3 && field(exp, 17, 2) == 0, "unconverged sector failed");
+  check(field(exp, 23, 4) == 8, "unconverged sector uses the cap");
+}
+
+// ============================================================================
+// Marker acceptance and truncation
+// ============================================================================
+
+void test_markers() {
+  const int lanes = 8;
+  azr_m_reset(0);
+
+  std::vector<int> x(kN, 5);
+  push_samples(x, lanes, true);   // disabled, ignored
+  check(azr_m_sectors() == 0 && azr_m_sector_complete(0) == -1, "marker ignored while disabled");
+
+  azr_m_apb_write(0x000, 0x1);
+  std::vector<int> half(kN / 2, 3);
+  push_samples(half, lanes, true);
+  check(azr_m_sectors() == 1 && azr_m_sector_complete(0) == 0, "sector 0 being received");
+  push_samples(x, lanes, true);
+  check(azr_m_sectors() == 2 && azr_m_sector_complete(0) == -1, "sector 0 truncated");
+  check(azr_m_sector_complete(1) == 1, "sector 1 complete");
+
+  azr_vec_t in[4]  = {0, 0, 0, 0};
+  azr_vec_t exp[4] = {0, 0, 0, 0};
+  check(azr_m_replay(0, in, exp) == 0, "replay of a truncated sector");
+  check(field(exp, 0, 12) == 0 && field(exp, 12, 2) == 3 && field(exp, 14, 3) == 5 && field(exp, 19, 4) == 0,
+        "truncated status");
+
+  // Samples outside sectors are not stored, and a disabled marker starts nothing
+  push_samples(x, lanes, false);
+  azr_m_apb_write(0x000, 0x0);
+  push_samples(half, lanes, true);
+  check(azr_m_sectors() == 2, "no sector after disable");
+  check(azr_m_replay(2, in, exp) == -1, "unknown sequence number");
+
+  // A sector being received continues after the enable is cleared
+  azr_m_apb_write(0x000, 0x1);
+  push_samples(half, lanes, true);
+  azr_m_apb_write(0x000, 0x0);
+  push_samples(half, lanes, true);
+  check(azr_m_sectors() == 3 && azr_m_sector_complete(2) == 1, "sector completes after disable");
+}
+
+// ============================================================================
+// Unit entry points against the sector path
+// ============================================================================
+
+void test_units(const std::vector<uint8_t> &cw) {
+  azr_m_reset(0);
+  azr_m_apb_write(0x030, kTargetReg);
+  const std::vector<int> x = ideal_samples(cw);
+
+  std::mt19937 rng(11);
+  std::vector<int> y(kN);
+  std::vector<int> la(kN);
+  for (int k = 0; k < kN; ++k) {
+    y[k]  = x[k] + static_cast<int>(rng() % 7) - 3;
+    la[k] = static_cast<int>(rng() % 61) - 30;
+    azr_u_det_set(k, y[k], 0, la[k]);
+  }
+  for (int seg = 31; seg >= 0; --seg) azr_u_det_segment(seg);
+
+  azr::Config cfg;
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x030, kTargetReg);
+  std::vector<uint8_t> erased(kN, 0);
+  std::vector<int>     le(kN, 0);
+  const azr::DetectorInput in = {y.data(), erased.data(), la.data()};
+  azr::detect_pass(cfg, in, le.data());
+  bool same = true;
+  for (int k = 0; k < kN; ++k) same &= azr_u_det_le(k) == le[k];
+  check(same, "segment jobs match a full pass");
+
+  // Erased positions give zero
+  azr_u_det_set(100, y[100], 1, la[100]);
+  azr_u_det_segment(0);
+  check(azr_u_det_le(100) == 0, "erased position Le_det zero");
+
+  // LDPC unit: strong channel values converge at once
+  for (int v = 0; v < kN; ++v) azr_u_ldpc_set_lambda(v, cw[v] ? -40 : 40);
+  azr_u_ldpc_run(8, 6);
+  check(azr_u_ldpc_converged() == 1 && azr_u_ldpc_iters() == 1, "LDPC unit converges in one iteration");
+  bool hd_ok = true;
+  for (int v = 0; v < kN; ++v) hd_ok &= azr_u_ldpc_hd(v) == cw[v];
+  check(hd_ok, "LDPC unit hard decisions");
+  check(azr_u_bch_s1() == 0 && azr_u_bch_s3() == 0, "LDPC unit BCH syndromes");
+
+  // Cap of zero leaves lambda in place
+  azr_u_ldpc_run(0, 6);
+  check(azr_u_ldpc_iters() == 0 && azr_u_ldpc_converged() == 0 && azr_u_ldpc_le_ldpc(5) == 0, "LDPC cap zero");
+}
+
+}  // namespace
+
+int main() {
+  std::mt19937 rng(1);
+  std::vector<uint8_t> cw;
+
+  test_encoder(rng, cw);
+  test_sector(cw, 0);
+  test_sector(cw, 1);
+  test_markers();
+  test_units(cw);
+
+  std::printf("%d checks, %d failed\n", g_checks, g_failures);
+  return g_failures ? 1 : 0;
+}
