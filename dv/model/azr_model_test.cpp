@@ -2,7 +2,10 @@
 // azr_model_test.cpp : self-test of the reference model
 // ============================================================================
 
+#include <algorithm>
+#include <array>
 #include <chrono>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <random>
@@ -239,6 +242,106 @@ void test_markers() {
 }
 
 // ============================================================================
+// Detector cross-check
+// ============================================================================
+
+// Second formulation of one segment, looping over (state, new bit) pairs
+std::vector<int> detector_reference(const azr::Config &cfg, const std::vector<int> &y, const std::vector<int> &la,
+                                    int seg) {
+  auto floor_shift = [](int v, int s) { return static_cast<int>(std::floor(v / static_cast<double>(1 << s))); };
+  auto sym = [](int bit) { return bit ? 1 : -1; };
+  auto ys  = [&](int k) { return k < 0 ? 0 : y[k]; };
+
+  // gamma for state s (bits b_k-1..b_k-4 from its msb) and new bit b
+  auto gamma = [&](int k, int s, int b) {
+    const int bits[5] = {b, (s >> 3) & 1, (s >> 2) & 1, (s >> 1) & 1, s & 1};
+    const int p = 4 * bits[0] + 2 * bits[1] + bits[2];
+    const azr::NpCoef &np = cfg.np[p];
+    int sv[3];
+    for (int d = 0; d < 3; ++d)
+      sv[d] = cfg.target[0] * sym(bits[d]) + cfg.target[1] * sym(bits[d + 1]) + cfg.target[2] * sym(bits[d + 2]);
+    const int c = sv[0] - floor_shift(np.a1 * sv[1] + np.a2 * sv[2] + 64, 7);
+    const int z = ys(k) - floor_shift(np.a1 * ys(k - 1) + np.a2 * ys(k - 2) + 64, 7);
+    const int e = std::min(std::abs(z - c), 255);
+    const int ch = std::min(((np.weight * e * e) >> 10) + np.offset, 1023);
+    return ch + (b ? std::max(la[k], 0) : std::max(-la[k], 0));
+  };
+
+  const int start = azr::segment_start(seg);
+  const int end   = start + azr::segment_length(seg);
+  std::vector<std::array<int, 16>> alpha(kN + 1);
+  std::array<int, 16> a{};
+  for (int k = std::max(start - 32, 0); k < end; ++k) {
+    alpha[k] = a;
+    std::array<int, 16> next;
+    next.fill(1 << 30);
+    for (int s = 0; s < 16; ++s)
+      for (int b = 0; b < 2; ++b) {
+        const int t = 8 * b + (s >> 1);
+        next[t] = std::min(next[t], a[s] + gamma(k, s, b));
+      }
+    for (int t = 0; t < 16; ++t) next[t] -= a[0];
+    a = next;
+  }
+
+  std::vector<int> le(end - start);
+  for (int w = start; w < end; w += 64) {
+    const int e = std::min(w + 96, kN);
+    std::array<int, 16> beta{};
+    for (int k = e - 1; k >= w; --k) {
+      std::array<int, 16> prev;
+      int best[2] = {1 << 30, 1 << 30};
+      for (int s = 0; s < 16; ++s) {
+        prev[s] = 1 << 30;
+        for (int b = 0; b < 2; ++b) {
+          const int t = 8 * b + (s >> 1);
+          const int g = gamma(k, s, b);
+          prev[s] = std::min(prev[s], g + beta[t]);
+          best[b] = std::min(best[b], alpha[k][s] + g + beta[t]);
+        }
+      }
+      if (k < w + 64) le[k - start] = std::max(-63, std::min(63, best[1] - best[0] - la[k]));
+      for (int s = 0; s < 16; ++s) prev[s] -= beta[0];
+      beta = prev;
+    }
+  }
+  return le;
+}
+
+void test_detector(std::mt19937 &rng) {
+  for (int trial = 0; trial < 4; ++trial) {
+    azr_m_reset(0);
+    const int target = static_cast<int>(rng() & 0xFFFFFFu);
+    azr_m_apb_write(0x030, target);
+    azr::Config cfg;
+    azr::config_reset(cfg, false);
+    azr::config_write(cfg, 0x030, static_cast<uint32_t>(target));
+
+    std::vector<int> y(kN);
+    std::vector<int> la(kN);
+    for (int k = 0; k < kN; ++k) {
+      y[k]  = static_cast<int>(rng() % 255) - 127;
+      la[k] = trial == 0 ? 0 : static_cast<int>(rng() % 255) - 127;
+      azr_u_det_set(k, y[k], 0, la[k]);
+    }
+    // NP words, decoded here by hand
+    for (int p = 0; p < 8; ++p) {
+      const uint32_t word = static_cast<uint32_t>(rng());
+      azr_m_apb_write(0x040 + 4 * p, static_cast<int>(word));
+      cfg.np[p] = azr::NpCoef{static_cast<int8_t>(word & 0xFF), static_cast<int8_t>((word >> 8) & 0xFF),
+                              static_cast<int>((word >> 16) & 0xFF), static_cast<int>(word >> 24)};
+    }
+    for (int seg : {0, 1, 17, 28, 31}) {
+      azr_u_det_segment(seg);
+      const std::vector<int> le = detector_reference(cfg, y, la, seg);
+      bool same = true;
+      for (int n = 0; n < azr::segment_length(seg); ++n) same &= azr_u_det_le(azr::segment_start(seg) + n) == le[n];
+      check(same, "detector segment matches the second formulation");
+    }
+  }
+}
+
+// ============================================================================
 // Unit entry points against the sector path
 // ============================================================================
 
@@ -298,6 +401,7 @@ int main() {
   test_sector(cw, 1);
   test_markers();
   test_units(cw);
+  test_detector(rng);
 
   std::printf("%d checks, %d failed\n", g_checks, g_failures);
   return g_failures ? 1 : 0;
