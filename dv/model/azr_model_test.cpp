@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "azr_ldpc_code.h"
+#include "azr_m_float.h"
 #include "azr_m_units.h"
 #include "azr_model.h"
 
@@ -392,6 +393,52 @@ void test_units(const std::vector<uint8_t> &cw) {
 
 }  // namespace
 
+// ============================================================================
+// Floating-point reference
+// ============================================================================
+
+void test_float(const std::vector<uint8_t> &cw, double sigma) {
+  std::mt19937 rng(23);
+  std::normal_distribution<double> noise(0.0, sigma);
+  std::vector<int> x = ideal_samples(cw);
+  for (auto &v : x) v = std::max(-31, std::min(31, static_cast<int>(std::lround(v + noise(rng)))));
+
+  azr::FloatParams par;
+  par.target[0] = 4;
+  par.target[1] = 8;
+  par.target[2] = 4;
+  for (double &s2 : par.sigma2) s2 = sigma * sigma + 1.0 / 12;
+  std::vector<double> y(x.begin(), x.end());
+  azr::FloatResult result;
+  auto t0 = std::chrono::steady_clock::now();
+  azr::float_decode(par, y.data(), result);
+  const double float_time = seconds_since(t0);
+  int float_errors = 0;
+  for (int v = 0; v < kK; ++v) float_errors += result.hd[v] != cw[v];
+
+  // Fixed point, weight chosen for the same noise: w e^2 / 1024 with w = 512 / sigma^2
+  azr_m_reset(0);
+  azr_m_apb_write(0x030, kTargetReg);
+  const int weight = std::min(255, static_cast<int>(std::lround(512.0 / (sigma * sigma))));
+  for (int p = 0; p < 8; ++p) azr_m_apb_write(0x040 + 4 * p, weight << 16);
+  azr_m_apb_write(0x000, 0x1);
+  push_samples(x, 8, true);
+  azr_vec_t in[4]  = {0, 0, 0, 0};
+  azr_vec_t exp[4] = {0, 0, 0, 0};
+  azr_m_replay(0, in, exp);
+  int fixed_errors = 0;
+  for (int b = 0; b < kK / 128; ++b) {
+    azr_vec_t beat[4];
+    azr_m_data_beat(b, beat);
+    for (int i = 0; i < 128; ++i) fixed_errors += ((beat[i / 32] >> (i % 32)) & 1u) != cw[128 * b + i];
+  }
+  std::printf("sigma %.2f: float %s after %d global iterations (%d bit errors, %.2f s), fixed %s after %u LDPC iterations (%d bit errors)\n",
+              sigma, result.converged ? "converged" : "failed", result.global_done, float_errors, float_time,
+              field(exp, 12, 2) == 0 ? "clean" : "failed", field(exp, 23, 4), fixed_errors);
+  check(result.converged && float_errors == 0, "float reference decodes a noisy sector");
+  check(field(exp, 12, 2) == 0 && fixed_errors == 0, "fixed-point model decodes the same sector");
+}
+
 int main() {
   std::mt19937 rng(1);
   std::vector<uint8_t> cw;
@@ -402,6 +449,7 @@ int main() {
   test_markers();
   test_units(cw);
   test_detector(rng);
+  test_float(cw, 2.0);
 
   std::printf("%d checks, %d failed\n", g_checks, g_failures);
   return g_failures ? 1 : 0;
