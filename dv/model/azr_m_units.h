@@ -42,7 +42,7 @@ inline int asr(int x, int s) { return x >= 0 ? x >> s : -((-x + (1 << s) - 1) >>
 
 inline int hard(int llr) { return llr < 0 ? 1 : 0; }
 
-// Reports a broken model invariant and stops; DPI callers get no exception
+// Reports a broken model invariant and aborts, so no exception crosses DPI
 [[noreturn]] void fail(const char *what);
 
 // ============================================================================

@@ -416,7 +416,7 @@ void test_float(const std::vector<uint8_t> &cw, double sigma) {
   int float_errors = 0;
   for (int v = 0; v < kK; ++v) float_errors += result.hd[v] != cw[v];
 
-  // Fixed point, weight chosen for the same noise: w e^2 / 1024 with w = 512 / sigma^2
+  // Fixed point with the weight 512 / sigma^2 of the same noise
   azr_m_reset(0);
   azr_m_apb_write(0x030, kTargetReg);
   const int weight = std::min(255, static_cast<int>(std::lround(512.0 / (sigma * sigma))));
