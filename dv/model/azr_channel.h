@@ -68,6 +68,8 @@ class azr_channel {
   // Impairments placed on the recorded stream, by sample index
   void add_asperity(long first);
   void add_dropout(long first, long span);
+  size_t asperities() const { return asperities_.size(); }
+  size_t dropouts() const { return dropouts_.size(); }
 
   // ADC samples of every recorded bit
   void render(std::vector<int8_t> &adc);

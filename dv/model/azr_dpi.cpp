@@ -273,6 +273,8 @@ void azr_tb_report(void) {
               settings.at("snr"), settings.at("jitter"));
   std::printf("azr_tb: phase %.2f, ADC gain %.2f LSB/Vp, noise %.2f LSB, equalized mse %.1f\n",
               d.phase, d.gain, d.sigma_adc, d.mse);
+  std::printf("azr_tb: %zu thermal asperities, %zu drop-outs\n", stream.channel->asperities(),
+              stream.channel->dropouts());
   std::printf("azr_tb: target %d %d %d, FIR", d.target[0], d.target[1], d.target[2]);
   for (int i = 0; i < 10; ++i) std::printf(" %d", d.fir[i]);
   std::printf("\n");
