@@ -294,8 +294,9 @@ that check in the circulant:
 For each check, P is the XOR of the sign bits of Qs over its columns, m1 and
 m2 are the smallest and second smallest |Qs| (m2 = m1 when the smallest
 occurs twice), and i1 is the first column in table order with |Qs| = m1.
-The new message to column v has magnitude ((v = i1 ? m2 : m1) * ``NORM``)
->> 3 and a sign bit equal to P XOR the sign bit of Qs_v. Then
+The new message to column v has magnitude
+min(31, ((v = i1 ? m2 : m1) * ``NORM``) >> 3) and a sign bit equal to P XOR
+the sign bit of Qs_v. Then
 L_v = sat(Q_v + R_new, 511). The result is that of visiting layers one
 after another, whatever the decoder's pipeline.
 
@@ -303,7 +304,7 @@ A check is satisfied in an iteration when the XOR of the hard decisions of
 its L_read values is 0. An iteration is clean when every check is satisfied
 and no update in it changed the hard decision of L_v from its L_read. The
 run stops after a clean iteration or after ``cap`` iterations, whichever is
-first, and reports the iterations done and whether the last one was clean
+first (a cap of 0 acts as 1), and reports the iterations done and whether the last one was clean
 (converged).
 
 The end pass follows. For every position v it writes
@@ -468,8 +469,8 @@ While ``rst_n`` is low, ``m_axis_tvalid``, ``pready``, ``pslverr`` and
 reset discards every sector in flight without a frame, returns every
 register to its reset value, clears the counters and restarts sequence
 numbers at 0. The equalizer history is cleared. After reset the block is
-disabled, so sample input is ignored until ``CTRL.ENABLE`` is set and a
-marker arrives. An APB access and a sample beat are both taken in the first
+disabled, so no sample is stored until ``CTRL.ENABLE`` is set and a marker
+arrives. Samples after reset still feed the equalizer (Section 3.1). An APB access and a sample beat are both taken in the first
 clock after ``rst_n`` rises.
 
 Clearing ``CTRL.ENABLE`` stops markers from being accepted. A sector being
