@@ -425,7 +425,19 @@ module azr_regs
   // Assertions
   // ==========================================================================
 
-  azr_cfg_t cfg_held;
+  azr_cfg_t                cfg_held;
+  logic                    rejected;
+  logic     [IRQ_BITS-1:0] irq_set_q;
+
+  assign rejected = pslverr && pwrite;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      irq_set_q <= '0;
+    end else begin
+      irq_set_q <= irq_set;
+    end
+  end
 
   always_comb begin
     cfg_held        = cfg_q;
@@ -442,15 +454,11 @@ module azr_regs
 
   // Configuration holds while locked, ENABLE excepted
   a_cfg_locked :
-  assert property (@(posedge clk) disable iff (!rst_n) locked |=> cfg_held == $past(cfg_held));
+  assert property (@(posedge clk) disable iff (!rst_n) locked |=> $stable(cfg_held));
 
   // A rejected write changes nothing
   a_error_no_change :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr && pwrite |=> cfg_q == $past(
-      cfg_q
-  ) && irq_enable_q == $past(
-      irq_enable_q
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) rejected |=> $stable({cfg_q, irq_enable_q}));
 
   // Unmapped reads return zero
   a_unmapped_zero :
@@ -458,11 +466,7 @@ module azr_regs
 
   // Events are never dropped from IRQ_STATUS
   a_irq_set :
-  assert property (@(posedge clk) disable iff (!rst_n) |irq_set |=> (irq_status_q & $past(
-      irq_set
-  )) == $past(
-      irq_set
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n) |irq_set |=> &(irq_status_q | ~irq_set_q));
 
 `endif
 
