@@ -2,6 +2,7 @@
 // azr_m_ldpc.cpp : layered normalized min-sum LDPC decoder
 // ============================================================================
 
+#include <algorithm>
 #include <cstdlib>
 #include <vector>
 
@@ -45,7 +46,8 @@ void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out) {
   out.iters     = 0;
   out.converged = false;
 
-  for (int iter = 0; iter < cap; ++iter) {
+  const int iter_cap = cap < 1 ? 1 : cap;
+  for (int iter = 0; iter < iter_cap; ++iter) {
     bool clean = true;
 
     for (int layer = 0; layer < AZR_LDPC_NUM_LAYERS; ++layer) {
@@ -83,7 +85,7 @@ void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out) {
         // Updates
         for (int n = 0; n < size; ++n) {
           const int c     = first + n;
-          const int mag   = ((n == i1 ? m2 : m1) * norm) >> 3;
+          const int mag   = std::min(31, ((n == i1 ? m2 : m1) * norm) >> 3);
           const int r_new = (sign ^ hard(qs[n])) ? -mag : mag;
           const int l_new = sat(q[n] + r_new, kPostMax);
           if (hard(l_new) != hard(post[col[n]])) clean = false;
