@@ -197,6 +197,7 @@ module azr_det_engine
   logic      [WORD_POS-1:0][LE_DET_W-1:0] ob_data    [2];
   logic                                   ob_next;
   logic                                   ob_wr;
+  logic                                   ob_release;
 
   // Readiness of the next slot
   logic      [ ALLOC_W-1:0]               f_off;
@@ -683,6 +684,9 @@ module azr_det_engine
   logic                       le_valid;
   logic signed [LE_DET_W-1:0] le;
   app_side_t                  le_side;
+  app_side_t                  app_side;
+
+  assign app_side = '{buf_id: tag_b.buf_id, index: tag_b.index};
 
   azr_det_app #(
       .side_t(app_side_t)
@@ -695,7 +699,7 @@ module azr_det_engine
       .beta     (beta_used),
       .la       (la_q[PIPE-2]),
       .erased   (erased_q[PIPE-2]),
-      .in_side  ('{buf_id: tag_b.buf_id, index: tag_b.index}),
+      .in_side  (app_side),
       .out_valid(le_valid),
       .out_le   (le),
       .out_side (le_side)
@@ -705,7 +709,6 @@ module azr_det_engine
   // Output words and writes
   // ==========================================================================
 
-  logic ob_release;
   logic ob_drop;
   logic [CLK_W-1:0] busy_clocks;
 

@@ -88,7 +88,24 @@ module azr_detector
     end
   end
 
-  assign job_ready = |can_accept;
+  // The ideal values refresh one branch per clock, so jobs are held off
+  // after reset until every branch has been computed from the configuration.
+  localparam int WARM_CLOCKS = 2 * BRANCHES;
+  localparam int WARM_W = $clog2(WARM_CLOCKS + 1);
+
+  logic [WARM_W-1:0] warm;
+  logic              warm_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm <= '0;
+    end else if (!warm_done) begin
+      warm <= warm + 1'b1;
+    end
+  end
+
+  assign warm_done = (warm == WARM_W'(WARM_CLOCKS));
+  assign job_ready = warm_done && (|can_accept);
 
   always_comb begin
     accept = '0;
