@@ -251,9 +251,11 @@ module azr_ldpc_ctrl
     advance = (state == ST_DECODE) && (!cand_valid || ((cand_rem & ~iss) == '0));
   end
 
+  // Only a slot that can go this clock holds its bank, so a stalled read never
+  // keeps the write that it waits for out of the memory.
   always_comb begin
     for (int s = 0; s < NSLOT; s++) begin
-      resv_valid[s] = (state == ST_DECODE) && cand_valid && cand_rem[s] && !led[s];
+      resv_valid[s] = can[s] && !led[s];
       resv_col[s]   = cand_col[s];
       rd_valid[s]   = iss[s] && !led[s];
       rd_col[s]     = cand_col[s];
@@ -639,8 +641,15 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
   always_comb begin
-    drained = (r == '0) && !ld_req && (w[1].valid == 1'b0) && (w[2].valid == 1'b0) &&
-              (w[3].valid == 1'b0) && (w[4].valid == 1'b0) && (wb_used == '0);
+    logic busy;
+    busy = ld_req || (wb_used != '0);
+    for (int n = 1; n <= RSTAGES; n++) begin
+      busy = busy || (|r[n].valid);
+    end
+    for (int n = 1; n <= 4; n++) begin
+      busy = busy || w[n].valid;
+    end
+    drained = !busy;
   end
 
   assign end_start = (state == ST_DRAIN) && drained;

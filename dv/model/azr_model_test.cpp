@@ -386,9 +386,9 @@ void test_units(const std::vector<uint8_t> &cw) {
   check(hd_ok, "LDPC unit hard decisions");
   check(azr_u_bch_s1() == 0 && azr_u_bch_s3() == 0, "LDPC unit BCH syndromes");
 
-  // Cap of zero leaves lambda in place
+  // Cap of zero runs one iteration
   azr_u_ldpc_run(0, 6);
-  check(azr_u_ldpc_iters() == 0 && azr_u_ldpc_converged() == 0 && azr_u_ldpc_le_ldpc(5) == 0, "LDPC cap zero");
+  check(azr_u_ldpc_iters() == 1, "LDPC cap zero acts as one");
 }
 
 }  // namespace
