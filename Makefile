@@ -23,6 +23,7 @@ VLT_WAIVERS  := rtl/azr_lint.vlt
 # ============================================================================
 
 .PHONY: all lint test elab gen gen-check tools-check clean
+.SECONDARY:
 all: lint test elab
 
 # ============================================================================
