@@ -1,0 +1,36 @@
++define+AZR_SMALL
+rtl/azr_pkg.sv
+rtl/azr_ldpc_code_pkg.sv
+rtl/azr_gf_pkg.sv
+rtl/azr_det_pkg.sv
+rtl/azr_buf_arb.sv
+rtl/azr_buf_array.sv
+rtl/azr_buf_rsp.sv
+rtl/azr_det_acs.sv
+rtl/azr_det_alpha_mem.sv
+rtl/azr_det_app.sv
+rtl/azr_det_arb.sv
+rtl/azr_det_bmu.sv
+rtl/azr_det_engine.sv
+rtl/azr_det_ideal.sv
+rtl/azr_det_winbuf.sv
+rtl/azr_detector.sv
+rtl/azr_fifo.sv
+rtl/azr_fir.sv
+rtl/azr_intake.sv
+rtl/azr_ldpc.sv
+rtl/azr_ldpc_bch.sv
+rtl/azr_ldpc_cmem.sv
+rtl/azr_ldpc_cnu.sv
+rtl/azr_ldpc_ctrl.sv
+rtl/azr_ldpc_endpass.sv
+rtl/azr_ldpc_pmem.sv
+rtl/azr_ldpc_qstore.sv
+rtl/azr_ldpc_shift.sv
+rtl/azr_outer.sv
+rtl/azr_output.sv
+rtl/azr_ram_sp.sv
+rtl/azr_regs.sv
+rtl/azr_sched.sv
+rtl/azr_sector_buffer.sv
+rtl/azr_top.sv
