@@ -35,7 +35,7 @@ module azr_ldpc
 );
 
   localparam int NSLOT = CIRC_PER_CLK;
-  localparam int NWB = 8;
+  localparam int NWB = 16;
   localparam int IDX_W = 6;
   localparam int SHIFT_W = 8;
   localparam int MAG_W = 5;

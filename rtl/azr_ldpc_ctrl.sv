@@ -210,7 +210,8 @@ module azr_ldpc_ctrl
     logic last_ok;
     first_ok = (cand_beat != '0) || ((wb_done + LSEQ_W'(2)) >= cand_seq);
     last_ok = (cand_beat != LAST_BEAT[cand_layer]) || ((wb_done + LSEQ_W'(1)) >= cand_seq);
-    gate = (state == ST_DECODE) && cand_valid && (cand_iter <= cap_q) && first_ok && last_ok;
+    gate = (state == ST_DECODE) && !dec_stop && cand_valid && (cand_iter <= cap_q) && first_ok &&
+           last_ok;
   end
 
   // Slots go in table order, and at most one first touch per clock
@@ -481,7 +482,7 @@ module azr_ldpc_ctrl
     credit_ok = (NWB - int'(wb_used) - inflight) >= NSLOT;
   end
 
-  assign w0_go    = (state == ST_DECODE) && (wbq_count != '0) && credit_ok &&
+  assign w0_go    = (state == ST_DECODE) && !dec_stop && (wbq_count != '0) && credit_ok &&
                     (head.iter <= dec_iter + IT_W'(1));
   assign wbq_pop = w0_go && (wb_beat == LAST_BEAT[head.layer]);
   assign w0_valid = w0_go;
