@@ -40,7 +40,7 @@ const std::map<std::string, double> kDefaults = {
     {"ldpc", -1},            // LDPC register value, -1 leaves the reset value
     {"bp", 0},               // percent of clocks with TREADY low
     {"valid_pct", 100},      // percent of clocks with a sample beat
-    {"lead_beats", 64},      // beats before the first marker
+    {"lead_beats", 96},      // beats before the first marker
     {"gap_beats", 0},        // beats of no sector between sectors
     {"gap_idle", 0},         // clocks without a beat between sectors
     {"tail_beats", 64},      // beats after the last sector

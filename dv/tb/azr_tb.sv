@@ -54,6 +54,15 @@ module azr_tb;
 
   localparam int PRINT_LIMIT = 4;
 
+  localparam logic [11:0] DUMP_REG[6] = '{
+      REG_CTRL,
+      REG_STATUS,
+      REG_IRQ_STATUS,
+      REG_CNT_IN,
+      REG_CNT_OUT,
+      REG_CNT_LOST
+  };
+
   typedef enum int {
     FRAME_NONE,
     FRAME_SECTOR,
@@ -130,12 +139,15 @@ module azr_tb;
   int             watchdog;
   longint         max_cycles;
   bit             regcheck;
+  logic   [ 11:0] program_addr       [$];
+  logic   [ 31:0] program_data       [$];
 
   // Progress
   bit             started;
   bit             stream_done;
   bit             reset_request;
   bit             in_reset;
+  bit             abort;
   bit             enabled;
   bit             apb_error_expected;
   logic   [ 31:0] apb_read_data;
@@ -433,14 +445,15 @@ module azr_tb;
       end else if (outstanding() > 0) idle_clocks++;
       else idle_clocks = 0;
 
-      if (idle_clocks > longint'(watchdog)) begin
+      if (!abort && idle_clocks > longint'(watchdog)) begin
         fail($sformatf(
              "no output beat for %0d clocks with %0d frames outstanding", watchdog, outstanding()));
-        finish_run();
+        abort = 1'b1;
       end
-      if (cycle > max_cycles) begin
-        fail($sformatf("cycle limit %0d reached", max_cycles));
-        finish_run();
+      if (!abort && cycle > max_cycles) begin
+        fail($sformatf(
+             "cycle limit %0d reached with %0d frames outstanding", max_cycles, outstanding()));
+        abort = 1'b1;
       end
 
       // Next beat and sink ready
@@ -460,8 +473,9 @@ module azr_tb;
   // APB driver
   // ==========================================================================
 
-  // Each access starts on the clock edge it is called at, so back-to-back
-  // calls keep PSEL high between accesses.
+  // Each access starts on the clock edge it is called at and ends with one
+  // idle clock. Back-to-back accesses without it were lost in Verilator 5.052
+  // when issued from a loop.
   // PRDATA of the last access is left in apb_read_data.
   task automatic apb_access(input logic [11:0] addr, input bit write, input logic [31:0] data,
                             input bit error_expected);
@@ -486,6 +500,7 @@ module azr_tb;
     apb_read_data = prdata;
     psel    <= 1'b0;
     penable <= 1'b0;
+    @(posedge clk);
   endtask
 
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
@@ -529,7 +544,7 @@ module azr_tb;
   // Locked configuration while enabled
   task automatic check_locked_registers();
     apb_write(REG_FIR0, 32'h0000_0040, 1'b1);
-    apb_expect(REG_FIR0, $unsigned(azr_tb_reg_data(0)));
+    apb_expect(REG_FIR0, program_data[0]);
     apb_write(REG_CTRL, ctrl_word(1'b1) ^ 32'h2, 1'b1);
     apb_expect(REG_CTRL, ctrl_word(1'b1));
     apb_write(REG_CTRL, ctrl_word(1'b1));
@@ -540,8 +555,8 @@ module azr_tb;
   task automatic release_and_program();
     rst_n <= 1'b1;
     if (regcheck) check_reset_registers();
-    for (int i = 0; i < azr_tb_reg_count(); i++)
-      apb_write(12'($unsigned(azr_tb_reg_addr(i))), $unsigned(azr_tb_reg_data(i)));
+    foreach (program_addr[i]) apb_write(program_addr[i], program_data[i]);
+    foreach (program_addr[i]) apb_expect(program_addr[i], program_data[i]);
     apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
     apb_write(REG_CTRL, ctrl_word(1'b1));
     if (regcheck) check_locked_registers();
@@ -586,6 +601,17 @@ module azr_tb;
     if (markers != azr_m_sectors())
       fail($sformatf(
            "model accepted %0d markers, %0d were sent while enabled", azr_m_sectors(), markers));
+  endtask
+
+  // State seen through the registers after a hang
+  task automatic register_dump();
+    string line;
+    line = "registers:";
+    foreach (DUMP_REG[i]) begin
+      apb_access(DUMP_REG[i], 1'b0, 32'h0, 1'b0);
+      line = {line, $sformatf(" %03h=%08h", DUMP_REG[i], apb_read_data)};
+    end
+    $display("%s, model sectors %0d, sector frames %0d", line, azr_m_sectors(), sector_frames);
   endtask
 
   task automatic finish_run();
@@ -669,7 +695,11 @@ module azr_tb;
     if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)
       $fatal(1, "FAIL case is for the %s build", SMALL_BUILD ? "large" : "small");
 
-    planned    = azr_tb_stream_build(P);
+    planned = azr_tb_stream_build(P);
+    for (int i = 0; i < azr_tb_reg_count(); i++) begin
+      program_addr.push_back(12'($unsigned(azr_tb_reg_addr(i))));
+      program_data.push_back($unsigned(azr_tb_reg_data(i)));
+    end
     max_cycles = longint'(azr_tb_case_get("max_cycles"));
     if (max_cycles == 0)
       max_cycles = longint'(planned) + 4 * longint'(SECTOR_CLOCKS) + longint'(azr_tb_case_get(
@@ -683,7 +713,7 @@ module azr_tb;
     started = 1'b1;
     repeat (4) @(posedge clk);
     release_and_program();
-    while (!stream_done) begin
+    while (!stream_done && !abort) begin
       @(negedge clk);
       if (reset_request) begin
         reset_request = 1'b0;
@@ -697,10 +727,13 @@ module azr_tb;
 
     // Drain with markers off
     @(posedge clk);
-    apb_write(REG_CTRL, ctrl_word(1'b0));
-    while (outstanding() > 0) @(posedge clk);
-    repeat (32) @(posedge clk);
-    final_checks();
+    if (!abort) begin
+      apb_write(REG_CTRL, ctrl_word(1'b0));
+      while (outstanding() > 0 && !abort) @(posedge clk);
+      repeat (32) @(posedge clk);
+    end
+    if (abort) register_dump();
+    else final_checks();
     finish_run();
   end
 
