@@ -39,7 +39,7 @@ module azr_ldpc
   localparam int IDX_W = 6;
   localparam int SHIFT_W = 8;
   localparam int MAG_W = 5;
-  localparam int RMAG_W = 6;
+  localparam int RMAG_W = 5;
   localparam int REC_W = 1 + IDX_W + 2 * RMAG_W;
   localparam int Q_W = POST_W + 1;
   localparam int QE_W = Q_W + 1;
@@ -227,7 +227,7 @@ module azr_ldpc
   logic [NSLOT-1:0][     Z-1:0]             hd_r5;
   logic [NSLOT-1:0][     Z-1:0]             sgn_r5;
   logic [NSLOT-1:0][     Z-1:0][ MAG_W-1:0] mag_r5;
-  logic [NSLOT-1:0][     Z-1:0][  QE_W-1:0] qs_wr_data;
+  logic [NSLOT-1:0][Z*QE_W-1:0]             qs_wr_data;
 
   always_ff @(posedge clk) begin
     post_r2 <= pm_rd_data;
@@ -238,7 +238,10 @@ module azr_ldpc
       shift_in[s] = post_r2[s];
       if (r2_led[s]) begin
         for (int i = 0; i < Z; i++) begin
-          shift_in[s][i*POST_W+:POST_W] = POST_W'($signed(led_rsp_data[i*LE_DET_W+:LE_DET_W]));
+          shift_in[s][i*POST_W+:POST_W] = {
+            {(POST_W - LE_DET_W) {led_rsp_data[(i+1)*LE_DET_W-1]}},
+            led_rsp_data[i*LE_DET_W+:LE_DET_W]
+          };
         end
       end
     end
@@ -262,10 +265,13 @@ module azr_ldpc
         logic signed [POST_W-1:0] l_read;
         logic signed [   Q_W-1:0] r_old;
         logic signed [   Q_W-1:0] q;
-        l_read = post_r4[s][i*POST_W+:POST_W];
-        r_old  = rold_sgn[s][i] ? -Q_W'(rold_mag[s][i]) : Q_W'(rold_mag[s][i]);
-        q      = Q_W'(l_read) - r_old;
-        q_r5[s][i]   <= q;
+        l_read = $signed(post_r4[s][i*POST_W+:POST_W]);
+        r_old  = $signed(Q_W'(rold_mag[s][i]));
+        if (rold_sgn[s][i]) begin
+          r_old = -r_old;
+        end
+        q = Q_W'(l_read) - r_old;
+        q_r5[s][i]   <= $unsigned(q);
         hd_r5[s][i]  <= l_read[POST_W-1];
         sgn_r5[s][i] <= q[Q_W-1];
         if (q > Q_W'(MSG_MAX)) begin
@@ -273,7 +279,7 @@ module azr_ldpc
         end else if (q < -Q_W'(MSG_MAX)) begin
           mag_r5[s][i] <= MAG_W'(MSG_MAX);
         end else begin
-          mag_r5[s][i] <= q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q);
+          mag_r5[s][i] <= $unsigned(q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q));
         end
       end
     end
@@ -282,7 +288,7 @@ module azr_ldpc
   always_comb begin
     for (int s = 0; s < NSLOT; s++) begin
       for (int i = 0; i < Z; i++) begin
-        qs_wr_data[s][i] = {hd_r5[s][i], q_r5[s][i]};
+        qs_wr_data[s][i*QE_W+:QE_W] = {hd_r5[s][i], q_r5[s][i]};
       end
     end
   end
@@ -347,7 +353,7 @@ module azr_ldpc
   // Q store
   // ==========================================================================
 
-  logic [NSLOT-1:0][Z-1:0][QE_W-1:0] qs_rd_data;
+  logic [NSLOT-1:0][Z*QE_W-1:0] qs_rd_data;
 
   azr_ldpc_qstore #(
       .NSLOT(NSLOT),
@@ -387,13 +393,13 @@ module azr_ldpc
         logic        [RMAG_W-1:0] mag;
         logic signed [     Q_W:0] sum;
         logic signed [POST_W-1:0] l_new;
-        {hd_read, q} = qs_rd_data[s][i];
+        {hd_read, q} = qs_rd_data[s][i*QE_W+:QE_W];
         {p, i1, mag1, mag2} = wb_rec[i];
         mag = (w1_k[s] == i1) ? mag2 : mag1;
         if (p ^ q[Q_W-1]) begin
-          sum = (Q_W + 1)'(q) - (Q_W + 1)'(mag);
+          sum = (Q_W + 1)'(q) - $signed((Q_W + 1)'(mag));
         end else begin
-          sum = (Q_W + 1)'(q) + (Q_W + 1)'(mag);
+          sum = (Q_W + 1)'(q) + $signed((Q_W + 1)'(mag));
         end
         if (sum > (Q_W + 1)'(POST_MAX)) begin
           l_new = POST_W'(POST_MAX);
@@ -402,7 +408,7 @@ module azr_ldpc
         end else begin
           l_new = POST_W'(sum);
         end
-        post_w2[s][i*POST_W+:POST_W] <= l_new;
+        post_w2[s][i*POST_W+:POST_W] <= $unsigned(l_new);
         change = change || (l_new[POST_W-1] != hd_read);
       end
       change_w2[s] <= change && w1_valid;

@@ -9,7 +9,7 @@ module azr_ldpc_cmem
     parameter  int SIGN_DEPTH  = 152,
     localparam int SIGN_ADDR_W = $clog2(SIGN_DEPTH),
     localparam int IDX_W       = 6,
-    localparam int RMAG_W      = 6,
+    localparam int RMAG_W      = 5,
     localparam int REC_W       = 1 + IDX_W + 2 * RMAG_W,
     localparam int REC_DEPTH   = 8
 ) (
@@ -61,8 +61,8 @@ module azr_ldpc_cmem
         logic ram_we;
         logic ram_re;
 
-        assign ram_we = sg_wr_valid[s] && (sg_wr_ipar == 1'(ip)) && (sg_wr_lpar == 1'(lp));
-        assign ram_re = sg_rd_valid[s] && (sg_rd_ipar == 1'(ip)) && (sg_rd_lpar == 1'(lp));
+        assign ram_we = sg_wr_valid[s] && (int'(sg_wr_ipar) == ip) && (int'(sg_wr_lpar) == lp);
+        assign ram_re = sg_rd_valid[s] && (int'(sg_rd_ipar) == ip) && (int'(sg_rd_lpar) == lp);
 
         azr_ram_sp #(
             .DEPTH(SIGN_DEPTH),
@@ -93,18 +93,21 @@ module azr_ldpc_cmem
   // Record RAMs
   // ==========================================================================
 
-  logic [1:0][1:0][Z-1:0][REC_W-1:0] rec_rdata;
-  logic                              ld_pending;
-  logic                              ld_ipar;
-  logic                              ld_lpar;
+  typedef logic [Z*REC_W-1:0] rec_word_t;
+  typedef logic [Z-1:0][REC_W-1:0] rec_lanes_t;
+
+  logic [1:0][1:0][Z*REC_W-1:0] rec_rdata;
+  logic                         ld_pending;
+  logic                         ld_ipar;
+  logic                         ld_lpar;
 
   for (genvar ip = 0; ip < 2; ip++) begin : g_rec_iter
     for (genvar lp = 0; lp < 2; lp++) begin : g_rec_layer
       logic ram_we;
       logic ram_re;
 
-      assign ram_we = rec_wr_valid && (rec_wr_ipar == 1'(ip)) && (rec_wr_layer[0] == 1'(lp));
-      assign ram_re = rec_ld_valid && (rec_ld_ipar == 1'(ip)) && (rec_ld_layer[0] == 1'(lp));
+      assign ram_we = rec_wr_valid && (int'(rec_wr_ipar) == ip) && (int'(rec_wr_layer[0]) == lp);
+      assign ram_re = rec_ld_valid && (int'(rec_ld_ipar) == ip) && (int'(rec_ld_layer[0]) == lp);
 
       azr_ram_sp #(
           .DEPTH(REC_DEPTH),
@@ -114,7 +117,7 @@ module azr_ldpc_cmem
           .en   (ram_we || ram_re),
           .we   (ram_we),
           .addr (ram_we ? rec_wr_layer[3:1] : rec_ld_layer[3:1]),
-          .wdata(rec_wr_data),
+          .wdata(rec_word_t'(rec_wr_data)),
           .rdata(rec_rdata[ip][lp])
       );
     end
@@ -142,7 +145,7 @@ module azr_ldpc_cmem
 
   always_ff @(posedge clk) begin
     if (ld_pending) begin
-      old_rec[ld_lpar] <= rec_rdata[ld_ipar][ld_lpar];
+      old_rec[ld_lpar] <= rec_lanes_t'(rec_rdata[ld_ipar][ld_lpar]);
     end
   end
 

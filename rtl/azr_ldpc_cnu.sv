@@ -9,7 +9,7 @@ module azr_ldpc_cnu
     localparam int MAG_W  = 5,
     localparam int ACC_W  = MAG_W + 1,
     localparam int IDX_W  = 6,
-    localparam int RMAG_W = 6,
+    localparam int RMAG_W = 5,
     localparam int REC_W  = 1 + IDX_W + 2 * RMAG_W
 ) (
     input  logic                                   clk,
@@ -118,8 +118,10 @@ module azr_ldpc_cnu
 
   function automatic logic [RMAG_W-1:0] scale(logic [MAG_W-1:0] m, logic [3:0] factor);
     logic [MAG_W+3:0] product;
+    logic [MAG_W+3:0] scaled;
     product = (MAG_W + 4)'(m) * (MAG_W + 4)'(factor);
-    return RMAG_W'(product >> 3);
+    scaled  = product >> 3;
+    return (scaled > (MAG_W + 4)'(unsigned'(MSG_MAX))) ? RMAG_W'(unsigned'(MSG_MAX)) : RMAG_W'(scaled);
   endfunction
 
   logic [1:0][Z-1:0][REC_W-1:0] bank;

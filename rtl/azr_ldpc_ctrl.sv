@@ -115,7 +115,7 @@ module azr_ldpc_ctrl
     sum[0] = 0;
     sum[1] = 0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      base[l] = SIGN_ADDR_W'(sum[l%2]);
+      base[l] = SIGN_ADDR_W'(unsigned'(sum[l%2]));
       sum[l%2] += azr_ldpc_code_pkg::LAYER_SIZE[l] / NSLOT;
     end
     return base;
@@ -124,7 +124,7 @@ module azr_ldpc_ctrl
   function automatic layer_beats_t build_last_beat();
     layer_beats_t last;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      last[l] = BEAT_W'(azr_ldpc_code_pkg::LAYER_SIZE[l] / NSLOT - 1);
+      last[l] = BEAT_W'(unsigned'(azr_ldpc_code_pkg::LAYER_SIZE[l] / NSLOT - 1));
     end
     return last;
   endfunction
@@ -134,15 +134,15 @@ module azr_ldpc_ctrl
   localparam layer_beats_t LAST_BEAT = build_last_beat();
 
   function automatic logic [COL_W-1:0] col_of(logic [G_W-1:0] g);
-    return COL_W'(azr_ldpc_code_pkg::CIRC_COL[g]);
+    return COL_W'(unsigned'(azr_ldpc_code_pkg::CIRC_COL[g]));
   endfunction
 
   function automatic logic [SHIFT_W-1:0] shift_of(logic [G_W-1:0] g);
-    return SHIFT_W'(azr_ldpc_code_pkg::CIRC_SHIFT[g]);
+    return SHIFT_W'(unsigned'(azr_ldpc_code_pkg::CIRC_SHIFT[g]));
   endfunction
 
   function automatic logic [G_W-1:0] start_of(logic [3:0] layer);
-    return G_W'(azr_ldpc_code_pkg::LAYER_START[layer]);
+    return G_W'(unsigned'(azr_ldpc_code_pkg::LAYER_START[layer]));
   endfunction
 
   // ==========================================================================
@@ -208,8 +208,8 @@ module azr_ldpc_ctrl
   always_comb begin
     logic first_ok;
     logic last_ok;
-    first_ok = (cand_beat != '0) || ((wb_done + LSEQ_W'(2)) >= cand_seq);
-    last_ok = (cand_beat != LAST_BEAT[cand_layer]) || ((wb_done + LSEQ_W'(1)) >= cand_seq);
+    first_ok = (cand_beat != '0) || ((wb_done + LSEQ_W'(2'd2)) >= cand_seq);
+    last_ok = (cand_beat != LAST_BEAT[cand_layer]) || ((wb_done + LSEQ_W'(1'b1)) >= cand_seq);
     gate = (state == ST_DECODE) && !dec_stop && cand_valid && (cand_iter <= cap_q) && first_ok &&
            last_ok;
   end
@@ -222,13 +222,13 @@ module azr_ldpc_ctrl
     led_taken = 1'b0;
     led_slot  = '0;
     for (int s = 0; s < NSLOT; s++) begin
-      led[s] = (cand_iter == IT_W'(1)) && cand_fr[s];
+      led[s] = (cand_iter == IT_W'(1'b1)) && cand_fr[s];
       can[s] = 1'b0;
       if (cand_rem[s]) begin
         can[s] = gate && prior && !pend[cand_col[s]] && !(led[s] && led_taken);
         if (led[s] && can[s]) begin
           led_taken = 1'b1;
-          led_slot  = ($clog2(NSLOT + 1))'(s);
+          led_slot  = ($clog2(NSLOT + 1))'(unsigned'(s));
         end
         prior = can[s];
       end
@@ -288,16 +288,16 @@ module azr_ldpc_ctrl
       a_g        <= '0;
       a_layer    <= '0;
       a_beat     <= '0;
-      a_iter     <= IT_W'(1);
+      a_iter     <= IT_W'(1'b1);
       a_seq      <= '0;
       a_qbuf     <= '0;
     end else if (advance) begin
       cand_valid <= 1'b1;
       cand_rem   <= '1;
       for (int s = 0; s < NSLOT; s++) begin
-        cand_col[s]   <= col_of(a_g + G_W'(s));
-        cand_shift[s] <= shift_of(a_g + G_W'(s));
-        cand_fr[s]    <= FIRST_READ[a_g+G_W'(s)];
+        cand_col[s]   <= col_of(a_g + G_W'(unsigned'(s)));
+        cand_shift[s] <= shift_of(a_g + G_W'(unsigned'(s)));
+        cand_fr[s]    <= FIRST_READ[a_g+G_W'(unsigned'(s))];
       end
       cand_layer <= a_layer;
       cand_beat  <= a_beat;
@@ -305,7 +305,7 @@ module azr_ldpc_ctrl
       cand_seq   <= a_seq;
       cand_qbuf  <= a_qbuf;
       cand_saddr <= SIGN_BASE[a_layer] + SIGN_ADDR_W'(a_beat);
-      a_g        <= (int'(a_g) == NUM_CIRC - NSLOT) ? '0 : a_g + G_W'(NSLOT);
+      a_g        <= (int'(a_g) == NUM_CIRC - NSLOT) ? '0 : a_g + G_W'(unsigned'(NSLOT));
       if (a_beat == LAST_BEAT[a_layer]) begin
         a_beat  <= '0;
         a_layer <= a_layer + 1'b1;
@@ -350,7 +350,7 @@ module azr_ldpc_ctrl
     r0.led   = iss & led;
     r0.shift = cand_shift;
     for (int s = 0; s < NSLOT; s++) begin
-      r0.k[s] = IDX_W'(NSLOT * int'(cand_beat) + s);
+      r0.k[s] = IDX_W'(unsigned'(NSLOT * int'(cand_beat) + s));
     end
     r0.layer = cand_layer;
     r0.beat  = cand_beat;
@@ -375,13 +375,13 @@ module azr_ldpc_ctrl
   assign r2_led      = r[2].led;
   assign r2_shift    = r[2].shift;
 
-  assign sg_rd_valid = (r[3].iter == IT_W'(1)) ? '0 : r[3].valid;
+  assign sg_rd_valid = (r[3].iter == IT_W'(1'b1)) ? '0 : r[3].valid;
   assign sg_rd_ipar  = !r[3].iter[0];
   assign sg_rd_lpar  = r[3].layer[0];
   assign sg_rd_addr  = r[3].saddr;
 
   assign rold_k      = r[4].k;
-  assign rold_zero   = (r[4].iter == IT_W'(1));
+  assign rold_zero   = (r[4].iter == IT_W'(1'b1));
   assign rold_lpar   = r[4].layer[0];
 
   assign r5_valid    = r[5].valid;
@@ -424,7 +424,7 @@ module azr_ldpc_ctrl
       logic [IT_W-1:0] next_iter;
       next_layer = r[4].layer + 1'b1;
       next_iter  = (int'(r[4].layer) == NUM_LAYERS - 1) ? r[4].iter + 1'b1 : r[4].iter;
-      if (r[4].first && (next_iter > IT_W'(1))) begin
+      if (r[4].first && (next_iter > IT_W'(1'b1))) begin
         ld_req   <= 1'b1;
         ld_ipar  <= !next_iter[0];
         ld_layer <= next_layer;
@@ -483,7 +483,7 @@ module azr_ldpc_ctrl
   end
 
   assign w0_go    = (state == ST_DECODE) && !dec_stop && (wbq_count != '0) && credit_ok &&
-                    (head.iter <= dec_iter + IT_W'(1));
+                    (head.iter <= dec_iter + IT_W'(1'b1));
   assign wbq_pop = w0_go && (wb_beat == LAST_BEAT[head.layer]);
   assign w0_valid = w0_go;
   assign w0_qbuf = head.qbuf;
@@ -532,13 +532,13 @@ module azr_ldpc_ctrl
       w[1].beat     <= wb_beat;
       w[1].iter     <= head.iter;
       w[1].iter_end <= wbq_pop && (int'(head.layer) == NUM_LAYERS - 1);
-      w[1].g        <= start_of(head.layer) + G_W'(NSLOT * int'(wb_beat));
+      w[1].g        <= start_of(head.layer) + G_W'(unsigned'(NSLOT * int'(wb_beat)));
       w[1].col      <= '0;
       w[1].shift    <= '0;
       w[2]          <= w[1];
       for (int s = 0; s < NSLOT; s++) begin
-        w[2].col[s]   <= col_of(w[1].g + G_W'(s));
-        w[2].shift[s] <= SHIFT_W'(-int'(shift_of(w[1].g + G_W'(s))));
+        w[2].col[s]   <= col_of(w[1].g + G_W'(unsigned'(s)));
+        w[2].shift[s] <= SHIFT_W'(unsigned'(-int'(shift_of(w[1].g + G_W'(unsigned'(s))))));
       end
       w[3] <= w[2];
       w[4] <= w[3];
@@ -549,7 +549,7 @@ module azr_ldpc_ctrl
   assign w1_lpar  = w[1].layer[0];
   always_comb begin
     for (int s = 0; s < NSLOT; s++) begin
-      w1_k[s]     = IDX_W'(NSLOT * int'(w[1].beat) + s);
+      w1_k[s]     = IDX_W'(unsigned'(NSLOT * int'(w[1].beat) + s));
       w2_shift[s] = w[2].shift[s];
       w4_valid[s] = w[4].valid;
       w4_col[s]   = w[4].col[s];
@@ -676,7 +676,7 @@ module azr_ldpc_ctrl
           if (run_take) begin
             state    <= ST_DECODE;
             tag      <= run.tag;
-            cap_q    <= (run.cap == '0) ? IT_W'(1) : IT_W'(run.cap);
+            cap_q    <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
             norm     <= cfg_norm;
             clocks   <= 16'd1;
             syn_seen <= 1'b0;
@@ -693,7 +693,7 @@ module azr_ldpc_ctrl
             state <= ST_END;
           end
         end
-        default: begin
+        ST_END: begin
           if (syn_done) begin
             syn_seen <= 1'b1;
           end
@@ -708,6 +708,9 @@ module azr_ldpc_ctrl
             run_done.converged <= converged_q;
             run_done.clocks    <= clocks;
           end
+        end
+        default: begin
+          state <= ST_IDLE;
         end
       endcase
     end
@@ -745,7 +748,7 @@ module azr_ldpc_ctrl
 
     a_first_touch_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (iss[s] && led[s]) |-> ((cand_iter == IT_W'(1)) && !touched[cand_col[s]]))
+        (iss[s] && led[s]) |-> ((cand_iter == IT_W'(1'b1)) && !touched[cand_col[s]]))
     else $error("azr_ldpc_ctrl: first touch of column %0d not in its first read", cand_col[s]);
 
     a_touched_before_memory :
@@ -762,7 +765,7 @@ module azr_ldpc_ctrl
   else $error("azr_ldpc_ctrl: Le_det request changed before it was taken");
 
   a_wbq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wbq_push |-> ((wbq_count < 3'(WBQ_DEPTH)) || wbq_pop))
+  assert property (@(posedge clk) disable iff (!rst_n) wbq_push |-> ((int'(wbq_count) < WBQ_DEPTH) || wbq_pop))
   else $error("azr_ldpc_ctrl: write-back queue overflow");
 
   a_wbq_underflow :
@@ -775,7 +778,7 @@ module azr_ldpc_ctrl
 
   a_old_iteration_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_iter |-> ((cand_iter <= IT_W'(2)) || (dec_iter + IT_W'(2) >= cand_iter)))
+      start_iter |-> ((cand_iter <= IT_W'(2'd2)) || (dec_iter + IT_W'(2'd2) >= cand_iter)))
   else
     $error(
         "azr_ldpc_ctrl: iteration %0d started before iteration %0d was decided",

@@ -117,15 +117,15 @@ module azr_ldpc_endpass
       logic signed [POST_W-1:0] post;
       logic signed [LE_DET_W-1:0] lambda;
       logic signed [POST_W:0] diff;
-      post   = post_q[i*POST_W+:POST_W];
-      lambda = led_rsp_data[i*LE_DET_W+:LE_DET_W];
+      post   = $signed(post_q[i*POST_W+:POST_W]);
+      lambda = $signed(led_rsp_data[i*LE_DET_W+:LE_DET_W]);
       diff   = (POST_W + 1)'(post) - (POST_W + 1)'(lambda);
       if (diff > (POST_W + 1)'(LE_LDPC_MAX)) begin
         lel_word[i*LE_LDPC_W+:LE_LDPC_W] = LE_LDPC_W'(LE_LDPC_MAX);
       end else if (diff < -(POST_W + 1)'(LE_LDPC_MAX)) begin
         lel_word[i*LE_LDPC_W+:LE_LDPC_W] = -LE_LDPC_W'(LE_LDPC_MAX);
       end else begin
-        lel_word[i*LE_LDPC_W+:LE_LDPC_W] = LE_LDPC_W'(diff);
+        lel_word[i*LE_LDPC_W+:LE_LDPC_W] = $unsigned(LE_LDPC_W'(diff));
       end
       hd_word[i] = post[POST_W-1];
     end

@@ -82,7 +82,7 @@ module azr_ldpc_pmem
           best = b;
         end
       end
-      map[c] = BANK_W'(best);
+      map[c] = BANK_W'(unsigned'(best));
       count[best]++;
     end
     return map;
@@ -95,7 +95,7 @@ module azr_ldpc_pmem
       count[b] = 0;
     end
     for (int c = 0; c < NUM_COLS; c++) begin
-      addr[c] = 8'(count[map[c]]);
+      addr[c] = 8'(unsigned'(count[map[c]]));
       count[map[c]]++;
     end
     return addr;
@@ -151,7 +151,7 @@ module azr_ldpc_pmem
       taken = resv[b];
       retire_sel[b] = '0;
       for (int e = 0; e < NWB; e++) begin
-        if (!taken && ent_valid[e] && (ent_bank[e] == BANK_W'(b))) begin
+        if (!taken && ent_valid[e] && (int'(ent_bank[e]) == b)) begin
           retire_sel[b][e] = 1'b1;
           taken = 1'b1;
         end
@@ -245,7 +245,7 @@ module azr_ldpc_pmem
         end
       end
       for (int s = 0; s < NSLOT; s++) begin
-        if (rd_valid[s] && (BANK_MAP[rd_col[s]] == BANK_W'(b))) begin
+        if (rd_valid[s] && (int'(BANK_MAP[rd_col[s]]) == b)) begin
           ram_re   = 1'b1;
           ram_addr = ADDR_W'(ADDR_MAP[rd_col[s]]);
         end

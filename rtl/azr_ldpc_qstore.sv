@@ -38,8 +38,8 @@ module azr_ldpc_qstore #(
       logic              ram_re;
       logic [ADDR_W-1:0] ram_addr;
 
-      assign ram_we   = wr_valid[s] && (wr_buf == BUF_W'(b));
-      assign ram_re   = rd_valid && (rd_buf == BUF_W'(b));
+      assign ram_we   = wr_valid[s] && (int'(wr_buf) == b);
+      assign ram_re   = rd_valid && (int'(rd_buf) == b);
       assign ram_addr = ram_we ? wr_addr : rd_addr;
 
       azr_ram_sp #(
@@ -67,7 +67,7 @@ module azr_ldpc_qstore #(
   always_comb begin
     rd_data = ram_rdata[0];
     for (int b = 1; b < NBUF; b++) begin
-      if (rd_buf_q == BUF_W'(b)) begin
+      if (int'(rd_buf_q) == b) begin
         rd_data = ram_rdata[b];
       end
     end
