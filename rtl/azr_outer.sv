@@ -87,7 +87,7 @@ module azr_outer
   logic llr_frame;
 
   always_comb begin
-    unique case (cfg.llr_mode)
+    case (cfg.llr_mode)
       LLR_FAILED: llr_frame = (status.outcome == OUT_FAILED);
       LLR_ALL:    llr_frame = 1'b1;
       default:    llr_frame = 1'b0;

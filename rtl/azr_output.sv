@@ -363,7 +363,7 @@ module azr_output
   assign header = (beat_q == '0);
 
   always_comb begin
-    unique case (desc.kind)
+    case (desc.kind)
       FRM_SECTOR: begin
         data_ok = header || !dat_empty;
         last    = (beat_q == SECTOR_LAST);
@@ -405,16 +405,16 @@ module azr_output
   logic [LLR_PER_BEAT*LE_LDPC_W-1:0] lel_part;
   logic [                AXIS_W-1:0] llr_data;
 
-  assign led_part = led_head[part_q*LLR_PER_BEAT*LE_DET_W+:LLR_PER_BEAT*LE_DET_W];
-  assign lel_part = lel_head[part_q*LLR_PER_BEAT*LE_LDPC_W+:LLR_PER_BEAT*LE_LDPC_W];
+  assign led_part = led_head[int'(part_q)*LLR_PER_BEAT*LE_DET_W+:LLR_PER_BEAT*LE_DET_W];
+  assign lel_part = lel_head[int'(part_q)*LLR_PER_BEAT*LE_LDPC_W+:LLR_PER_BEAT*LE_LDPC_W];
 
   always_comb begin
     for (int i = 0; i < LLR_PER_BEAT; i++) begin
       logic signed [ LE_DET_W-1:0] det;
       logic signed [LE_LDPC_W-1:0] ldpc;
       logic signed [  LE_LDPC_W:0] sum;
-      det  = led_part[i*LE_DET_W+:LE_DET_W];
-      ldpc = desc.no_ldpc ? '0 : lel_part[i*LE_LDPC_W+:LE_LDPC_W];
+      det  = $signed(led_part[i*LE_DET_W+:LE_DET_W]);
+      ldpc = desc.no_ldpc ? '0 : $signed(lel_part[i*LE_LDPC_W+:LE_LDPC_W]);
       sum  = (LE_LDPC_W + 1)'(det) + (LE_LDPC_W + 1)'(ldpc);
       if (sum > (LE_LDPC_W + 1)'(LE_LDPC_MAX)) begin
         llr_data[i*LLR_W+:LLR_W] = LLR_W'(LE_LDPC_MAX);

@@ -159,7 +159,9 @@ module azr_sched
     status.global_iters = entry.gi;
     status.ldpc_iters   = entry.iters;
     status.erased       = entry.erased;
-    status.corr_pos     = {3{NO_POSITION}};
+    for (int k = 0; k < 3; k++) begin
+      status.corr_pos[k] = NO_POSITION;
+    end
     return status;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -309,10 +311,12 @@ module azr_sched
       status_push_data = entry_status(sect_q[victim_tag],
                                       sect_q[victim_tag].truncated ? RSN_TRUNCATED : RSN_OVERRUN);
     end else begin
-      status_push_data          = '0;
-      status_push_data.seq      = seq_next_q;
-      status_push_data.reason   = RSN_OVERRUN;
-      status_push_data.corr_pos = {3{NO_POSITION}};
+      status_push_data        = '0;
+      status_push_data.seq    = seq_next_q;
+      status_push_data.reason = RSN_OVERRUN;
+      for (int k = 0; k < 3; k++) begin
+        status_push_data.corr_pos[k] = NO_POSITION;
+      end
     end
     status_push_data.outcome = OUT_STATUS_ONLY;
   end
