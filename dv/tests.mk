@@ -33,5 +33,34 @@ test-det: $(foreach b,$(BUILDS),test-det-vlt-$(b) test-det-sim-$(b))
 
 test-units: test-det
 
-test-top:
-	@echo "top tests not wired yet"; exit 1
+# ============================================================================
+# Top level
+# ============================================================================
+
+TOP_CASES_large := smoke random reset_mid truncation
+TOP_CASES_small := small_smoke small_random
+TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
+
+$(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
+	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
+	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+test-top-vlt-%: $(BUILD)/top-%/vlt/azr_tb
+	for case in $(TOP_CASES_$*); do \
+	  $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/top-$*/vlt/$$case.log; exit 1; }; \
+	  echo "verilator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log)"; \
+	done
+
+test-top-sim-%:
+	mkdir -p $(BUILD)/top-$*/sim
+	for case in $(TOP_CASES_$*); do \
+	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
+	    $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb +case=dv/tests/cases/$$case.txt \
+	    > $(BUILD)/top-$*/sim/$$case.log 2>&1 || { tail -n 40 $(BUILD)/top-$*/sim/$$case.log; exit 1; }; \
+	  echo "simulator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/sim/$$case.log)"; \
+	done
+
+test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b))
