@@ -165,7 +165,7 @@ last LDPC run with both BCH syndromes zero is clean (OUT 0, RSN 0, BCH 1).
 One that converged with a nonzero syndrome failed as a wrong codeword
 (OUT 2, RSN 7, BCH 0) and is not corrected. A sector that did not converge
 carries the reason it stopped iterating (RSN 1 to 4) and the outer decoder's
-result (OUT 0 with BCH 1, OUT 1 with BCH 2, or OUT 2 with BCH 3). Until the
+result (OUT 1 with BCH 1 or 2, or OUT 2 with BCH 3, Section 5.7). Until the
 soft-aided outer decoder is present, an unconverged sector leaves as failed
 with BCH 0. A status-only frame has OUT 3 and RSN 5 or 6.
 
@@ -332,7 +332,52 @@ positions 32,992 to 33,023 (x^31 down to x^0).
 
 The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127), where
 Le_ldpc_v is 0 before the sector's first end pass. The hard decisions of a
-sector frame are those of the last end pass.
+converged sector's frame are those of its last end pass. Those of an
+unconverged sector are the hard decisions of its reported LLRs, with the
+outer decoder's corrections applied.
+
+5.7 Outer decoding
+------------------
+
+A converged sector is not decoded further. Its syndromes come from its last
+end pass, and a nonzero syndrome fails it as a wrong codeword.
+
+For an unconverged sector the outer decoder reads the reported LLRs r_v of
+all 37,120 positions and forms the hard decisions d_v. It computes s1 and s3
+over the information positions (Section 5.5) and the set U of LDPC checks
+that d does not satisfy. The reliability of an information position is
+|r_v|. The list holds the 16 information positions of least reliability,
+ordered by reliability and then by position, so ties go to the lower
+position. Positions and field elements correspond as in Section 5.5, so the
+position of a nonzero element x is 33,023 - log(x), which is in range when
+log(x) is at most 33,023. Tr is the absolute trace of GF(2^16).
+
+Candidates are sets of one to three information positions, collected as
+follows.
+
+#. With s1 = s3 = 0 the empty set is the only candidate.
+#. With s1 nonzero and s3 = s1^3, the set {pos(s1)} is the only candidate if
+   it is in range, and no trial is run.
+#. Otherwise, with s1 nonzero and c = (s3 + s1^3) / s1^3, if Tr(c) = 0 the
+   two roots s1 y and s1 (y + 1) of y^2 + y = c give the pair candidate.
+#. Then each list entry x in list order is a trial, with s1' = s1 + x and
+   s3' = s3 + x^3. With s1' nonzero and s3' = s1'^3, the trial gives
+   {x, pos(s1')}. With s1' nonzero, s3' different from s1'^3 and
+   c' = (s3' + s1'^3) / s1'^3 of trace 0, it gives {x} and the two roots
+   of the quadratic as above.
+
+A candidate is dropped when a position is out of range, two of its
+positions are equal, or a root is zero. The score of a candidate is the
+sum of |r_v| over its positions, plus ``BCH_BIAS`` for a candidate of three
+positions. Candidates are ranked by score, then the pair (and the empty or
+single candidate) ahead of trials, then trials in list order. In that order,
+the first candidate whose positions, when flipped in d, zero both BCH
+syndromes and leave no LDPC check unsatisfied is applied. The last condition
+holds exactly when the checks of the flipped positions, each counted once per
+position and cancelled in pairs, are the set U. The sector then leaves with
+OUT 1 and BCH 2 (BCH 1 for the empty candidate), and its corrected positions
+in CORR in ascending order. When no candidate is confirmed, it leaves as
+failed with OUT 2 and BCH 3, uncorrected.
 
 6. Scheduling and outcomes
 ==========================
