@@ -79,7 +79,7 @@ def logic_lines(path):
                     r"module|endmodule|genvar|function|endfunction|assert|assume|cover)\b",
                     code):
             continue
-        if code.startswith(".") or "$" in code:
+        if code.startswith(".") or "$" in code or code.startswith("for ") or "rst_n" in code:
             continue
         if not ("=" in code or code.startswith("if") or code.startswith("else if")
                 or "?" in code):
@@ -111,24 +111,53 @@ def main():
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
 
-    pools = {"control": [], "data": []}
+    pools = {}
     for name in sorted(os.listdir(args.rtl)):
         if not name.endswith(".sv") or name in SKIP_FILES:
             continue
+        unit = unit_of(name)
         for number, text in logic_lines(os.path.join(args.rtl, name)):
             kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
             if mutate(text, 0) is not None:
-                pools[kind].append(f"{name}:{number}")
+                pools.setdefault((unit, kind), []).append(f"{name}:{number}")
+
+    # Quotas: an even share per unit, half of all rows in control logic
+    units = sorted({unit for unit, _ in pools})
+    quota = {unit: args.count // len(units) for unit in units}
+    for unit in units[:args.count - sum(quota.values())]:
+        quota[unit] += 1
+    seed_file = os.path.join("/tmp", "azr_mutant_seed")
+    with open(seed_file, "wb") as handle:
+        handle.write((args.seed * 4096).encode())
 
     rows = []
-    half = args.count // 2
-    for kind, wanted in (("control", half), ("data", args.count - half)):
-        source = "\n".join(pools[kind]) + "\n"
-        seed_file = os.path.join("/tmp", "azr_mutant_seed")
-        with open(seed_file, "wb") as handle:
-            handle.write((args.seed * 4096).encode())
+    control_left = args.count // 2
+    for position, unit in enumerate(units):
+        wanted_control = min(quota[unit] // 2 + (position % 2) * (quota[unit] % 2), control_left)
+        control_left -= wanted_control
+        for kind, wanted in (("control", wanted_control), ("data", quota[unit] - wanted_control)):
+            pool = pools.get((unit, kind), [])
+            source = "\n".join(pool) + "\n"
+            drawn = subprocess.run(["shuf", "-n", str(wanted), "--random-source", seed_file],
+                                   input=source, capture_output=True, text=True, check=True)
+            for entry in drawn.stdout.split():
+                name, number = entry.split(":")
+                with open(os.path.join(args.rtl, name)) as handle:
+                    text = handle.read().split("\n")[int(number) - 1]
+                rows.append((kind, name, int(number), text))
+
+    # Shortfall of small units, drawn from every unit's remaining lines
+    taken = {f"{name}:{number}" for _, name, number, _ in rows}
+    for kind in ("control", "data"):
+        have = sum(1 for row in rows if row[0] == kind)
+        wanted = (args.count // 2 if kind == "control" else args.count - args.count // 2) - have
+        if wanted <= 0:
+            continue
+        pool = [entry for (unit, pool_kind), lines in sorted(pools.items()) if pool_kind == kind
+                for entry in lines if entry not in taken]
         drawn = subprocess.run(["shuf", "-n", str(wanted), "--random-source", seed_file],
-                               input=source, capture_output=True, text=True, check=True)
+                               input="\n".join(pool) + "\n", capture_output=True, text=True,
+                               check=True)
         for entry in drawn.stdout.split():
             name, number = entry.split(":")
             with open(os.path.join(args.rtl, name)) as handle:
@@ -143,8 +172,8 @@ def main():
             unit = unit_of(name)
             handle.write(f"M{index:02d}\t{unit}\t{kind}\t{name}\t{number}\t{old.strip()}->"
                          f"{new.strip() or 'none'}\t{text.strip()}\t{mutated.strip()}\t-\n")
-    print(f"{len(rows)} rows from {len(pools['control'])} control and "
-          f"{len(pools['data'])} data lines")
+    control = sum(1 for row in rows if row[0] == "control")
+    print(f"{len(rows)} rows, {control} in control logic, units {', '.join(units)}")
     return 0
 
 

@@ -1,0 +1,116 @@
+#!/usr/bin/env python3
+# ============================================================================
+# azr_mutant_run.py : apply each mutant to a copy and run its test
+# ============================================================================
+
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+
+# Test of each row, by the table's test column
+TESTS = {
+    "det": ("-f dv/unit/det/azr_detector_tb.f --top azr_detector_tb +seed=1", ""),
+    "smoke": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+              "+case=dv/tests/cases/smoke.txt"),
+    "random": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+               "+case=dv/tests/cases/random.txt"),
+    "truncation": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+                   "+case=dv/tests/cases/truncation.txt"),
+    "reset_mid": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+                  "+case=dv/tests/cases/reset_mid.txt"),
+}
+
+
+def read_table(path):
+    with open(path) as handle:
+        header = handle.readline().rstrip("\n").split("\t")
+        return [dict(zip(header, line.rstrip("\n").split("\t"))) for line in handle if line.strip()]
+
+
+def run_row(row, args, model_sources):
+    work = os.path.join(args.build, row["id"])
+    shutil.rmtree(work, ignore_errors=True)
+    os.makedirs(work)
+    shutil.copytree("rtl", os.path.join(work, "rtl"))
+    os.symlink(os.path.abspath("dv"), os.path.join(work, "dv"))
+
+    # Apply on the copy only
+    target = os.path.join(work, "rtl", row["file"])
+    with open(target) as handle:
+        lines = handle.read().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return row["id"], "line gone", ""
+    indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"]
+    with open(target, "w") as handle:
+        handle.write("\n".join(lines))
+
+    sources, plusargs = TESTS[row["test"]]
+    elab = f"{args.elab} {sources}"
+    built = subprocess.run(elab, shell=True, cwd=work, capture_output=True, text=True)
+    if built.returncode != 0:
+        return row["id"], "no build", built.stdout[-300:] + built.stderr[-300:]
+    run = f"{args.sim} {sources} {model_sources} {plusargs}"
+    try:
+        result = subprocess.run(run, shell=True, cwd=work, capture_output=True, text=True,
+                                timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived (wall-clock limit)", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    if result.returncode == 0:
+        return row["id"], "survived", ""
+    if "error: " in log and "PASS" not in log and "FAIL" not in log and "ERROR" not in log:
+        return row["id"], "no build", log[-300:]
+    return row["id"], "killed", ""
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--units", required=True, help="units whose share runs")
+    parser.add_argument("--sim", required=True, help="command that compiles and runs")
+    parser.add_argument("--elab", required=True, help="command that only elaborates")
+    parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    model_sources = " ".join(
+        os.path.abspath(os.path.join("dv/model", name)) for name in sorted(os.listdir("dv/model"))
+        if name.endswith(".cpp") and not name.endswith("_test.cpp"))
+    units = set(args.units.split())
+    rows = [row for row in read_table(args.table) if row["unit"] in units]
+    for row in rows:
+        if row["test"].startswith("waived"):
+            print(f"{row['id']}  {row['test']}")
+    rows = [row for row in rows if not row["test"].startswith("waived")]
+    if not rows:
+        print("no mutant rows for units", args.units)
+        return 1
+    missing = [row["id"] for row in rows if row["test"] not in TESTS]
+    if missing:
+        print("rows without a runnable test:", " ".join(missing))
+        return 1
+
+    results = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for mutant, verdict, detail in pool.map(lambda row: run_row(row, args, model_sources),
+                                                rows):
+            results[mutant] = verdict
+            print(f"{mutant}  {verdict}  {detail.strip()}")
+
+    survivors = [mutant for mutant, verdict in results.items() if verdict.startswith("survived")]
+    killed = sum(1 for verdict in results.values() if verdict == "killed")
+    print(f"mutants: {killed} killed, {len(survivors)} survived, "
+          f"{len(results) - killed - len(survivors)} not run (line gone or no build)")
+    return 1 if survivors else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
