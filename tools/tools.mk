@@ -14,3 +14,6 @@ SIM_VERSION  = poppy --version
 
 # Presence of the tools above
 TOOLS_NEEDED = poppy gatesyn
+
+# Simulator elaboration only, used to tell a build error from a test failure
+SIM_ELAB     = poppy elab
