@@ -31,7 +31,31 @@ test-det-sim-%:
 
 test-det: $(foreach b,$(BUILDS),test-det-vlt-$(b) test-det-sim-$(b))
 
-test-units: test-det
+# ============================================================================
+# LDPC unit
+# ============================================================================
+
+$(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb: $(MODEL_DPI) $(MODEL_HDR) $(shell cat dv/unit/ldpc/azr_ldpc_tb.f)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$*),+define+AZR_SMALL) \
+	  -f dv/unit/ldpc/azr_ldpc_tb.f --top-module azr_ldpc_tb --Mdir $(dir $@) \
+	  $(abspath $(MODEL_DPI)) > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+test-ldpc-vlt-%: $(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb
+	for seed in $(LDPC_SEEDS); do $< +seed=$$seed | grep -E "PASS|FAIL|Error" | tail -n 3; done
+
+test-ldpc-sim-%:
+	mkdir -p $(BUILD)/ldpc-$*/sim
+	for seed in $(LDPC_SEEDS); do \
+	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f dv/unit/ldpc/azr_ldpc_tb.f \
+	    $(MODEL_DPI) $(SIM_TOP) azr_ldpc_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(BUILD)/ldpc-$*/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/ldpc-$*/sim/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(BUILD)/ldpc-$*/sim/seed$$seed.log | tail -n 2; \
+	done
+
+test-ldpc: $(foreach b,$(BUILDS),test-ldpc-vlt-$(b) test-ldpc-sim-$(b))
+
+test-units: test-det test-ldpc
 
 # ============================================================================
 # Top level
@@ -63,4 +87,23 @@ test-top-sim-%:
 	  echo "simulator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/sim/$$case.log)"; \
 	done
 
-test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b))
+# Large build on the macro simulation models of the RAM wrapper
+test-top-macros:
+	mkdir -p $(BUILD)/top-macros/sim
+	$(SIM_RUN) +define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f \
+	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb +case=dv/tests/cases/smoke.txt \
+	  > $(BUILD)/top-macros/sim/smoke.log 2>&1 || { tail -n 40 $(BUILD)/top-macros/sim/smoke.log; exit 1; }
+	echo "simulator macros smoke: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-macros/sim/smoke.log)"
+
+test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b)) test-top-macros
+
+# ============================================================================
+# Mutants
+# ============================================================================
+
+# The scheduler's share waits for the buffer-full and first-clock reset tests
+MUTANT_UNITS ?= buffer detector intake ldpc outer output regs top
+
+mutants:
+	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
+	  --elab "$(SIM_ELAB)" --build $(BUILD)/mutants --jobs 4

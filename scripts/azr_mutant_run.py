@@ -13,6 +13,9 @@ import sys
 # Test of each row, by the table's test column
 TESTS = {
     "det": ("-f dv/unit/det/azr_detector_tb.f --top azr_detector_tb +seed=1", ""),
+    "ldpc": ("-f dv/unit/ldpc/azr_ldpc_tb.f --top azr_ldpc_tb +seed=2", ""),
+    "macros": ("+define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f "
+               "-I dv/model --top azr_tb", "+case=dv/tests/cases/smoke.txt"),
     "smoke": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
               "+case=dv/tests/cases/smoke.txt"),
     "random": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
@@ -76,6 +79,7 @@ def main():
     parser.add_argument("--units", required=True, help="units whose share runs")
     parser.add_argument("--sim", required=True, help="command that compiles and runs")
     parser.add_argument("--elab", required=True, help="command that only elaborates")
+    parser.add_argument("--ids", default="", help="only these rows")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
@@ -86,6 +90,8 @@ def main():
         if name.endswith(".cpp") and not name.endswith("_test.cpp"))
     units = set(args.units.split())
     rows = [row for row in read_table(args.table) if row["unit"] in units]
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids.split()]
     for row in rows:
         if row["test"].startswith("waived"):
             print(f"{row['id']}  {row['test']}")
