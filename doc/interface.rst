@@ -197,10 +197,14 @@ with raw value x_n (6-bit signed), the equalized sample is
 
 ``y_n = max(-127, min(127, (sum_{i=0..9} h_i * x_{n-i} + 32) >>> 6))``
 
-where h_i is ``FIR_TAP[i]`` (8-bit signed). Samples before the first one
+where h_i is the working tap i (8-bit signed). Samples before the first one
 after reset are zero. Sector position k holds y and the sign of x of the
-stream sample with index k after the sector's sample 0. The erasure flag of
-every position is 0 in this release.
+stream sample with index k after the sector's sample 0, and that sample's
+erasure flag (Section 5.8).
+
+The working taps are loaded from ``FIR_TAP`` at reset and whenever
+``CTRL.ENABLE`` is set from 0 to 1. Adaptation (Section 5.9) changes them
+afterwards, and ``FIR0`` to ``FIR2`` keep reading the programmed values.
 
 5.2 Detector
 ------------
@@ -378,6 +382,48 @@ position and cancelled in pairs, are the set U. The sector then leaves with
 OUT 1 and BCH 2 (BCH 1 for the empty candidate), and its corrected positions
 in CORR in ascending order. When no candidate is confirmed, it leaves as
 failed with OUT 2 and BCH 3, uncorrected.
+
+5.8 Erasure detection
+---------------------
+
+The erasure detector runs on the raw sample stream across sector boundaries.
+With m_n the sum of x over samples n - 15 to n and a_n the sum of |x| over
+the same samples (samples before the first one after reset count as 0),
+sample n is flagged when
+
+* ``TA_THRESHOLD`` is nonzero and |m_n| >= 4 ``TA_THRESHOLD`` (thermal
+  asperity), or
+* ``DROPOUT_THRESHOLD`` is nonzero and a_n < 4 ``DROPOUT_THRESHOLD``
+  (drop-out).
+
+Sample n is erased when any sample from n - ``GUARD_AFTER`` to
+n + ``GUARD_BEFORE`` is flagged. The erasure flag travels with the sample into
+the sample array. ERASED in the status beat counts the erased positions of
+the sector. The detector treats an erased position as Section 5.2 states.
+
+5.9 Equalizer adaptation
+------------------------
+
+The equalizer adapts by block sign-sign LMS toward the target. On a sector's
+first detector pass, with d_k the hard decision of Le_det at position k
+(a_k = 2 d_k - 1) and sg(v) = -1 for v < 0 and +1 otherwise, the error is
+
+``e_k = y_k - (g0 a_k + g1 a_{k-1} + g2 a_{k-2})``
+
+and the gradient of tap i is
+
+``G_i = sum over k = 9 .. 37,119 of sg(e_k) * sg(x_{k-i})``
+
+where x_{k-i} is the raw sample of position k - i (its stored sign) and
+positions k, k - 1 or k - 2 that are erased are left out of the sum. When
+``LMS_STEP`` is nonzero, the update of sector N sets every working tap to
+``max(-128, min(127, h_i - LMS_STEP * sgn(G_i)))``, with sgn(0) = 0. It is
+applied at the first accepted marker that comes at least 37,120 samples after
+the last sample of N, before that marker's sector is equalized. A truncated
+sector gives no update, and neither does a sector whose first pass was not
+complete at that marker. Updates are applied in sequence order, and LMSV and
+LMSSRC of every later status beat name the sector whose update was applied
+last.
 
 6. Scheduling and outcomes
 ==========================
