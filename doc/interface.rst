@@ -420,8 +420,9 @@ positions k, k - 1 or k - 2 that are erased are left out of the sum. When
 ``max(-128, min(127, h_i - LMS_STEP * sgn(G_i)))``, with sgn(0) = 0. It is
 applied at the first accepted marker that comes at least 37,120 samples after
 the last sample of N, before that marker's sector is equalized. A truncated
-sector gives no update, and neither does a sector whose first pass was not
-complete at that marker. Updates are applied in sequence order, and LMSV and
+sector gives no update. The first pass of a sector always ends before that
+marker, because first-pass jobs are dispatched ahead of every later pass but
+the oldest sector's, so the taps depend on the input alone. Updates are applied in sequence order, and LMSV and
 LMSSRC of every later status beat name the sector whose update was applied
 last.
 
