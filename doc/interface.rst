@@ -360,8 +360,9 @@ Candidates are sets of one to three information positions, collected as
 follows.
 
 #. With s1 = s3 = 0 the empty set is the only candidate.
-#. With s1 nonzero and s3 = s1^3, the set {pos(s1)} is the only candidate if
-   it is in range, and no trial is run.
+#. With s1 nonzero, s3 = s1^3 and pos(s1) in range, the set {pos(s1)} is the
+   only candidate and no trial is run. When pos(s1) is out of range, the
+   trials below are run.
 #. Otherwise, with s1 nonzero and c = (s3 + s1^3) / s1^3, if Tr(c) = 0 the
    two roots s1 y and s1 (y + 1) of y^2 + y = c give the pair candidate.
 #. Then each list entry x in list order is a trial, with s1' = s1 + x and
