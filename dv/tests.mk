@@ -18,7 +18,7 @@ $(BUILD)/det-%/vlt/Vazr_detector_tb: $(MODEL_DPI) $(MODEL_HDR) $(shell cat dv/un
 	  $(abspath $(MODEL_DPI)) > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
 
 test-det-vlt-%: $(BUILD)/det-%/vlt/Vazr_detector_tb
-	for seed in $(DET_SEEDS); do $< +seed=$$seed +verilator+seed+$$seed | tail -n 3; done
+	for seed in $(DET_SEEDS); do $< +seed=$$seed +verilator+seed+$$seed | grep -E "PASS|FAIL|Error" | tail -n 3; done
 
 test-det-sim-%:
 	mkdir -p $(BUILD)/det-$*/sim
