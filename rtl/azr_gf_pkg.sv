@@ -29,6 +29,68 @@ package azr_gf_pkg;
     16'h014D, 16'h029A, 16'h0534, 16'h0A68, 16'h14D0, 16'h29A0, 16'h5340, 16'hA680,
     16'h5D0B, 16'hBA16, 16'h6427, 16'hC84E, 16'h8097, 16'h1125, 16'h224A, 16'h4494
   };
+  localparam azr_gf_matrix_t MUL_A64 = '{
+    16'h5C24, 16'hB848, 16'h609B, 16'hC136, 16'h9267, 16'h34C5, 16'h698A, 16'hD314,
+    16'hB623, 16'h7C4D, 16'hF89A, 16'hE13F, 16'hD275, 16'hB4E1, 16'h79C9, 16'hF392
+  };
+  localparam azr_gf_matrix_t MUL_A192 = '{
+    16'h5710, 16'hAE20, 16'h4C4B, 16'h9896, 16'h2127, 16'h424E, 16'h849C, 16'h1933,
+    16'h3266, 16'h64CC, 16'hC998, 16'h833B, 16'h167D, 16'h2CFA, 16'h59F4, 16'hB3E8
+  };
+
+  // SQR_POW[k] raises to the power 2^k
+  localparam azr_gf_matrix_t SQR_POW[GF_M] = '{
+    '{16'h0001, 16'h0002, 16'h0004, 16'h0008, 16'h0010, 16'h0020, 16'h0040, 16'h0080,
+      16'h0100, 16'h0200, 16'h0400, 16'h0800, 16'h1000, 16'h2000, 16'h4000, 16'h8000},
+    '{16'h0001, 16'h0004, 16'h0010, 16'h0040, 16'h0100, 16'h0400, 16'h1000, 16'h4000,
+      16'h100B, 16'h402C, 16'h10BB, 16'h42EC, 16'h1BBB, 16'h6EEC, 16'hABBB, 16'h8EFA},
+    '{16'h0001, 16'h0010, 16'h0100, 16'h1000, 16'h100B, 16'h10BB, 16'h1BBB, 16'hABBB,
+      16'h1BFE, 16'hAFEB, 16'h5EFE, 16'hBFC7, 16'h4C35, 16'h837C, 16'hB798, 16'hC9C5},
+    '{16'h0001, 16'h0100, 16'h100B, 16'h1BBB, 16'h1BFE, 16'h5EFE, 16'h4C35, 16'hB798,
+      16'h5C24, 16'hB623, 16'hF72F, 16'hA9C8, 16'hFCFD, 16'hCB8D, 16'hFA71, 16'h27B7},
+    '{16'h0001, 16'h100B, 16'h1BFE, 16'h4C35, 16'h5C24, 16'hF72F, 16'hFCFD, 16'hFA71,
+      16'hE647, 16'hAF3F, 16'h14DF, 16'hE2B1, 16'h5710, 16'h77DB, 16'h47D7, 16'h6B65},
+    '{16'h0001, 16'h1BFE, 16'h5C24, 16'hFCFD, 16'hE647, 16'h14DF, 16'h5710, 16'h47D7,
+      16'h0B2F, 16'hE733, 16'h5A55, 16'h4E80, 16'hF19C, 16'hCF35, 16'hBA32, 16'hC38D},
+    '{16'h0001, 16'h5C24, 16'hE647, 16'h5710, 16'h0B2F, 16'h5A55, 16'hF19C, 16'hBA32,
+      16'h169E, 16'h0E34, 16'hA3D1, 16'hF9C0, 16'h014D, 16'h2220, 16'hFC69, 16'h3537},
+    '{16'h0001, 16'hE647, 16'h0B2F, 16'hF19C, 16'h169E, 16'hA3D1, 16'h014D, 16'hFC69,
+      16'h0A78, 16'h176B, 16'hE130, 16'h52F1, 16'h005A, 16'h2AC0, 16'h1600, 16'h70F2},
+    '{16'h0001, 16'h0B2F, 16'h169E, 16'h014D, 16'h0A78, 16'hE130, 16'h005A, 16'h1600,
+      16'h1780, 16'h4F62, 16'h5EA6, 16'hA52D, 16'h1144, 16'h3C2C, 16'h4B2C, 16'h8BE8},
+    '{16'h0001, 16'h169E, 16'h0A78, 16'h005A, 16'h1780, 16'h5EA6, 16'h1144, 16'h4B2C,
+      16'h1B27, 16'hBDCF, 16'hE66F, 16'hE4F7, 16'h1BA0, 16'h2350, 16'hBD20, 16'hC871},
+    '{16'h0001, 16'h0A78, 16'h1780, 16'h1144, 16'h1B27, 16'hE66F, 16'h1BA0, 16'hBD20,
+      16'h0D65, 16'hE9A4, 16'h0F6F, 16'h0E03, 16'h4D70, 16'h2FCB, 16'hBDF1, 16'h72AC},
+    '{16'h0001, 16'h1780, 16'h1B27, 16'h1BA0, 16'h0D65, 16'h0F6F, 16'h4D70, 16'hBDF1,
+      16'h564D, 16'h5D5A, 16'h1625, 16'h127E, 16'hFCE7, 16'h3CD9, 16'hECF0, 16'hDA90},
+    '{16'h0001, 16'h1B27, 16'h0D65, 16'h4D70, 16'h564D, 16'h1625, 16'hFCE7, 16'hECF0,
+      16'hF0C6, 16'hE318, 16'h4F3D, 16'h4EC3, 16'h5654, 16'h7641, 16'h4CFA, 16'h7D3A},
+    '{16'h0001, 16'h0D65, 16'h564D, 16'hFCE7, 16'hF0C6, 16'h4F3D, 16'h5654, 16'h4CFA,
+      16'h0002, 16'h1ACA, 16'hAC9A, 16'hE9C5, 16'hF187, 16'h9E7A, 16'hACA8, 16'h99F4},
+    '{16'h0001, 16'h564D, 16'hF0C6, 16'h5654, 16'h0002, 16'hAC9A, 16'hF187, 16'hACA8,
+      16'h0004, 16'h493F, 16'hF305, 16'h495B, 16'h0008, 16'h927E, 16'hF601, 16'h92B6},
+    '{16'h0001, 16'hF0C6, 16'h0002, 16'hF187, 16'h0004, 16'hF305, 16'h0008, 16'hF601,
+      16'h0010, 16'hFC09, 16'h0020, 16'hE819, 16'h0040, 16'hC039, 16'h0080, 16'h9079}
+  };
+
+  // ALPHA_POW2[k] is alpha^(2^k)
+  localparam logic [GF_M-1:0] ALPHA_POW2[GF_M] = '{
+    16'h0002, 16'h0004, 16'h0010, 16'h0100, 16'h100B, 16'h1BFE, 16'h5C24, 16'hE647,
+    16'h0B2F, 16'h169E, 16'h0A78, 16'h1780, 16'h1B27, 16'h0D65, 16'h564D, 16'hF0C6
+  };
+
+  // ==========================================================================
+  // Quadratic y^2 + y = c
+  // ==========================================================================
+
+  // Bit k of TRACE_MASK is Tr(x^k). For Tr(c) = 0, y = QUAD_SOLVE c is one
+  // root and y + 1 the other.
+  localparam logic [GF_M-1:0] TRACE_MASK = 16'hA000;
+  localparam azr_gf_matrix_t QUAD_SOLVE = '{
+    16'h015E, 16'hA5B4, 16'hA5B6, 16'h1CF4, 16'hA5B2, 16'h2820, 16'h1CFC, 16'h0530,
+    16'hA5A2, 16'h96D2, 16'h2800, 16'h13CC, 16'h1CBC, 16'h0000, 16'h05B0, 16'h55B0
+  };
 
   // ==========================================================================
   // Syndrome lanes
@@ -36,7 +98,8 @@ package azr_gf_pkg;
 
   // Lane i of a block column weighs alpha^(255-i) for s1 and alpha^(3(255-i))
   // for s3. Columns enter in ascending order, and the running sums are
-  // multiplied by alpha^256 and alpha^768 before each one is added.
+  // multiplied by alpha^256 and alpha^768 before each one is added. Lanes
+  // 192 to 255 serve a 64-position word with alpha^64 and alpha^192.
   localparam logic [GF_M-1:0] S1_LANE[256] = '{
     16'h8D92, 16'h46C9, 16'hAB61, 16'hDDB5, 16'hE6DF, 16'hFB6A, 16'h7DB5, 16'hB6DF,
     16'hD36A, 16'h69B5, 16'hBCDF, 16'hD66A, 16'h6B35, 16'hBD9F, 16'hD6CA, 16'h6B65,

@@ -205,6 +205,36 @@ def write_sv(path, c):
     t.append("  localparam azr_gf_matrix_t MUL_A768 = '{")
     t.append(sv_hex(c["a768"], 4, 16, "    ", 8))
     t.append("  };")
+    t.append("  localparam azr_gf_matrix_t MUL_A64 = '{")
+    t.append(sv_hex(c["a64"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("  localparam azr_gf_matrix_t MUL_A192 = '{")
+    t.append(sv_hex(c["a192"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("")
+    t.append("  // SQR_POW[k] raises to the power 2^k")
+    t.append("  localparam azr_gf_matrix_t SQR_POW[GF_M] = '{")
+    for k in range(M):
+        t.append("    '{" + ", ".join(f"16'h{v:04X}" for v in c["sqr_pow"][k][:8]) + ",")
+        t.append("      " + ", ".join(f"16'h{v:04X}" for v in c["sqr_pow"][k][8:]) + "}"
+                 + ("," if k < M - 1 else ""))
+    t.append("  };")
+    t.append("")
+    t.append("  // ALPHA_POW2[k] is alpha^(2^k)")
+    t.append("  localparam logic [GF_M-1:0] ALPHA_POW2[GF_M] = '{")
+    t.append(sv_hex(c["alpha_pow2"], 4, 16, "    ", 8))
+    t.append("  };")
+    t.append("")
+    t.append("  // " + "=" * 74)
+    t.append("  // Quadratic y^2 + y = c")
+    t.append("  // " + "=" * 74)
+    t.append("")
+    t.append("  // Bit k of TRACE_MASK is Tr(x^k). For Tr(c) = 0, y = QUAD_SOLVE c is one")
+    t.append("  // root and y + 1 the other.")
+    t.append(f"  localparam logic [GF_M-1:0] TRACE_MASK = 16'h{c['trace_mask']:04X};")
+    t.append("  localparam azr_gf_matrix_t QUAD_SOLVE = '{")
+    t.append(sv_hex(c["quad"], 4, 16, "    ", 8))
+    t.append("  };")
     t.append("")
     t.append("  // " + "=" * 74)
     t.append("  // Syndrome lanes")
@@ -212,7 +242,8 @@ def write_sv(path, c):
     t.append("")
     t.append("  // Lane i of a block column weighs alpha^(255-i) for s1 and alpha^(3(255-i))")
     t.append("  // for s3. Columns enter in ascending order, and the running sums are")
-    t.append("  // multiplied by alpha^256 and alpha^768 before each one is added.")
+    t.append("  // multiplied by alpha^256 and alpha^768 before each one is added. Lanes")
+    t.append("  // 192 to 255 serve a 64-position word with alpha^64 and alpha^192.")
     t.append("  localparam logic [GF_M-1:0] S1_LANE[256] = '{")
     t.append(sv_hex(c["s1_lane"], 4, 16, "    ", 8))
     t.append("  };")
@@ -424,7 +455,57 @@ def main():
                     "x^257 or x^255 differs from the log table")
         print("discrete logarithm checked for all 65,535 nonzero elements")
 
+        # word Horner, powers of two, trace and quadratic solver
+        a64 = matrix_columns(power(exp, 64))
+        a192 = matrix_columns(power(exp, 192))
+        for x in range(1 << M):
+            require(mul_by_matrix(x, a64) == mul(x, power(exp, 64)), "alpha^64 matrix wrong")
+            require(mul_by_matrix(x, a192) == mul(x, power(exp, 192)), "alpha^192 matrix wrong")
+        sqr_pow = [matrix_columns_power(1 << k) if k < 9 else None for k in range(M)]
+        for k in range(9, M):
+            sqr_pow[k] = [mul_by_matrix(mul_by_matrix(1 << j, sqr_pow[k - 8]), frob) for j in range(M)]
+        for x in rng.sample(range(1, 1 << M), 256):
+            for k in range(M):
+                require(mul_by_matrix(x, sqr_pow[k]) == power(exp, (log[x] << k) % ORDER),
+                        f"x^(2^{k}) matrix wrong")
+        alpha_pow2 = [power(exp, 1 << k) for k in range(M)]
+
+        def trace(x):
+            acc = x
+            value = x
+            for _ in range(M - 1):
+                value = mul(value, value)
+                acc ^= value
+            require(acc in (0, 1), "trace outside GF(2)")
+            return acc
+
+        trace_mask = sum(trace(1 << k) << k for k in range(M))
+        # Solve y^2 + y = x^k for every basis vector, after adding a fixed
+        # element t of trace 1 to the basis vectors of trace 1. The t terms
+        # cancel for every c of trace 0.
+        solutions = {}
+        for y in range(1 << M):
+            solutions.setdefault(mul(y, y) ^ y, y)
+        t_one = next(1 << k for k in range(M) if (trace_mask >> k) & 1)
+        quad = []
+        for k in range(M):
+            target = (1 << k) ^ (t_one if (trace_mask >> k) & 1 else 0)
+            require(target in solutions, "quadratic basis target has no root")
+            quad.append(solutions[target])
+        for c_val in range(1 << M):
+            tr = bin(c_val & trace_mask).count("1") & 1
+            if tr == 0:
+                y = mul_by_matrix(c_val, quad)
+                require(mul(y, y) ^ y == c_val, f"quadratic root of 0x{c_val:04X} wrong")
+            else:
+                require(c_val not in solutions, "trace-1 element has a root")
+        # Every c with an even mask parity has a root and every other c none, so
+        # the mask is the trace.
+        print("alpha^64, alpha^192, x^(2^k), trace mask and quadratic solver checked")
+
         constants = {
+            "a64": a64, "a192": a192, "sqr_pow": sqr_pow, "alpha_pow2": alpha_pow2,
+            "trace_mask": trace_mask, "quad": quad,
             "m1": m1, "m3": m3, "gen": gen, "a256": a256, "a768": a768,
             "s1_lane": s1_lane, "s3_lane": s3_lane, "bits255": bits255, "frob": frob,
             "log255": log255, "log257": log257,
