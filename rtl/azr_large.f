@@ -2,6 +2,7 @@ rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
+rtl/azr_outer_pkg.sv
 rtl/azr_buf_arb.sv
 rtl/azr_buf_array.sv
 rtl/azr_buf_rsp.sv
@@ -26,7 +27,15 @@ rtl/azr_ldpc_endpass.sv
 rtl/azr_ldpc_pmem.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_gf_exp.sv
+rtl/azr_gf_inv.sv
+rtl/azr_gf_log.sv
 rtl/azr_outer.sv
+rtl/azr_outer_fetch.sv
+rtl/azr_outer_lrp.sv
+rtl/azr_outer_read.sv
+rtl/azr_outer_select.sv
+rtl/azr_outer_solve.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
 rtl/azr_regs.sv

@@ -1,51 +1,114 @@
 // ============================================================================
-// azr_outer.sv : syndrome store and sector decision
+// azr_outer.sv : outer decoder control and sector decision
 // ============================================================================
 
 module azr_outer
   import azr_pkg::*;
+  import azr_outer_pkg::*;
 (
-    input  logic           clk,
-    input  logic           rst_n,
+    input  logic                                clk,
+    input  logic                                rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t       cfg,
+    input  azr_cfg_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic           syn_valid,
-    input  azr_syndrome_t  syn,
-    input  logic           handoff_valid,
-    output logic           handoff_ready,
-    input  azr_handoff_t   handoff,
-    output logic           frame_valid,
-    input  logic           frame_ready,
-    output azr_frame_req_t frame
+    input  logic                                syn_valid,
+    input  azr_syndrome_t                       syn,
+    input  logic                                handoff_valid,
+    output logic                                handoff_ready,
+    input  azr_handoff_t                        handoff,
+    output logic                                frame_valid,
+    input  logic                                frame_ready,
+    output azr_frame_req_t                      frame,
+    output logic                                led_rd_valid,
+    input  logic                                led_rd_ready,
+    output azr_set_addr_t                       led_rd,
+    input  logic                                led_rsp_valid,
+    input  logic               [LED_WORD_W-1:0] led_rsp_data,
+    output logic                                lel_rd_valid,
+    input  logic                                lel_rd_ready,
+    output azr_set_addr_t                       lel_rd,
+    input  logic                                lel_rsp_valid,
+    input  logic               [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                                dat_wr_valid,
+    input  logic                                dat_wr_ready,
+    output azr_set_addr_t                       dat_wr,
+    output logic               [  WORD_POS-1:0] dat_wr_data
 );
 
   localparam int SETS = RESULT_SETS;
+
+  typedef enum logic [2:0] {
+    OD_IDLE,
+    OD_READ,
+    OD_SOLVE,
+    OD_DECIDE,
+    OD_FRAME
+  } od_e;
 
   // ==========================================================================
   // Syndrome store
   // ==========================================================================
 
-  // s1 and s3 are kept for the soft-aided correction of unconverged sectors,
-  // which does not read them yet.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [GF_M-1:0] s1_q       [SETS];
-  logic [GF_M-1:0] s3_q       [SETS];
-  /* verilator lint_on UNUSEDSIGNAL */
   logic [SETS-1:0] syn_zero_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < SETS; i++) begin
-        s1_q[i] <= '0;
-        s3_q[i] <= '0;
-      end
       syn_zero_q <= '0;
     end else if (syn_valid) begin
-      s1_q[syn.tag]       <= syn.s1;
-      s3_q[syn.tag]       <= syn.s3;
       syn_zero_q[syn.tag] <= (syn.s1 == '0) && (syn.s3 == '0);
+    end
+  end
+
+  // ==========================================================================
+  // Sector in hand
+  // ==========================================================================
+
+  od_e          state_q;
+  azr_handoff_t sector_q;
+  azr_status_t  status_q;
+  logic         no_ldpc_q;
+  logic         read_start;
+  logic         read_done;
+  logic         lrp_done;
+  logic         solve_start;
+  logic         select_done;
+  logic         found;
+  logic         found_empty;
+  pos_t [2:0]   corr;
+
+  assign handoff_ready = (state_q == OD_IDLE);
+  assign read_start    = (state_q == OD_IDLE) && handoff_valid && !handoff.status_only
+      && !handoff.converged;
+  assign solve_start   = (state_q == OD_READ) && read_done && lrp_done;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q   <= OD_IDLE;
+      sector_q  <= '0;
+      no_ldpc_q <= 1'b0;
+    end else begin
+      case (state_q)
+        OD_IDLE: begin
+          if (handoff_valid) begin
+            sector_q  <= handoff;
+            no_ldpc_q <= (handoff.status.global_iters == '0);
+            state_q   <= read_start ? OD_READ : OD_DECIDE;
+          end
+        end
+        OD_READ: begin
+          if (solve_start) state_q <= OD_SOLVE;
+        end
+        OD_SOLVE: begin
+          if (select_done) state_q <= OD_DECIDE;
+        end
+        OD_DECIDE: begin
+          state_q <= OD_FRAME;
+        end
+        default: begin
+          if (frame_ready) state_q <= OD_IDLE;
+        end
+      endcase
     end
   end
 
@@ -53,30 +116,31 @@ module azr_outer
   // Decision
   // ==========================================================================
 
-  // The decision passes straight through, so every sector in flight between
-  // the scheduler and the framer is seen by one of them.
-  azr_status_t status;
-  logic        syn_zero;
-
-  assign syn_zero = syn_zero_q[handoff.tag];
-
-  always_comb begin
-    status = handoff.status;
-    if (handoff.status_only) begin
-      status.outcome = OUT_STATUS_ONLY;
-      status.bch     = BCH_NOT_RUN;
-    end else if (handoff.converged && syn_zero) begin
-      status.outcome = OUT_CLEAN;
-      status.reason  = RSN_NONE;
-      status.bch     = BCH_ZERO;
-    end else if (handoff.converged) begin
-      status.outcome = OUT_FAILED;
-      status.reason  = RSN_WRONG_CW;
-      status.bch     = BCH_NOT_RUN;
-    end else begin
-      // Unconverged: the soft-aided BCH correction takes this branch
-      status.outcome = OUT_FAILED;
-      status.bch     = BCH_NOT_RUN;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      status_q <= '0;
+    end else if (state_q == OD_DECIDE) begin
+      status_q          <= sector_q.status;
+      status_q.corr_pos <= {3{NO_POSITION}};
+      if (sector_q.status_only) begin
+        status_q.outcome <= OUT_STATUS_ONLY;
+        status_q.bch     <= BCH_NOT_RUN;
+      end else if (sector_q.converged && syn_zero_q[sector_q.tag]) begin
+        status_q.outcome <= OUT_CLEAN;
+        status_q.reason  <= RSN_NONE;
+        status_q.bch     <= BCH_ZERO;
+      end else if (sector_q.converged) begin
+        status_q.outcome <= OUT_FAILED;
+        status_q.reason  <= RSN_WRONG_CW;
+        status_q.bch     <= BCH_NOT_RUN;
+      end else if (found) begin
+        status_q.outcome  <= OUT_CORRECTED;
+        status_q.bch      <= found_empty ? BCH_ZERO : BCH_CORRECTED;
+        status_q.corr_pos <= corr;
+      end else begin
+        status_q.outcome <= OUT_FAILED;
+        status_q.bch     <= BCH_UNCORR;
+      end
     end
   end
 
@@ -88,21 +152,183 @@ module azr_outer
 
   always_comb begin
     case (cfg.llr_mode)
-      LLR_FAILED: llr_frame = (status.outcome == OUT_FAILED);
+      LLR_FAILED: llr_frame = (status_q.outcome == OUT_FAILED);
       LLR_ALL:    llr_frame = 1'b1;
       default:    llr_frame = 1'b0;
     endcase
-    if (handoff.status_only) begin
+    if (sector_q.status_only) begin
       llr_frame = 1'b0;
     end
   end
 
-  assign frame_valid       = handoff_valid;
-  assign handoff_ready     = frame_ready;
-  assign frame.status      = status;
-  assign frame.tag         = handoff.tag;
-  assign frame.status_only = handoff.status_only;
+  assign frame_valid       = (state_q == OD_FRAME);
+  assign frame.status      = status_q;
+  assign frame.tag         = sector_q.tag;
+  assign frame.status_only = sector_q.status_only;
   assign frame.llr_frame   = llr_frame;
+
+  // ==========================================================================
+  // Paired reads, shared by the read pass and the root reads
+  // ==========================================================================
+
+  logic                           fetch_req_valid;
+  logic                           fetch_req_ready;
+  azr_set_addr_t                  fetch_req;
+  fetch_side_t                    fetch_req_side;
+  logic                           fetch_rsp_valid;
+  logic                           fetch_rsp_ready;
+  logic          [LED_WORD_W-1:0] fetch_rsp_led;
+  logic          [LEL_WORD_W-1:0] fetch_rsp_lel;
+  fetch_side_t                    fetch_rsp_side;
+  logic                           read_req_valid;
+  azr_set_addr_t                  read_req;
+  fetch_side_t                    read_req_side;
+  logic                           read_rsp_ready;
+  logic                           select_req_valid;
+  azr_set_addr_t                  select_req;
+  fetch_side_t                    select_req_side;
+  logic                           select_rsp_ready;
+  logic                           in_read;
+
+  assign in_read         = (state_q == OD_READ);
+  assign fetch_req_valid = in_read ? read_req_valid : select_req_valid;
+  assign fetch_req       = in_read ? read_req : select_req;
+  assign fetch_req_side  = in_read ? read_req_side : select_req_side;
+  assign fetch_rsp_ready = in_read ? read_rsp_ready : select_rsp_ready;
+
+  azr_outer_fetch #(
+      .side_t(fetch_side_t)
+  ) u_fetch (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .req_valid    (fetch_req_valid),
+      .req_ready    (fetch_req_ready),
+      .req          (fetch_req),
+      .req_side     (fetch_req_side),
+      .rsp_valid    (fetch_rsp_valid),
+      .rsp_ready    (fetch_rsp_ready),
+      .rsp_led      (fetch_rsp_led),
+      .rsp_lel      (fetch_rsp_lel),
+      .rsp_side     (fetch_rsp_side),
+      .led_rd_valid (led_rd_valid),
+      .led_rd_ready (led_rd_ready),
+      .led_rd       (led_rd),
+      .led_rsp_valid(led_rsp_valid),
+      .led_rsp_data (led_rsp_data),
+      .lel_rd_valid (lel_rd_valid),
+      .lel_rd_ready (lel_rd_ready),
+      .lel_rd       (lel_rd),
+      .lel_rsp_valid(lel_rsp_valid),
+      .lel_rsp_data (lel_rsp_data)
+  );
+
+  // ==========================================================================
+  // Read pass and least-reliable list
+  // ==========================================================================
+
+  logic                             word_valid;
+  pos_t                             word_base;
+  mag_t          [  WORD_POS-1:0]   word_mag;
+  logic                             word_last;
+  logic          [      GF_M-1:0]   s1;
+  logic          [      GF_M-1:0]   s3;
+  check_t        [U_LIST_LEN-1:0]   u_list;
+  logic          [ U_COUNT_W-1:0]   u_count;
+  logic                             u_over;
+  pos_t          [  LIST_LEN-1:0]   list_pos;
+  mag_t          [  LIST_LEN-1:0]   list_mag;
+
+  azr_outer_read u_read (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (read_start),
+      .tag         (sector_q.tag),
+      .no_ldpc     (no_ldpc_q),
+      .req_valid   (read_req_valid),
+      .req_ready   (in_read && fetch_req_ready),
+      .req         (read_req),
+      .req_side    (read_req_side),
+      .rsp_valid   (in_read && fetch_rsp_valid),
+      .rsp_ready   (read_rsp_ready),
+      .rsp_led     (fetch_rsp_led),
+      .rsp_lel     (fetch_rsp_lel),
+      .rsp_side    (fetch_rsp_side),
+      .dat_wr_valid(dat_wr_valid),
+      .dat_wr_ready(dat_wr_ready),
+      .dat_wr      (dat_wr),
+      .dat_wr_data (dat_wr_data),
+      .word_valid  (word_valid),
+      .word_base   (word_base),
+      .word_mag    (word_mag),
+      .word_last   (word_last),
+      .done        (read_done),
+      .s1          (s1),
+      .s3          (s3),
+      .u_list      (u_list),
+      .u_count     (u_count),
+      .u_over      (u_over)
+  );
+
+  azr_outer_lrp u_lrp (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .start   (read_start),
+      .in_valid(word_valid),
+      .in_base (word_base),
+      .in_mag  (word_mag),
+      .in_last (word_last),
+      .done    (lrp_done),
+      .list_pos(list_pos),
+      .list_mag(list_mag)
+  );
+
+  // ==========================================================================
+  // Candidates and choice
+  // ==========================================================================
+
+  logic  cand_valid;
+  cand_t cand;
+
+  azr_outer_solve u_solve (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .start     (solve_start),
+      .s1        (s1),
+      .s3        (s3),
+      .list_pos  (list_pos),
+      .list_mag  (list_mag),
+      .cand_valid(cand_valid),
+      .cand      (cand)
+  );
+
+  azr_outer_select u_select (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .start      (solve_start),
+      .tag        (sector_q.tag),
+      .no_ldpc    (no_ldpc_q),
+      .bias       (cfg.bch_bias),
+      .s1         (s1),
+      .s3         (s3),
+      .u_list     (u_list),
+      .u_count    (u_count),
+      .u_over     (u_over),
+      .cand_valid (cand_valid),
+      .cand       (cand),
+      .req_valid  (select_req_valid),
+      .req_ready  (!in_read && fetch_req_ready),
+      .req        (select_req),
+      .req_side   (select_req_side),
+      .rsp_valid  (!in_read && fetch_rsp_valid),
+      .rsp_ready  (select_rsp_ready),
+      .rsp_led    (fetch_rsp_led),
+      .rsp_lel    (fetch_rsp_lel),
+      .rsp_side   (fetch_rsp_side),
+      .done       (select_done),
+      .found      (found),
+      .found_empty(found_empty),
+      .corr       (corr)
+  );
 
   // ==========================================================================
   // Assertions
@@ -124,6 +350,30 @@ module azr_outer
       frame
   ))
   else $error("azr_outer: frame request changed while waiting");
+
+  a_handoff_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      handoff_valid && !handoff_ready |=> handoff_valid && $stable(
+      handoff
+  ))
+  else $error("azr_outer: hand-off changed while waiting");
+
+  a_correct_unconverged_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && (frame.status.outcome == OUT_CORRECTED) |-> !sector_q.converged)
+  else $error("azr_outer: correction of a converged sector");
+
+  a_corr_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && (frame.status.outcome != OUT_CORRECTED) |-> frame.status.corr_pos == {
+      3 {NO_POSITION}
+  })
+  else $error("azr_outer: corrected positions on a sector without correction");
+
+  a_no_fetch_idle :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == OD_IDLE) || (state_q == OD_FRAME) |-> !fetch_rsp_valid)
+  else $error("azr_outer: read response with no pass running");
 `endif
 
 endmodule

@@ -426,6 +426,23 @@ module azr_output
     end
   end
 
+  // Corrected positions of the sector frame, applied as the beats are made
+  localparam int BEAT_BITS_W = $clog2(AXIS_W);
+
+  logic [AXIS_W-1:0] flip;
+
+  always_comb begin
+    flip = '0;
+    for (int q = 0; q < 3; q++) begin
+      logic [15:0] pos;
+      pos = desc.status.corr_pos[q];
+      if ((desc.status.outcome == OUT_CORRECTED) && (pos != NO_POSITION)
+          && (BEAT_W'(pos >> BEAT_BITS_W) == beat_q - 1'b1)) begin
+        flip[pos[BEAT_BITS_W-1:0]] = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     beat          = '0;
     beat.last     = last;
@@ -446,7 +463,7 @@ module azr_output
     end else if (desc.kind == FRM_LLR) begin
       beat.data = llr_data;
     end else begin
-      beat.data = part_q[0] ? dat_head[DAT_WIDE_W-1:AXIS_W] : dat_head[AXIS_W-1:0];
+      beat.data = (part_q[0] ? dat_head[DAT_WIDE_W-1:AXIS_W] : dat_head[AXIS_W-1:0]) ^ flip;
     end
   end
 
@@ -576,6 +593,12 @@ module azr_output
   a_lel_credit :
   assert property (@(posedge clk) disable iff (!rst_n) lel_used_q <= RSP_FULL)
   else $error("azr_output: Le_ldpc reads beyond the response FIFO");
+
+  a_corr_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      produce && header && (desc.kind == FRM_SECTOR) && (desc.status.outcome == OUT_CORRECTED)
+      |-> (int'(desc.status.corr_pos[0]) < K_BITS) || (desc.status.bch == BCH_ZERO))
+  else $error("azr_output: corrected position outside the information word");
 
   a_llr_queue :
   assert property (@(posedge clk) disable iff (!rst_n) llr_push |-> !llr_full)

@@ -59,7 +59,23 @@ module azr_sector_buffer
     output logic                                out_dat_rd_ready,
     input  azr_set_wide_addr_t                  out_dat_rd,
     output logic                                out_dat_rsp_valid,
-    output logic               [DAT_WIDE_W-1:0] out_dat_rsp_data
+    output logic               [DAT_WIDE_W-1:0] out_dat_rsp_data,
+
+    // Outer decoder
+    input  logic                                outer_led_rd_valid,
+    output logic                                outer_led_rd_ready,
+    input  azr_set_addr_t                       outer_led_rd,
+    output logic                                outer_led_rsp_valid,
+    output logic               [LED_WORD_W-1:0] outer_led_rsp_data,
+    input  logic                                outer_lel_rd_valid,
+    output logic                                outer_lel_rd_ready,
+    input  azr_set_addr_t                       outer_lel_rd,
+    output logic                                outer_lel_rsp_valid,
+    output logic               [LEL_WORD_W-1:0] outer_lel_rsp_data,
+    input  logic                                outer_dat_wr_valid,
+    output logic                                outer_dat_wr_ready,
+    input  azr_set_addr_t                       outer_dat_wr,
+    input  logic               [  WORD_POS-1:0] outer_dat_wr_data
 );
 
   localparam int DAT_WORD_W = WORD_POS;
@@ -76,19 +92,22 @@ module azr_sector_buffer
   localparam int SMP_INTAKE = 0;
   localparam int SMP_DET = 1;
 
-  localparam int LED_AGENTS = 3;
+  localparam int LED_AGENTS = 4;
   localparam int LED_LDPC = 0;
   localparam int LED_DET = 1;
   localparam int LED_OUT = 2;
+  localparam int LED_OUTER = 3;
 
-  localparam int LEL_AGENTS = 3;
+  localparam int LEL_AGENTS = 4;
   localparam int LEL_LDPC = 0;
   localparam int LEL_DET = 1;
   localparam int LEL_OUT = 2;
+  localparam int LEL_OUTER = 3;
 
-  localparam int DAT_AGENTS = 2;
+  localparam int DAT_AGENTS = 3;
   localparam int DAT_LDPC = 0;
-  localparam int DAT_OUT = 1;
+  localparam int DAT_OUTER = 1;
+  localparam int DAT_OUT = 2;
 
   // ==========================================================================
   // Handshakes
@@ -100,7 +119,11 @@ module azr_sector_buffer
   logic out_led_rd_fire;
   logic out_lel_rd_fire;
   logic out_dat_rd_fire;
+  logic outer_led_rd_fire;
+  logic outer_lel_rd_fire;
 
+  assign outer_led_rd_fire = outer_led_rd_valid && outer_led_rd_ready;
+  assign outer_lel_rd_fire = outer_lel_rd_valid && outer_lel_rd_ready;
   assign det_smp_rd_fire  = det_smp_rd_valid && det_smp_rd_ready;
   assign det_lel_rd_fire  = det_lel_rd_valid && det_lel_rd_ready;
   assign ldpc_led_rd_fire = ldpc_led_rd_valid && ldpc_led_rd_ready;
@@ -207,6 +230,14 @@ module azr_sector_buffer
       };
       led_valid[a][LED_OUT] = out_led_rd_valid && (out_led_rd.sel == SET_SEL_W'(unsigned'(a)));
       led_acc[a][LED_OUT] = '{write: 1'b0, wide: 1'b0, col: out_led_rd.col, sb: out_led_rd.sb};
+      led_valid[a][LED_OUTER] = outer_led_rd_valid
+          && (outer_led_rd.sel == SET_SEL_W'(unsigned'(a)));
+      led_acc[a][LED_OUTER] = '{
+          write: 1'b0,
+          wide: 1'b0,
+          col: outer_led_rd.col,
+          sb: outer_led_rd.sb
+      };
     end
 
     azr_buf_array #(
@@ -229,7 +260,11 @@ module azr_sector_buffer
     ldpc_led_rd_ready = 1'b0;
     det_led_wr_ready  = 1'b0;
     out_led_rd_ready  = 1'b0;
+    outer_led_rd_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
+      if (outer_led_rd.sel == SET_SEL_W'(unsigned'(a))) begin
+        outer_led_rd_ready = led_ready[a][LED_OUTER];
+      end
       if (ldpc_led_rd.sel == SET_SEL_W'(unsigned'(a))) begin
         ldpc_led_rd_ready = led_ready[a][LED_LDPC];
       end
@@ -274,6 +309,22 @@ module azr_sector_buffer
       .rsp_data (out_led_rsp_data)
   );
 
+  azr_buf_rsp #(
+      .ARRAYS(RESULT_SETS),
+      .SEL_W (SET_SEL_W),
+      .WORD_W(LED_WORD_W),
+      .WIDE  (1'b0)
+  ) u_outer_led_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fire     (outer_led_rd_fire),
+      .sel      (outer_led_rd.sel),
+      .sb       (outer_led_rd.sb),
+      .rdata    (led_rdata),
+      .rsp_valid(outer_led_rsp_valid),
+      .rsp_data (outer_led_rsp_data)
+  );
+
   // ==========================================================================
   // Le_ldpc arrays
   // ==========================================================================
@@ -298,6 +349,14 @@ module azr_sector_buffer
       lel_acc[a][LEL_DET] = '{write: 1'b0, wide: 1'b0, col: det_lel_rd.col, sb: det_lel_rd.sb};
       lel_valid[a][LEL_OUT] = out_lel_rd_valid && (out_lel_rd.sel == SET_SEL_W'(unsigned'(a)));
       lel_acc[a][LEL_OUT] = '{write: 1'b0, wide: 1'b0, col: out_lel_rd.col, sb: out_lel_rd.sb};
+      lel_valid[a][LEL_OUTER] = outer_lel_rd_valid
+          && (outer_lel_rd.sel == SET_SEL_W'(unsigned'(a)));
+      lel_acc[a][LEL_OUTER] = '{
+          write: 1'b0,
+          wide: 1'b0,
+          col: outer_lel_rd.col,
+          sb: outer_lel_rd.sb
+      };
     end
 
     azr_buf_array #(
@@ -320,7 +379,11 @@ module azr_sector_buffer
     ldpc_lel_wr_ready = 1'b0;
     det_lel_rd_ready  = 1'b0;
     out_lel_rd_ready  = 1'b0;
+    outer_lel_rd_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
+      if (outer_lel_rd.sel == SET_SEL_W'(unsigned'(a))) begin
+        outer_lel_rd_ready = lel_ready[a][LEL_OUTER];
+      end
       if (ldpc_lel_wr.addr.sel == SET_SEL_W'(unsigned'(a))) begin
         ldpc_lel_wr_ready = lel_ready[a][LEL_LDPC];
       end
@@ -365,6 +428,22 @@ module azr_sector_buffer
       .rsp_data (out_lel_rsp_data)
   );
 
+  azr_buf_rsp #(
+      .ARRAYS(RESULT_SETS),
+      .SEL_W (SET_SEL_W),
+      .WORD_W(LEL_WORD_W),
+      .WIDE  (1'b0)
+  ) u_outer_lel_rsp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .fire     (outer_lel_rd_fire),
+      .sel      (outer_lel_rd.sel),
+      .sb       (outer_lel_rd.sb),
+      .rdata    (lel_rdata),
+      .rsp_valid(outer_lel_rsp_valid),
+      .rsp_data (outer_lel_rsp_data)
+  );
+
   // ==========================================================================
   // Data areas
   // ==========================================================================
@@ -372,12 +451,19 @@ module azr_sector_buffer
   logic [DAT_AGENTS-1:0]                 dat_valid [RESULT_SETS];
   acc_t                                  dat_acc   [RESULT_SETS] [DAT_AGENTS];
   logic [DAT_AGENTS-1:0]                 dat_ready [RESULT_SETS];
-  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_wdata;
+  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_wdata [RESULT_SETS];
   logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_rdata [RESULT_SETS];
 
+  // The outer decoder writes one sub-bank word, the LDPC all four
   always_comb begin
-    for (int s = 0; s < SUBBANKS; s++) begin
-      dat_wdata[s] = ldpc_dat_wr.data[s*DAT_WORD_W+:DAT_WORD_W];
+    for (int a = 0; a < RESULT_SETS; a++) begin
+      for (int s = 0; s < SUBBANKS; s++) begin
+        if (dat_valid[a][DAT_OUTER] && dat_ready[a][DAT_OUTER]) begin
+          dat_wdata[a][s] = outer_dat_wr_data;
+        end else begin
+          dat_wdata[a][s] = ldpc_dat_wr.data[s*DAT_WORD_W+:DAT_WORD_W];
+        end
+      end
     end
   end
 
@@ -387,6 +473,14 @@ module azr_sector_buffer
       dat_acc[a][DAT_LDPC] = '{write: 1'b1, wide: 1'b1, col: ldpc_dat_wr.addr.col, sb: '0};
       dat_valid[a][DAT_OUT] = out_dat_rd_valid && (out_dat_rd.sel == SET_SEL_W'(unsigned'(a)));
       dat_acc[a][DAT_OUT] = '{write: 1'b0, wide: 1'b1, col: out_dat_rd.col, sb: '0};
+      dat_valid[a][DAT_OUTER] = outer_dat_wr_valid
+          && (outer_dat_wr.sel == SET_SEL_W'(unsigned'(a)));
+      dat_acc[a][DAT_OUTER] = '{
+          write: 1'b1,
+          wide: 1'b0,
+          col: outer_dat_wr.col,
+          sb: outer_dat_wr.sb
+      };
     end
 
     azr_buf_array #(
@@ -400,7 +494,7 @@ module azr_sector_buffer
         .acc_valid(dat_valid[a]),
         .acc      (dat_acc[a]),
         .acc_ready(dat_ready[a]),
-        .wdata    (dat_wdata),
+        .wdata    (dat_wdata[a]),
         .rdata    (dat_rdata[a])
     );
   end
@@ -408,7 +502,11 @@ module azr_sector_buffer
   always_comb begin
     ldpc_dat_wr_ready = 1'b0;
     out_dat_rd_ready  = 1'b0;
+    outer_dat_wr_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
+      if (outer_dat_wr.sel == SET_SEL_W'(unsigned'(a))) begin
+        outer_dat_wr_ready = dat_ready[a][DAT_OUTER];
+      end
       if (ldpc_dat_wr.addr.sel == SET_SEL_W'(unsigned'(a))) begin
         ldpc_dat_wr_ready = dat_ready[a][DAT_LDPC];
       end
@@ -498,6 +596,26 @@ module azr_sector_buffer
       out_dat_rd_valid |-> (int'(out_dat_rd.sel) < RESULT_SETS))
   else $error("azr_sector_buffer: out_dat_rd set %0d out of range", out_dat_rd.sel);
 
+  a_sel_outer_led_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_led_rd_valid |-> (int'(outer_led_rd.sel) < RESULT_SETS))
+  else $error("azr_sector_buffer: outer_led_rd set %0d out of range", outer_led_rd.sel);
+
+  a_sel_outer_lel_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_lel_rd_valid |-> (int'(outer_lel_rd.sel) < RESULT_SETS))
+  else $error("azr_sector_buffer: outer_lel_rd set %0d out of range", outer_lel_rd.sel);
+
+  a_sel_outer_dat_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_dat_wr_valid |-> (int'(outer_dat_wr.sel) < RESULT_SETS))
+  else $error("azr_sector_buffer: outer_dat_wr set %0d out of range", outer_dat_wr.sel);
+
+  a_outer_dat_info :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_dat_wr_valid |-> (int'(outer_dat_wr.col) < INFO_COLS))
+  else $error("azr_sector_buffer: outer data write beyond the information columns");
+
   // Payload holds while a request waits
   a_hold_det_smp_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -561,6 +679,29 @@ module azr_sector_buffer
       out_dat_rd
   ))
   else $error("azr_sector_buffer: out_dat_rd changed while waiting");
+
+  a_hold_outer_led_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_led_rd_valid && !outer_led_rd_ready |=> outer_led_rd_valid && $stable(
+      outer_led_rd
+  ))
+  else $error("azr_sector_buffer: outer_led_rd changed while waiting");
+
+  a_hold_outer_lel_rd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_lel_rd_valid && !outer_lel_rd_ready |=> outer_lel_rd_valid && $stable(
+      outer_lel_rd
+  ))
+  else $error("azr_sector_buffer: outer_lel_rd changed while waiting");
+
+  a_hold_outer_dat_wr :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      outer_dat_wr_valid && !outer_dat_wr_ready |=> outer_dat_wr_valid && $stable(
+      outer_dat_wr
+  ) && $stable(
+      outer_dat_wr_data
+  ))
+  else $error("azr_sector_buffer: outer_dat_wr changed while waiting");
 `endif
 
 endmodule

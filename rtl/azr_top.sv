@@ -114,6 +114,22 @@ module azr_top
   logic                                out_lel_rsp_valid;
   logic               [LEL_WORD_W-1:0] out_lel_rsp_data;
 
+  // Outer decoder and sector buffer
+  logic                                outer_led_rd_valid;
+  logic                                outer_led_rd_ready;
+  azr_set_addr_t                       outer_led_rd;
+  logic                                outer_led_rsp_valid;
+  logic               [LED_WORD_W-1:0] outer_led_rsp_data;
+  logic                                outer_lel_rd_valid;
+  logic                                outer_lel_rd_ready;
+  azr_set_addr_t                       outer_lel_rd;
+  logic                                outer_lel_rsp_valid;
+  logic               [LEL_WORD_W-1:0] outer_lel_rsp_data;
+  logic                                outer_dat_wr_valid;
+  logic                                outer_dat_wr_ready;
+  azr_set_addr_t                       outer_dat_wr;
+  logic               [  WORD_POS-1:0] outer_dat_wr_data;
+
   // Status and counters
   logic                                idle;
   logic                                receiving;
@@ -215,7 +231,21 @@ module azr_top
       .out_dat_rd_ready  (out_dat_rd_ready),
       .out_dat_rd        (out_dat_rd),
       .out_dat_rsp_valid (out_dat_rsp_valid),
-      .out_dat_rsp_data  (out_dat_rsp_data)
+      .out_dat_rsp_data  (out_dat_rsp_data),
+      .outer_led_rd_valid (outer_led_rd_valid),
+      .outer_led_rd_ready (outer_led_rd_ready),
+      .outer_led_rd       (outer_led_rd),
+      .outer_led_rsp_valid(outer_led_rsp_valid),
+      .outer_led_rsp_data (outer_led_rsp_data),
+      .outer_lel_rd_valid (outer_lel_rd_valid),
+      .outer_lel_rd_ready (outer_lel_rd_ready),
+      .outer_lel_rd       (outer_lel_rd),
+      .outer_lel_rsp_valid(outer_lel_rsp_valid),
+      .outer_lel_rsp_data (outer_lel_rsp_data),
+      .outer_dat_wr_valid (outer_dat_wr_valid),
+      .outer_dat_wr_ready (outer_dat_wr_ready),
+      .outer_dat_wr       (outer_dat_wr),
+      .outer_dat_wr_data  (outer_dat_wr_data)
   );
 
   // ==========================================================================
@@ -325,7 +355,21 @@ module azr_top
       .handoff      (handoff),
       .frame_valid  (frame_valid),
       .frame_ready  (frame_ready),
-      .frame        (frame)
+      .frame        (frame),
+      .led_rd_valid (outer_led_rd_valid),
+      .led_rd_ready (outer_led_rd_ready),
+      .led_rd       (outer_led_rd),
+      .led_rsp_valid(outer_led_rsp_valid),
+      .led_rsp_data (outer_led_rsp_data),
+      .lel_rd_valid (outer_lel_rd_valid),
+      .lel_rd_ready (outer_lel_rd_ready),
+      .lel_rd       (outer_lel_rd),
+      .lel_rsp_valid(outer_lel_rsp_valid),
+      .lel_rsp_data (outer_lel_rsp_data),
+      .dat_wr_valid (outer_dat_wr_valid),
+      .dat_wr_ready (outer_dat_wr_ready),
+      .dat_wr       (outer_dat_wr),
+      .dat_wr_data  (outer_dat_wr_data)
   );
 
   // ==========================================================================

@@ -1,0 +1,433 @@
+// ============================================================================
+// azr_outer_select.sv : candidate scores, LDPC confirmation and choice
+// ============================================================================
+
+module azr_outer_select
+  import azr_pkg::*;
+  import azr_outer_pkg::*;
+(
+    input  logic                               clk,
+    input  logic                               rst_n,
+    input  logic                               start,
+    input  logic          [   SET_SEL_W-1:0]   tag,
+    input  logic                               no_ldpc,
+    input  logic          [        7:0]        bias,
+    input  logic          [        GF_M-1:0]   s1,
+    input  logic          [        GF_M-1:0]   s3,
+    input  check_t        [  U_LIST_LEN-1:0]   u_list,
+    input  logic          [   U_COUNT_W-1:0]   u_count,
+    input  logic                               u_over,
+    input  logic                               cand_valid,
+    input  cand_t                              cand,
+    // Paired reads
+    output logic                               req_valid,
+    input  logic                               req_ready,
+    output azr_set_addr_t                      req,
+    output fetch_side_t                        req_side,
+    input  logic                               rsp_valid,
+    output logic                               rsp_ready,
+    input  logic          [  LED_WORD_W-1:0]   rsp_led,
+    input  logic          [  LEL_WORD_W-1:0]   rsp_lel,
+    input  fetch_side_t                        rsp_side,
+    // Decision
+    output logic                               done,
+    output logic                               found,
+    output logic                               found_empty,
+    output pos_t          [             2:0]   corr
+);
+
+  localparam int SLOTS = 3;
+  localparam int CIRCS = 4;
+  localparam int CHECKS = SLOTS * CIRCS;
+  localparam int LANE_W = $clog2(WORD_POS);
+  localparam int ROOT_REQS = 2 * CANDS;
+  localparam int REQ_W = $clog2(ROOT_REQS + 1);
+  localparam int KEY_W = SCORE_W + CAND_W;
+
+  typedef enum logic [2:0] {
+    SEL_IDLE,
+    SEL_COLLECT,
+    SEL_SCORE,
+    SEL_CONFIRM,
+    SEL_DONE
+  } sel_e;
+
+  sel_e state_q;
+
+  // ==========================================================================
+  // Candidate table
+  // ==========================================================================
+
+  cand_t                   table_q    [CANDS];
+  mag_t  [            1:0] root_mag_q [CANDS];
+  logic  [     CAND_W-1:0] collected_q;
+  logic  [      CANDS-1:0] live;
+
+  always_ff @(posedge clk) begin
+    if (cand_valid && (state_q == SEL_COLLECT)) begin
+      table_q[cand.index] <= cand;
+    end
+  end
+
+  // A settled closed form removes every trial
+  always_comb begin
+    for (int k = 0; k < CANDS; k++) begin
+      live[k] = table_q[k].valid && ((k == 0) || !table_q[0].no_trials);
+    end
+  end
+
+  // ==========================================================================
+  // Reliability reads at the roots
+  // ==========================================================================
+
+  logic [REQ_W-1:0] req_slot_q;
+  logic [REQ_W-1:0] outstanding_q;
+  logic [CAND_W-1:0] req_cand;
+  logic             req_root;
+  logic             req_needed;
+  pos_t             req_pos;
+  logic             req_fire;
+  logic             rsp_fire;
+  logic             score_end;
+
+  assign req_cand   = CAND_W'(req_slot_q >> 1);
+  assign req_root   = req_slot_q[0];
+  assign req_needed = (state_q == SEL_SCORE) && (int'(req_slot_q) < ROOT_REQS) && live[req_cand]
+      && (int'(table_q[req_cand].roots) > int'(req_root));
+  assign req_pos    = table_q[req_cand].root_pos[req_root];
+  assign req_valid  = req_needed;
+  assign req.sel    = tag;
+  assign req.col    = COL_W'(req_pos >> 8);
+  assign req.sb     = req_pos[7:LANE_W];
+  assign req_side   = {req_cand, req_root, req_pos[LANE_W-1:0]};
+  assign req_fire   = req_valid && req_ready;
+  assign rsp_ready  = 1'b1;
+  assign rsp_fire   = rsp_valid;
+  assign score_end  = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_slot_q    <= '0;
+      outstanding_q <= '0;
+    end else if (start) begin
+      req_slot_q    <= '0;
+      outstanding_q <= '0;
+    end else begin
+      if ((state_q == SEL_SCORE) && (int'(req_slot_q) < ROOT_REQS) && (!req_needed || req_ready)) begin
+        req_slot_q <= req_slot_q + 1'b1;
+      end
+      outstanding_q <= outstanding_q + REQ_W'(req_fire) - REQ_W'(rsp_fire);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_fire) begin
+      logic [  CAND_W-1:0] index;
+      logic                root;
+      logic [  LANE_W-1:0] lane;
+      logic signed [LE_LDPC_W:0] sum;
+      {index, root, lane} = rsp_side;
+      sum = (LE_LDPC_W + 1)'($signed(rsp_led[int'(lane)*LE_DET_W+:LE_DET_W]));
+      if (!no_ldpc) begin
+        sum = sum + (LE_LDPC_W + 1)'($signed(rsp_lel[int'(lane)*LE_LDPC_W+:LE_LDPC_W]));
+      end
+      root_mag_q[index][root] <= llr_magnitude(sum);
+    end
+  end
+
+  // ==========================================================================
+  // Confirmation pipeline
+  // ==========================================================================
+
+  logic [CAND_W-1:0] conf_index_q;
+  logic              conf_feed;
+
+  assign conf_feed = (state_q == SEL_CONFIRM) && (int'(conf_index_q) < CANDS);
+
+  // Positions, checks and score
+  logic                           k1_valid_q;
+  logic                           k1_live_q;
+  logic                           k1_syn_ok_q;
+  logic                           k1_empty_q;
+  logic [      KEY_W-1:0]         k1_key_q;
+  logic [     SLOTS-1:0]          k1_present_q;
+  pos_t [     SLOTS-1:0]          k1_pos_q;
+  check_t [CHECKS-1:0]            k1_check_q;
+  logic [    CHECKS-1:0]          k1_check_on_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k1_valid_q <= 1'b0;
+    end else begin
+      k1_valid_q <= conf_feed;
+    end
+  end
+
+  cand_t entry;
+
+  assign entry = table_q[conf_index_q];
+
+  always_ff @(posedge clk) begin
+    logic [SLOTS-1:0]   present;
+    pos_t [SLOTS-1:0]   pos;
+    logic [SCORE_W-1:0] score;
+    present[0] = entry.has_entry;
+    present[1] = (entry.roots != 2'd0);
+    present[2] = (entry.roots == 2'd2);
+    pos[0]     = entry.entry_pos;
+    pos[1]     = entry.root_pos[0];
+    pos[2]     = entry.root_pos[1];
+    score      = '0;
+    if (present[0]) score = score + SCORE_W'(entry.entry_mag);
+    if (present[1]) score = score + SCORE_W'(root_mag_q[conf_index_q][0]);
+    if (present[2]) score = score + SCORE_W'(root_mag_q[conf_index_q][1]);
+    if (&present) score = score + SCORE_W'(bias);
+    for (int q = 0; q < SLOTS; q++) begin
+      logic [COL_W-1:0] col;
+      col = COL_W'(pos[q] >> 8);
+      for (int t = 0; t < CIRCS; t++) begin
+        k1_check_q[CIRCS*q+t]    <= {circ_row(col, 2'(t)), pos[q][7:0] - circ_shift(col, 2'(t))};
+        k1_check_on_q[CIRCS*q+t] <= present[q];
+      end
+    end
+    k1_live_q    <= live[conf_index_q];
+    k1_syn_ok_q  <= (entry.sum1 == s1) && (entry.sum3 == s3);
+    k1_empty_q   <= entry.empty;
+    k1_key_q     <= {score, conf_index_q};
+    k1_present_q <= present;
+    k1_pos_q     <= pos;
+  end
+
+  // Checks left odd after cancelling in pairs, each against the check list
+  logic                  k2_valid_q;
+  logic                  k2_live_q;
+  logic                  k2_syn_ok_q;
+  logic                  k2_empty_q;
+  logic [   KEY_W-1:0]   k2_key_q;
+  logic [   SLOTS-1:0]   k2_present_q;
+  pos_t [   SLOTS-1:0]   k2_pos_q;
+  logic [  CHECKS-1:0]   k2_odd_first_q;
+  logic                  k2_stray_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k2_valid_q <= 1'b0;
+    end else begin
+      k2_valid_q <= k1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic stray;
+    stray = 1'b0;
+    for (int e = 0; e < CHECKS; e++) begin
+      logic others;
+      logic earlier;
+      logic listed;
+      others  = 1'b0;
+      earlier = 1'b0;
+      listed  = 1'b0;
+      for (int f = 0; f < CHECKS; f++) begin
+        if ((f != e) && k1_check_on_q[f] && (k1_check_q[f] == k1_check_q[e])) begin
+          others = !others;
+          if (f < e) earlier = 1'b1;
+        end
+      end
+      for (int u = 0; u < U_LIST_LEN; u++) begin
+        if ((u < int'(u_count)) && (u_list[u] == k1_check_q[e])) listed = 1'b1;
+      end
+      k2_odd_first_q[e] <= k1_check_on_q[e] && !others && !earlier;
+      if (k1_check_on_q[e] && !others && !listed) stray = 1'b1;
+    end
+    k2_stray_q   <= stray;
+    k2_live_q    <= k1_live_q;
+    k2_syn_ok_q  <= k1_syn_ok_q;
+    k2_empty_q   <= k1_empty_q;
+    k2_key_q     <= k1_key_q;
+    k2_present_q <= k1_present_q;
+    k2_pos_q     <= k1_pos_q;
+  end
+
+  // Least key among the confirmed candidates
+  logic                 k3_confirmed;
+  logic                 best_found_q;
+  logic                 best_empty_q;
+  logic [  KEY_W-1:0]   best_key_q;
+  logic [  SLOTS-1:0]   best_present_q;
+  pos_t [  SLOTS-1:0]   best_pos_q;
+  logic [ CAND_W-1:0]   retired_q;
+
+  assign k3_confirmed = k2_valid_q && k2_live_q && k2_syn_ok_q && !k2_stray_q && !u_over
+      && (U_COUNT_W'($countones(k2_odd_first_q)) == u_count);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      best_found_q   <= 1'b0;
+      best_empty_q   <= 1'b0;
+      best_key_q     <= '0;
+      best_present_q <= '0;
+      best_pos_q     <= '0;
+      retired_q      <= '0;
+    end else if (start) begin
+      best_found_q <= 1'b0;
+      best_empty_q <= 1'b0;
+      retired_q    <= '0;
+    end else if (k2_valid_q) begin
+      retired_q <= retired_q + 1'b1;
+      if (k3_confirmed && (!best_found_q || (k2_key_q < best_key_q))) begin
+        best_found_q   <= 1'b1;
+        best_empty_q   <= k2_empty_q;
+        best_key_q     <= k2_key_q;
+        best_present_q <= k2_present_q;
+        best_pos_q     <= k2_pos_q;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Control
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_q      <= SEL_IDLE;
+      collected_q  <= '0;
+      conf_index_q <= '0;
+    end else if (start) begin
+      state_q      <= SEL_COLLECT;
+      collected_q  <= '0;
+      conf_index_q <= '0;
+    end else begin
+      case (state_q)
+        SEL_COLLECT: begin
+          if (cand_valid) begin
+            collected_q <= collected_q + 1'b1;
+            if (int'(collected_q) == CANDS - 1) state_q <= SEL_SCORE;
+          end
+        end
+        SEL_SCORE: begin
+          if (score_end) state_q <= SEL_CONFIRM;
+        end
+        SEL_CONFIRM: begin
+          if (conf_feed) conf_index_q <= conf_index_q + 1'b1;
+          if (k2_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
+        end
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  assign done        = (state_q == SEL_DONE);
+  assign found       = best_found_q;
+  assign found_empty = best_empty_q;
+
+  // Corrected positions in ascending order, unused ones last
+  always_comb begin
+    pos_t [SLOTS-1:0] sorted;
+    pos_t             swap;
+    swap = '0;
+    for (int q = 0; q < SLOTS; q++) begin
+      sorted[q] = best_present_q[q] ? best_pos_q[q] : NO_POSITION;
+    end
+    if (sorted[1] < sorted[0]) begin
+      swap = sorted[0];
+      sorted[0] = sorted[1];
+      sorted[1] = swap;
+    end
+    if (sorted[2] < sorted[1]) begin
+      swap = sorted[1];
+      sorted[1] = sorted[2];
+      sorted[2] = swap;
+    end
+    if (sorted[1] < sorted[0]) begin
+      swap = sorted[0];
+      sorted[0] = sorted[1];
+      sorted[1] = swap;
+    end
+    corr = sorted;
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  // Syndromes of the chosen positions, from the positions themselves
+  function automatic logic [GF_M-1:0] alpha_power(int exponent);
+    logic [GF_M-1:0] result;
+    logic [GF_M-1:0] base;
+    result = GF_M'(1);
+    base   = GF_M'(2);
+    for (int b = 0; b < GF_M; b++) begin
+      if (exponent[b]) result = azr_gf_pkg::gf_mul(result, base);
+      base = azr_gf_pkg::gf_mul(base, base);
+    end
+    return result;
+  endfunction
+
+  logic [GF_M-1:0] corr_s1;
+  logic [GF_M-1:0] corr_s3;
+
+  always_comb begin
+    corr_s1 = '0;
+    corr_s3 = '0;
+    for (int q = 0; q < SLOTS; q++) begin
+      if (corr[q] != NO_POSITION) begin
+        corr_s1 = corr_s1 ^ alpha_power(LAST_POS - int'(corr[q]));
+        corr_s3 = corr_s3 ^ alpha_power((3 * (LAST_POS - int'(corr[q]))) % 65535);
+      end
+    end
+  end
+
+  // A correction must leave both syndromes zero
+  a_found_zeroes_syndromes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && found |-> (corr_s1 == s1) && (corr_s3 == s3))
+  else $error("azr_outer_select: correction leaves a nonzero syndrome");
+
+  a_corr_ascending :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && found |-> (corr[0] < corr[1] || corr[1] == NO_POSITION)
+      && (corr[1] < corr[2] || corr[2] == NO_POSITION))
+  else $error("azr_outer_select: corrected positions not ascending");
+
+  a_corr_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && found |-> (corr[0] <= pos_t'(LAST_POS) || found_empty))
+  else $error("azr_outer_select: corrected position out of range");
+
+  a_table_index :
+  assert property (@(posedge clk) disable iff (!rst_n) conf_feed |-> entry.index == conf_index_q)
+  else $error("azr_outer_select: candidate table entry in the wrong row");
+
+  a_live_valid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conf_feed && live[conf_index_q] |-> entry.valid)
+  else $error("azr_outer_select: invalid candidate taken as live");
+
+  a_settle_closed_form :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conf_feed && entry.no_trials |-> !entry.has_entry)
+  else $error("azr_outer_select: a trial claims to settle the sector");
+
+  a_no_stray_response :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> state_q == SEL_SCORE)
+  else $error("azr_outer_select: read response outside the score phase");
+
+  a_collect_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cand_valid |-> (state_q == SEL_COLLECT) && (cand.index == collected_q))
+  else $error("azr_outer_select: candidate record out of order");
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      req_valid && !req_ready |=> req_valid && $stable(
+      req
+  ) && $stable(
+      req_side
+  ))
+  else $error("azr_outer_select: read request changed while waiting");
+`endif
+
+endmodule
