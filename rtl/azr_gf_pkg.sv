@@ -29,14 +29,6 @@ package azr_gf_pkg;
     16'h014D, 16'h029A, 16'h0534, 16'h0A68, 16'h14D0, 16'h29A0, 16'h5340, 16'hA680,
     16'h5D0B, 16'hBA16, 16'h6427, 16'hC84E, 16'h8097, 16'h1125, 16'h224A, 16'h4494
   };
-  localparam azr_gf_matrix_t MUL_A64 = '{
-    16'h5C24, 16'hB848, 16'h609B, 16'hC136, 16'h9267, 16'h34C5, 16'h698A, 16'hD314,
-    16'hB623, 16'h7C4D, 16'hF89A, 16'hE13F, 16'hD275, 16'hB4E1, 16'h79C9, 16'hF392
-  };
-  localparam azr_gf_matrix_t MUL_A192 = '{
-    16'h5710, 16'hAE20, 16'h4C4B, 16'h9896, 16'h2127, 16'h424E, 16'h849C, 16'h1933,
-    16'h3266, 16'h64CC, 16'hC998, 16'h833B, 16'h167D, 16'h2CFA, 16'h59F4, 16'hB3E8
-  };
 
   // SQR_POW[k] raises to the power 2^k
   localparam azr_gf_matrix_t SQR_POW[GF_M] = '{
@@ -98,8 +90,7 @@ package azr_gf_pkg;
 
   // Lane i of a block column weighs alpha^(255-i) for s1 and alpha^(3(255-i))
   // for s3. Columns enter in ascending order, and the running sums are
-  // multiplied by alpha^256 and alpha^768 before each one is added. Lanes
-  // 192 to 255 serve a 64-position word with alpha^64 and alpha^192.
+  // multiplied by alpha^256 and alpha^768 before each one is added.
   localparam logic [GF_M-1:0] S1_LANE[256] = '{
     16'h8D92, 16'h46C9, 16'hAB61, 16'hDDB5, 16'hE6DF, 16'hFB6A, 16'h7DB5, 16'hB6DF,
     16'hD36A, 16'h69B5, 16'hBCDF, 16'hD66A, 16'h6B35, 16'hBD9F, 16'hD6CA, 16'h6B65,

@@ -205,12 +205,6 @@ def write_sv(path, c):
     t.append("  localparam azr_gf_matrix_t MUL_A768 = '{")
     t.append(sv_hex(c["a768"], 4, 16, "    ", 8))
     t.append("  };")
-    t.append("  localparam azr_gf_matrix_t MUL_A64 = '{")
-    t.append(sv_hex(c["a64"], 4, 16, "    ", 8))
-    t.append("  };")
-    t.append("  localparam azr_gf_matrix_t MUL_A192 = '{")
-    t.append(sv_hex(c["a192"], 4, 16, "    ", 8))
-    t.append("  };")
     t.append("")
     t.append("  // SQR_POW[k] raises to the power 2^k")
     t.append("  localparam azr_gf_matrix_t SQR_POW[GF_M] = '{")
@@ -242,8 +236,7 @@ def write_sv(path, c):
     t.append("")
     t.append("  // Lane i of a block column weighs alpha^(255-i) for s1 and alpha^(3(255-i))")
     t.append("  // for s3. Columns enter in ascending order, and the running sums are")
-    t.append("  // multiplied by alpha^256 and alpha^768 before each one is added. Lanes")
-    t.append("  // 192 to 255 serve a 64-position word with alpha^64 and alpha^192.")
+    t.append("  // multiplied by alpha^256 and alpha^768 before each one is added.")
     t.append("  localparam logic [GF_M-1:0] S1_LANE[256] = '{")
     t.append(sv_hex(c["s1_lane"], 4, 16, "    ", 8))
     t.append("  };")
@@ -455,12 +448,7 @@ def main():
                     "x^257 or x^255 differs from the log table")
         print("discrete logarithm checked for all 65,535 nonzero elements")
 
-        # word Horner, powers of two, trace and quadratic solver
-        a64 = matrix_columns(power(exp, 64))
-        a192 = matrix_columns(power(exp, 192))
-        for x in range(1 << M):
-            require(mul_by_matrix(x, a64) == mul(x, power(exp, 64)), "alpha^64 matrix wrong")
-            require(mul_by_matrix(x, a192) == mul(x, power(exp, 192)), "alpha^192 matrix wrong")
+        # powers of two, trace and quadratic solver
         sqr_pow = [matrix_columns_power(1 << k) if k < 9 else None for k in range(M)]
         for k in range(9, M):
             sqr_pow[k] = [mul_by_matrix(mul_by_matrix(1 << j, sqr_pow[k - 8]), frob) for j in range(M)]
@@ -501,10 +489,10 @@ def main():
                 require(c_val not in solutions, "trace-1 element has a root")
         # Every c with an even mask parity has a root and every other c none, so
         # the mask is the trace.
-        print("alpha^64, alpha^192, x^(2^k), trace mask and quadratic solver checked")
+        print("x^(2^k), trace mask and quadratic solver checked")
 
         constants = {
-            "a64": a64, "a192": a192, "sqr_pow": sqr_pow, "alpha_pow2": alpha_pow2,
+            "sqr_pow": sqr_pow, "alpha_pow2": alpha_pow2,
             "trace_mask": trace_mask, "quad": quad,
             "m1": m1, "m3": m3, "gen": gen, "a256": a256, "a768": a768,
             "s1_lane": s1_lane, "s3_lane": s3_lane, "bits255": bits255, "frob": frob,
