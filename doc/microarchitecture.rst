@@ -21,7 +21,8 @@ Sector buffer      azr_sector_buffer       4 sample arrays, 5 result sets, arbit
 Detector           azr_detector            Job dispatch, E window engines
 LDPC               azr_ldpc                Layered decoder, end pass, syndrome unit
 Scheduler          azr_sched               Sector table, grants, retirement, hand-off
-Outer decoder      azr_outer               Syndrome store, sector decision
+Outer decoder      azr_outer               Read pass, least-reliable list, BCH candidates,
+                                           LDPC confirmation, sector decision
 Output             azr_output              AXI4-Stream framer
 Registers          azr_regs                APB4 slave, ``azr_cfg_t``, counters, interrupt
 ================== ======================= ==================================================
@@ -58,15 +59,19 @@ Array          Agents, highest priority first         Port types
 ============== ====================================== ==========================================
 Sample         Intake write, detector read            azr_smp_wr_t, azr_smp_addr_t
 Le_det         LDPC wide read, detector write,        azr_set_wide_addr_t, azr_led_wr_t,
-               outer narrow read                      azr_set_addr_t
+               output narrow read, outer narrow read  azr_set_addr_t, azr_set_addr_t
 Le_ldpc        LDPC wide write, detector read,        azr_lel_wrw_t, azr_set_addr_t,
-               outer narrow read                      azr_set_addr_t
-Data area      LDPC wide write, output wide read      azr_dat_wrw_t, azr_set_wide_addr_t
+               output narrow read, outer narrow read  azr_set_addr_t, azr_set_addr_t
+Data area      LDPC wide write, outer narrow write,   azr_dat_wrw_t, azr_set_addr_t with a
+               output wide read                       64-bit word, azr_set_wide_addr_t
 ============== ====================================== ==========================================
 
 The intake write has no ready. It is always granted, and the intake issues
 at most one write every 64 / P clocks. The data area holds the 129
-information columns only.
+information columns only. The outer decoder and the output have read ports
+of their own, so the output's LLR frame of one sector never waits for the
+read pass of the next. They meet on one array only when both work on the
+same result set, which the hand-off order rules out for the read pass.
 
 4. Internal ports
 =================
@@ -110,8 +115,10 @@ at a time.
 ---------------------------------------
 
 ``handoff`` (``azr_handoff_t``, valid and ready) passes retired sectors in
-sequence order to ``azr_outer``, which completes OUT and BCH and issues
-``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``.
+sequence order to ``azr_outer``, which completes OUT, BCH and CORR and issues
+``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. The
+output flips the CORR positions of an OUT 1 frame as it makes the data
+beats.
 ``set_free`` with ``set_free_tag`` (event) returns a result set when the
 last beat of the sector's frames has been taken. The output reads the data
 area by wide reads and the LLR arrays by narrow reads.
@@ -169,6 +176,12 @@ out_lel_rd (request)           in    azr_set_addr_t                       output
 out_lel_rsp                    out   logic [LEL_WORD_W-1:0]               output
 out_dat_rd (request)           in    azr_set_wide_addr_t                  output
 out_dat_rsp                    out   logic [DAT_WIDE_W-1:0]               output
+outer_led_rd (request)         in    azr_set_addr_t                       outer decoder
+outer_led_rsp                  out   logic [LED_WORD_W-1:0]               outer decoder
+outer_lel_rd (request)         in    azr_set_addr_t                       outer decoder
+outer_lel_rsp                  out   logic [LEL_WORD_W-1:0]               outer decoder
+outer_dat_wr (request)         in    azr_set_addr_t, outer_dat_wr_data    outer decoder
+                                     logic [WORD_POS-1:0]
 ============================== ===== ==================================== ======================
 
 5.3 azr_detector
@@ -233,6 +246,11 @@ Port                      Dir   Type
 syn (event)               in    azr_syndrome_t
 handoff (request)         in    azr_handoff_t
 frame (request)           out   azr_frame_req_t
+led_rd (request)          out   azr_set_addr_t
+led_rsp                   in    logic [LED_WORD_W-1:0]
+lel_rd (request)          out   azr_set_addr_t
+lel_rsp                   in    logic [LEL_WORD_W-1:0]
+dat_wr (request)          out   azr_set_addr_t, dat_wr_data logic [WORD_POS-1:0]
 ========================= ===== ==================================
 
 5.7 azr_output
@@ -266,3 +284,46 @@ idle, receiving, held     in    from the scheduler
 events                    in    azr_events_t, OR of scheduler and output
 irq                       out   logic
 ========================= ===== ==================================
+
+6. Outer decoder
+================
+
+``azr_outer`` takes one sector at a time in hand-off order. A status-only
+or converged sector is decided from the syndromes of its end pass and
+leaves two clocks after the hand-off. An unconverged sector goes through
+the steps below, each pipelined at one word or one candidate per clock.
+
+================== ====================== ===================================================
+Step               Module                 Work
+================== ====================== ===================================================
+Read pass          azr_outer_read,        580 paired narrow reads of Le_det and Le_ldpc,
+                   azr_outer_fetch        r = sat(Le_det + Le_ldpc, 127) per lane, hard
+                                          decisions written back to the data area, s1 and
+                                          s3 per block column, and the check vector U
+Check list         azr_outer_read         Up to 12 set bits of U taken out, one 64-bit
+                                          chunk per clock, with a flag for more than 12
+Least reliable     azr_outer_lrp          Rank of each lane in its word by 64 x 64
+                                          comparisons, the word's 16 least by rank, and a
+                                          merge with the list by rank
+Solve              azr_outer_solve,       The closed form and 16 trials: element of the
+                   azr_gf_exp,            list entry, s1^3, inverse, c, trace, the quadratic
+                   azr_gf_inv,            root by a constant matrix, and positions by two
+                   azr_gf_log             discrete logarithms
+Select             azr_outer_select       Reads of |r| at the roots, score, check list of
+                                          the flipped positions against U, syndromes of
+                                          the flipped positions, least (score, entry)
+================== ====================== ===================================================
+
+Every word of column c adds to U, for each circulant (r, s) of the column,
+its bits rotated by s - 64 sb into block row r. The list keeps at most 12
+checks because no candidate of three positions has more. A candidate is
+confirmed when its positions' 12 checks, less those that occur an even
+number of times, are exactly the listed checks and the sums of its elements
+and their cubes equal s1 and s3. Every candidate goes through the
+confirmation, and the confirmed one of least (score, entry) is the one that
+the ranked search of the specification applies, so no sort is needed. The
+entry is 0 for the closed form and 1 + t for trial t.
+
+The read pass takes about 600 clocks and the rest about 150, well inside
+one sector time. Converged sectors behind an unconverged one wait for it,
+which keeps the hand-off order.

@@ -7,14 +7,14 @@ module azr_gf_exp
 #(
     parameter type side_t = logic
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            in_valid,
-    input  logic [GF_M-1:0] in_exp,
-    input  side_t           in_side,
-    output logic            out_valid,
-    output logic [GF_M-1:0] out_value,
-    output side_t           out_side
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    input  logic  [GF_M-1:0] in_exp,
+    input  side_t            in_side,
+    output logic             out_valid,
+    output logic  [GF_M-1:0] out_value,
+    output side_t            out_side
 );
 
   localparam int STAGES = 3;
@@ -34,9 +34,9 @@ module azr_gf_exp
   endfunction
 
   logic  [STAGES-1:0] valid_q;
-  side_t              side_q  [STAGES];
+  side_t              side_q  [ STAGES];
   elem_t              part_q  [NIBBLES];
-  elem_t              pair_q  [2];
+  elem_t              pair_q  [      2];
   elem_t              value_q;
 
   always_ff @(posedge clk or negedge rst_n) begin

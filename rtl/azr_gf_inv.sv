@@ -7,14 +7,14 @@ module azr_gf_inv
 #(
     parameter type side_t = logic
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            in_valid,
-    input  logic [GF_M-1:0] in_value,
-    input  side_t           in_side,
-    output logic            out_valid,
-    output logic [GF_M-1:0] out_value,
-    output side_t           out_side
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    input  logic  [GF_M-1:0] in_value,
+    input  side_t            in_side,
+    output logic             out_valid,
+    output logic  [GF_M-1:0] out_value,
+    output side_t            out_side
 );
 
   // x^-1 = x^65534 = (x^32767)^2, with x^(2^k - 1) built up for k = 2, 3, 6,
@@ -97,8 +97,9 @@ module azr_gf_inv
   assign x_out = x_q[STAGES-1];
 
   a_inverse :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      out_valid && (x_out != '0) |-> gf_mul(x_out, out_value) == elem_t'(1))
+  assert property (@(posedge clk) disable iff (!rst_n) out_valid && (x_out != '0) |-> gf_mul(
+      x_out, out_value
+  ) == elem_t'(1))
   else $error("azr_gf_inv: product with the input is not one");
 
   a_zero :

@@ -7,15 +7,15 @@ module azr_gf_log
 #(
     parameter type side_t = logic
 ) (
-    input  logic            clk,
-    input  logic            rst_n,
-    input  logic            in_valid,
-    input  logic [GF_M-1:0] in_value,
-    input  side_t           in_side,
-    output logic            out_valid,
-    output logic            out_zero,
-    output logic [GF_M-1:0] out_log,
-    output side_t           out_side
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             in_valid,
+    input  logic  [GF_M-1:0] in_value,
+    input  side_t            in_side,
+    output logic             out_valid,
+    output logic             out_zero,
+    output logic  [GF_M-1:0] out_log,
+    output side_t            out_side
 );
 
   localparam int STAGES = 6;
@@ -49,12 +49,12 @@ module azr_gf_log
   // Powers
   // ==========================================================================
 
-  elem_t u1_q;
-  elem_t x3_q;
-  elem_t u2_q;
-  elem_t x15_q;
-  elem_t u3_q;
-  elem_t v3_q;
+  elem_t              u1_q;
+  elem_t              x3_q;
+  elem_t              u2_q;
+  elem_t              x15_q;
+  elem_t              u3_q;
+  elem_t              v3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -6,34 +6,34 @@ module azr_outer
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                                clk,
-    input  logic                                rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                            cfg,
+    input  azr_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                syn_valid,
-    input  azr_syndrome_t                       syn,
-    input  logic                                handoff_valid,
-    output logic                                handoff_ready,
-    input  azr_handoff_t                        handoff,
-    output logic                                frame_valid,
-    input  logic                                frame_ready,
-    output azr_frame_req_t                      frame,
-    output logic                                led_rd_valid,
-    input  logic                                led_rd_ready,
-    output azr_set_addr_t                       led_rd,
-    input  logic                                led_rsp_valid,
-    input  logic               [LED_WORD_W-1:0] led_rsp_data,
-    output logic                                lel_rd_valid,
-    input  logic                                lel_rd_ready,
-    output azr_set_addr_t                       lel_rd,
-    input  logic                                lel_rsp_valid,
-    input  logic               [LEL_WORD_W-1:0] lel_rsp_data,
-    output logic                                dat_wr_valid,
-    input  logic                                dat_wr_ready,
-    output azr_set_addr_t                       dat_wr,
-    output logic               [  WORD_POS-1:0] dat_wr_data
+    input  logic                            syn_valid,
+    input  azr_syndrome_t                   syn,
+    input  logic                            handoff_valid,
+    output logic                            handoff_ready,
+    input  azr_handoff_t                    handoff,
+    output logic                            frame_valid,
+    input  logic                            frame_ready,
+    output azr_frame_req_t                  frame,
+    output logic                            led_rd_valid,
+    input  logic                            led_rd_ready,
+    output azr_set_addr_t                   led_rd,
+    input  logic                            led_rsp_valid,
+    input  logic           [LED_WORD_W-1:0] led_rsp_data,
+    output logic                            lel_rd_valid,
+    input  logic                            lel_rd_ready,
+    output azr_set_addr_t                   lel_rd,
+    input  logic                            lel_rsp_valid,
+    input  logic           [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                            dat_wr_valid,
+    input  logic                            dat_wr_ready,
+    output azr_set_addr_t                   dat_wr,
+    output logic           [  WORD_POS-1:0] dat_wr_data
 );
 
   localparam int SETS = RESULT_SETS;
@@ -64,23 +64,23 @@ module azr_outer
   // Sector in hand
   // ==========================================================================
 
-  od_e          state_q;
-  azr_handoff_t sector_q;
-  azr_status_t  status_q;
-  logic         no_ldpc_q;
-  logic         read_start;
-  logic         read_done;
-  logic         lrp_done;
-  logic         solve_start;
-  logic         select_done;
-  logic         found;
-  logic         found_empty;
-  pos_t [2:0]   corr;
+  od_e                state_q;
+  azr_handoff_t       sector_q;
+  azr_status_t        status_q;
+  logic               no_ldpc_q;
+  logic               read_start;
+  logic               read_done;
+  logic               lrp_done;
+  logic               solve_start;
+  logic               select_done;
+  logic               found;
+  logic               found_empty;
+  pos_t         [2:0] corr;
 
   assign handoff_ready = (state_q == OD_IDLE);
   assign read_start    = (state_q == OD_IDLE) && handoff_valid && !handoff.status_only
       && !handoff.converged;
-  assign solve_start   = (state_q == OD_READ) && read_done && lrp_done;
+  assign solve_start = (state_q == OD_READ) && read_done && lrp_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -226,17 +226,17 @@ module azr_outer
   // Read pass and least-reliable list
   // ==========================================================================
 
-  logic                             word_valid;
-  pos_t                             word_base;
-  mag_t          [  WORD_POS-1:0]   word_mag;
-  logic                             word_last;
-  logic          [      GF_M-1:0]   s1;
-  logic          [      GF_M-1:0]   s3;
-  check_t        [U_LIST_LEN-1:0]   u_list;
-  logic          [ U_COUNT_W-1:0]   u_count;
-  logic                             u_over;
-  pos_t          [  LIST_LEN-1:0]   list_pos;
-  mag_t          [  LIST_LEN-1:0]   list_mag;
+  logic                    word_valid;
+  pos_t                    word_base;
+  mag_t   [  WORD_POS-1:0] word_mag;
+  logic                    word_last;
+  logic   [      GF_M-1:0] s1;
+  logic   [      GF_M-1:0] s3;
+  check_t [U_LIST_LEN-1:0] u_list;
+  logic   [ U_COUNT_W-1:0] u_count;
+  logic                    u_over;
+  pos_t   [  LIST_LEN-1:0] list_pos;
+  mag_t   [  LIST_LEN-1:0] list_mag;
 
   azr_outer_read u_read (
       .clk         (clk),

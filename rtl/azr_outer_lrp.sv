@@ -6,16 +6,16 @@ module azr_outer_lrp
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             start,
-    input  logic                             in_valid,
-    input  pos_t                             in_base,
-    input  mag_t     [WORD_POS-1:0]          in_mag,
-    input  logic                             in_last,
-    output logic                             done,
-    output pos_t     [LIST_LEN-1:0]          list_pos,
-    output mag_t     [LIST_LEN-1:0]          list_mag
+    input  logic                clk,
+    input  logic                rst_n,
+    input  logic                start,
+    input  logic                in_valid,
+    input  pos_t                in_base,
+    input  mag_t [WORD_POS-1:0] in_mag,
+    input  logic                in_last,
+    output logic                done,
+    output pos_t [LIST_LEN-1:0] list_pos,
+    output mag_t [LIST_LEN-1:0] list_mag
 );
 
   // Words arrive in ascending position order, so a listed entry wins every
@@ -26,7 +26,7 @@ module azr_outer_lrp
   localparam int GROUP_LANES = WORD_POS / GROUPS;
   localparam int PART_W = $clog2(GROUP_LANES + 1);
   localparam int RANK_W = LANE_W;
-  localparam int KEY_W = MAG_W + 1;                    // empty slots hold 128
+  localparam int KEY_W = MAG_W + 1;  // empty slots hold 128
   localparam logic [KEY_W-1:0] KEY_EMPTY = KEY_W'(1 << MAG_W);
 
   typedef logic [KEY_W-1:0] key_t;
@@ -35,11 +35,11 @@ module azr_outer_lrp
   // Ranks within the word
   // ==========================================================================
 
-  logic                                             r1_valid_q;
-  logic                                             r1_last_q;
-  pos_t                                             r1_base_q;
-  mag_t [WORD_POS-1:0]                              r1_mag_q;
-  logic [WORD_POS-1:0][GROUPS-1:0][PART_W-1:0]      r1_part_q;
+  logic                                        r1_valid_q;
+  logic                                        r1_last_q;
+  pos_t                                        r1_base_q;
+  mag_t [WORD_POS-1:0]                         r1_mag_q;
+  logic [WORD_POS-1:0][GROUPS-1:0][PART_W-1:0] r1_part_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -67,11 +67,11 @@ module azr_outer_lrp
     end
   end
 
-  logic                               r2_valid_q;
-  logic                               r2_last_q;
-  pos_t                               r2_base_q;
-  mag_t [WORD_POS-1:0]                r2_mag_q;
-  logic [WORD_POS-1:0][RANK_W-1:0]    r2_rank_q;
+  logic                            r2_valid_q;
+  logic                            r2_last_q;
+  pos_t                            r2_base_q;
+  mag_t [WORD_POS-1:0]             r2_mag_q;
+  logic [WORD_POS-1:0][RANK_W-1:0] r2_rank_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -100,10 +100,10 @@ module azr_outer_lrp
   // Sixteen least of the word, sorted
   // ==========================================================================
 
-  logic                          r3_valid_q;
-  logic                          r3_last_q;
-  key_t [LIST_LEN-1:0]           r3_key_q;
-  pos_t [LIST_LEN-1:0]           r3_pos_q;
+  logic                r3_valid_q;
+  logic                r3_last_q;
+  key_t [LIST_LEN-1:0] r3_key_q;
+  pos_t [LIST_LEN-1:0] r3_pos_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

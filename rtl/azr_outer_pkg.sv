@@ -10,19 +10,19 @@ package azr_outer_pkg;
   // Widths
   // ==========================================================================
 
-  localparam int POS_W      = 16;
-  localparam int MAG_W      = 7;                          // |reported LLR|
-  localparam int ROW_W      = 4;                          // block row
-  localparam int CHECK_W    = ROW_W + 8;                  // check index
-  localparam int LIST_LEN   = 16;                         // least-reliable list
-  localparam int LIST_W     = $clog2(LIST_LEN);
-  localparam int U_LIST_LEN = 12;                         // unsatisfied checks kept
-  localparam int U_COUNT_W  = $clog2(U_LIST_LEN + 1);
-  localparam int CANDS      = LIST_LEN + 1;               // closed form and trials
-  localparam int CAND_W     = $clog2(CANDS);
-  localparam int SCORE_W    = 10;
-  localparam int SIDE_W     = 12;
-  localparam int LAST_POS   = K_BITS - 1;                 // 33,023
+  localparam int POS_W = 16;
+  localparam int MAG_W = 7;  // |reported LLR|
+  localparam int ROW_W = 4;  // block row
+  localparam int CHECK_W = ROW_W + 8;  // check index
+  localparam int LIST_LEN = 16;  // least-reliable list
+  localparam int LIST_W = $clog2(LIST_LEN);
+  localparam int U_LIST_LEN = 12;  // unsatisfied checks kept
+  localparam int U_COUNT_W = $clog2(U_LIST_LEN + 1);
+  localparam int CANDS = LIST_LEN + 1;  // closed form and trials
+  localparam int CAND_W = $clog2(CANDS);
+  localparam int SCORE_W = 10;
+  localparam int SIDE_W = 12;
+  localparam int LAST_POS = K_BITS - 1;  // 33,023
 
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [CHECK_W-1:0] check_t;
@@ -37,17 +37,17 @@ package azr_outer_pkg;
   // closed form has no list entry. sum1 and sum3 are the syndromes of the
   // candidate's positions, checked against the word's own.
   typedef struct packed {
-    logic                  valid;
-    logic [CAND_W-1:0]     index;
-    logic                  has_entry;
-    logic [1:0]            roots;
-    logic                  no_trials;      // closed form settles the sector
-    logic                  empty;          // s1 = s3 = 0
-    pos_t                  entry_pos;
-    mag_t                  entry_mag;
-    pos_t [1:0]            root_pos;
-    logic [GF_M-1:0]       sum1;
-    logic [GF_M-1:0]       sum3;
+    logic              valid;
+    logic [CAND_W-1:0] index;
+    logic              has_entry;
+    logic [1:0]        roots;
+    logic              no_trials;  // closed form settles the sector
+    logic              empty;      // s1 = s3 = 0
+    pos_t              entry_pos;
+    mag_t              entry_mag;
+    pos_t [1:0]        root_pos;
+    logic [GF_M-1:0]   sum1;
+    logic [GF_M-1:0]   sum3;
   } cand_t;
 
   // ==========================================================================

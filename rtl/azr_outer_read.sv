@@ -6,38 +6,38 @@ module azr_outer_read
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               start,
-    input  logic          [   SET_SEL_W-1:0]   tag,
-    input  logic                               no_ldpc,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic          [ SET_SEL_W-1:0] tag,
+    input  logic                           no_ldpc,
     // Paired reads
-    output logic                               req_valid,
-    input  logic                               req_ready,
-    output azr_set_addr_t                      req,
-    output fetch_side_t                        req_side,
-    input  logic                               rsp_valid,
-    output logic                               rsp_ready,
-    input  logic          [  LED_WORD_W-1:0]   rsp_led,
-    input  logic          [  LEL_WORD_W-1:0]   rsp_lel,
-    input  fetch_side_t                        rsp_side,
+    output logic                           req_valid,
+    input  logic                           req_ready,
+    output azr_set_addr_t                  req,
+    output fetch_side_t                    req_side,
+    input  logic                           rsp_valid,
+    output logic                           rsp_ready,
+    input  logic          [LED_WORD_W-1:0] rsp_led,
+    input  logic          [LEL_WORD_W-1:0] rsp_lel,
+    input  fetch_side_t                    rsp_side,
     // Data area write
-    output logic                               dat_wr_valid,
-    input  logic                               dat_wr_ready,
-    output azr_set_addr_t                      dat_wr,
-    output logic          [    WORD_POS-1:0]   dat_wr_data,
+    output logic                           dat_wr_valid,
+    input  logic                           dat_wr_ready,
+    output azr_set_addr_t                  dat_wr,
+    output logic          [  WORD_POS-1:0] dat_wr_data,
     // Reliabilities to the least-reliable search
-    output logic                               word_valid,
-    output logic          [      POS_W-1:0]    word_base,
-    output mag_t          [    WORD_POS-1:0]   word_mag,
-    output logic                               word_last,
+    output logic                           word_valid,
+    output logic          [     POS_W-1:0] word_base,
+    output mag_t          [  WORD_POS-1:0] word_mag,
+    output logic                           word_last,
     // Results
-    output logic                               done,
-    output logic          [  GF_M-1:0]         s1,
-    output logic          [  GF_M-1:0]         s3,
-    output check_t        [U_LIST_LEN-1:0]     u_list,
-    output logic          [U_COUNT_W-1:0]      u_count,
-    output logic                               u_over
+    output logic                           done,
+    output logic          [      GF_M-1:0] s1,
+    output logic          [      GF_M-1:0] s3,
+    output check_t        [U_LIST_LEN-1:0] u_list,
+    output logic          [ U_COUNT_W-1:0] u_count,
+    output logic                           u_over
 );
 
   localparam int LAST_WORD = SECTOR_WORDS - 1;
@@ -84,11 +84,11 @@ module azr_outer_read
 
   // The data write is queued at the response, so a full queue holds the
   // response back.
-  logic                    wr_full;
-  logic                    wr_empty;
-  logic                    pop;
-  word_idx_t               rsp_word;
-  logic                    rsp_info;
+  logic                     wr_full;
+  logic                     wr_empty;
+  logic                     pop;
+  word_idx_t                rsp_word;
+  logic                     rsp_info;
   logic      [WORD_POS-1:0] hard;
   mag_t      [WORD_POS-1:0] mag;
 
@@ -110,8 +110,8 @@ module azr_outer_read
   end
 
   typedef struct packed {
-    azr_set_addr_t         addr;
-    logic [WORD_POS-1:0]   data;
+    azr_set_addr_t       addr;
+    logic [WORD_POS-1:0] data;
   } wr_entry_t;
 
   wr_entry_t wr_push_data;
@@ -141,10 +141,10 @@ module azr_outer_read
   assign dat_wr_data  = wr_head.data;
 
   // First word stage
-  logic                      w1_valid_q;
-  word_idx_t                 w1_word_q;
-  logic      [WORD_POS-1:0]  w1_hard_q;
-  mag_t      [WORD_POS-1:0]  w1_mag_q;
+  logic                     w1_valid_q;
+  word_idx_t                w1_word_q;
+  logic      [WORD_POS-1:0] w1_hard_q;
+  mag_t      [WORD_POS-1:0] w1_mag_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,15 +207,15 @@ module azr_outer_read
   // Each word feeds, for each circulant (r, s) of its column, the rotation
   // of its bits into block row r: check i of the row sees local column
   // (i + s) mod 256.
-  logic                                 w2_valid_q;
-  logic      [WORD_POS-1:0]             w2_hard_q;
-  logic      [   CIRCS-1:0][ROW_W-1:0]  w2_row_q;
-  logic      [   CIRCS-1:0][      7:0]  w2_amount_q;
-  logic                                 w3_valid_q;
-  logic      [   CIRCS-1:0][ROW_W-1:0]  w3_row_q;
-  row_bits_t [   CIRCS-1:0]             w3_bits_q;
-  row_bits_t [BLOCK_ROWS-1:0]           u_q;
-  logic      [ WORD_IDX_W-1:0]          u_words_q;
+  logic                                  w2_valid_q;
+  logic      [  WORD_POS-1:0]            w2_hard_q;
+  logic      [     CIRCS-1:0][ROW_W-1:0] w2_row_q;
+  logic      [     CIRCS-1:0][      7:0] w2_amount_q;
+  logic                                  w3_valid_q;
+  logic      [     CIRCS-1:0][ROW_W-1:0] w3_row_q;
+  row_bits_t [     CIRCS-1:0]            w3_bits_q;
+  row_bits_t [BLOCK_ROWS-1:0]            u_q;
+  logic      [WORD_IDX_W-1:0]            u_words_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -239,7 +239,7 @@ module azr_outer_read
     w3_row_q <= w2_row_q;
     for (int t = 0; t < CIRCS; t++) begin
       row_bits_t placed;
-      placed       = row_bits_t'(w2_hard_q);
+      placed = row_bits_t'(w2_hard_q);
       w3_bits_q[t] <= (placed >> w2_amount_q[t]) | (placed << (Z - int'(w2_amount_q[t])));
     end
   end
@@ -277,13 +277,13 @@ module azr_outer_read
     SCAN_DONE
   } scan_e;
 
-  scan_e                   scan_q;
-  logic   [   CHUNK_W-1:0] chunk_q;
-  logic   [  WORD_POS-1:0] work_q;
-  logic   [  WORD_POS-1:0] chunk_bits;
-  logic   [    LANE_W-1:0] low_bit;
-  logic                    pass_done;
-  logic                    bch_seen_q;
+  scan_e                scan_q;
+  logic  [ CHUNK_W-1:0] chunk_q;
+  logic  [WORD_POS-1:0] work_q;
+  logic  [WORD_POS-1:0] chunk_bits;
+  logic  [  LANE_W-1:0] low_bit;
+  logic                 pass_done;
+  logic                 bch_seen_q;
 
   assign pass_done  = (int'(u_words_q) == SECTOR_WORDS);
   assign chunk_bits = u_q[chunk_q>>2][int'(chunk_q[1:0])*WORD_POS+:WORD_POS];
@@ -352,8 +352,7 @@ module azr_outer_read
 
 `ifndef SYNTHESIS
   a_word_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      w1_valid_q && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) w1_valid_q && $past(
       w1_valid_q
   ) |-> w1_word_q == $past(
       w1_word_q

@@ -6,34 +6,34 @@ module azr_outer_select
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                               clk,
-    input  logic                               rst_n,
-    input  logic                               start,
-    input  logic          [   SET_SEL_W-1:0]   tag,
-    input  logic                               no_ldpc,
-    input  logic          [        7:0]        bias,
-    input  logic          [        GF_M-1:0]   s1,
-    input  logic          [        GF_M-1:0]   s3,
-    input  check_t        [  U_LIST_LEN-1:0]   u_list,
-    input  logic          [   U_COUNT_W-1:0]   u_count,
-    input  logic                               u_over,
-    input  logic                               cand_valid,
-    input  cand_t                              cand,
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           start,
+    input  logic          [ SET_SEL_W-1:0] tag,
+    input  logic                           no_ldpc,
+    input  logic          [           7:0] bias,
+    input  logic          [      GF_M-1:0] s1,
+    input  logic          [      GF_M-1:0] s3,
+    input  check_t        [U_LIST_LEN-1:0] u_list,
+    input  logic          [ U_COUNT_W-1:0] u_count,
+    input  logic                           u_over,
+    input  logic                           cand_valid,
+    input  cand_t                          cand,
     // Paired reads
-    output logic                               req_valid,
-    input  logic                               req_ready,
-    output azr_set_addr_t                      req,
-    output fetch_side_t                        req_side,
-    input  logic                               rsp_valid,
-    output logic                               rsp_ready,
-    input  logic          [  LED_WORD_W-1:0]   rsp_led,
-    input  logic          [  LEL_WORD_W-1:0]   rsp_lel,
-    input  fetch_side_t                        rsp_side,
+    output logic                           req_valid,
+    input  logic                           req_ready,
+    output azr_set_addr_t                  req,
+    output fetch_side_t                    req_side,
+    input  logic                           rsp_valid,
+    output logic                           rsp_ready,
+    input  logic          [LED_WORD_W-1:0] rsp_led,
+    input  logic          [LEL_WORD_W-1:0] rsp_lel,
+    input  fetch_side_t                    rsp_side,
     // Decision
-    output logic                               done,
-    output logic                               found,
-    output logic                               found_empty,
-    output pos_t          [             2:0]   corr
+    output logic                           done,
+    output logic                           found,
+    output logic                           found_empty,
+    output pos_t          [           2:0] corr
 );
 
   localparam int SLOTS = 3;
@@ -52,16 +52,16 @@ module azr_outer_select
     SEL_DONE
   } sel_e;
 
-  sel_e state_q;
+  sel_e               state_q;
 
   // ==========================================================================
   // Candidate table
   // ==========================================================================
 
-  cand_t                   table_q    [CANDS];
-  mag_t  [            1:0] root_mag_q [CANDS];
-  logic  [     CAND_W-1:0] collected_q;
-  logic  [      CANDS-1:0] live;
+  cand_t              table_q     [CANDS];
+  mag_t  [       1:0] root_mag_q  [CANDS];
+  logic  [CAND_W-1:0] collected_q;
+  logic  [ CANDS-1:0] live;
 
   always_ff @(posedge clk) begin
     if (cand_valid && (state_q == SEL_COLLECT)) begin
@@ -80,30 +80,30 @@ module azr_outer_select
   // Reliability reads at the roots
   // ==========================================================================
 
-  logic [REQ_W-1:0] req_slot_q;
-  logic [REQ_W-1:0] outstanding_q;
+  logic [ REQ_W-1:0] req_slot_q;
+  logic [ REQ_W-1:0] outstanding_q;
   logic [CAND_W-1:0] req_cand;
-  logic             req_root;
-  logic             req_needed;
-  pos_t             req_pos;
-  logic             req_fire;
-  logic             rsp_fire;
-  logic             score_end;
+  logic              req_root;
+  logic              req_needed;
+  pos_t              req_pos;
+  logic              req_fire;
+  logic              rsp_fire;
+  logic              score_end;
 
-  assign req_cand   = CAND_W'(req_slot_q >> 1);
-  assign req_root   = req_slot_q[0];
+  assign req_cand = CAND_W'(req_slot_q >> 1);
+  assign req_root = req_slot_q[0];
   assign req_needed = (state_q == SEL_SCORE) && (int'(req_slot_q) < ROOT_REQS) && live[req_cand]
       && (int'(table_q[req_cand].roots) > int'(req_root));
-  assign req_pos    = table_q[req_cand].root_pos[req_root];
-  assign req_valid  = req_needed;
-  assign req.sel    = tag;
-  assign req.col    = COL_W'(req_pos >> 8);
-  assign req.sb     = req_pos[7:LANE_W];
-  assign req_side   = {req_cand, req_root, req_pos[LANE_W-1:0]};
-  assign req_fire   = req_valid && req_ready;
-  assign rsp_ready  = 1'b1;
-  assign rsp_fire   = rsp_valid;
-  assign score_end  = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0);
+  assign req_pos = table_q[req_cand].root_pos[req_root];
+  assign req_valid = req_needed;
+  assign req.sel = tag;
+  assign req.col = COL_W'(req_pos >> 8);
+  assign req.sb = req_pos[7:LANE_W];
+  assign req_side = {req_cand, req_root, req_pos[LANE_W-1:0]};
+  assign req_fire = req_valid && req_ready;
+  assign rsp_ready = 1'b1;
+  assign rsp_fire = rsp_valid;
+  assign score_end = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -122,9 +122,9 @@ module azr_outer_select
 
   always_ff @(posedge clk) begin
     if (rsp_fire) begin
-      logic [  CAND_W-1:0] index;
-      logic                root;
-      logic [  LANE_W-1:0] lane;
+      logic        [ CAND_W-1:0] index;
+      logic                      root;
+      logic        [ LANE_W-1:0] lane;
       logic signed [LE_LDPC_W:0] sum;
       {index, root, lane} = rsp_side;
       sum = (LE_LDPC_W + 1)'($signed(rsp_led[int'(lane)*LE_DET_W+:LE_DET_W]));
@@ -145,15 +145,15 @@ module azr_outer_select
   assign conf_feed = (state_q == SEL_CONFIRM) && (int'(conf_index_q) < CANDS);
 
   // Positions, checks and score
-  logic                           k1_valid_q;
-  logic                           k1_live_q;
-  logic                           k1_syn_ok_q;
-  logic                           k1_empty_q;
-  logic [      KEY_W-1:0]         k1_key_q;
-  logic [     SLOTS-1:0]          k1_present_q;
-  pos_t [     SLOTS-1:0]          k1_pos_q;
-  check_t [CHECKS-1:0]            k1_check_q;
-  logic [    CHECKS-1:0]          k1_check_on_q;
+  logic                k1_valid_q;
+  logic                k1_live_q;
+  logic                k1_syn_ok_q;
+  logic                k1_empty_q;
+  logic   [ KEY_W-1:0] k1_key_q;
+  logic   [ SLOTS-1:0] k1_present_q;
+  pos_t   [ SLOTS-1:0] k1_pos_q;
+  check_t [CHECKS-1:0] k1_check_q;
+  logic   [CHECKS-1:0] k1_check_on_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -168,8 +168,8 @@ module azr_outer_select
   assign entry = table_q[conf_index_q];
 
   always_ff @(posedge clk) begin
-    logic [SLOTS-1:0]   present;
-    pos_t [SLOTS-1:0]   pos;
+    logic [  SLOTS-1:0] present;
+    pos_t [  SLOTS-1:0] pos;
     logic [SCORE_W-1:0] score;
     present[0] = entry.has_entry;
     present[1] = (entry.roots != 2'd0);
@@ -199,15 +199,15 @@ module azr_outer_select
   end
 
   // Checks left odd after cancelling in pairs, each against the check list
-  logic                  k2_valid_q;
-  logic                  k2_live_q;
-  logic                  k2_syn_ok_q;
-  logic                  k2_empty_q;
-  logic [   KEY_W-1:0]   k2_key_q;
-  logic [   SLOTS-1:0]   k2_present_q;
-  pos_t [   SLOTS-1:0]   k2_pos_q;
-  logic [  CHECKS-1:0]   k2_odd_first_q;
-  logic                  k2_stray_q;
+  logic              k2_valid_q;
+  logic              k2_live_q;
+  logic              k2_syn_ok_q;
+  logic              k2_empty_q;
+  logic [ KEY_W-1:0] k2_key_q;
+  logic [ SLOTS-1:0] k2_present_q;
+  pos_t [ SLOTS-1:0] k2_pos_q;
+  logic [CHECKS-1:0] k2_odd_first_q;
+  logic              k2_stray_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -249,16 +249,18 @@ module azr_outer_select
   end
 
   // Least key among the confirmed candidates
-  logic                 k3_confirmed;
-  logic                 best_found_q;
-  logic                 best_empty_q;
-  logic [  KEY_W-1:0]   best_key_q;
-  logic [  SLOTS-1:0]   best_present_q;
-  pos_t [  SLOTS-1:0]   best_pos_q;
-  logic [ CAND_W-1:0]   retired_q;
+  logic              k3_confirmed;
+  logic              best_found_q;
+  logic              best_empty_q;
+  logic [ KEY_W-1:0] best_key_q;
+  logic [ SLOTS-1:0] best_present_q;
+  pos_t [ SLOTS-1:0] best_pos_q;
+  logic [CAND_W-1:0] retired_q;
 
   assign k3_confirmed = k2_valid_q && k2_live_q && k2_syn_ok_q && !k2_stray_q && !u_over
-      && (U_COUNT_W'($countones(k2_odd_first_q)) == u_count);
+      && (U_COUNT_W'($countones(
+      k2_odd_first_q
+  )) == u_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -311,6 +313,9 @@ module azr_outer_select
         SEL_CONFIRM: begin
           if (conf_feed) conf_index_q <= conf_index_q + 1'b1;
           if (k2_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
+        end
+        SEL_DONE: begin
+          state_q <= SEL_IDLE;
         end
         default: begin
         end

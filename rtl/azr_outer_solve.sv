@@ -6,15 +6,15 @@ module azr_outer_solve
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              start,
-    input  logic            [   GF_M-1:0]     s1,
-    input  logic            [   GF_M-1:0]     s3,
-    input  pos_t            [LIST_LEN-1:0]    list_pos,
-    input  mag_t            [LIST_LEN-1:0]    list_mag,
-    output logic                              cand_valid,
-    output cand_t                             cand
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic                 start,
+    input  logic  [    GF_M-1:0] s1,
+    input  logic  [    GF_M-1:0] s3,
+    input  pos_t  [LIST_LEN-1:0] list_pos,
+    input  mag_t  [LIST_LEN-1:0] list_mag,
+    output logic                 cand_valid,
+    output cand_t                cand
 );
 
   // Entry 0 solves the word's own syndromes, entry 1 + t removes list
@@ -59,9 +59,9 @@ module azr_outer_solve
   // Feed
   // ==========================================================================
 
-  logic              feed_q;
-  logic [CAND_W-1:0] feed_index_q;
-  entry_t            feed_entry;
+  logic                feed_q;
+  logic   [CAND_W-1:0] feed_index_q;
+  entry_t              feed_entry;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +134,7 @@ module azr_outer_solve
   always_ff @(posedge clk) begin
     elem_t x;
     elem_t x3;
-    x = exp_entry.has_entry ? exp_value : '0;
+    x  = exp_entry.has_entry ? exp_value : '0;
     x3 = gf_cube(x);
     c1_entry_q <= exp_entry;
     c1_x_q     <= x;
@@ -261,12 +261,12 @@ module azr_outer_solve
     elem_t root_b;
     root_a = (p4_kind_q == KIND_SINGLE || p4_kind_q == KIND_PAIR) ? p4_root_a_q : '0;
     root_b = (p4_kind_q == KIND_PAIR) ? p4_root_b_q : '0;
-    p5_side_q.entry  <= p4_entry_q;
-    p5_side_q.kind   <= p4_kind_q;
-    p5_root_a_q      <= root_a;
-    p5_root_b_q      <= root_b;
-    p5_side_q.sum1   <= p4_x_q ^ root_a ^ root_b;
-    p5_side_q.sum3   <= p4_x3_q ^ gf_cube(root_a) ^ gf_cube(root_b);
+    p5_side_q.entry <= p4_entry_q;
+    p5_side_q.kind  <= p4_kind_q;
+    p5_root_a_q     <= root_a;
+    p5_root_b_q     <= root_b;
+    p5_side_q.sum1  <= p4_x_q ^ root_a ^ root_b;
+    p5_side_q.sum3  <= p4_x3_q ^ gf_cube(root_a) ^ gf_cube(root_b);
   end
 
   // ==========================================================================
@@ -325,8 +325,8 @@ module azr_outer_solve
         logic clash;
         pos_a = pos_t'(LAST_POS) - log_a;
         pos_b = pos_t'(LAST_POS) - log_b;
-        in_a  = !log_a_zero && (int'(log_a) <= LAST_POS);
-        in_b  = !log_b_zero && (int'(log_b) <= LAST_POS);
+        in_a = !log_a_zero && (int'(log_a) <= LAST_POS);
+        in_b = !log_b_zero && (int'(log_b) <= LAST_POS);
         clash = log_side.entry.has_entry
             && ((pos_a == log_side.entry.entry_pos)
             || ((log_side.kind == KIND_PAIR) && (pos_b == log_side.entry.entry_pos)));
@@ -385,8 +385,7 @@ module azr_outer_solve
   else $error("azr_outer_solve: candidate without a root");
 
   a_entry_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cand_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n) cand_valid && $past(
       cand_valid
   ) |-> cand.index == $past(
       cand.index
