@@ -62,20 +62,20 @@ module azr_sector_buffer
     output logic               [DAT_WIDE_W-1:0] out_dat_rsp_data,
 
     // Outer decoder
-    input  logic                                outer_led_rd_valid,
-    output logic                                outer_led_rd_ready,
-    input  azr_set_addr_t                       outer_led_rd,
-    output logic                                outer_led_rsp_valid,
-    output logic               [LED_WORD_W-1:0] outer_led_rsp_data,
-    input  logic                                outer_lel_rd_valid,
-    output logic                                outer_lel_rd_ready,
-    input  azr_set_addr_t                       outer_lel_rd,
-    output logic                                outer_lel_rsp_valid,
-    output logic               [LEL_WORD_W-1:0] outer_lel_rsp_data,
-    input  logic                                outer_dat_wr_valid,
-    output logic                                outer_dat_wr_ready,
-    input  azr_set_addr_t                       outer_dat_wr,
-    input  logic               [  WORD_POS-1:0] outer_dat_wr_data
+    input  logic                           outer_led_rd_valid,
+    output logic                           outer_led_rd_ready,
+    input  azr_set_addr_t                  outer_led_rd,
+    output logic                           outer_led_rsp_valid,
+    output logic          [LED_WORD_W-1:0] outer_led_rsp_data,
+    input  logic                           outer_lel_rd_valid,
+    output logic                           outer_lel_rd_ready,
+    input  azr_set_addr_t                  outer_lel_rd,
+    output logic                           outer_lel_rsp_valid,
+    output logic          [LEL_WORD_W-1:0] outer_lel_rsp_data,
+    input  logic                           outer_dat_wr_valid,
+    output logic                           outer_dat_wr_ready,
+    input  azr_set_addr_t                  outer_dat_wr,
+    input  logic          [  WORD_POS-1:0] outer_dat_wr_data
 );
 
   localparam int DAT_WORD_W = WORD_POS;
@@ -124,12 +124,12 @@ module azr_sector_buffer
 
   assign outer_led_rd_fire = outer_led_rd_valid && outer_led_rd_ready;
   assign outer_lel_rd_fire = outer_lel_rd_valid && outer_lel_rd_ready;
-  assign det_smp_rd_fire  = det_smp_rd_valid && det_smp_rd_ready;
-  assign det_lel_rd_fire  = det_lel_rd_valid && det_lel_rd_ready;
-  assign ldpc_led_rd_fire = ldpc_led_rd_valid && ldpc_led_rd_ready;
-  assign out_led_rd_fire  = out_led_rd_valid && out_led_rd_ready;
-  assign out_lel_rd_fire  = out_lel_rd_valid && out_lel_rd_ready;
-  assign out_dat_rd_fire  = out_dat_rd_valid && out_dat_rd_ready;
+  assign det_smp_rd_fire   = det_smp_rd_valid && det_smp_rd_ready;
+  assign det_lel_rd_fire   = det_lel_rd_valid && det_lel_rd_ready;
+  assign ldpc_led_rd_fire  = ldpc_led_rd_valid && ldpc_led_rd_ready;
+  assign out_led_rd_fire   = out_led_rd_valid && out_led_rd_ready;
+  assign out_lel_rd_fire   = out_lel_rd_valid && out_lel_rd_ready;
+  assign out_dat_rd_fire   = out_dat_rd_valid && out_dat_rd_ready;
 
   // ==========================================================================
   // Sample arrays
@@ -257,9 +257,9 @@ module azr_sector_buffer
   end
 
   always_comb begin
-    ldpc_led_rd_ready = 1'b0;
-    det_led_wr_ready  = 1'b0;
-    out_led_rd_ready  = 1'b0;
+    ldpc_led_rd_ready  = 1'b0;
+    det_led_wr_ready   = 1'b0;
+    out_led_rd_ready   = 1'b0;
     outer_led_rd_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
       if (outer_led_rd.sel == SET_SEL_W'(unsigned'(a))) begin
@@ -376,9 +376,9 @@ module azr_sector_buffer
   end
 
   always_comb begin
-    ldpc_lel_wr_ready = 1'b0;
-    det_lel_rd_ready  = 1'b0;
-    out_lel_rd_ready  = 1'b0;
+    ldpc_lel_wr_ready  = 1'b0;
+    det_lel_rd_ready   = 1'b0;
+    out_lel_rd_ready   = 1'b0;
     outer_lel_rd_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
       if (outer_lel_rd.sel == SET_SEL_W'(unsigned'(a))) begin
@@ -448,11 +448,11 @@ module azr_sector_buffer
   // Data areas
   // ==========================================================================
 
-  logic [DAT_AGENTS-1:0]                 dat_valid [RESULT_SETS];
-  acc_t                                  dat_acc   [RESULT_SETS] [DAT_AGENTS];
-  logic [DAT_AGENTS-1:0]                 dat_ready [RESULT_SETS];
-  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_wdata [RESULT_SETS];
-  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_rdata [RESULT_SETS];
+  logic [DAT_AGENTS-1:0]                 dat_valid[RESULT_SETS];
+  acc_t                                  dat_acc  [RESULT_SETS] [DAT_AGENTS];
+  logic [DAT_AGENTS-1:0]                 dat_ready[RESULT_SETS];
+  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_wdata[RESULT_SETS];
+  logic [  SUBBANKS-1:0][DAT_WORD_W-1:0] dat_rdata[RESULT_SETS];
 
   // The outer decoder writes one sub-bank word, the LDPC all four
   always_comb begin
@@ -500,8 +500,8 @@ module azr_sector_buffer
   end
 
   always_comb begin
-    ldpc_dat_wr_ready = 1'b0;
-    out_dat_rd_ready  = 1'b0;
+    ldpc_dat_wr_ready  = 1'b0;
+    out_dat_rd_ready   = 1'b0;
     outer_dat_wr_ready = 1'b0;
     for (int a = 0; a < RESULT_SETS; a++) begin
       if (outer_dat_wr.sel == SET_SEL_W'(unsigned'(a))) begin
