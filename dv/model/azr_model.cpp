@@ -8,6 +8,7 @@
 #include <memory>
 #include <vector>
 
+#include "azr_m_outer.h"
 #include "azr_m_units.h"
 #include "azr_model.h"
 
@@ -119,7 +120,7 @@ constexpr int kFLmsSrc[2] = {116, 12};
 
 enum Outcome { kOutClean = 0, kOutCorrected = 1, kOutFailed = 2, kOutStatusOnly = 3 };
 enum Reason { kRsnNone = 0, kRsnLimit = 1, kRsnBufFull = 4, kRsnTruncated = 5, kRsnOverrun = 6, kRsnWrongCw = 7 };
-enum BchResult { kBchNotRun = 0, kBchZero = 1 };
+enum BchResult { kBchNotRun = 0, kBchZero = 1, kBchCorrected = 2, kBchUncorrectable = 3 };
 
 uint32_t get_bits(const azr_vec_t *v, int lo, int width) {
   uint32_t r = 0;
@@ -205,6 +206,7 @@ struct Model {
   }
 
   int replay(int seq, const azr_vec_t *in, azr_vec_t *out);
+  void outer(azr_vec_t *out);
 };
 
 Model &model() {
@@ -278,10 +280,26 @@ int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
   } else {
     // The stop reason depends on timing, so it is taken from the design
     const int rsn = rsn_in >= kRsnLimit && rsn_in <= kRsnBufFull ? rsn_in : kRsnLimit;
-    set_bits(out, kFOut[0], kFOut[1], kOutFailed);
     set_bits(out, kFRsn[0], kFRsn[1], static_cast<uint32_t>(rsn));
+    outer(out);
   }
   return 0;
+}
+
+// Outer decoding of an unconverged sector: data from the reported LLRs
+void Model::outer(azr_vec_t *out) {
+  std::vector<int> llr(kN);
+  for (int v = 0; v < kN; ++v) llr[v] = sat(le_det[v] + le_ldpc[v], kLlrMax);
+  OuterResult result;
+  outer_decode(llr.data(), cfg.bch_bias, result);
+
+  for (int v = 0; v < kN; ++v) hd[v] = hard(llr[v]);
+  for (int i = 0; i < result.count; ++i) {
+    hd[result.pos[i]] ^= 1;
+    set_bits(out, kFCorr + 16 * i, 16, static_cast<uint32_t>(result.pos[i]));
+  }
+  set_bits(out, kFOut[0], kFOut[1], result.bch == kBchUncorrectable ? kOutFailed : kOutCorrected);
+  set_bits(out, kFBch[0], kFBch[1], static_cast<uint32_t>(result.bch));
 }
 
 }  // namespace

@@ -197,7 +197,9 @@ void test_sector(const std::vector<uint8_t> &cw, int small_build) {
   azr_vec_t limit_in[4] = {0, 0, 0, 0};
   limit_in[0] = 3u << 14;   // RSN 3 from the design
   check(azr_m_replay(2, limit_in, exp) == 0, "replay of sector 2");
-  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 3 && field(exp, 17, 2) == 0, "unconverged sector failed");
+  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 3 && field(exp, 17, 2) == 3, "unconverged sector uncorrectable");
+  check(field(exp, 55, 16) == 0xFFFF && field(exp, 71, 16) == 0xFFFF && field(exp, 87, 16) == 0xFFFF,
+        "uncorrectable sector without corrections");
   check(field(exp, 23, 4) == 8, "unconverged sector uses the cap");
 }
 
