@@ -60,11 +60,20 @@ int bm_locator(const int syndromes[4], int sigma[kBmMaxDegree + 1]) {
 }
 
 int bm_roots(const int sigma[kBmMaxDegree + 1], int degree, int exponents[kBmMaxDegree]) {
+  // Term i of sigma(alpha^-e) steps by alpha^-i from one e to the next
+  int term[kBmMaxDegree + 1];
+  int step[kBmMaxDegree + 1];
+  for (int i = 0; i <= degree; ++i) {
+    term[i] = sigma[i];
+    step[i] = gf_pow_alpha(kFieldOrder - i);
+  }
   int found = 0;
   for (int e = 0; e < kFieldOrder; ++e) {
-    const int z = gf_pow_alpha(kFieldOrder - e);
     int value = 0;
-    for (int i = degree; i >= 0; --i) value = gf_mul(value, z) ^ sigma[i];
+    for (int i = 0; i <= degree; ++i) {
+      value ^= term[i];
+      term[i] = gf_mul(term[i], step[i]);
+    }
     if (value == 0) {
       if (found < kBmMaxDegree) exponents[found] = e;
       ++found;

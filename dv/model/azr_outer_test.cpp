@@ -1,0 +1,789 @@
+// ============================================================================
+// azr_outer_test.cpp : outer decoder targets and cross-checks
+// ============================================================================
+
+#include <algorithm>
+#include <chrono>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <random>
+#include <set>
+#include <vector>
+
+#include "azr_channel.h"
+#include "azr_ldpc_code.h"
+#include "azr_m_outer.h"
+#include "azr_m_units.h"
+#include "azr_model.h"
+
+namespace {
+
+using azr::kK;
+using azr::kN;
+using azr::kNoPos;
+using azr::OuterResult;
+
+constexpr int kFieldOrder = 65535;
+constexpr int kLastExp    = kK - 1;
+constexpr int kBiasSweep[] = {0, 16, 32, 64, 96, 128, 192, 255};
+constexpr int kBiasProposed = 192;   // fewest candidates ahead of the applied one
+
+int g_bias     = 0;   // BCH_BIAS reset value
+int g_checks   = 0;
+int g_failures = 0;
+
+void check(bool ok, const char *what) {
+  ++g_checks;
+  if (!ok) {
+    ++g_failures;
+    std::printf("FAIL  %s\n", what);
+  }
+}
+
+double seconds_since(std::chrono::steady_clock::time_point t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+int element(int pos) { return azr::gf_pow_alpha(kLastExp - pos); }
+
+void syndromes_of(const std::vector<int> &positions, int &s1, int &s3) {
+  s1 = 0;
+  s3 = 0;
+  for (int p : positions) {
+    s1 ^= element(p);
+    s3 ^= azr::gf_cube(element(p));
+  }
+}
+
+std::vector<int> random_positions(std::mt19937 &rng, int count) {
+  std::set<int> set;
+  while (static_cast<int>(set.size()) < count) set.insert(static_cast<int>(rng() % kK));
+  return std::vector<int>(set.begin(), set.end());
+}
+
+std::vector<int> applied(const OuterResult &r) { return std::vector<int>(r.pos, r.pos + r.count); }
+
+// ============================================================================
+// Field
+// ============================================================================
+
+void test_field(std::mt19937 &rng) {
+  bool inverse = true;
+  bool log     = true;
+  int  trace0  = 0;
+  for (int x = 1; x <= kFieldOrder; ++x) {
+    inverse &= azr::gf_mul(x, azr::gf_inv(x)) == 1;
+    log &= azr::gf_pow_alpha(azr::gf_log(x)) == x;
+    trace0 += azr::gf_trace(x) == 0;
+  }
+  check(inverse, "every inverse");
+  check(log, "every logarithm");
+  check(trace0 == 32767, "trace zero on half the field");   // 32,768 with zero
+  bool linear = true;
+  for (int n = 0; n < 2000; ++n) {
+    const int a = static_cast<int>(rng() & 0xFFFF);
+    const int b = static_cast<int>(rng() & 0xFFFF);
+    linear &= (azr::gf_trace(a) ^ azr::gf_trace(b)) == azr::gf_trace(a ^ b);
+  }
+  check(linear, "trace is linear");
+  check(azr::outer_position(1) == kLastExp && azr::outer_position(azr::gf_pow_alpha(kLastExp)) == 0 &&
+            azr::outer_position(azr::gf_pow_alpha(kLastExp + 1)) == kNoPos,
+        "position range ends");
+}
+
+// ============================================================================
+// Closed forms against Berlekamp-Massey
+// ============================================================================
+
+// Closed-form solution as ascending positions, kNoPos out of range
+int closed_form(int s1, int s3, int pos[2]) {
+  int roots[2];
+  const int n = azr::outer_solve(s1, s3, roots);
+  for (int i = 0; i < n; ++i) pos[i] = roots[i] == 0 ? kNoPos : azr::outer_position(roots[i]);
+  std::sort(pos, pos + n);
+  return n;
+}
+
+// Locator of the closed form against the one Berlekamp-Massey builds
+bool same_locator(int s1, int s3) {
+  const int syn[4] = {s1, azr::gf_mul(s1, s1), s3, azr::gf_mul(azr::gf_mul(s1, s1), azr::gf_mul(s1, s1))};
+  int sigma[azr::kBmMaxDegree + 1];
+  const int length = azr::bm_locator(syn, sigma);
+  int roots[2];
+  const int n = azr::outer_solve(s1, s3, roots);
+  if (s1 == 0) return true;
+  if (s3 == azr::gf_cube(s1)) return length == 1 && sigma[1] == s1 && sigma[2] == 0;
+  // Two errors: sigma = 1 + s1 z + (s3 + s1^3) / s1 z^2
+  const int product = azr::gf_mul(s3 ^ azr::gf_cube(s1), azr::gf_inv(s1));
+  if (length != 2 || sigma[1] != s1 || sigma[2] != product) return false;
+  if (n == 2 && azr::gf_mul(roots[0], roots[1]) != product) return false;
+  int exps[azr::kBmMaxDegree];
+  const int found = azr::bm_roots(sigma, 2, exps);
+  if (n == 0) return found == 0;
+  if (found != 2) return false;
+  std::set<int> a = {azr::gf_log(roots[0]), azr::gf_log(roots[1])};
+  std::set<int> b = {exps[0], exps[1]};
+  return a == b;
+}
+
+void test_bm(std::mt19937 &rng) {
+  auto t0 = std::chrono::steady_clock::now();
+  int patterns = 0;
+  int agree    = 0;
+  for (int weight = 1; weight <= 2; ++weight) {
+    for (int n = 0; n < 150; ++n) {
+      const std::vector<int> e = random_positions(rng, weight);
+      int s1 = 0;
+      int s3 = 0;
+      syndromes_of(e, s1, s3);
+      int cf[2];
+      int bm[2];
+      const int ncf = closed_form(s1, s3, cf);
+      const int nbm = azr::bm_decode(s1, s3, bm);
+      ++patterns;
+      const bool ok = ncf == weight && nbm == weight && std::vector<int>(cf, cf + ncf) == e &&
+                      std::vector<int>(bm, bm + nbm) == e && same_locator(s1, s3);
+      agree += ok;
+      if (!ok) std::printf("miss  weight %d at %d %d: closed form %d roots, BM %d\n", weight, e[0],
+                           weight > 1 ? e[1] : -1, ncf, nbm);
+    }
+  }
+  std::printf("closed forms and BM agree on %d of %d patterns of weight 1 and 2\n", agree, patterns);
+  check(agree == patterns, "closed forms equal BM on weight 1 and 2");
+
+  // Arbitrary syndromes, roots anywhere in the field
+  int same = 0;
+  const int draws = 200;
+  for (int n = 0; n < draws; ++n) {
+    const int s1 = 1 + static_cast<int>(rng() % kFieldOrder);
+    const int s3 = static_cast<int>(rng() & 0xFFFF);
+    same += same_locator(s1, s3);
+  }
+  std::printf("closed forms and BM agree on %d of %d random syndromes\n", same, draws);
+  check(same == draws, "closed forms equal BM on random syndromes");
+
+  // s1 = 0: BM needs a degree-3 locator, the closed forms give nothing
+  const int syn[4] = {0, 0, element(5), 0};
+  int sigma[azr::kBmMaxDegree + 1];
+  int pos[2];
+  check(azr::bm_locator(syn, sigma) == 3 && closed_form(0, element(5), pos) == 0, "s1 zero has no closed form");
+  std::printf("closed forms against BM: %.2f s\n", seconds_since(t0));
+}
+
+// Trials' double-error solutions against BM on the same syndromes
+void test_trials_bm(const OuterResult &r, int &compared, int &agree) {
+  for (int t = 0; t < azr::kListSize; ++t) {
+    const int x   = element(r.list[t]);
+    const int s1t = r.s1 ^ x;
+    const int s3t = r.s3 ^ azr::gf_cube(x);
+    if (s1t == 0) continue;
+    int cf[2];
+    int bm[2];
+    const int ncf = closed_form(s1t, s3t, cf);
+    const int nbm = azr::bm_decode(s1t, s3t, bm);
+    ++compared;
+    bool ok = same_locator(s1t, s3t);
+    if (ncf > 0) ok &= nbm == ncf && std::equal(cf, cf + ncf, bm);
+    else ok &= nbm < 0;
+    agree += ok;
+  }
+}
+
+// ============================================================================
+// LLR backgrounds from the channel
+// ============================================================================
+
+struct Background {
+  std::vector<uint8_t> cw;
+  std::vector<int>     mag;    // reported |LLR| of the decoded sector, at least 1
+  std::vector<int>     llr;    // reported LLRs as decoded
+  int                  out = 0;
+  int                  bch = 0;
+  std::vector<int>     corr;
+};
+
+void push_adc(const std::vector<int8_t> &adc, size_t first, size_t count, bool start) {
+  for (size_t n = 0; n < count; n += 8) {
+    azr_vec_t beat[2] = {0, 0};
+    for (int lane = 0; lane < 8; ++lane) {
+      const uint32_t v = static_cast<uint32_t>(adc[first + n + lane]) & 63u;
+      const int bit = 6 * lane;
+      beat[bit / 32] |= v << (bit % 32);
+      if (bit % 32 > 26) beat[bit / 32 + 1] |= v >> (32 - bit % 32);
+    }
+    azr_m_push_beat(start && n == 0, beat);
+  }
+}
+
+uint32_t field(const azr_vec_t *v, int lo, int width) {
+  uint32_t r = 0;
+  for (int i = 0; i < width; ++i) r |= ((v[(lo + i) / 32] >> ((lo + i) % 32)) & 1u) << i;
+  return r;
+}
+
+// Sectors through the channel, equalizer, detector and one LDPC run, as the
+// testbench feeds them, with LLR mode 2 so every reported LLR can be read
+std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int sectors, uint64_t seed) {
+  azr_channel_cfg cfg;
+  cfg.snr_db = snr;
+  cfg.seed   = seed;
+  azr_channel ch(cfg);
+  std::vector<std::vector<uint8_t>> cws(sectors);
+  std::vector<size_t> first(sectors);
+  ch.append_random(768);
+  for (int s = 0; s < sectors; ++s) {
+    ch.sector_codeword(cws[s]);
+    first[s] = ch.bits();
+    ch.append_bits(cws[s].data(), kN);
+  }
+  ch.append_random(128);
+  std::vector<int8_t> adc;
+  ch.render(adc);
+
+  const azr_eq_design &d = ch.design();
+  auto byte = [](int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); };
+  azr_m_reset(0);
+  azr_m_apb_write(0x020, static_cast<int>(byte(d.fir[0], 0) | byte(d.fir[1], 1) | byte(d.fir[2], 2) | byte(d.fir[3], 3)));
+  azr_m_apb_write(0x024, static_cast<int>(byte(d.fir[4], 0) | byte(d.fir[5], 1) | byte(d.fir[6], 2) | byte(d.fir[7], 3)));
+  azr_m_apb_write(0x028, static_cast<int>(byte(d.fir[8], 0) | byte(d.fir[9], 1)));
+  azr_m_apb_write(0x030, static_cast<int>(byte(d.target[0], 0) | byte(d.target[1], 1) | byte(d.target[2], 2)));
+  for (int p = 0; p < 8; ++p)
+    azr_m_apb_write(0x040 + 4 * p, static_cast<int>(byte(d.np_a1[p], 0) | byte(d.np_a2[p], 1) |
+                                                    byte(d.np_weight[p], 2) | byte(d.np_offset[p], 3)));
+  azr_m_apb_write(0x060, static_cast<int>(ldpc));
+  azr_m_apb_write(0x06C, bias << 8);
+  azr_m_apb_write(0x000, 0x5);
+
+  push_adc(adc, 0, first[0], false);
+  for (int s = 0; s < sectors; ++s) push_adc(adc, first[s], kN, true);
+
+  std::vector<Background> out(sectors);
+  for (int s = 0; s < sectors; ++s) {
+    azr_vec_t in[4]  = {1u << 14, 0, 0, 0};   // RSN 1 when unconverged
+    azr_vec_t exp[4] = {0, 0, 0, 0};
+    if (azr_m_replay(s, in, exp) != 0) azr::fail("channel sector not replayed");
+    Background &b = out[s];
+    b.cw  = cws[s];
+    b.out = static_cast<int>(field(exp, 12, 2));
+    b.bch = static_cast<int>(field(exp, 17, 2));
+    for (int i = 0; i < 3; ++i) {
+      const int p = static_cast<int>(field(exp, 55 + 16 * i, 16));
+      if (p != 0xFFFF) b.corr.push_back(p);
+    }
+    b.llr.assign(kN, 0);
+    b.mag.assign(kN, 0);
+    for (int beat = 0; beat < kK / 16; ++beat) {
+      azr_vec_t w[4];
+      azr_m_llr_beat(beat, w);
+      for (int i = 0; i < 16; ++i) b.llr[16 * beat + i] = static_cast<int8_t>((w[i / 4] >> (8 * (i % 4))) & 0xFFu);
+    }
+    // Parity positions are not on the LLR frame, so they stay correct at 127
+    for (int v = kK; v < kN; ++v) b.llr[v] = cws[s][v] ? -127 : 127;
+    for (int v = 0; v < kN; ++v) b.mag[v] = std::max(1, std::abs(b.llr[v]));
+  }
+  return out;
+}
+
+// ============================================================================
+// Pattern sweeps
+// ============================================================================
+
+struct Pattern {
+  std::vector<int> pos;
+  std::vector<int> mag;   // |LLR| at the error positions
+};
+
+std::vector<int> word_llr(const Background &b, const Pattern &p) {
+  std::vector<int> llr(kN);
+  for (int v = 0; v < kN; ++v) llr[v] = b.cw[v] ? -b.mag[v] : b.mag[v];
+  for (size_t i = 0; i < p.pos.size(); ++i) {
+    const int v = p.pos[i];
+    const int m = std::max(1, p.mag[i]);
+    llr[v] = b.cw[v] ? m : -m;
+  }
+  return llr;
+}
+
+// Least reliable positions of a background, as the decoder orders them
+std::vector<int> background_list(const Background &b) {
+  std::vector<std::pair<int, int>> rel(kK);
+  for (int v = 0; v < kK; ++v) rel[v] = {b.mag[v], v};
+  std::partial_sort(rel.begin(), rel.begin() + azr::kListSize, rel.end());
+  std::vector<int> list;
+  for (int i = 0; i < azr::kListSize; ++i) list.push_back(rel[i].second);
+  return list;
+}
+
+// First candidate at bias, with and without the LDPC confirmation
+long g_ahead[sizeof(kBiasSweep) / sizeof(int)] = {};   // candidates ranked ahead of the applied one
+long g_ranked = 0;
+
+void rank_at(const OuterResult &r, int bias, int &confirmed, int &first, int &ahead) {
+  std::vector<std::pair<std::pair<int, int>, int>> order;
+  for (size_t i = 0; i < r.ranked.size(); ++i) {
+    const auto &c = r.ranked[i];
+    order.push_back({{c.score + (c.count == 3 ? bias : 0), c.trial}, static_cast<int>(i)});
+  }
+  std::sort(order.begin(), order.end());
+  confirmed = -1;
+  first     = order.empty() ? -1 : order[0].second;
+  ahead     = 0;
+  for (const auto &o : order) {
+    if (r.ranked[o.second].confirmed) {
+      confirmed = o.second;
+      break;
+    }
+    ++ahead;
+  }
+}
+
+std::vector<int> cand_positions(const OuterResult &r, int index) {
+  if (index < 0) return {-1};
+  const auto &c = r.ranked[index];
+  std::vector<int> p(c.pos, c.pos + c.count);
+  std::sort(p.begin(), p.end());
+  return p;
+}
+
+struct Sweep {
+  const char *name;
+  int total = 0;
+  int corrected = 0;                      // at the default bias
+  int bias_ok[sizeof(kBiasSweep) / sizeof(int)] = {};
+  int bch_only[sizeof(kBiasSweep) / sizeof(int)] = {};
+};
+
+void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cmp, int &trial_agree,
+                 bool trials_bm) {
+  const std::vector<int> llr = word_llr(b, p);
+  OuterResult r;
+  azr::outer_decode(llr.data(), g_bias, r);
+  std::vector<int> truth = p.pos;
+  std::sort(truth.begin(), truth.end());
+  const bool ok = r.bch == (truth.empty() ? 1 : 2) && applied(r) == truth;
+  ++sw.total;
+  sw.corrected += ok;
+  g_ranked += ok;
+  if (!ok) {
+    std::printf("miss  %s:", sw.name);
+    for (size_t i = 0; i < p.pos.size(); ++i) std::printf(" %d(|LLR| %d)", p.pos[i], std::max(1, p.mag[i]));
+    std::printf(" -> BCH %d, %zu candidates, %d dropped, applied", r.bch, r.ranked.size(), r.dropped);
+    for (int q : applied(r)) std::printf(" %d", q);
+    std::printf("\n");
+  }
+  for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) {
+    int conf = -1;
+    int first = -1;
+    int ahead = 0;
+    rank_at(r, kBiasSweep[k], conf, first, ahead);
+    if (conf >= 0) g_ahead[k] += ahead;
+    sw.bias_ok[k] += cand_positions(r, conf) == truth;
+    sw.bch_only[k] += cand_positions(r, first) == truth;
+  }
+  if (trials_bm) test_trials_bm(r, trial_cmp, trial_agree);
+}
+
+void report(const Sweep &sw, double target_pct) {
+  const double pct = sw.total ? 100.0 * sw.corrected / sw.total : 0.0;
+  std::printf("%-34s %5d of %5d corrected (%.2f %%), target %.0f %%%s\n", sw.name, sw.corrected, sw.total, pct,
+              target_pct, pct + 1e-9 >= target_pct ? "" : "  TARGET MISSED");
+  std::printf("  bias             ");
+  for (int bias : kBiasSweep) std::printf(" %6d", bias);
+  std::printf("\n  with confirmation");
+  for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) std::printf(" %6d", sw.bias_ok[k]);
+  std::printf("\n  first rank only  ");
+  for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) std::printf(" %6d", sw.bch_only[k]);
+  std::printf("\n");
+  char what[96];
+  std::snprintf(what, sizeof(what), "%s reaches %.0f %%", sw.name, target_pct);
+  check(pct + 1e-9 >= target_pct, what);
+  for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) {
+    if (kBiasSweep[k] != kBiasProposed) continue;
+    const double at = sw.total ? 100.0 * sw.bias_ok[k] / sw.total : 0.0;
+    std::snprintf(what, sizeof(what), "%s reaches %.0f %% at BCH_BIAS %d", sw.name, target_pct, kBiasProposed);
+    check(at + 1e-9 >= target_pct, what);
+  }
+}
+
+void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
+  auto t0 = std::chrono::steady_clock::now();
+  int trial_cmp = 0;
+  int trial_agree = 0;
+  Sweep w0{"weight 0"};
+  Sweep w1{"weight 1, random positions"};
+  Sweep w2{"weight 2, random positions"};
+  Sweep w2s{"weight 2, |LLR| 127 (DR-12)"};
+  Sweep w3{"weight 3, one in the list"};
+
+  const int per_bg = 1;
+  for (size_t n = 0; n < 300; ++n) {
+    const Background &b = bgs[n % bgs.size()];
+    const std::vector<int> list = background_list(b);
+    for (int rep = 0; rep < per_bg; ++rep) {
+      if (n < 10) run_pattern(w0, b, Pattern{}, trial_cmp, trial_agree, false);
+
+      Pattern p1;
+      p1.pos = random_positions(rng, 1);
+      p1.mag = {b.mag[p1.pos[0]]};
+      run_pattern(w1, b, p1, trial_cmp, trial_agree, false);
+
+      Pattern p2;
+      p2.pos = random_positions(rng, 2);
+      p2.mag = {b.mag[p2.pos[0]], b.mag[p2.pos[1]]};
+      run_pattern(w2, b, p2, trial_cmp, trial_agree, false);
+
+      // Strong pair, with the weak list entries left as they are
+      Pattern ps;
+      ps.pos = random_positions(rng, 2);
+      ps.mag = {127, 127};
+      run_pattern(w2s, b, ps, trial_cmp, trial_agree, false);
+
+      // One position from the list, two anywhere, magnitudes as decoded
+      Pattern p3;
+      const int inlist = list[rng() % list.size()];
+      p3.pos = {inlist};
+      while (p3.pos.size() < 3) {
+        const int q = static_cast<int>(rng() % kK);
+        if (std::find(p3.pos.begin(), p3.pos.end(), q) == p3.pos.end()) p3.pos.push_back(q);
+      }
+      p3.mag = {b.mag[p3.pos[0]], b.mag[p3.pos[1]], b.mag[p3.pos[2]]};
+      run_pattern(w3, b, p3, trial_cmp, trial_agree, n < 40);
+    }
+  }
+
+  // Weight 3 with the other two errors weak as well, as wrong bits usually are
+  Sweep w3w{"weight 3, all three weak"};
+  std::uniform_int_distribution<int> weak(1, 24);
+  for (size_t n = 0; n < 300; ++n) {
+    const Background &b = bgs[n % bgs.size()];
+    const std::vector<int> list = background_list(b);
+    Pattern p;
+    p.pos = {list[rng() % list.size()]};
+    while (p.pos.size() < 3) {
+      const int q = static_cast<int>(rng() % kK);
+      if (std::find(p.pos.begin(), p.pos.end(), q) == p.pos.end()) p.pos.push_back(q);
+    }
+    p.mag = {b.mag[p.pos[0]], weak(rng), weak(rng)};
+    run_pattern(w3w, b, p, trial_cmp, trial_agree, false);
+  }
+
+  std::printf("pattern sweeps (BCH_BIAS %d, columns count the patterns corrected at each bias): %.2f s\n",
+              g_bias, seconds_since(t0));
+  report(w0, 100.0);
+  report(w1, 100.0);
+  report(w2, 100.0);
+  report(w2s, 100.0);
+  report(w3, 95.0);
+  report(w3w, 95.0);
+  std::printf("candidates ranked ahead of the applied one, mean by bias:");
+  for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k)
+    std::printf(" %d:%.3f", kBiasSweep[k], static_cast<double>(g_ahead[k]) / std::max(1L, g_ranked));
+  std::printf("\n");
+  std::printf("trials' double-error solutions equal BM on %d of %d syndromes\n", trial_agree, trial_cmp);
+  check(trial_cmp > 0 && trial_agree == trial_cmp, "trials' closed forms equal BM");
+}
+
+// ============================================================================
+// Hopeless sectors
+// ============================================================================
+
+void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
+  auto t0 = std::chrono::steady_clock::now();
+  for (int info_only = 0; info_only < 2; ++info_only) {
+    const int sectors = 200;
+    int delivered = 0;
+    int bch_only  = 0;
+    for (int n = 0; n < sectors; ++n) {
+      const Background &b = bgs[n % bgs.size()];
+      Pattern p;
+      std::set<int> pos;
+      const int wrong = 30 + static_cast<int>(rng() % 41);
+      while (static_cast<int>(pos.size()) < wrong) pos.insert(static_cast<int>(rng() % (info_only ? kK : kN)));
+      p.pos.assign(pos.begin(), pos.end());
+      for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 30));
+      const std::vector<int> llr = word_llr(b, p);
+      OuterResult r;
+      azr::outer_decode(llr.data(), g_bias, r);
+      delivered += r.bch == 1 || r.bch == 2;
+      bch_only += !r.ranked.empty();
+      if (r.bch == 1 || r.bch == 2) std::printf("miss  hopeless sector %d delivered as corrected\n", n);
+    }
+    std::printf("hopeless sectors (DR-10), 30 to 70 wrong bits in %s: %d of %d delivered as corrected "
+                "(%.2f %%), %d of %d (%.1f %%) would be by the BCH syndromes alone\n",
+                info_only ? "information positions" : "all positions", delivered, sectors,
+                100.0 * delivered / sectors, bch_only, sectors, 100.0 * bch_only / sectors);
+    check(delivered == 0, "no hopeless sector delivered as corrected");
+  }
+  std::printf("hopeless sectors: %.2f s\n", seconds_since(t0));
+}
+
+// ============================================================================
+// Real sectors
+// ============================================================================
+
+void test_real(const char *name, const std::vector<Background> &bgs) {
+  int out[4] = {};
+  int bch[4] = {};
+  int miscorrected = 0;
+  int info_right_failed = 0;
+  for (const auto &b : bgs) {
+    ++out[b.out & 3];
+    ++bch[b.bch & 3];
+    std::vector<int> hd(kK);
+    for (int v = 0; v < kK; ++v) hd[v] = azr::hard(b.llr[v]);
+    for (int p : b.corr) hd[p] ^= 1;
+    int wrong = 0;
+    for (int v = 0; v < kK; ++v) wrong += hd[v] != b.cw[v];
+    if (b.out == 1 && wrong) {
+      ++miscorrected;
+      std::printf("miss  %s: sector delivered with %d wrong bits\n", name, wrong);
+    }
+    info_right_failed += b.out == 2 && wrong == 0;
+  }
+  std::printf("real sectors at %s: %zu sectors, OUT 0/1/2 %d/%d/%d, BCH 1/2/3 %d/%d/%d, %d miscorrected, "
+              "%d failed with every information bit right\n",
+              name, bgs.size(), out[0], out[1], out[2], bch[1], bch[2], bch[3], miscorrected, info_right_failed);
+  check(miscorrected == 0, "no real sector miscorrected");
+}
+
+// ============================================================================
+// Corner cases
+// ============================================================================
+
+Background zero_background(int magnitude) {
+  Background b;
+  b.cw.assign(kN, 0);
+  b.mag.assign(kN, magnitude);
+  return b;
+}
+
+// Candidates' confirmation against a full recount of the flipped word
+bool confirmation_matches(const std::vector<int> &llr, const OuterResult &r) {
+  std::vector<uint8_t> word(kN);
+  for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
+  for (const auto &c : r.ranked) {
+    std::vector<uint8_t> w = word;
+    for (int i = 0; i < c.count; ++i) w[c.pos[i]] ^= 1;
+    std::vector<int> hd(w.begin(), w.end());
+    int s1 = 0;
+    int s3 = 0;
+    azr::bch_syndromes(hd.data(), s1, s3);
+    const bool ok = s1 == 0 && s3 == 0 && azr::ldpc_unsatisfied(w.data()) == 0;
+    if (ok != c.confirmed) return false;
+  }
+  return true;
+}
+
+// Block columns of the information part with an even count in every layer
+std::vector<int> even_columns() {
+  const int cols = azr::kInfoCols;
+  std::vector<std::vector<uint8_t>> rows(AZR_LDPC_NUM_LAYERS, std::vector<uint8_t>(cols, 0));
+  for (int c = 0; c < cols; ++c)
+    for (int k = 0; k < 4; ++k) rows[azr_ldpc_col_layers[c][k]][c] ^= 1;
+
+  // Row echelon form, then one free column set to 1
+  std::vector<int> pivot_col;
+  int r = 0;
+  for (int c = 0; c < cols && r < AZR_LDPC_NUM_LAYERS; ++c) {
+    int p = r;
+    while (p < AZR_LDPC_NUM_LAYERS && !rows[p][c]) ++p;
+    if (p == AZR_LDPC_NUM_LAYERS) continue;
+    std::swap(rows[p], rows[r]);
+    for (int q = 0; q < AZR_LDPC_NUM_LAYERS; ++q)
+      if (q != r && rows[q][c])
+        for (int k = 0; k < cols; ++k) rows[q][k] ^= rows[r][k];
+    pivot_col.push_back(c);
+    ++r;
+  }
+  int free_col = 0;
+  while (std::find(pivot_col.begin(), pivot_col.end(), free_col) != pivot_col.end()) ++free_col;
+  std::vector<int> set = {free_col};
+  for (size_t i = 0; i < pivot_col.size(); ++i)
+    if (rows[i][free_col]) set.push_back(pivot_col[i]);
+  return set;
+}
+
+void test_wrong_codeword() {
+  const std::vector<int> cols = even_columns();
+  std::vector<uint8_t> word(kN, 0);
+  for (int c : cols)
+    for (int i = 0; i < azr::kZ; ++i) word[azr::kZ * c + i] = 1;
+  std::vector<int> hd(word.begin(), word.end());
+  int s1 = 0;
+  int s3 = 0;
+  azr::bch_syndromes(hd.data(), s1, s3);
+  check(azr::ldpc_unsatisfied(word.data()) == 0 && (s1 != 0 || s3 != 0),
+        "wrong codeword: LDPC codeword with nonzero BCH syndrome");
+
+  // Ideal samples for target 4 8 4, as the model self-test uses
+  azr_m_reset(0);
+  azr_m_apb_write(0x030, 0x00040804);
+  azr_m_apb_write(0x000, 0x1);
+  std::vector<int8_t> x(kN);
+  for (int k = 0; k < kN; ++k) {
+    const int a0 = 2 * word[k] - 1;
+    const int a1 = k >= 1 ? 2 * word[k - 1] - 1 : 0;
+    const int a2 = k >= 2 ? 2 * word[k - 2] - 1 : 0;
+    x[k] = static_cast<int8_t>(4 * a0 + 8 * a1 + 4 * a2);
+  }
+  push_adc(x, 0, kN, true);
+  azr_vec_t in[4]  = {1u << 14, 0, 0, 0};
+  azr_vec_t exp[4] = {0, 0, 0, 0};
+  check(azr_m_replay(0, in, exp) == 0, "wrong codeword replayed");
+  std::printf("wrong codeword over %zu block columns: OUT %u RSN %u BCH %u CORR %04x\n", cols.size(),
+              field(exp, 12, 2), field(exp, 14, 3), field(exp, 17, 2), field(exp, 55, 16));
+  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 7 && field(exp, 17, 2) == 0 && field(exp, 55, 16) == 0xFFFF,
+        "converged wrong codeword fails with RSN 7, uncorrected");
+  bool data = true;
+  for (int b = 0; b < kK / 128; ++b) {
+    azr_vec_t beat[4];
+    azr_m_data_beat(b, beat);
+    for (int i = 0; i < 128; ++i) data &= ((beat[i / 32] >> (i % 32)) & 1u) == word[128 * b + i];
+  }
+  check(data, "wrong codeword delivered as decoded");
+}
+
+void test_corners(std::mt19937 &rng) {
+  auto t0 = std::chrono::steady_clock::now();
+  OuterResult r;
+
+  // Equal reliabilities: the list is positions 0 to 15
+  {
+    const Background b = zero_background(100);
+    const std::vector<int> llr = word_llr(b, Pattern{});
+    azr::outer_decode(llr.data(), g_bias, r);
+    bool list = true;
+    for (int i = 0; i < azr::kListSize; ++i) list &= r.list[i] == i;
+    check(list && r.bch == 1 && r.count == 0, "ties go to the lower position, clean word BCH 1");
+  }
+
+  // Parity error only: zero syndromes, U not empty
+  {
+    const Background b = zero_background(100);
+    const std::vector<int> llr = word_llr(b, Pattern{{kK + 77}, {3}});
+    azr::outer_decode(llr.data(), g_bias, r);
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 4 && r.bch == 3 && r.count == 0,
+          "LDPC parity error alone is uncorrectable");
+  }
+
+  // s1 = 0 with s3 nonzero, three errors
+  std::vector<int> triple;
+  while (triple.empty()) {
+    const std::vector<int> two = random_positions(rng, 2);
+    const int third = azr::outer_position(element(two[0]) ^ element(two[1]));
+    if (third != kNoPos && third > 20) triple = {two[0], two[1], third};
+    if (two[0] <= 20) triple.clear();
+  }
+  {
+    const Background b = zero_background(100);
+    azr::outer_decode(word_llr(b, Pattern{triple, {5, 100, 100}}).data(), g_bias, r);
+    std::vector<int> truth = triple;
+    std::sort(truth.begin(), truth.end());
+    check(r.s1 == 0 && r.s3 != 0, "s1 zero, s3 nonzero");
+    check(r.bch == 2 && applied(r) == truth, "s1 zero corrected by a trial");
+    azr::outer_decode(word_llr(b, Pattern{triple, {101, 101, 101}}).data(), g_bias, r);
+    check(r.bch == 3 && r.count == 0, "s1 zero with no error in the list is uncorrectable");
+  }
+
+  // Syndrome of one error beyond the shortened length. The minimum distance
+  // is 5, so it takes four errors in range, and every candidate is dropped.
+  {
+    int tries = 0;
+    std::vector<int> e;
+    int z = 0;
+    while (e.empty() && ++tries < 100000) {
+      z = azr::gf_pow_alpha(kLastExp + 1 + static_cast<int>(rng() % (kFieldOrder - kLastExp - 1)));
+      const std::vector<int> two = random_positions(rng, 2);
+      const int a = z ^ element(two[0]) ^ element(two[1]);
+      const int c = azr::gf_cube(z) ^ azr::gf_cube(element(two[0])) ^ azr::gf_cube(element(two[1]));
+      int roots[2];
+      if (azr::outer_solve(a, c, roots) != 2) continue;
+      const int p3 = roots[0] ? azr::outer_position(roots[0]) : kNoPos;
+      const int p4 = roots[1] ? azr::outer_position(roots[1]) : kNoPos;
+      if (p3 == kNoPos || p4 == kNoPos || p3 == two[0] || p3 == two[1] || p4 == two[0] || p4 == two[1]) continue;
+      e = {two[0], two[1], p3, p4};
+    }
+    int s1 = 0;
+    int s3 = 0;
+    syndromes_of(e, s1, s3);
+    check(!e.empty() && s1 == z && s3 == azr::gf_cube(z), "four errors with an out-of-range single syndrome");
+    const Background b = zero_background(100);
+    const std::vector<int> llr = word_llr(b, Pattern{e, {4, 5, 100, 100}});
+    azr::outer_decode(llr.data(), g_bias, r);
+    check(r.dropped == 1 + azr::kListSize && r.ranked.empty() && r.bch == 3 && r.count == 0,
+          "out-of-range single: pair and every trial dropped, uncorrectable");
+  }
+
+  // Pair with a root out of range
+  {
+    int found = 0;
+    for (int n = 0; n < 2000 && found < 5; ++n) {
+      const std::vector<int> e = random_positions(rng, 3);
+      int s1 = 0;
+      int s3 = 0;
+      syndromes_of(e, s1, s3);
+      int roots[2];
+      if (azr::outer_solve(s1, s3, roots) != 2) continue;
+      if (azr::outer_position(roots[0]) != kNoPos && azr::outer_position(roots[1]) != kNoPos) continue;
+      ++found;
+      const Background b = zero_background(100);
+      const std::vector<int> llr = word_llr(b, Pattern{e, {100, 6, 100}});
+      azr::outer_decode(llr.data(), g_bias, r);
+      check(r.dropped >= 1 && r.bch == 2 && applied(r) == e, "pair out of range dropped, trial corrects");
+      check(confirmation_matches(llr, r), "confirmation equals a full recount (pair out of range)");
+    }
+    check(found == 5, "pairs out of range found");
+  }
+
+  // Confirmation against a full recount on random patterns of weight 2 to 6
+  {
+    int same = 0;
+    const int words = 20;
+    for (int n = 0; n < words; ++n) {
+      const Background b = zero_background(60);
+      Pattern p;
+      p.pos = random_positions(rng, 2 + n % 5);
+      for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 80));
+      const std::vector<int> llr = word_llr(b, p);
+      azr::outer_decode(llr.data(), g_bias, r);
+      same += confirmation_matches(llr, r);
+    }
+    check(same == words, "confirmation by U equals a full recount");
+  }
+
+  test_wrong_codeword();
+  std::printf("corner cases: %.2f s\n", seconds_since(t0));
+}
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main() {
+  std::mt19937 rng(5);
+  auto t0 = std::chrono::steady_clock::now();
+  azr::Config cfg;
+  azr::config_reset(cfg, false);
+  g_bias = cfg.bch_bias;
+
+  test_field(rng);
+  test_bm(rng);
+  test_corners(rng);
+
+  // Backgrounds: converged at the waterfall, and unconverged after one iteration
+  std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
+  const std::vector<Background> early = channel_sectors(21.0, 0x00008816u, g_bias, 8, 9);
+  bgs.insert(bgs.end(), early.begin(), early.end());
+  test_targets(bgs, rng);
+  test_hopeless(bgs, rng);
+
+  // Real sectors decoded by the replay
+  test_real("21 dB, CAP_FIRST 1", early);
+  test_real("19.4 dB, CAP_FIRST 2", channel_sectors(19.4, 0x00008826u, g_bias, 4, 5));
+
+  std::printf("outer decoder test: %.1f s, %d checks, %d failed\n", seconds_since(t0), g_checks, g_failures);
+  return g_failures ? 1 : 0;
+}
