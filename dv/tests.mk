@@ -58,6 +58,28 @@ test-ldpc: $(foreach b,$(BUILDS),test-ldpc-vlt-$(b) test-ldpc-sim-$(b))
 test-units: test-det test-ldpc
 
 # ============================================================================
+# Outer decoder
+# ============================================================================
+
+PYTHON_GALOIS ?= $(BUILD)/pyenv/bin/python
+
+$(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -o $@ dv/model/azr_outer_test.cpp $(MODEL_SRC)
+
+test-outer: $(BUILD)/model/azr_outer_test
+	$<
+
+# The galois package comes from the virtual environment that .ci/run sets up
+test-bch-py: $(BUILD)/model/azr_outer_test
+	$(PYTHON_GALOIS) -c "import galois" \
+	  || { echo "galois not importable by $(PYTHON_GALOIS), set it up as .ci/run does"; exit 1; }
+	$< --vectors $(BUILD)/model/azr_bch_vectors.txt
+	$(PYTHON_GALOIS) dv/model/azr_bch_check.py $(BUILD)/model/azr_bch_vectors.txt
+
+test: test-outer test-bch-py
+
+# ============================================================================
 # Top level
 # ============================================================================
 

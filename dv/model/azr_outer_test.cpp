@@ -756,13 +756,71 @@ void test_corners(std::mt19937 &rng) {
   std::printf("corner cases: %.2f s\n", seconds_since(t0));
 }
 
+// ============================================================================
+// Vectors for the Python check
+// ============================================================================
+
+int write_vectors(const char *path) {
+  FILE *f = std::fopen(path, "w");
+  if (!f) {
+    std::printf("cannot write %s\n", path);
+    return 1;
+  }
+  std::mt19937 rng(17);
+  auto draw = [&]() { return static_cast<int>(rng() & 0xFFFF); };
+  for (int n = 0; n < 4000; ++n) {
+    const int a = n < 4 ? n : draw();
+    const int b = n < 4 ? 65535 - n : draw();
+    std::fprintf(f, "mul %d %d %d\n", a, b, azr::gf_mul(a, b));
+  }
+  for (int n = 0; n < 2000; ++n) {
+    const int x = 1 + static_cast<int>(rng() % kFieldOrder);
+    std::fprintf(f, "inv %d %d\nlog %d %d\ntrace %d %d\n", x, azr::gf_inv(x), x, azr::gf_log(x), x,
+                 azr::gf_trace(x));
+  }
+
+  // Words of weight 0 to 2: positions, syndromes, closed-form positions
+  for (int n = 0; n < 300; ++n) {
+    const std::vector<int> e = random_positions(rng, n % 3);
+    int s1 = 0;
+    int s3 = 0;
+    std::vector<int> word(kK, 0);
+    for (int p : e) word[p] = 1;
+    azr::bch_syndromes(word.data(), s1, s3);
+    int dec[2];
+    const int nd = s1 == 0 && s3 == 0 ? 0 : closed_form(s1, s3, dec);
+    std::fprintf(f, "word %d %d %d", s1, s3, static_cast<int>(e.size()));
+    for (int p : e) std::fprintf(f, " %d", p);
+    std::fprintf(f, " %d", nd);
+    for (int i = 0; i < nd; ++i) std::fprintf(f, " %d", dec[i]);
+    std::fprintf(f, "\n");
+  }
+
+  // Encoder: user and metadata bits in hex, four bits a digit, then the parity
+  for (int n = 0; n < 3; ++n) {
+    std::vector<uint8_t> info(azr::kUserBits);
+    for (auto &b : info) b = rng() & 1u;
+    std::vector<uint8_t> cw(kK);
+    azr::bch_encode(info.data(), cw.data());
+    std::fprintf(f, "enc ");
+    for (int j = 0; j < azr::kUserBits; j += 4)
+      std::fprintf(f, "%x", (info[j] << 3) | (info[j + 1] << 2) | (info[j + 2] << 1) | info[j + 3]);
+    uint32_t parity = 0;
+    for (int j = azr::kUserBits; j < kK; ++j) parity = (parity << 1) | cw[j];
+    std::fprintf(f, " %u\n", parity);
+  }
+  std::fclose(f);
+  return 0;
+}
+
 }  // namespace
 
 // ============================================================================
 // Main
 // ============================================================================
 
-int main() {
+int main(int argc, char **argv) {
+  if (argc == 3 && std::strcmp(argv[1], "--vectors") == 0) return write_vectors(argv[2]);
   std::mt19937 rng(5);
   auto t0 = std::chrono::steady_clock::now();
   azr::Config cfg;
