@@ -83,7 +83,7 @@ test: test-outer test-bch-py
 # Top level
 # ============================================================================
 
-TOP_CASES_large := smoke random reset_mid truncation
+TOP_CASES_large := smoke random reset_mid truncation outer
 TOP_CASES_small := small_smoke small_random
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
