@@ -532,7 +532,7 @@ Offset  Name           Access Reset         Fields
                               0x36600004    (small build)
 0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
                                             [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
-0x06C   ADAPT          RW     0             [3:0] LMS_STEP, [15:8] BCH_BIAS
+0x06C   ADAPT          RW     0x0000C000    [3:0] LMS_STEP, [15:8] BCH_BIAS
 0x080   CNT_IN         RO     0             Accepted markers
 0x084   CNT_OUT        RO     0             Sector frames sent
 0x088   CNT_CLEAN      RO     0             Frames with OUT 0

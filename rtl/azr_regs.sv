@@ -120,7 +120,7 @@ module azr_regs
       guard_before: '0,
       guard_after: '0,
       lms_step: '0,
-      bch_bias: '0
+      bch_bias: 8'd192
   };
 
   // ==========================================================================
