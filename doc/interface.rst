@@ -2,9 +2,9 @@
 .. interface.rst : Azumaya-RDC interface specification
 .. ============================================================================
 
-==================================
+===================================
 Azumaya-RDC Interface Specification
-==================================
+===================================
 
 1. Design
 =========
@@ -228,7 +228,7 @@ and s_{k-2} = s(b_{k-2}, b_{k-3}, b_{k-4}).
 
 ``z_p = y_k - ((a1_p * y_{k-1} + a2_p * y_{k-2} + 64) >>> 7)``
 
-where y at a position before 0 is 0. With e = min(|z_p - c|, 255), weight
+where y at a position before 0 is 0. With e = min(\|z_p - c\|, 255), weight
 w_p and offset d_p (8-bit unsigned, ``NP[p]``), the channel term is
 
 ``gamma_ch = min(((w_p * e * e) >> 10) + d_p, 1023)``
@@ -296,8 +296,8 @@ that check in the circulant:
 #. Q_v = L_read - R_old and Qs_v = sat(Q_v, 31).
 
 For each check, P is the XOR of the sign bits of Qs over its columns, m1 and
-m2 are the smallest and second smallest |Qs| (m2 = m1 when the smallest
-occurs twice), and i1 is the first column in table order with |Qs| = m1.
+m2 are the smallest and second smallest \|Qs\| (m2 = m1 when the smallest
+occurs twice), and i1 is the first column in table order with \|Qs\| = m1.
 The new message to column v has magnitude
 min(31, ((v = i1 ? m2 : m1) * ``NORM``) >> 3) and a sign bit equal to P XOR
 the sign bit of Qs_v. Then
@@ -350,7 +350,7 @@ For an unconverged sector the outer decoder reads the reported LLRs r_v of
 all 37,120 positions and forms the hard decisions d_v. It computes s1 and s3
 over the information positions (Section 5.5) and the set U of LDPC checks
 that d does not satisfy. The reliability of an information position is
-|r_v|. The list holds the 16 information positions of least reliability,
+\|r_v\|. The list holds the 16 information positions of least reliability,
 ordered by reliability and then by position, so ties go to the lower
 position. Positions and field elements correspond as in Section 5.5, so the
 position of a nonzero element x is 33,023 - log(x), which is in range when
@@ -373,7 +373,7 @@ follows.
 
 A candidate is dropped when a position is out of range, two of its
 positions are equal, or a root is zero. The score of a candidate is the
-sum of |r_v| over its positions, plus ``BCH_BIAS`` for a candidate of three
+sum of \|r_v\| over its positions, plus ``BCH_BIAS`` for a candidate of three
 positions. Candidates are ranked by score, then the pair (and the empty or
 single candidate) ahead of trials, then trials in list order. In that order,
 the first candidate whose positions, when flipped in d, zero both BCH
@@ -388,11 +388,11 @@ failed with OUT 2 and BCH 3, uncorrected.
 ---------------------
 
 The erasure detector runs on the raw sample stream across sector boundaries.
-With m_n the sum of x over samples n - 15 to n and a_n the sum of |x| over
+With m_n the sum of x over samples n - 15 to n and a_n the sum of \|x\| over
 the same samples (samples before the first one after reset count as 0),
 sample n is flagged when
 
-* ``TA_THRESHOLD`` is nonzero and |m_n| >= 4 ``TA_THRESHOLD`` (thermal
+* ``TA_THRESHOLD`` is nonzero and \|m_n\| >= 4 ``TA_THRESHOLD`` (thermal
   asperity), or
 * ``DROPOUT_THRESHOLD`` is nonzero and a_n < 4 ``DROPOUT_THRESHOLD``
   (drop-out).

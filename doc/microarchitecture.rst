@@ -309,7 +309,7 @@ Solve              azr_outer_solve,       The closed form and 16 trials: element
                    azr_gf_exp,            list entry, s1^3, inverse, c, trace, the quadratic
                    azr_gf_inv,            root by a constant matrix, and positions by two
                    azr_gf_log             discrete logarithms
-Select             azr_outer_select       Reads of |r| at the roots, score, check list of
+Select             azr_outer_select       Reads of \|r\| at the roots, score, check list of
                                           the flipped positions against U, syndromes of
                                           the flipped positions, least (score, entry)
 ================== ====================== ===================================================
