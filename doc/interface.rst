@@ -308,8 +308,10 @@ A check is satisfied in an iteration when the XOR of the hard decisions of
 its L_read values is 0. An iteration is clean when every check is satisfied
 and no update in it changed the hard decision of L_v from its L_read. The
 run stops after a clean iteration or after ``cap`` iterations, whichever is
-first (a cap of 0 acts as 1), and reports the iterations done and whether the last one was clean
-(converged).
+first (a cap of 0 acts as 1), and reports the iterations done and whether
+the last one was clean (converged). When ``NO_EARLY_STOP`` is set, a run
+always does ``cap`` iterations and reports converged when its last iteration
+was clean.
 
 The end pass follows. For every position v it writes
 Le_ldpc_v = sat(L_v - lambda_v, 127), and for every information position the
@@ -435,10 +437,12 @@ last.
 An accepted marker takes a sample array and a result set and assigns the
 next sequence number. The first detector pass streams as the sector arrives.
 A global iteration is one detector pass followed by one LDPC run, whose cap
-is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` afterwards.
-In this release every sector gets exactly one global iteration. A converged
-sector, or one that has reached its limit, is retired and handed to the outer
-decoder and output in sequence order.
+is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` (or less,
+Section 6.4) afterwards. A later pass takes Le_ldpc of the sector's last end
+pass as its a priori input. A sector that has not converged starts another
+global iteration when the rules of Section 6.4 allow it and is retired
+otherwise. A retired sector gives back its sample array at once and is
+handed to the outer decoder and output in sequence order.
 
 6.2 Error outcomes
 ------------------
@@ -460,25 +464,119 @@ APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
 address
 ============================================== =================================================
 
-6.3 Later global iterations and outer decoding
------------------------------------------------
+6.3 Dispatch and retirement
+---------------------------
 
-The rules in this section govern features that are not present in this
+Detector jobs are dispatched in the following order, one job per clock at
+most. Within a pass, segments go in increasing order.
+
+#. Jobs of the later pass of the oldest sector in the loop.
+#. First-pass jobs. The job of segment j is ready when the sector's words up
+   to the end of segment j plus 32 positions (the whole sector for segment
+   31) are stored.
+#. Jobs of other later passes, oldest sector first.
+
+LDPC runs start oldest sector first, once the sector's pass has reported its
+32nd ``job_done``. A sector is retired for the reasons in the following
+table. RSN 1 to 3 are decided when an unconverged run ends, in that order of
+precedence, and take effect at once, because the run has already ended.
+
+==== ======================================================================
+RSN  Retirement
+==== ======================================================================
+0    The run converged
+1    GI after the run has reached ``GI_LIMIT`` (0 acts as 1, above 8 as 8)
+2    The credit pool fails rule 2 of Section 6.4
+3    The latency guard fails (rule 3)
+4    A marker found every sample array taken and the sector was the oldest
+     holder, or the sector could not start its later pass under rule 4
+5    Truncated (Section 3.2)
+6    Overrun, no free result set at a marker
+==== ======================================================================
+
+A sector retired for RSN 4 at a marker hands its sample array to the new
+sector in that clock, and its queued or running jobs are cancelled. When its
+LDPC run is in progress and the run's end pass has not begun, the run is
+stopped at once without an end pass. The values already stored in the result
+set are reported, so its Le_ldpc array and data area stay those of its last
+completed end pass. GI counts the detector passes completed, and ITERS of a
+global iteration whose run was stopped or never started is 0. A sector that
+has no completed end pass has no defined data beats, and a sector whose
+later pass was cancelled part way has no defined LLR frame. Rule 4 keeps the
+oldest sector from being in either state when such a marker arrives, and
+only a later pass that began while the sector was not the oldest can still
+be cancelled part way.
+
+The status of a status-only frame (RSN 5 and 6) waits in a queue of 16
+entries. When the queue is full, the sector is lost as described in Section
+6.2. The input never stalls.
+
+6.4 Credit pool, latency guard and buffer rule
+----------------------------------------------
+
+A sector whose run ends unconverged starts another global iteration only if
+rules 1 to 3 hold at the clock of ``run_done``. Rule 4 is applied when the
+later pass would start. The constants are listed in the following table,
+clocks of ``clk``.
+
+================ ======= ======= =========================================================
+Constant         Large   Small   Meaning
+================ ======= ======= =========================================================
+ITER_CLOCKS      290     580     One LDPC iteration
+RUN_OVERHEAD     300     450     First-touch stalls, drain and end pass of one run
+ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
+DECODER_CREDIT   4,640   9,280   16 * ITER_CLOCKS
+PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
+PASS_TIME        4,100   6,850   Longest time from a later pass's first job to its last
+                                 ``job_done``
+OUT_CLOCKS       600     600     Outer decoding and the sector frames of two sectors
+================ ======= ======= =========================================================
+
+RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
+
+**Rule 1, limit.** GI after the run is below ``GI_LIMIT``.
+
+**Rule 2, credit.** The pool has an engine part and a decoder part, both
+signed and 0 after reset. Every accepted marker adds ENGINE_CREDIT to the
+engine part and DECODER_CREDIT to the decoder part, and each part is then
+limited to ``POOL_SECTORS`` times its own addition. Every ``job_done``
+subtracts its ``clocks`` from the engine part, and every ``run_done``
+(stopped runs included) subtracts its ``clocks`` from the decoder part. The
+rule holds when the engine part is at least PASS_COST and the decoder part
+is at least RUN(``CAP_LATER``). Because the charges include every overhead,
+the pool never promises more than the engines and the decoder deliver.
+
+**Rule 3, latency guard.** Let t be the clock of ``run_done`` of the older
+sector S. Every younger sector Y that has not been handed off and is either
+retired or still in its first global iteration has a deadline
+D_Y = L_Y + ``LATENCY_ALLOW``, where L_Y is the clock at which its last word
+was stored. For the sector being received, L_Y is
+t + (580 - w) * 64 / P, with w its words stored at t. Y needs
+W_Y = OUT_CLOCKS after S's run when it is retired, and
+W_Y = RUN(``CAP_FIRST``) + OUT_CLOCKS otherwise. With
+
+``slack = min over Y of (D_Y - W_Y) - t - PASS_TIME``
+
+the next run's cap is the largest c from 1 to ``CAP_LATER`` with
+RUN(c) <= slack, and the guard fails when RUN(1) > slack. Without a younger
+sector the cap is ``CAP_LATER``, and a ``CAP_LATER`` of 0 acts as 1. The
+younger sectors' reception and decoding are taken to overlap S's pass, and
+S's run is capped by the time left. The cap itself is not reported. A run
+replayed with its ITERS as the cap gives the same result.
+
+**Rule 4, buffer.** When every sample array is taken, a later pass starts
+only if its sector is the oldest in the loop and at least PASS_TIME clocks
+remain before the sector being received can end, (580 - w) * 64 / P with w
+its words stored. When no sector is being received, no time remains. The
+oldest sector that fails this is retired at once with RSN 4. A younger
+sector waits, because the next marker retires an older one first.
+
+6.5 Outer decoding
+------------------
+
+The rules in this section govern a feature that is not present in this
 release. They are stated here so that the design and the model follow one
-definition when they are added.
-
-A sector that has not converged starts another global iteration only while
-it is below ``GI_LIMIT``, the credit pool holds a pass and a run at
-``CAP_LATER``, and the latency guard passes. The guard models a timeline in
-which every younger sector still in its first global iteration, arrived or
-arriving, is received and decoded alongside the older sector's pass. The
-older sector's run is then capped by the time left before the earliest such
-deadline (last sample plus ``LATENCY_ALLOW``). Younger sectors that have
-converged and wait for output count as well.
-
-A sector retired because every sample array is taken has its LDPC run stopped
-at once, unless the run's end pass has begun. The LLRs already stored are
-reported for it.
+definition when it is added.
 
 The outer decoder accepts a BCH correction of an unconverged sector only if
 the corrected hard decisions also satisfy every LDPC check. Candidates are
@@ -526,7 +624,7 @@ Offset  Name           Access Reset         Fields
 0x040   NP0 to NP7     RW     0x00400000    One word per pattern p at 0x040 + 4p: [7:0] a1,
                                             [15:8] a2, [23:16] weight, [31:24] offset
 0x060   LDPC           RW     0x00008886    [3:0] NORM, [7:4] CAP_FIRST, [11:8] CAP_LATER,
-                                            [15:12] GI_LIMIT
+                                            [15:12] GI_LIMIT, [16] NO_EARLY_STOP
 0x064   BUDGET         RW     0x1B300004    [3:0] POOL_SECTORS, [31:16] LATENCY_ALLOW
                               0x36600004    (small build)
 0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
