@@ -7,7 +7,7 @@ module azr_ldpc
 (
     input  logic                                clk,
     input  logic                                rst_n,
-    // Only the normalization factor is read here
+    // Only the normalization factor and the early-stop switch are read here
     /* verilator lint_off UNUSEDSIGNAL */
     input  azr_cfg_t                            cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -17,6 +17,8 @@ module azr_ldpc
     input  azr_run_t                            run,
     output logic                                run_done_valid,
     output azr_run_done_t                       run_done,
+    input  logic                                abort_valid,
+    input  logic               [ SET_SEL_W-1:0] abort_tag,
     output logic                                syn_valid,
     output azr_syndrome_t                       syn,
     // Le_det array, wide reads
@@ -112,12 +114,15 @@ module azr_ldpc
   ) u_ctrl (
       .clk           (clk),
       .rst_n         (rst_n),
-      .cfg_norm      (cfg.ldpc_norm),
+      .cfg_norm         (cfg.ldpc_norm),
+      .cfg_no_early_stop(cfg.ldpc_no_early_stop),
       .run_valid     (run_valid),
       .run_ready     (run_ready),
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
+      .abort_valid   (abort_valid),
+      .abort_tag     (abort_tag),
       .norm          (norm),
       .tag           (tag),
       .led_rd_valid  (ctl_led_valid),

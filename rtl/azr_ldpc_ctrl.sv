@@ -22,12 +22,15 @@ module azr_ldpc_ctrl
     input  logic                                              clk,
     input  logic                                              rst_n,
     input  logic               [            3:0]              cfg_norm,
+    input  logic                                              cfg_no_early_stop,
     // Run
     input  logic                                              run_valid,
     output logic                                              run_ready,
     input  azr_run_t                                          run,
     output logic                                              run_done_valid,
     output azr_run_done_t                                     run_done,
+    input  logic                                              abort_valid,
+    input  logic               [  SET_SEL_W-1:0]              abort_tag,
     output logic               [            3:0]              norm,
     output logic               [  SET_SEL_W-1:0]              tag,
     // Le_det reads of first touches
@@ -165,13 +168,20 @@ module azr_ldpc_ctrl
   logic                dec_stop;
   logic                converged_q;
   logic   [ITER_W-1:0] iters_q;
+  logic                no_early_stop_q;
+  logic                aborted_q;
+  logic                abort_take;
   logic   [       1:0] unsat_f;
   logic   [       1:0] chg_f;
   logic                drained;
   logic                run_take;
 
   assign run_ready = (state == ST_IDLE);
-  assign run_take  = run_valid && run_ready;
+  assign run_take = run_valid && run_ready;
+
+  // An abort before the end pass stops issue at once and skips the end pass
+  assign abort_take = abort_valid && (abort_tag == tag) && !aborted_q &&
+                      ((state == ST_DECODE) || (state == ST_DRAIN));
 
   // ==========================================================================
   // Read candidate and the beat after it
@@ -626,13 +636,16 @@ module azr_ldpc_ctrl
       end
       unsat_f <= unsat_n;
       chg_f   <= chg_n;
-      if (decide) begin
+      if (decide && !dec_stop) begin
         dec_iter <= w[2].iter;
-        if (clean_now || (w[2].iter >= cap_q)) begin
+        if ((clean_now && !no_early_stop_q) || (w[2].iter >= cap_q)) begin
           dec_stop    <= 1'b1;
           converged_q <= clean_now;
           iters_q     <= ITER_W'(w[2].iter);
         end
+      end
+      if (abort_take) begin
+        dec_stop <= 1'b1;
       end
     end
   end
@@ -653,19 +666,21 @@ module azr_ldpc_ctrl
     drained = !busy;
   end
 
-  assign end_start = (state == ST_DRAIN) && drained;
+  assign end_start = (state == ST_DRAIN) && drained && !aborted_q && !abort_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state          <= ST_IDLE;
-      cap_q          <= '0;
-      norm           <= '0;
-      tag            <= '0;
-      clocks         <= '0;
-      syn_seen       <= 1'b0;
-      end_seen       <= 1'b0;
-      run_done_valid <= 1'b0;
-      run_done       <= '0;
+      state           <= ST_IDLE;
+      cap_q           <= '0;
+      no_early_stop_q <= 1'b0;
+      aborted_q       <= 1'b0;
+      norm            <= '0;
+      tag             <= '0;
+      clocks          <= '0;
+      syn_seen        <= 1'b0;
+      end_seen        <= 1'b0;
+      run_done_valid  <= 1'b0;
+      run_done        <= '0;
     end else begin
       run_done_valid <= 1'b0;
       if (state != ST_IDLE && clocks != '1) begin
@@ -674,22 +689,38 @@ module azr_ldpc_ctrl
       case (state)
         ST_IDLE: begin
           if (run_take) begin
-            state    <= ST_DECODE;
-            tag      <= run.tag;
-            cap_q    <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
-            norm     <= cfg_norm;
-            clocks   <= 16'd1;
-            syn_seen <= 1'b0;
-            end_seen <= 1'b0;
+            state           <= ST_DECODE;
+            tag             <= run.tag;
+            cap_q           <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
+            no_early_stop_q <= cfg_no_early_stop;
+            aborted_q       <= 1'b0;
+            norm            <= cfg_norm;
+            clocks          <= 16'd1;
+            syn_seen        <= 1'b0;
+            end_seen        <= 1'b0;
           end
         end
         ST_DECODE: begin
-          if (dec_stop) begin
+          if (abort_take) begin
+            aborted_q <= 1'b1;
+          end
+          if (dec_stop || abort_take) begin
             state <= ST_DRAIN;
           end
         end
         ST_DRAIN: begin
-          if (drained) begin
+          if (abort_take) begin
+            aborted_q <= 1'b1;
+          end
+          if (drained && (aborted_q || abort_take)) begin
+            state              <= ST_IDLE;
+            run_done_valid     <= 1'b1;
+            run_done.tag       <= tag;
+            run_done.iters     <= dec_iter[ITER_W-1:0];
+            run_done.converged <= 1'b0;
+            run_done.aborted   <= 1'b1;
+            run_done.clocks    <= clocks;
+          end else if (drained) begin
             state <= ST_END;
           end
         end
@@ -706,6 +737,7 @@ module azr_ldpc_ctrl
             run_done.tag       <= tag;
             run_done.iters     <= iters_q;
             run_done.converged <= converged_q;
+            run_done.aborted   <= 1'b0;
             run_done.clocks    <= clocks;
           end
         end
@@ -792,6 +824,19 @@ module azr_ldpc_ctrl
       run
   )))
   else $error("azr_ldpc_ctrl: run request changed before it was taken");
+  a_stopped_no_end_pass :
+  assert property (@(posedge clk) disable iff (!rst_n) end_start |-> !aborted_q)
+  else $error("azr_ldpc_ctrl: end pass of a stopped run");
+
+  a_stopped_report :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done_valid && run_done.aborted |-> !run_done.converged)
+  else $error("azr_ldpc_ctrl: stopped run reported as converged");
+
+  a_full_cap_without_early_stop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done_valid && !run_done.aborted && no_early_stop_q |-> IT_W'(run_done.iters) == cap_q)
+  else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
 `endif
 
 endmodule

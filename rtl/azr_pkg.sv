@@ -93,6 +93,19 @@ package azr_pkg;
   localparam int BUF_RD_LAT    = 2;
 
   // ==========================================================================
+  // Scheduler budgets, clocks
+  // ==========================================================================
+
+  localparam int ITER_CLOCKS    = SECTOR_CLOCKS / 16;         // one LDPC iteration
+  localparam int RUN_OVERHEAD   = SMALL_BUILD ? 450 : 300;    // stalls, drain, end pass
+  localparam int ENGINE_CREDIT  = E * SECTOR_CLOCKS;          // two passes
+  localparam int DECODER_CREDIT = 16 * ITER_CLOCKS;
+  localparam int PASS_COST      = 42000;                      // engine clocks of a pass
+  localparam int PASS_TIME      = SMALL_BUILD ? 6850 : 4100;  // first job to last job done
+  localparam int OUT_CLOCKS     = 600;                        // outer decoder, two frames
+  localparam int WORD_CLOCKS    = WORD_POS / P;               // a word at line rate
+
+  // ==========================================================================
   // Configuration
   // ==========================================================================
 
@@ -119,6 +132,7 @@ package azr_pkg;
     logic [ITER_W-1:0]                        cap_first;
     logic [ITER_W-1:0]                        cap_later;
     logic [3:0]                               gi_limit;
+    logic                                     ldpc_no_early_stop;
     logic [3:0]                               pool_sectors;
     logic [15:0]                              latency_allow;
     logic [7:0]                               ta_threshold;
@@ -254,6 +268,7 @@ package azr_pkg;
     logic [SET_SEL_W-1:0] tag;
     logic [ITER_W-1:0]    iters;
     logic                 converged;
+    logic                 aborted;  // stopped before its end pass
     logic [15:0]          clocks;   // decoder clocks charged to the run
   } azr_run_done_t;
 

@@ -113,6 +113,7 @@ module azr_regs
       cap_first: 4'd8,
       cap_later: 4'd8,
       gi_limit: 4'd8,
+      ldpc_no_early_stop: 1'b0,
       pool_sectors: 4'd4,
       latency_allow: LATENCY_RESET,
       ta_threshold: '0,
@@ -268,7 +269,8 @@ module azr_regs
           cfg_q.ldpc_norm <= pwdata[3:0];
           cfg_q.cap_first <= pwdata[7:4];
           cfg_q.cap_later <= pwdata[11:8];
-          cfg_q.gi_limit  <= pwdata[15:12];
+          cfg_q.gi_limit <= pwdata[15:12];
+          cfg_q.ldpc_no_early_stop <= pwdata[16];
         end
         REG_BUDGET: begin
           cfg_q.pool_sectors  <= pwdata[3:0];
@@ -389,7 +391,13 @@ module azr_regs
         };
       end
       REG_LDPC: begin
-        rd_word[15:0] = {cfg_q.gi_limit, cfg_q.cap_later, cfg_q.cap_first, cfg_q.ldpc_norm};
+        rd_word[16:0] = {
+          cfg_q.ldpc_no_early_stop,
+          cfg_q.gi_limit,
+          cfg_q.cap_later,
+          cfg_q.cap_first,
+          cfg_q.ldpc_norm
+        };
       end
       REG_BUDGET: begin
         rd_word[3:0]   = cfg_q.pool_sectors;

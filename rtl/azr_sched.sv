@@ -1,9 +1,10 @@
 // ============================================================================
-// azr_sched.sv : sector table, grants, retirement and hand-off
+// azr_sched.sv : sector table, global iterations, retirement and hand-off
 // ============================================================================
 
 module azr_sched
   import azr_pkg::*;
+  import azr_sched_pkg::*;
 (
     input  logic                            clk,
     input  logic                            rst_n,
@@ -17,7 +18,7 @@ module azr_sched
     input  logic                            job_ready,
     output azr_job_t                        job,
     input  logic                            job_done_valid,
-    // Segment and clock counts are for the credit pool of later iterations.
+    // The segment of a report is not needed, jobs are counted.
     /* verilator lint_off UNUSEDSIGNAL */
     input  azr_job_done_t                   job_done,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -27,9 +28,12 @@ module azr_sched
     input  logic                            run_ready,
     output azr_run_t                        run,
     input  logic                            run_done_valid,
+    // The tag of a report is that of the run register.
     /* verilator lint_off UNUSEDSIGNAL */
     input  azr_run_done_t                   run_done,
     /* verilator lint_on UNUSEDSIGNAL */
+    output logic                            abort_valid,
+    output logic            [SET_SEL_W-1:0] abort_tag,
     output logic                            handoff_valid,
     input  logic                            handoff_ready,
     output azr_handoff_t                    handoff,
@@ -42,40 +46,13 @@ module azr_sched
     input  logic                            output_busy
 );
 
-  localparam int SETS = RESULT_SETS;
   localparam int STATUS_QUEUE = 16;
   localparam int SHORT_WORDS = SEG_SHORT / WORD_POS;
   localparam int LONG_WORDS = SEG_LONG / WORD_POS;
   localparam int ACQ_WORDS = (ACQ_LEN + WORD_POS - 1) / WORD_POS;
   localparam logic [SEG_W:0] JOBS_ALL = (SEG_W + 1)'(SEGMENTS);
 
-  typedef logic [SETS-1:0] set_mask_t;
   typedef logic [SEGMENTS-1:0][WORD_IDX_W-1:0] seg_table_t;
-
-  typedef enum logic [2:0] {
-    SECT_FREE,
-    SECT_PASS,
-    SECT_WAIT_RUN,
-    SECT_RUN,
-    SECT_RETIRED,
-    SECT_OUTPUT
-  } sect_state_e;
-
-  typedef struct packed {
-    sect_state_e                   state;
-    logic [SEQ_W-1:0]              seq;
-    logic                          has_smp;
-    logic [SMP_SEL_W-1:0]          smp;
-    logic [SEG_W:0]                jobs_issued;
-    logic [SEG_W:0]                jobs_done;
-    logic [3:0]                    gi;
-    logic [GI_MAX-1:0][ITER_W-1:0] iters;
-    logic [11:0]                   erased;
-    logic                          truncated;
-    logic                          buf_full;
-    logic                          converged;
-    azr_reason_e                   reason;
-  } sect_t;
 
   // ==========================================================================
   // Helpers
@@ -103,52 +80,6 @@ module azr_sched
 
   localparam seg_table_t SEG_READY_WORDS = seg_ready_table();
 
-  // Oldest entry of a mask, one-hot. older[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] older);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && older[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
-
-  function automatic set_mask_t lowest_of(set_mask_t mask);
-    set_mask_t result;
-    result = '0;
-    for (int i = SETS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        result = '0;
-        result[i] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [SET_SEL_W-1:0] index_of(set_mask_t onehot);
-    logic [SET_SEL_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | SET_SEL_W'(i);
-      end
-    end
-    return index;
-  endfunction
-
-  // True when sequence number a comes before b
-  function automatic logic seq_before(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] diff;
-    diff = b - a;
-    return (diff != '0) && !diff[SEQ_W-1];
-  endfunction
-
   // Only the reported fields of the entry are read.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic azr_status_t entry_status(sect_t entry, azr_reason_e reason);
@@ -170,8 +101,8 @@ module azr_sched
   // State
   // ==========================================================================
 
-  sect_t                            sect_q              [SETS];
-  sect_t                            sect_d              [SETS];
+  sect_t                            sect_q          [     SETS];
+  sect_t                            sect_d          [     SETS];
   set_mask_t    [         SETS-1:0] older_q;
   set_mask_t    [         SETS-1:0] older_d;
   logic         [        SEQ_W-1:0] seq_next_q;
@@ -180,22 +111,19 @@ module azr_sched
   logic                             receiving_q;
   logic         [   WORD_IDX_W-1:0] rx_words_q;
   logic         [    SMP_SEL_W-1:0] smp_sel_q;
-  set_mask_t                        need_cancel_q;
-  logic                             cancel_valid_q;
-  logic         [    SET_SEL_W-1:0] cancel_tag_q;
-  logic                             cancel_late_valid_q;
-  logic         [    SET_SEL_W-1:0] cancel_late_tag_q;
-  logic                             job_valid_q;
-  azr_job_t                         job_q;
   logic                             run_valid_q;
   logic                             run_out_q;
   logic                             run_orphan_q;
   azr_run_t                         run_q;
+  logic                             abort_want_q;
+  logic                             abort_valid_q;
   logic                             handoff_valid_q;
   azr_handoff_t                     handoff_q;
   logic                             idle_q;
   logic         [              3:0] held_q;
   azr_events_t                      events_q;
+  logic         [    GUARD_LAT-1:0] decide_pipe_q;
+  logic         [    SET_SEL_W-1:0] decide_tag_q    [GUARD_LAT];
 
   // ==========================================================================
   // Entry classes
@@ -205,27 +133,50 @@ module azr_sched
   set_mask_t                        pending_mask;
   set_mask_t                        holder_mask;
   set_mask_t                        wait_run_mask;
-  set_mask_t                        issue_mask;
+  set_mask_t                        first_ready;
+  set_mask_t                        later_wait;
+  set_mask_t                        later_ran;
+  set_mask_t                        later_ready;
+  set_mask_t                        young_first;
+  set_mask_t                        young_retired;
+  set_mask_t                        ran_mask;
+  set_mask_t                        cancel_pending;
+  set_mask_t                        loop_oldest;
   logic         [SAMPLE_ARRAYS-1:0] array_taken;
+  logic                             arrays_full;
+  logic                             rx_pass_ok;
+  logic         [    SMP_SEL_W-1:0] entry_smp       [     SETS];
+  logic         [        SEG_W-1:0] entry_seg       [     SETS];
 
   always_comb begin
     array_taken = '0;
     for (int i = 0; i < SETS; i++) begin
       logic rx_here;
+      logic in_pass;
       free_mask[i] = (sect_q[i].state == SECT_FREE);
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
       holder_mask[i] = sect_q[i].has_smp;
       wait_run_mask[i] = (sect_q[i].state == SECT_WAIT_RUN);
+      ran_mask[i] = sect_q[i].ran;
       rx_here = rx_valid_q && (rx_tag_q == SET_SEL_W'(i));
-      issue_mask[i]    = (sect_q[i].state == SECT_PASS)
-          && (sect_q[i].jobs_issued < JOBS_ALL)
-          && !need_cancel_q[i]
+      in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
+          && !cancel_pending[i];
+      first_ready[i] = in_pass && !sect_q[i].ran
           && (!rx_here || (rx_words_q >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
+      later_wait[i] = in_pass && sect_q[i].ran && (sect_q[i].jobs_issued == '0);
+      later_ran[i] = in_pass && sect_q[i].ran;
+      young_first[i] = pending_mask[i] && (sect_q[i].state != SECT_RETIRED) && !sect_q[i].ran;
+      young_retired[i] = (sect_q[i].state == SECT_RETIRED);
+      entry_smp[i] = sect_q[i].smp;
+      entry_seg[i] = sect_q[i].jobs_issued[SEG_W-1:0];
       if (sect_q[i].has_smp) begin
         array_taken[sect_q[i].smp] = 1'b1;
       end
     end
   end
+
+  assign arrays_full = &array_taken;
+  assign loop_oldest = oldest_of(holder_mask, older_q);
 
   // ==========================================================================
   // Marker
@@ -321,6 +272,16 @@ module azr_sched
     status_push_data.outcome = OUT_STATUS_ONLY;
   end
 
+  // Buffer rule: with every array taken, only the oldest sector may start a
+  // later pass, and only when it ends before the next marker can arrive.
+  set_mask_t later_go;
+  set_mask_t rule4_retire;
+
+  assign later_go     = arrays_full ? (loop_oldest & {SETS{rx_pass_ok}}) : '1;
+  assign rule4_retire = later_wait & loop_oldest & {SETS{arrays_full && !rx_pass_ok && !marker}};
+
+  assign later_ready  = later_ran & ~(later_wait & ~later_go);
+
   // ==========================================================================
   // Status queue
   // ==========================================================================
@@ -353,64 +314,114 @@ module azr_sched
   // Job dispatch
   // ==========================================================================
 
-  // First-pass jobs only in this release, oldest sector first.
-  set_mask_t                 job_oh;
-  logic      [SET_SEL_W-1:0] job_tag;
-  logic                      job_load;
-
-  assign job_oh   = oldest_of(issue_mask, older_q);
-  assign job_tag  = index_of(job_oh);
-  assign job_load = (!job_valid_q || job_ready) && !marker && (|issue_mask);
-
-  // A job done of a cancelled sector can still arrive until the cancel has
-  // been seen, so it is dropped for two clocks after the cancel pulse.
-  logic job_done_stale;
-  logic job_done_take;
-
-  assign job_done_stale = need_cancel_q[job_done.tag]
-      || (cancel_valid_q && (cancel_tag_q == job_done.tag))
-      || (cancel_late_valid_q && (cancel_late_tag_q == job_done.tag));
-  assign job_done_take = job_done_valid && !job_done_stale
-      && (sect_q[job_done.tag].state == SECT_PASS);
-
-  // ==========================================================================
-  // Cancel
-  // ==========================================================================
-
-  // A cancel waits while the job register still offers a job of the sector,
-  // so that the job is cancelled after it has been taken.
   set_mask_t new_cancel;
-  set_mask_t cancel_ok;
-  set_mask_t cancel_oh;
+  logic      job_load;
+  set_mask_t job_oh;
+  logic      job_done_live;
+  logic      job_done_take;
 
   always_comb begin
-    new_cancel = '0;
     for (int i = 0; i < SETS; i++) begin
-      if ((trunc_oh[i] || victim_oh[i] || buf_full_oh[i]) && (sect_q[i].state == SECT_PASS)) begin
-        new_cancel[i] = 1'b1;
-      end
-    end
-    cancel_ok = need_cancel_q;
-    if (job_valid_q) begin
-      cancel_ok[job_q.tag] = 1'b0;
+      new_cancel[i] = (trunc_oh[i] || victim_oh[i] || buf_full_oh[i])
+          && (sect_q[i].state == SECT_PASS);
     end
   end
 
-  assign cancel_oh = lowest_of(cancel_ok);
+  azr_sched_dispatch u_dispatch (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hold          (marker),
+      .later_ready   (later_ready),
+      .first_ready   (first_ready),
+      .loop_oldest   (loop_oldest),
+      .older         (older_q),
+      .entry_smp     (entry_smp),
+      .entry_seg     (entry_seg),
+      .entry_ran     (ran_mask),
+      .new_cancel    (new_cancel),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .job_done_valid(job_done_valid),
+      .job_done_tag  (job_done.tag),
+      .cancel_valid  (cancel_valid),
+      .cancel_tag    (cancel_tag),
+      .job_load      (job_load),
+      .job_oh        (job_oh),
+      .job_done_live (job_done_live),
+      .cancel_pending(cancel_pending)
+  );
+
+  assign job_done_take = job_done_live && (sect_q[job_done.tag].state == SECT_PASS);
+
+  // ==========================================================================
+  // Credit pool and latency guard
+  // ==========================================================================
+
+  set_mask_t              deadline_set;
+  logic                   credit_ok;
+  logic                   guard_ok;
+  logic      [ITER_W-1:0] guard_cap;
+
+  always_comb begin
+    deadline_set = '0;
+    if (rx_valid_q && (evt.done || marker)) begin
+      deadline_set[rx_tag_q] = 1'b1;
+    end
+  end
+
+  azr_sched_guard u_guard (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .cfg             (cfg),
+      .marker          (marker),
+      .job_charge_valid(job_done_valid),
+      .job_charge      (job_done.clocks),
+      .run_charge_valid(run_done_valid),
+      .run_charge      (run_done.clocks),
+      .older           (older_q),
+      .run_tag         (run_q.tag),
+      .young_first     (young_first),
+      .young_retired   (young_retired),
+      .deadline_set    (deadline_set),
+      .rx_valid        (rx_valid_q),
+      .rx_tag          (rx_tag_q),
+      .rx_words        (rx_words_q),
+      .credit_ok       (credit_ok),
+      .guard_ok        (guard_ok),
+      .guard_cap       (guard_cap),
+      .rx_pass_ok      (rx_pass_ok)
+  );
+
+  // Decision on another global iteration, GUARD_LAT clocks after the run
+  logic                 decide_now;
+  logic [SET_SEL_W-1:0] decide_tag;
+  logic [          3:0] gi_limit_eff;
+
+  assign decide_now = decide_pipe_q[GUARD_LAT-1];
+  assign decide_tag = decide_tag_q[GUARD_LAT-1];
+  assign gi_limit_eff = (cfg.gi_limit == '0) ? 4'd1
+      : ((cfg.gi_limit > 4'(GI_MAX)) ? 4'(GI_MAX) : cfg.gi_limit);
 
   // ==========================================================================
   // LDPC runs
   // ==========================================================================
 
-  set_mask_t run_oh;
-  logic      run_load;
-  logic      run_done_take;
-  logic      run_hit_victim;
+  set_mask_t                 run_oh;
+  logic      [SET_SEL_W-1:0] run_pick;
+  logic                      run_load;
+  logic                      run_done_take;
+  logic                      run_hit_victim;
+  logic                      abort_due;
 
-  assign run_oh         = oldest_of(wait_run_mask, older_q);
-  assign run_load       = !run_out_q && !marker && (|wait_run_mask);
-  assign run_done_take  = run_done_valid && !run_orphan_q;
+  assign run_oh = oldest_of(wait_run_mask, older_q);
+  assign run_pick = index_of(run_oh);
+  assign run_load = !run_out_q && !marker && (|wait_run_mask);
+  assign run_done_take = run_done_valid && !run_orphan_q;
   assign run_hit_victim = run_out_q && have_victim && (run_q.tag == victim_tag);
+
+  // A run of a sector that loses its place at a marker is stopped.
+  assign abort_due = run_out_q && !run_done_valid && (buf_full_oh[run_q.tag] || run_hit_victim);
 
   // ==========================================================================
   // Hand-off
@@ -439,7 +450,9 @@ module azr_sched
 
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
+      logic [2:0] last_gi;
       sect_d[i] = sect_q[i];
+      last_gi   = 3'(sect_q[i].gi - 1'b1);
 
       // Frames sent
       if (set_free_valid && (set_free_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_OUTPUT)) begin
@@ -447,13 +460,14 @@ module azr_sched
       end
 
       // Detector pass
-      if (job_load && job_oh[i]) begin
+      if (job_oh[i]) begin
         sect_d[i].jobs_issued = sect_q[i].jobs_issued + 1'b1;
       end
       if (job_done_take && (job_done.tag == SET_SEL_W'(i))) begin
         sect_d[i].jobs_done = sect_q[i].jobs_done + 1'b1;
         if (sect_d[i].jobs_done == JOBS_ALL) begin
           sect_d[i].state = SECT_WAIT_RUN;
+          sect_d[i].gi    = sect_q[i].gi + 1'b1;
         end
       end
 
@@ -462,18 +476,52 @@ module azr_sched
         sect_d[i].state = SECT_RUN;
       end
       if (run_done_take && (run_q.tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_RUN)) begin
-        sect_d[i].iters[sect_q[i].gi[2:0]] = run_done.iters;
-        sect_d[i].gi                       = sect_q[i].gi + 1'b1;
-        sect_d[i].converged                = run_done.converged;
-        sect_d[i].state                    = SECT_RETIRED;
-        sect_d[i].has_smp                  = 1'b0;
-        if (run_done.converged) begin
-          sect_d[i].reason = RSN_NONE;
-        end else if (sect_q[i].buf_full || buf_full_oh[i]) begin
-          sect_d[i].reason = RSN_BUF_FULL;
+        if (run_done.aborted) begin
+          sect_d[i].state   = SECT_RETIRED;
+          sect_d[i].reason  = RSN_BUF_FULL;
+          sect_d[i].has_smp = 1'b0;
         end else begin
-          sect_d[i].reason = RSN_LIMIT;
+          sect_d[i].iters[last_gi] = run_done.iters;
+          sect_d[i].ran            = 1'b1;
+          sect_d[i].converged      = run_done.converged;
+          if (run_done.converged) begin
+            sect_d[i].state   = SECT_RETIRED;
+            sect_d[i].reason  = RSN_NONE;
+            sect_d[i].has_smp = 1'b0;
+          end else if (sect_q[i].buf_full) begin
+            sect_d[i].state   = SECT_RETIRED;
+            sect_d[i].reason  = RSN_BUF_FULL;
+            sect_d[i].has_smp = 1'b0;
+          end else begin
+            sect_d[i].state = SECT_DECIDE;
+          end
         end
+      end
+
+      // Another global iteration, or retirement with its reason
+      if (decide_now && (decide_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_DECIDE)) begin
+        sect_d[i].state   = SECT_RETIRED;
+        sect_d[i].has_smp = 1'b0;
+        if (sect_q[i].gi >= gi_limit_eff) begin
+          sect_d[i].reason = RSN_LIMIT;
+        end else if (!credit_ok) begin
+          sect_d[i].reason = RSN_CREDIT;
+        end else if (!guard_ok) begin
+          sect_d[i].reason = RSN_GUARD;
+        end else begin
+          sect_d[i].state       = SECT_PASS;
+          sect_d[i].has_smp     = 1'b1;
+          sect_d[i].jobs_issued = '0;
+          sect_d[i].jobs_done   = '0;
+          sect_d[i].run_cap     = guard_cap;
+        end
+      end
+
+      // Later pass that can no longer end before the next marker
+      if (rule4_retire[i]) begin
+        sect_d[i].state   = SECT_RETIRED;
+        sect_d[i].reason  = RSN_BUF_FULL;
+        sect_d[i].has_smp = 1'b0;
       end
 
       // Erased samples of the sector being received
@@ -494,7 +542,7 @@ module azr_sched
         sect_d[i].has_smp   = 1'b0;
       end
 
-      // Buffer-full victim, a run in progress finishes first
+      // Buffer-full victim. A run stops unless its end pass has begun.
       if (buf_full_oh[i]) begin
         sect_d[i].has_smp  = 1'b0;
         sect_d[i].buf_full = 1'b1;
@@ -580,47 +628,21 @@ module azr_sched
     end
   end
 
-  // Job and cancel
+  // LDPC run and stop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      job_valid_q         <= 1'b0;
-      job_q               <= '0;
-      need_cancel_q       <= '0;
-      cancel_valid_q      <= 1'b0;
-      cancel_tag_q        <= '0;
-      cancel_late_valid_q <= 1'b0;
-      cancel_late_tag_q   <= '0;
-    end else begin
-      if (job_load) begin
-        job_valid_q   <= 1'b1;
-        job_q.tag     <= job_tag;
-        job_q.smp_sel <= sect_q[job_tag].smp;
-        job_q.seg     <= sect_q[job_tag].jobs_issued[SEG_W-1:0];
-        job_q.first   <= 1'b1;
-      end else if (job_ready) begin
-        job_valid_q <= 1'b0;
-      end
-      need_cancel_q       <= (need_cancel_q & ~cancel_oh) | new_cancel;
-      cancel_valid_q      <= |cancel_ok;
-      cancel_tag_q        <= index_of(cancel_oh);
-      cancel_late_valid_q <= cancel_valid_q;
-      cancel_late_tag_q   <= cancel_tag_q;
-    end
-  end
-
-  // LDPC run
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_valid_q  <= 1'b0;
-      run_out_q    <= 1'b0;
-      run_orphan_q <= 1'b0;
-      run_q        <= '0;
+      run_valid_q   <= 1'b0;
+      run_out_q     <= 1'b0;
+      run_orphan_q  <= 1'b0;
+      run_q         <= '0;
+      abort_want_q  <= 1'b0;
+      abort_valid_q <= 1'b0;
     end else begin
       if (run_load) begin
         run_valid_q <= 1'b1;
         run_out_q   <= 1'b1;
-        run_q.tag   <= index_of(run_oh);
-        run_q.cap   <= cfg.cap_first;
+        run_q.tag   <= run_pick;
+        run_q.cap   <= sect_q[run_pick].ran ? sect_q[run_pick].run_cap : cfg.cap_first;
       end else begin
         if (run_ready) begin
           run_valid_q <= 1'b0;
@@ -633,6 +655,35 @@ module azr_sched
         run_orphan_q <= 1'b0;
       end else if (run_hit_victim) begin
         run_orphan_q <= 1'b1;
+      end
+
+      // The stop goes out once the decoder has taken the run.
+      abort_valid_q <= 1'b0;
+      if (run_done_valid) begin
+        abort_want_q <= 1'b0;
+      end else if ((abort_want_q || abort_due) && !run_valid_q && !abort_valid_q) begin
+        abort_valid_q <= 1'b1;
+        abort_want_q  <= 1'b0;
+      end else if (abort_due) begin
+        abort_want_q <= 1'b1;
+      end
+    end
+  end
+
+  // Run outcome into the guard pipeline
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decide_pipe_q <= '0;
+      for (int k = 0; k < GUARD_LAT; k++) begin
+        decide_tag_q[k] <= '0;
+      end
+    end else begin
+      decide_pipe_q <= {
+        decide_pipe_q[GUARD_LAT-2:0], run_done_take && !run_done.aborted && !run_done.converged
+      };
+      decide_tag_q[0] <= run_q.tag;
+      for (int k = 1; k < GUARD_LAT; k++) begin
+        decide_tag_q[k] <= decide_tag_q[k-1];
       end
     end
   end
@@ -678,7 +729,7 @@ module azr_sched
       events_q <= '0;
     end else begin
       idle_q   <= (&free_mask) && status_empty && !handoff_valid_q && !output_busy
-          && !receiving_q && !marker && !run_out_q && !job_valid_q;
+          && !receiving_q && !marker && !run_out_q && !job_valid;
       held_q <= 4'($countones(~free_mask));
       events_q <= events_d;
     end
@@ -689,12 +740,10 @@ module azr_sched
   // ==========================================================================
 
   assign smp_sel       = smp_sel_q;
-  assign job_valid     = job_valid_q;
-  assign job           = job_q;
-  assign cancel_valid  = cancel_valid_q;
-  assign cancel_tag    = cancel_tag_q;
   assign run_valid     = run_valid_q;
   assign run           = run_q;
+  assign abort_valid   = abort_valid_q;
+  assign abort_tag     = run_q.tag;
   assign handoff_valid = handoff_valid_q;
   assign handoff       = handoff_q;
   assign idle          = idle_q;
@@ -747,7 +796,7 @@ module azr_sched
         end else begin
           in_flight[i] <= in_flight[i]
               + (SEG_W + 2)'(job_valid && job_ready && (job.tag == SET_SEL_W'(i)))
-              - (SEG_W + 2)'(job_done_valid && !job_done_stale && (job_done.tag == SET_SEL_W'(i)));
+              - (SEG_W + 2)'(job_done_live && (job_done.tag == SET_SEL_W'(i)));
         end
       end
     end
@@ -783,26 +832,59 @@ module azr_sched
       marker && !untracked && !trunc_hit && free_array_any |-> !array_taken[new_array])
   else $error("azr_sched: sample array allocated twice");
 
+  a_arrays_distinct :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      holder_mask
+  ) == $countones(
+      array_taken
+  ))
+  else $error("azr_sched: two sectors hold one sample array");
+
   for (genvar i = 0; i < SETS; i++) begin : g_entry_checks
+    logic retired;
+    assign retired = (sect_q[i].state == SECT_RETIRED) || (sect_q[i].state == SECT_OUTPUT);
+
     a_retired_idle_engines :
     assert property (@(posedge clk) disable iff (!rst_n)
-        ((sect_q[i].state == SECT_RETIRED) || (sect_q[i].state == SECT_OUTPUT))
-        && !need_cancel_q[i] && !(cancel_valid && (cancel_tag == SET_SEL_W'(i)))
+        retired && !cancel_pending[i] && !(cancel_valid && (cancel_tag == SET_SEL_W'(i)))
         |-> in_flight[i] == '0)
     else $error("azr_sched: retired sector %0d has a job in flight", i);
+
+    a_retired_no_run :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        retired |-> !(run_out_q && !run_orphan_q && (run_q.tag == SET_SEL_W'(i))))
+    else $error("azr_sched: retired sector %0d has a run", i);
+
+    a_retired_no_array :
+    assert property (@(posedge clk) disable iff (!rst_n) retired |-> !sect_q[i].has_smp)
+    else $error("azr_sched: retired sector %0d holds a sample array", i);
 
     a_jobs_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
         sect_q[i].jobs_done <= sect_q[i].jobs_issued)
     else $error("azr_sched: more jobs done than issued for sector %0d", i);
+
+    a_gi_bounded :
+    assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].gi <= 4'(GI_MAX))
+    else $error("azr_sched: sector %0d beyond the global iteration limit", i);
   end
 
-  a_job_stable :
+  // Only extrinsic values cross: a run reads the Le_det of a whole pass, and
+  // a later pass reads the Le_ldpc of a completed end pass.
+  a_run_after_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
-      job
-  ))
-  else $error("azr_sched: job changed while waiting");
+      run_load |-> sect_q[run_pick].jobs_done == JOBS_ALL)
+  else $error("azr_sched: run started before its pass ended");
+
+  a_later_after_end_pass :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job.first |-> sect_q[job.tag].ran)
+  else $error("azr_sched: later pass without an end pass");
+
+  a_later_pass_rule4 :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_load && |(job_oh & later_wait) && arrays_full |-> |(job_oh & loop_oldest) && rx_pass_ok)
+  else $error("azr_sched: later pass started against the buffer rule");
 
   a_run_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -821,6 +903,10 @@ module azr_sched
   a_run_done_expected :
   assert property (@(posedge clk) disable iff (!rst_n) run_done_valid |-> run_out_q && !run_valid)
   else $error("azr_sched: run done without a run");
+
+  a_abort_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> run_out_q && !run_valid)
+  else $error("azr_sched: stop without a run");
 
   a_set_free_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

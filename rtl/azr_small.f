@@ -3,6 +3,7 @@ rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
+rtl/azr_sched_pkg.sv
 rtl/azr_buf_arb.sv
 rtl/azr_buf_array.sv
 rtl/azr_buf_rsp.sv
@@ -32,5 +33,7 @@ rtl/azr_output.sv
 rtl/azr_ram_sp.sv
 rtl/azr_regs.sv
 rtl/azr_sched.sv
+rtl/azr_sched_dispatch.sv
+rtl/azr_sched_guard.sv
 rtl/azr_sector_buffer.sv
 rtl/azr_top.sv

@@ -71,6 +71,8 @@ module azr_top
   azr_run_t                            run;
   logic                                run_done_valid;
   azr_run_done_t                       run_done;
+  logic                                abort_valid;
+  logic               [ SET_SEL_W-1:0] abort_tag;
   logic                                syn_valid;
   azr_syndrome_t                       syn;
 
@@ -261,6 +263,8 @@ module azr_top
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
+      .abort_valid   (abort_valid),
+      .abort_tag     (abort_tag),
       .syn_valid     (syn_valid),
       .syn           (syn),
       .led_rd_valid  (ldpc_led_rd_valid),
@@ -298,6 +302,8 @@ module azr_top
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
+      .abort_valid   (abort_valid),
+      .abort_tag     (abort_tag),
       .handoff_valid (handoff_valid),
       .handoff_ready (handoff_ready),
       .handoff       (handoff),

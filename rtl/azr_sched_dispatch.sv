@@ -1,0 +1,175 @@
+// ============================================================================
+// azr_sched_dispatch.sv : detector job order, cancels and job reports
+// ============================================================================
+
+module azr_sched_dispatch
+  import azr_pkg::*;
+  import azr_sched_pkg::*;
+(
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      hold,
+    // Ready jobs and their payloads per table entry
+    input  set_mask_t                 later_ready,
+    input  set_mask_t                 first_ready,
+    input  set_mask_t                 loop_oldest,
+    input  set_mask_t [     SETS-1:0] older,
+    input  logic      [SMP_SEL_W-1:0] entry_smp     [SETS],
+    input  logic      [    SEG_W-1:0] entry_seg     [SETS],
+    input  set_mask_t                 entry_ran,
+    input  set_mask_t                 new_cancel,
+    // Detector
+    output logic                      job_valid,
+    input  logic                      job_ready,
+    output azr_job_t                  job,
+    input  logic                      job_done_valid,
+    input  logic      [SET_SEL_W-1:0] job_done_tag,
+    output logic                      cancel_valid,
+    output logic      [SET_SEL_W-1:0] cancel_tag,
+    // Table updates
+    output logic                      job_load,
+    output set_mask_t                 job_oh,
+    output logic                      job_done_live,
+    output set_mask_t                 cancel_pending
+);
+
+  // ==========================================================================
+  // Order
+  // ==========================================================================
+
+  // The oldest sector's later pass, then first passes, then other later
+  // passes by age.
+  set_mask_t oldest_later;
+  set_mask_t first_pick;
+  set_mask_t later_pick;
+  set_mask_t pick;
+  logic      any_ready;
+
+  assign oldest_later = later_ready & loop_oldest;
+  assign first_pick   = oldest_of(first_ready, older);
+  assign later_pick   = oldest_of(later_ready, older);
+  assign any_ready    = |(later_ready | first_ready);
+
+  always_comb begin
+    if (|oldest_later) begin
+      pick = oldest_later;
+    end else if (|first_ready) begin
+      pick = first_pick;
+    end else begin
+      pick = later_pick;
+    end
+  end
+
+  logic                     job_valid_q;
+  azr_job_t                 job_q;
+  logic     [SET_SEL_W-1:0] pick_tag;
+
+  assign pick_tag = index_of(pick);
+  assign job_load = (!job_valid_q || job_ready) && !hold && any_ready;
+  assign job_oh   = job_load ? pick : '0;
+
+  // ==========================================================================
+  // Cancel
+  // ==========================================================================
+
+  // A cancel waits while the job register still offers a job of the sector,
+  // so that the job is cancelled after it has been taken.
+  set_mask_t                 need_cancel_q;
+  set_mask_t                 cancel_ok;
+  set_mask_t                 cancel_oh;
+  logic                      cancel_valid_q;
+  logic      [SET_SEL_W-1:0] cancel_tag_q;
+  logic                      cancel_late_valid_q;
+  logic      [SET_SEL_W-1:0] cancel_late_tag_q;
+
+  always_comb begin
+    cancel_ok = need_cancel_q;
+    if (job_valid_q) begin
+      cancel_ok[job_q.tag] = 1'b0;
+    end
+  end
+
+  assign cancel_oh = lowest_of(cancel_ok);
+
+  // A job done of a cancelled sector can still arrive until the cancel has
+  // been seen, so it is dropped for two clocks after the cancel pulse.
+  assign job_done_live = job_done_valid && !need_cancel_q[job_done_tag]
+      && !(cancel_valid_q && (cancel_tag_q == job_done_tag))
+      && !(cancel_late_valid_q && (cancel_late_tag_q == job_done_tag));
+
+  assign cancel_pending = need_cancel_q;
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_valid_q         <= 1'b0;
+      job_q               <= '0;
+      need_cancel_q       <= '0;
+      cancel_valid_q      <= 1'b0;
+      cancel_tag_q        <= '0;
+      cancel_late_valid_q <= 1'b0;
+      cancel_late_tag_q   <= '0;
+    end else begin
+      if (job_load) begin
+        job_valid_q   <= 1'b1;
+        job_q.tag     <= pick_tag;
+        job_q.smp_sel <= entry_smp[pick_tag];
+        job_q.seg     <= entry_seg[pick_tag];
+        job_q.first   <= !entry_ran[pick_tag];
+      end else if (job_ready) begin
+        job_valid_q <= 1'b0;
+      end
+      need_cancel_q       <= (need_cancel_q & ~cancel_oh) | new_cancel;
+      cancel_valid_q      <= |cancel_ok;
+      cancel_tag_q        <= index_of(cancel_oh);
+      cancel_late_valid_q <= cancel_valid_q;
+      cancel_late_tag_q   <= cancel_tag_q;
+    end
+  end
+
+  assign job_valid    = job_valid_q;
+  assign job          = job_q;
+  assign cancel_valid = cancel_valid_q;
+  assign cancel_tag   = cancel_tag_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  a_pick_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) job_load |-> $onehot(pick))
+  else $error("azr_sched_dispatch: job pick is not one-hot");
+
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_load |-> |(pick & (later_ready | first_ready)))
+  else $error("azr_sched_dispatch: job picked for a sector with no job ready");
+
+  a_oldest_later_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_load && |oldest_later |-> pick == oldest_later)
+  else $error("azr_sched_dispatch: oldest sector's later pass not dispatched first");
+
+  a_first_before_later :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_load && !(|oldest_later) && |first_ready |-> |(pick & first_ready))
+  else $error("azr_sched_dispatch: later pass dispatched before a ready first-pass job");
+
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ))
+  else $error("azr_sched_dispatch: job changed while waiting");
+
+  a_cancel_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cancel_valid |-> cancel_tag < SET_SEL_W'(SETS))
+  else $error("azr_sched_dispatch: cancel of a tag out of range");
+`endif
+
+endmodule
