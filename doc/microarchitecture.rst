@@ -104,7 +104,16 @@ segment end + 32 positions (or the sector end) are written.
 ``tag``. ``run_done`` (``azr_run_done_t``, event) follows the end pass.
 ``syndrome`` (``azr_syndrome_t``, event) carries s1 and s3 of the end pass
 to the outer decoder no later than ``run_done``. The LDPC decodes one sector
-at a time.
+at a time. ``abort`` with ``abort_tag`` (event) stops the run of that tag
+when its end pass has not begun. Issue stops at once, the pipeline drains,
+and ``run_done`` follows with ``aborted`` set, the iterations decided so far
+and no end pass. An abort that arrives after the end pass has begun is
+ignored, and the run reports normally.
+
+The scheduler is ``azr_sched`` with two submodules. ``azr_sched_dispatch``
+orders detector jobs and issues cancels, and ``azr_sched_guard`` keeps the
+credit pool and the deadlines and evaluates the latency guard in a pipeline
+of ``GUARD_LAT`` (5) clocks after ``run_done``.
 
 4.4 Scheduler, outer decoder and output
 ---------------------------------------
@@ -195,6 +204,7 @@ Port                      Dir   Type
 ========================= ===== ==================================
 run (request)             in    azr_run_t
 run_done (event)          out   azr_run_done_t
+abort (event)             in    abort_valid, abort_tag
 syn (event)               out   azr_syndrome_t
 led_rd (request)          out   azr_set_wide_addr_t
 led_rsp                   in    logic [LED_WIDE_W-1:0]
@@ -215,6 +225,7 @@ job_done (event)          in    azr_job_done_t
 cancel (event)            out   cancel_valid, cancel_tag
 run (request)             out   azr_run_t
 run_done (event)          in    azr_run_done_t
+abort (event)             out   abort_valid, abort_tag
 handoff (request)         out   azr_handoff_t
 set_free (event)          in    set_free_valid, set_free_tag
 idle                      out   logic, no sector held and output idle
