@@ -257,7 +257,7 @@ module azr_sched_guard
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       guard_ok_q  <= 1'b0;
-      guard_cap_q <= '0;
+      guard_cap_q <= ITER_W'(1);
     end else begin
       logic [ITER_W-1:0] cap;
       cap = ITER_W'(1);
@@ -333,9 +333,9 @@ module azr_sched_guard
 
   a_cap_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      guard_cap >= ITER_W'(1) && guard_cap <= cap_later_eff || $changed(
+      (guard_cap >= ITER_W'(1)) && (guard_cap <= $past(
       cap_later_eff
-  ))
+  )))
   else $error("azr_sched_guard: run cap out of range");
 
   a_engine_range :
