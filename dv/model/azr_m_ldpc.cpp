@@ -35,7 +35,7 @@ int ldpc_unsatisfied(const uint8_t *word) {
   return bad;
 }
 
-void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out) {
+void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop) {
   std::vector<int>    post(lambda, lambda + kN);   // first read takes lambda
   std::vector<int8_t> msg(kEdges, 0);
 
@@ -95,11 +95,9 @@ void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out) {
       }
     }
 
-    out.iters = iter + 1;
-    if (clean) {
-      out.converged = true;
-      break;
-    }
+    out.iters     = iter + 1;
+    out.converged = clean;
+    if (clean && early_stop) break;
   }
 
   // End pass

@@ -66,6 +66,7 @@ struct Config {
   int    cap_first;
   int    cap_later;
   int    gi_limit;
+  int    ldpc_no_early_stop;
   int    pool_sectors;
   int    latency_allow;
   int    ta_threshold;
@@ -125,7 +126,9 @@ struct LdpcResult {
   std::vector<int> hd;         // kN, hard decisions of L
 };
 
-void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out);
+// Without early stopping a run does cap iterations, and converged tells
+// whether the last one was clean.
+void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop = true);
 
 // H times a word of kN bits, number of unsatisfied checks
 int ldpc_unsatisfied(const uint8_t *word);
@@ -142,6 +145,26 @@ void bch_syndromes(const int *hd, int &s1, int &s3);
 
 // Parity of kUserBits bits, written to positions kUserBits..kK-1
 void bch_encode(const uint8_t *info, uint8_t *word);
+
+// ============================================================================
+// Global iterations
+// ============================================================================
+
+// A sector's soft values after its last run or pass
+struct SectorResult {
+  int              gi        = 0;
+  int              iters[kGiMax] = {};
+  bool             converged = false;
+  bool             end_pass  = false;   // at least one run reached its end pass
+  std::vector<int> le_det;    // kN
+  std::vector<int> le_ldpc;   // kN
+  std::vector<int> hd;        // kN
+};
+
+// Runs gi global iterations, run g capped by cap[g], and stops after a
+// converged run. With abort_last the last run is stopped before its end pass,
+// so its detector pass counts and its LDPC run leaves nothing behind.
+void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out);
 
 // ============================================================================
 // Encoder

@@ -2,6 +2,7 @@
 // azr_model.cpp : sector-level reference model and DPI entry points
 // ============================================================================
 
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -75,6 +76,7 @@ void config_write(Config &cfg, int addr, uint32_t data) {
       cfg.cap_first = (data >> 4) & 15u;
       cfg.cap_later = (data >> 8) & 15u;
       cfg.gi_limit  = (data >> 12) & 15u;
+      cfg.ldpc_no_early_stop = (data >> 16) & 1u;
       break;
     case 0x064:
       cfg.pool_sectors  = data & 15u;
@@ -102,9 +104,6 @@ void config_write(Config &cfg, int addr, uint32_t data) {
 namespace {
 
 constexpr int kSeqCount = 4096;
-
-// Global iterations every sector gets in this release
-constexpr int kReleaseGi = 1;
 
 // Status beat fields, low bit and width
 constexpr int kFSeq[2]    = {0, 12};
@@ -134,6 +133,11 @@ void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
     v[b / 32] &= ~(1u << (b % 32));
     v[b / 32] |= ((value >> i) & 1u) << (b % 32);
   }
+}
+
+// A run stopped by a full buffer before its end pass reports no iterations
+bool abort_rule(int rsn, int gi, const int *iters) {
+  return rsn == kRsnBufFull && gi > 0 && iters[gi - 1] == 0;
 }
 
 struct Sector {
@@ -207,6 +211,7 @@ struct Model {
 
   int replay(int seq, const azr_vec_t *in, azr_vec_t *out);
   void outer(azr_vec_t *out);
+  int full_budget(int seq);
 };
 
 Model &model() {
@@ -237,33 +242,35 @@ int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
     return 0;
   }
 
-  const int  out_in      = static_cast<int>(get_bits(in, kFOut[0], kFOut[1]));
-  const int  rsn_in      = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
-  const int  gi_in       = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
-  const bool overrun     = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
-  const int  gi_schedule = overrun ? (gi_in < kReleaseGi ? gi_in : kReleaseGi) : kReleaseGi;
+  const int  out_in  = static_cast<int>(get_bits(in, kFOut[0], kFOut[1]));
+  const int  rsn_in  = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
+  const int  gi_in   = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
+  const bool overrun = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
 
-  std::vector<int>     y(s->y.begin(), s->y.end());
-  std::vector<uint8_t> erased(kN, 0);
-  std::vector<int>     la(kN, 0);
-  const DetectorInput  det_in = {y.data(), erased.data(), la.data()};
-
-  int  gi_done   = 0;
-  bool converged = false;
-  int  s1 = 0;
-  int  s3 = 0;
-  LdpcResult run;
-  for (int g = 0; g < gi_schedule && !converged; ++g) {
-    for (int k = 0; k < kN; ++k) la[k] = le_ldpc[k];
-    detect_pass(cfg, det_in, le_det.data());
-    ldpc_decode(le_det.data(), g == 0 ? cfg.cap_first : cfg.cap_later, cfg.norm, run);
-    le_ldpc   = run.le_ldpc;
-    hd        = run.hd;
-    converged = run.converged;
-    set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(run.iters));
-    ++gi_done;
+  // Schedule from the status beat, or one global iteration at the first
+  // cap when the beat carries none
+  int  gi_schedule = std::min(gi_in, kGiMax);
+  int  cap[kGiMax] = {};
+  for (int g = 0; g < kGiMax; ++g) cap[g] = static_cast<int>(get_bits(in, kFIters + 4 * g, 4));
+  if (gi_schedule == 0 && !overrun) {
+    gi_schedule = 1;
+    cap[0]      = cfg.cap_first;
   }
-  if (gi_done > 0) bch_syndromes(hd.data(), s1, s3);
+  const bool aborted = abort_rule(rsn_in, gi_schedule, cap);
+
+  std::vector<int> y(s->y.begin(), s->y.end());
+  SectorResult     result;
+  decode_sector(cfg, y.data(), gi_schedule, cap, aborted, result);
+  le_det = result.le_det;
+  le_ldpc = result.le_ldpc;
+  hd = result.hd;
+  const bool converged = result.converged;
+  const int  gi_done   = result.gi;
+  for (int g = 0; g < gi_done; ++g) set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(result.iters[g]));
+
+  int s1 = 0;
+  int s3 = 0;
+  if (result.end_pass) bch_syndromes(hd.data(), s1, s3);
   have_result = true;
 
   set_bits(out, kFGi[0], kFGi[1], static_cast<uint32_t>(gi_done));
@@ -302,12 +309,33 @@ void Model::outer(azr_vec_t *out) {
   set_bits(out, kFBch[0], kFBch[1], static_cast<uint32_t>(result.bch));
 }
 
+// Global iteration at which the sector decodes clean with every run at its
+// register cap, or 0
+int Model::full_budget(int seq) {
+  Sector *s = find(seq);
+  if (!s || s->truncated || s->count < kN) return 0;
+  int cap[kGiMax];
+  for (int g = 0; g < kGiMax; ++g) cap[g] = g == 0 ? cfg.cap_first : cfg.cap_later;
+  std::vector<int> y(s->y.begin(), s->y.end());
+  SectorResult     result;
+  decode_sector(cfg, y.data(), kGiMax, cap, false, result);
+  if (!result.converged) return 0;
+  int s1 = 0;
+  int s3 = 0;
+  bch_syndromes(result.hd.data(), s1, s3);
+  return s1 == 0 && s3 == 0 ? result.gi : 0;
+}
+
 }  // namespace
 
 }  // namespace azr
 
 // ============================================================================
 // Entry points
+// ============================================================================
+
+// Testbench entries beyond the model header
+extern "C" int azr_m_full_budget(int seq);
 // ============================================================================
 
 using azr::kK;
@@ -335,6 +363,8 @@ int azr_m_sector_complete(int seq) {
 int azr_m_replay(int seq, const azr_vec_t *status_in, azr_vec_t *status_exp) {
   return model().replay(seq, status_in, status_exp);
 }
+
+int azr_m_full_budget(int seq) { return model().full_budget(seq); }
 
 void azr_m_data_beat(int b, azr_vec_t *beat) {
   auto &m = model();
