@@ -310,6 +310,10 @@ void azr_channel::add_dropout(long first, long span) {
   dropouts_.push_back({first, span, depth(rng_)});
 }
 
+void azr_channel::add_noise_span(long first, long span, double snr_db) {
+  noise_spans_.push_back({first, span, std::pow(10.0, -snr_db / 20.0)});
+}
+
 void azr_channel::render(std::vector<int8_t> &adc) {
   std::normal_distribution<double> normal(0.0, 1.0);
   double                           sigma = std::pow(10.0, -cfg_.snr_db / 20.0);
@@ -343,7 +347,12 @@ void azr_channel::render(std::vector<int8_t> &adc) {
     }
   }
 
+  // Noise level per sample
+  std::vector<double> level(count, sigma);
+  for (const noise_span &n : noise_spans_)
+    for (long k = std::max(0L, n.first); k < std::min(count, n.first + n.span); ++k) level[k] = n.sigma;
+
   adc.resize(count);
   for (long k = 0; k < count; ++k)
-    adc[k] = quantize(design_.gain * (signal[k] + sigma * normal(noise_rng_)));
+    adc[k] = quantize(design_.gain * (signal[k] + level[k] * normal(noise_rng_)));
 }

@@ -68,6 +68,8 @@ class azr_channel {
   // Impairments placed on the recorded stream, by sample index
   void add_asperity(long first);
   void add_dropout(long first, long span);
+  // Samples [first, first + span) at another SNR
+  void add_noise_span(long first, long span, double snr_db);
   size_t asperities() const { return asperities_.size(); }
   size_t dropouts() const { return dropouts_.size(); }
 
@@ -88,6 +90,11 @@ class azr_channel {
     long   span;
     double depth;
   };
+  struct noise_span {
+    long   first;
+    long   span;
+    double sigma;
+  };
 
   double pw50() const;
   double isolated(double t) const;
@@ -103,6 +110,7 @@ class azr_channel {
   std::vector<uint8_t>  bits_;
   std::vector<asperity> asperities_;
   std::vector<dropout>  dropouts_;
+  std::vector<noise_span> noise_spans_;
 };
 
 #endif

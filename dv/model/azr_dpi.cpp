@@ -52,6 +52,14 @@ const std::map<std::string, double> kDefaults = {
     {"regcheck", 0},         // register access checks
     {"watchdog", 200000},    // clocks without an output beat
     {"max_cycles", 0},       // 0 sets the limit from the stream length
+    {"budget", -1},          // BUDGET register value, -1 leaves the reset value
+    {"hard_sector", -1},     // first sector at hard_snr
+    {"hard_count", 1},
+    {"hard_snr", 10.0},
+    {"stall_at", -1},        // clock at which TREADY goes low
+    {"stall_clocks", 0},
+    {"latency_check", 0},    // first-iteration latency target fails the run
+    {"budget_check", 0},     // budget retirements the model decodes fail the run
 };
 
 std::map<std::string, double> settings = kDefaults;
@@ -81,6 +89,7 @@ struct stream_state {
   size_t                       next  = 0;
   int                          lanes = 8;
   std::mt19937_64              ready_rng;
+  long                         ready_calls = 0;
   std::vector<std::pair<int, uint32_t>> registers;
 };
 
@@ -104,6 +113,7 @@ void plan_registers() {
     r.push_back({0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
                                     byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3)});
   if (setting("ldpc") >= 0) r.push_back({0x060, static_cast<uint32_t>(setting("ldpc"))});
+  if (setting("budget") >= 0) r.push_back({0x064, static_cast<uint32_t>(setting("budget"))});
 }
 
 }  // namespace
@@ -177,6 +187,8 @@ int azr_tb_stream_build(int lanes) {
   const long                             sector_beats = kSectorSamples / lanes;
   const long                             trunc_sector = setting("trunc_sector");
   const long                             reset_sector = setting("reset_sector");
+  const long                             hard_first   = setting("hard_sector");
+  const long                             hard_last    = hard_first + setting("hard_count");
   const double                           valid_pct    = settings.at("valid_pct");
   std::vector<uint8_t>                   codeword;
 
@@ -202,6 +214,8 @@ int azr_tb_stream_build(int lanes) {
     if (uniform(shape) < cfg.dropout_fraction)
       ch.add_dropout(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)),
                      256 + static_cast<long>(uniform(shape) * 512));
+
+    if (s >= hard_first && s < hard_last) ch.add_noise_span(first, beats * lanes, settings.at("hard_snr"));
 
     ch.sector_codeword(codeword);
     for (long b = 0; b < beats; ++b) {
@@ -263,7 +277,10 @@ void azr_tb_written_beat(int sector, int b, uint32_t *beat) {
 // TREADY of the next clock
 int azr_tb_ready(void) {
   std::uniform_real_distribution<double> uniform(0.0, 100.0);
-  return uniform(stream.ready_rng) >= settings.at("bp") ? 1 : 0;
+  const long clock    = stream.ready_calls++;
+  const long stall_at = setting("stall_at");
+  const bool stalled  = stall_at >= 0 && clock >= stall_at && clock < stall_at + setting("stall_clocks");
+  return uniform(stream.ready_rng) >= settings.at("bp") && !stalled ? 1 : 0;
 }
 
 void azr_tb_report(void) {
@@ -275,6 +292,12 @@ void azr_tb_report(void) {
               d.phase, d.gain, d.sigma_adc, d.mse);
   std::printf("azr_tb: %zu thermal asperities, %zu drop-outs\n", stream.channel->asperities(),
               stream.channel->dropouts());
+  if (setting("hard_sector") >= 0)
+    std::printf("azr_tb: sectors %ld to %ld at %.1f dB\n", setting("hard_sector"),
+                setting("hard_sector") + setting("hard_count") - 1, settings.at("hard_snr"));
+  if (setting("stall_at") >= 0)
+    std::printf("azr_tb: TREADY low from clock %ld for %ld clocks\n", setting("stall_at"),
+                setting("stall_clocks"));
   std::printf("azr_tb: target %d %d %d, FIR", d.target[0], d.target[1], d.target[2]);
   for (int i = 0; i < 10; ++i) std::printf(" %d", d.fir[i]);
   std::printf("\n");

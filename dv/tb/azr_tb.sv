@@ -53,6 +53,8 @@ module azr_tb;
   };
 
   localparam int PRINT_LIMIT = 4;
+  localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
+  localparam logic [31:0] LDPC_RESET = 32'h0000_8886;
 
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
@@ -139,6 +141,12 @@ module azr_tb;
   int             watchdog;
   longint         max_cycles;
   bit             regcheck;
+  bit             latency_check;
+  bit             budget_check;
+  int             gi_limit;
+  int             cap_first;
+  int             cap_later;
+  bit             no_early_stop;
   logic   [ 11:0] program_addr       [$];
   logic   [ 31:0] program_data       [$];
 
@@ -175,6 +183,7 @@ module azr_tb;
   int             count_out          [4];
   int             count_truncated;
   int             count_overrun;
+  longint         last_sample_cycle  [int];
 
   // Totals over the run
   int             total_frames;
@@ -184,6 +193,18 @@ module azr_tb;
   int             total_reason       [8];
   longint         total_stalls;
   longint         total_beats;
+  longint         worst_latency;
+  int             worst_latency_seq;
+  int             late_sectors;
+  int             first_gi_sectors;
+  int             budget_retired;
+  int             budget_decodable;
+  int             buffer_retired;
+  longint         total_passes;
+  longint         total_iters;
+  int             decoded_frames;
+  longint         first_marker_cycle;
+  longint         last_status_cycle;
 
   // ==========================================================================
   // Reporting
@@ -234,6 +255,7 @@ module azr_tb;
     llr_pending.delete();
     status_of.delete();
     written_sector.delete();
+    last_sample_cycle.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
@@ -267,6 +289,104 @@ module azr_tb;
              frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", frame_errors));
   endfunction
 
+  // Register caps as a run sees them, a cap of 0 acting as 1
+  function automatic int cap_of(input int g);
+    int cap;
+    cap = g == 0 ? cap_first : cap_later;
+    return cap < 1 ? 1 : cap;
+  endfunction
+
+  // Global iterations a sector may get
+  function automatic int gi_allowed();
+    if (gi_limit < 1) return 1;
+    return gi_limit > GI_MAX ? GI_MAX : gi_limit;
+  endfunction
+
+  // Scheduler rules seen in one status beat, independent of the model
+  function automatic void schedule_checks(input int seq, input logic [127:0] status);
+    azr_outcome_e outcome;
+    azr_reason_e  reason;
+    int           gi;
+    int           iters;
+    bit           converged;
+    longint       latency;
+    int           full_gi;
+
+    outcome   = azr_outcome_e'(status[13:12]);
+    reason    = azr_reason_e'(status[16:14]);
+    gi        = int'(status[22:19]);
+    converged = reason == RSN_NONE || reason == RSN_WRONG_CW;
+
+    if (outcome == OUT_STATUS_ONLY) begin
+      if (reason != RSN_TRUNCATED && reason != RSN_OVERRUN)
+        mismatch(seq, "reason of a status-only frame", wide(int'(RSN_OVERRUN)), wide(int'(reason)));
+    end else begin
+      if (gi < 1 || gi > gi_allowed())
+        mismatch(seq, "GI outside 1 to GI_LIMIT", wide(gi_allowed()), wide(gi));
+      if (reason == RSN_LIMIT && gi != gi_allowed())
+        mismatch(seq, "GI of a sector retired at the limit", wide(gi_allowed()), wide(gi));
+      if ((reason == RSN_CREDIT || reason == RSN_GUARD) && gi >= gi_allowed())
+        mismatch(seq, "GI of a sector retired for budget", wide(gi_allowed() - 1), wide(gi));
+      if (reason == RSN_TRUNCATED || reason == RSN_OVERRUN)
+        mismatch(seq, "reason of a full frame", wide(int'(RSN_NONE)), wide(int'(reason)));
+    end
+
+    // Run caps, and the first run stopping early only when it converged
+    for (int g = 0; g < GI_MAX; g++) begin
+      iters = int'(status[23+4*g+:4]);
+      if (g >= gi && iters != 0)
+        mismatch(seq, $sformatf("ITERS of global iteration %0d not done", g), '0, wide(iters));
+      if (g < gi && iters > cap_of(g))
+        mismatch(seq, $sformatf("ITERS of global iteration %0d above its cap", g), wide(cap_of(g)),
+                 wide(iters));
+    end
+    if (outcome != OUT_STATUS_ONLY && reason != RSN_BUF_FULL && !(converged && gi == 1 && !no_early_stop)
+        && int'(status[26:23]) != cap_of(
+            0
+        ))
+      mismatch(seq, "ITERS of the first run", wide(cap_of(0)), wide(int'(status[26:23])));
+
+    // Throughput and latency
+    if (outcome != OUT_STATUS_ONLY) begin
+      decoded_frames++;
+      total_passes += longint'(gi);
+      for (int g = 0; g < gi && g < GI_MAX; g++) total_iters += longint'(status[23+4*g+:4]);
+    end
+    last_status_cycle = cycle;
+    if (outcome != OUT_STATUS_ONLY && converged && gi == 1) begin
+      first_gi_sectors++;
+      if (!last_sample_cycle.exists(seq))
+        fail($sformatf("no last sample recorded for sector %0d", seq));
+      else begin
+        latency = cycle - last_sample_cycle[seq];
+        if (latency > worst_latency) begin
+          worst_latency     = latency;
+          worst_latency_seq = seq;
+        end
+        if (latency > longint'(LATENCY_TARGET)) begin
+          late_sectors++;
+          if (latency_check)
+            mismatch(seq, "latency after the last sample", wide(LATENCY_TARGET), wide(int'(latency)
+                     ));
+        end
+      end
+    end
+
+    // Budget retirements that the full budget would have decoded
+    if (outcome != OUT_STATUS_ONLY && (reason == RSN_CREDIT || reason == RSN_GUARD)) begin
+      budget_retired++;
+      full_gi = azr_m_full_budget(seq);
+      if (full_gi > 0) begin
+        budget_decodable++;
+        $display(
+            "budget: sector %0d retired with RSN %0d after %0d global iterations decodes in %0d",
+            seq, reason, gi, full_gi);
+        if (budget_check) mismatch(seq, "retired for budget but decodable", '0, wide(full_gi));
+      end
+    end
+    if (reason == RSN_BUF_FULL) buffer_retired++;
+  endfunction
+
   // Status beat of a sector frame
   function automatic void status_beat();
     bit   [127:0] expected;
@@ -290,6 +410,8 @@ module azr_tb;
       field_got      = field_of(m_axis_tdata, FIELD_LO[f], FIELD_W[f]);
       if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
     end
+
+    schedule_checks(seq, m_axis_tdata);
 
     frame_status   = expected;
     status_of[seq] = m_axis_tdata;
@@ -427,8 +549,15 @@ module azr_tb;
         azr_m_push_beat(int'(adc_start), adc_data);
         if (adc_start && enabled) begin
           written_sector[markers] = driven_sector;
+          if (first_marker_cycle < 0) first_marker_cycle = cycle;
           markers++;
         end
+        if (markers > 0 && !last_sample_cycle.exists(
+                (markers - 1) % 4096
+            ) && azr_m_sector_complete(
+                markers - 1
+            ) == 1)
+          last_sample_cycle[(markers-1)%4096] = cycle;
       end
 
       // Register writes
@@ -598,6 +727,9 @@ module azr_tb;
     @(posedge clk);
     if (irq !== 1'b0) fail("irq high after IRQ_STATUS was cleared");
 
+    if (sector_frames != azr_m_sectors())
+      fail($sformatf("%0d sectors accepted, %0d sector frames", azr_m_sectors(), sector_frames));
+    if (llr_pending.size() != 0) fail($sformatf("%0d LLR frames missing", llr_pending.size()));
     if (markers != azr_m_sectors())
       fail($sformatf(
            "model accepted %0d markers, %0d were sent while enabled", azr_m_sectors(), markers));
@@ -622,6 +754,21 @@ module azr_tb;
     $display("summary: RSN %0d %0d %0d %0d %0d %0d %0d %0d", total_reason[0], total_reason[1],
              total_reason[2], total_reason[3], total_reason[4], total_reason[5], total_reason[6],
              total_reason[7]);
+    $display(
+        "summary: first-iteration latency worst %0d clocks (sector %0d) against %0d, %0d of %0d late",
+        worst_latency, worst_latency_seq, LATENCY_TARGET, late_sectors, first_gi_sectors);
+    $display(
+        "summary: budget retirements %0d, of which the model decodes %0d with the full budget; buffer-full retirements %0d",
+        budget_retired, budget_decodable, buffer_retired);
+    if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
+      $display(
+          "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
+          total_passes,
+          total_iters,
+          decoded_frames,
+          real'(total_passes) * real'(SECTOR_CLOCKS) / real'(last_status_cycle - first_marker_cycle),
+          real'(total_iters) * real'(SECTOR_CLOCKS) / real'(last_status_cycle - first_marker_cycle)
+      );
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
       $finish;
@@ -632,7 +779,7 @@ module azr_tb;
   // Main sequence
   // ==========================================================================
 
-  localparam int SETTINGS = 26;
+  localparam int SETTINGS = 34;
   localparam string SETTING_NAME[SETTINGS] = '{
       "small",
       "seed",
@@ -659,13 +806,22 @@ module azr_tb;
       "reset_clocks",
       "regcheck",
       "watchdog",
-      "max_cycles"
+      "max_cycles",
+      "budget",
+      "hard_sector",
+      "hard_count",
+      "hard_snr",
+      "stall_at",
+      "stall_clocks",
+      "latency_check",
+      "budget_check"
   };
 
   initial begin : main
-    string case_file;
-    string value;
-    int    planned;
+    string        case_file;
+    string        value;
+    int           planned;
+    logic  [31:0] ldpc_reg;
 
     rst_n         = 1'b0;
     psel          = 1'b0;
@@ -687,20 +843,30 @@ module azr_tb;
       if ($value$plusargs({SETTING_NAME[i], "=%s"}, value))
         void'(azr_tb_case_set(SETTING_NAME[i], value));
     end
-    seed         = int'(azr_tb_case_get("seed"));
-    llr_mode     = int'(azr_tb_case_get("llr_mode"));
-    reset_clocks = int'(azr_tb_case_get("reset_clocks"));
-    watchdog     = int'(azr_tb_case_get("watchdog"));
-    regcheck     = azr_tb_case_get("regcheck") != 0.0;
+    seed               = int'(azr_tb_case_get("seed"));
+    llr_mode           = int'(azr_tb_case_get("llr_mode"));
+    reset_clocks       = int'(azr_tb_case_get("reset_clocks"));
+    watchdog           = int'(azr_tb_case_get("watchdog"));
+    regcheck           = azr_tb_case_get("regcheck") != 0.0;
+    latency_check      = azr_tb_case_get("latency_check") != 0.0;
+    budget_check       = azr_tb_case_get("budget_check") != 0.0;
+    first_marker_cycle = -1;
+    worst_latency_seq  = -1;
     if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)
       $fatal(1, "FAIL case is for the %s build", SMALL_BUILD ? "large" : "small");
 
-    planned = azr_tb_stream_build(P);
+    planned  = azr_tb_stream_build(P);
+    ldpc_reg = LDPC_RESET[16:4];
     for (int i = 0; i < azr_tb_reg_count(); i++) begin
       program_addr.push_back(12'($unsigned(azr_tb_reg_addr(i))));
       program_data.push_back($unsigned(azr_tb_reg_data(i)));
+      if (program_addr[i] == REG_LDPC) ldpc_reg = program_data[i][16:4];
     end
-    max_cycles = longint'(azr_tb_case_get("max_cycles"));
+    cap_first     = int'(ldpc_reg[7:4]);
+    cap_later     = int'(ldpc_reg[11:8]);
+    gi_limit      = int'(ldpc_reg[15:12]);
+    no_early_stop = ldpc_reg[16];
+    max_cycles    = longint'(azr_tb_case_get("max_cycles"));
     if (max_cycles == 0)
       max_cycles = longint'(planned) + 4 * longint'(SECTOR_CLOCKS) + longint'(azr_tb_case_get(
           "sectors"
@@ -763,7 +929,33 @@ module azr_tb;
   ))
   else fail("TDATA, TLAST, TUSER or TDEST changed before TREADY");
 
+  // Status beats within the global iteration limit and the run caps
+  function automatic bit within_caps(input logic [127:0] status);
+    int gi;
+    gi = int'(status[22:19]);
+    if (gi > GI_MAX) return 1'b0;
+    for (int g = 0; g < GI_MAX; g++)
+    if (int'(status[23+4*g+:4]) > (g < gi ? cap_of(g) : 0)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  logic status_taken;
+  assign status_taken = m_axis_tvalid && m_axis_tready && m_axis_tuser && !m_axis_tdest;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      status_taken && m_axis_tdata[13:12] != OUT_STATUS_ONLY |->
+      m_axis_tdata[22:19] >= 4'd1 && int'(m_axis_tdata[22:19]) <= gi_allowed())
+  else fail("status beat with GI outside 1 to GI_LIMIT");
+
+  assert property (@(posedge clk) disable iff (!rst_n) status_taken |-> within_caps(m_axis_tdata))
+  else fail("status beat with ITERS above the run caps");
+
   // Stimulus reached
+  cover property (@(posedge clk) disable iff (!rst_n) status_taken && m_axis_tdata[22:19] > 4'd1);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      status_taken && m_axis_tdata[16:14] == RSN_BUF_FULL);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      status_taken && (m_axis_tdata[16:14] == RSN_CREDIT || m_axis_tdata[16:14] == RSN_GUARD));
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && m_axis_tready && m_axis_tlast ##1 m_axis_tvalid && m_axis_tuser);
