@@ -135,9 +135,11 @@ void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
   }
 }
 
-// A run stopped by a full buffer before its end pass reports no iterations
+// A sector retired at a marker reports 0 iterations for a run that was
+// stopped or never started, and keeps the values of its last end pass. An
+// overrun sector loses its result set at a marker in the same way.
 bool abort_rule(int rsn, int gi, const int *iters) {
-  return rsn == kRsnBufFull && gi > 0 && iters[gi - 1] == 0;
+  return (rsn == kRsnBufFull || rsn == kRsnOverrun) && gi > 0 && iters[gi - 1] == 0;
 }
 
 struct Sector {

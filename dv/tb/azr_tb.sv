@@ -172,6 +172,7 @@ module azr_tb;
   int             frame_seq;
   int             frame_errors;
   bit     [127:0] frame_status;
+  bit             frame_defined;
   int             next_seq;
   int             sector_frames;
   int             last_replayed;
@@ -340,7 +341,8 @@ module azr_tb;
         mismatch(seq, $sformatf("ITERS of global iteration %0d above its cap", g), wide(cap_of(g)),
                  wide(iters));
     end
-    if (outcome != OUT_STATUS_ONLY && reason != RSN_BUF_FULL && !(converged && gi == 1 && !no_early_stop)
+    if (outcome != OUT_STATUS_ONLY && !(reason == RSN_BUF_FULL && gi == 1) &&
+        !(converged && gi == 1 && !no_early_stop)
         && int'(status[26:23]) != cap_of(
             0
         ))
@@ -413,7 +415,10 @@ module azr_tb;
 
     schedule_checks(seq, m_axis_tdata);
 
-    frame_status   = expected;
+    frame_status  = expected;
+    frame_defined = !(expected[22:19] == 4'd1 && expected[26:23] == 4'd0);
+    if (!frame_defined)
+      $display("sector %0d has no completed end pass, data beats not compared", seq);
     status_of[seq] = m_axis_tdata;
     frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
     sector_frames++;
@@ -475,6 +480,8 @@ module azr_tb;
 
     if (frame_kind == FRAME_SECTOR) azr_m_data_beat(frame_beat, expected);
     else azr_m_llr_beat(frame_beat, expected);
+    // A sector retired before its first end pass has no defined data beats
+    if (frame_kind == FRAME_SECTOR && !frame_defined) expected = m_axis_tdata;
     if (m_axis_tdata !== expected)
       mismatch(frame_seq, $sformatf(
                "%s beat %0d", frame_kind == FRAME_SECTOR ? "data" : "LLR", frame_beat), expected,
@@ -821,7 +828,7 @@ module azr_tb;
     string        case_file;
     string        value;
     int           planned;
-    logic  [31:0] ldpc_reg;
+    logic  [16:4] ldpc_reg;
 
     rst_n         = 1'b0;
     psel          = 1'b0;
