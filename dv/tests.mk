@@ -83,8 +83,12 @@ test: test-outer test-bch-py
 # Top level
 # ============================================================================
 
-TOP_CASES_large := smoke random reset_mid truncation outer
-TOP_CASES_small := small_smoke small_random
+TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8
+TOP_CASES_small := small_smoke small_random small_hard_easy
+
+# Cases that fail on the current design, listed as known issues in the test
+# plan. They run and report, but do not fail the target.
+TOP_KNOWN       :=
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
 $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
@@ -95,18 +99,23 @@ $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
 
 test-top-vlt-%: $(BUILD)/top-%/vlt/azr_tb
 	for case in $(TOP_CASES_$*); do \
-	  $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1 \
-	    || { tail -n 40 $(BUILD)/top-$*/vlt/$$case.log; exit 1; }; \
-	  echo "verilator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log)"; \
+	  if $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1; then \
+	    echo "verilator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log)"; \
+	  elif [[ " $(TOP_KNOWN) " == *" $$case "* ]]; then \
+	    echo "verilator $$case: KNOWN ISSUE $$(grep -m1 -E 'MISMATCH|FAIL' $(BUILD)/top-$*/vlt/$$case.log)"; \
+	  else tail -n 40 $(BUILD)/top-$*/vlt/$$case.log; exit 1; fi; \
 	done
 
 test-top-sim-%:
 	mkdir -p $(BUILD)/top-$*/sim
 	for case in $(TOP_CASES_$*); do \
-	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
+	  if $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
 	    $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb +case=dv/tests/cases/$$case.txt \
-	    > $(BUILD)/top-$*/sim/$$case.log 2>&1 || { tail -n 40 $(BUILD)/top-$*/sim/$$case.log; exit 1; }; \
-	  echo "simulator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/sim/$$case.log)"; \
+	    > $(BUILD)/top-$*/sim/$$case.log 2>&1; then \
+	    echo "simulator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/sim/$$case.log)"; \
+	  elif [[ " $(TOP_KNOWN) " == *" $$case "* ]]; then \
+	    echo "simulator $$case: KNOWN ISSUE $$(grep -m1 -E 'MISMATCH|FAIL' $(BUILD)/top-$*/sim/$$case.log)"; \
+	  else tail -n 40 $(BUILD)/top-$*/sim/$$case.log; exit 1; fi; \
 	done
 
 # Large build on the macro simulation models of the RAM wrapper
@@ -129,3 +138,45 @@ MUTANT_UNITS ?= buffer detector intake ldpc outer output regs top
 mutants:
 	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
 	  --elab "$(SIM_ELAB)" --build $(BUILD)/mutants --jobs 4
+
+# ============================================================================
+# Long runs, outside the test target
+# ============================================================================
+
+LONG_CASES_large := long200
+LONG_CASES_small := small_long200
+THRU_CASES_large := throughput
+THRU_CASES_small := small_throughput
+SWEEP_ARGS       ?= 18.2 19.2 0.2 800
+
+# Sector failure rate of the model against SNR, eight global iterations
+$(BUILD)/sweep/azr_snr_sweep: dv/tests/azr_snr_sweep.cpp $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -pthread -o $@ dv/tests/azr_snr_sweep.cpp $(MODEL_SRC)
+
+snr-sweep: $(BUILD)/sweep/azr_snr_sweep
+	$< $(SWEEP_ARGS) | tee $(BUILD)/sweep/sweep.log
+
+# Figures of a run, then its verdict; every case runs before the target fails
+long-run-%: $(BUILD)/top-%/vlt/azr_tb
+	status=0; \
+	for case in $(CASES); do \
+	  $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1 || status=1; \
+	  echo "verilator $* $$case:"; \
+	  grep -E '^summary: (first|budget|[0-9]+ detector)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || true; \
+	  grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || echo "  FAIL no verdict"; \
+	done; exit $$status
+
+test-long: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb
+	status=0; \
+	$(MAKE) --no-print-directory long-run-large CASES="$(LONG_CASES_large)" || status=1; \
+	$(MAKE) --no-print-directory long-run-small CASES="$(LONG_CASES_small)" || status=1; \
+	exit $$status
+
+test-throughput: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb
+	status=0; \
+	$(MAKE) --no-print-directory long-run-large CASES="$(THRU_CASES_large)" || status=1; \
+	$(MAKE) --no-print-directory long-run-small CASES="$(THRU_CASES_small)" || status=1; \
+	exit $$status
+
+.PHONY: snr-sweep test-long test-throughput
