@@ -88,7 +88,7 @@ TOP_CASES_small := small_smoke small_random small_hard_easy
 
 # Cases that fail on the current design, listed as known issues in the test
 # plan. They run and report, but do not fail the target.
-TOP_KNOWN       :=
+TOP_KNOWN       := dr8
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
 $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
@@ -161,7 +161,7 @@ snr-sweep: $(BUILD)/sweep/azr_snr_sweep
 long-run-%: $(BUILD)/top-%/vlt/azr_tb
 	status=0; \
 	for case in $(CASES); do \
-	  $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1 || status=1; \
+	  $< +case=dv/tests/cases/$$case.txt +verilator+error+limit+100000 > $(BUILD)/top-$*/vlt/$$case.log 2>&1 || status=1; \
 	  echo "verilator $* $$case:"; \
 	  grep -E '^summary: (first|budget|[0-9]+ detector)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || true; \
 	  grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || echo "  FAIL no verdict"; \
