@@ -147,7 +147,7 @@ LONG_CASES_large := long200
 LONG_CASES_small := small_long200
 THRU_CASES_large := throughput
 THRU_CASES_small := small_throughput
-SWEEP_ARGS       ?= 18.2 19.2 0.2 800
+SWEEP_ARGS       ?= 18.6 19.0 0.1 800
 
 # Sector failure rate of the model against SNR, eight global iterations
 $(BUILD)/sweep/azr_snr_sweep: dv/tests/azr_snr_sweep.cpp $(MODEL_SRC) $(MODEL_HDR)
