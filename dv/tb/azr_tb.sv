@@ -761,9 +761,21 @@ module azr_tb;
     $display("summary: RSN %0d %0d %0d %0d %0d %0d %0d %0d", total_reason[0], total_reason[1],
              total_reason[2], total_reason[3], total_reason[4], total_reason[5], total_reason[6],
              total_reason[7]);
-    $display(
-        "summary: first-iteration latency worst %0d clocks (sector %0d) against %0d, %0d of %0d late",
-        worst_latency, worst_latency_seq, LATENCY_TARGET, late_sectors, first_gi_sectors);
+    if (first_gi_sectors == 0 && latency_check)
+      fail("latency check enabled but no sector converged in its first global iteration");
+    if (first_gi_sectors == 0)
+      $display(
+          "summary: first-iteration latency not measured, no sector converged in its first global iteration"
+      );
+    else
+      $display(
+          "summary: first-iteration latency worst %0d clocks (sector %0d) against %0d, %0d of %0d late",
+          worst_latency,
+          worst_latency_seq,
+          LATENCY_TARGET,
+          late_sectors,
+          first_gi_sectors
+      );
     $display(
         "summary: budget retirements %0d, of which the model decodes %0d with the full budget; buffer-full retirements %0d",
         budget_retired, budget_decodable, buffer_retired);
