@@ -374,8 +374,8 @@ module azr_tb;
       end
     end
 
-    // Budget retirements that the full budget would have decoded
-    if (outcome != OUT_STATUS_ONLY && (reason == RSN_CREDIT || reason == RSN_GUARD)) begin
+    // Failed budget retirements that the full budget would have decoded
+    if (outcome == OUT_FAILED && (reason == RSN_CREDIT || reason == RSN_GUARD)) begin
       budget_retired++;
       full_gi = azr_m_full_budget(seq);
       if (full_gi > 0) begin
