@@ -164,7 +164,9 @@ module azr_output
   always_comb begin
     llr_push_data.seq     = req_head.status.seq;
     llr_push_data.tag     = req_head.tag;
-    llr_push_data.no_ldpc = (req_head.status.global_iters == '0);
+    // A first run stopped by a buffer-full retirement left no end pass
+    llr_push_data.no_ldpc = (req_head.status.global_iters == '0)
+        || (req_head.status.ldpc_iters[0] == '0);
 
     desc_push_data        = '0;
     if (!req_empty) begin

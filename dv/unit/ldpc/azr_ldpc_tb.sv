@@ -83,6 +83,8 @@ module azr_ldpc_tb;
       .run_valid     (run_valid),
       .run_ready     (run_ready),
       .run           (run),
+      .abort_valid   (1'b0),
+      .abort_tag     ('0),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
       .syn_valid     (syn_valid),
