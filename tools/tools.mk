@@ -12,6 +12,9 @@ SYN_LINT     = gatesyn lint --rules chip --no-latches --clock clk --reset rst_n
 SYN_VERSION  = gatesyn --version
 SIM_VERSION  = poppy --version
 
+# Synthesis and timing reports: file list, folder, threads, Liberty files
+SYN_RUN      = gatesyn tools/syn.tcl
+
 # Presence of the tools above
 TOOLS_NEEDED = poppy gatesyn
 
