@@ -22,7 +22,7 @@ VLT_WAIVERS  := rtl/azr_lint.vlt
 # Top level
 # ============================================================================
 
-.PHONY: all lint test elab gen gen-check tools-check clean
+.PHONY: all lint test elab synth gen gen-check tools-check clean
 .SECONDARY:
 all: lint test elab
 
@@ -47,6 +47,40 @@ elab-%:
 	$(SYN_LINT) --top azr_top -f rtl/azr_$*.f > $(BUILD)/elab-$*/lint.log 2>&1 \
 	  || { cat $(BUILD)/elab-$*/lint.log; exit 1; }
 	tail -n 5 $(BUILD)/elab-$*/lint.log
+
+# ============================================================================
+# Synthesis at the slow corner
+# ============================================================================
+
+# Not part of CI. The builds run one after the other, because each needs
+# several GB of memory.
+ASAP7_LIB_DIR = $(FLOW_HOME)/platforms/asap7/lib/NLDM
+SYNTH_LIBS    = $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                  AO_RVT_SS_nldm_211120.lib.gz \
+                  INVBUF_RVT_SS_nldm_220122.lib.gz \
+                  OA_RVT_SS_nldm_211120.lib.gz \
+                  SEQ_RVT_SS_nldm_220123.lib \
+                  SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYNTH_MACROS  = $(addprefix $(ASAP7_LIB_DIR)/, \
+                  fakeram7_256x256.lib \
+                  fakeram_256x128.lib \
+                  fakeram_256x64.lib \
+                  fakeram7_256x32.lib \
+                  fakeram7_2048x39.lib)
+
+synth: $(addprefix synth-,$(BUILDS))
+
+synth-%:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(BUILD)/synth-$*
+	mkdir -p $(BUILD)/synth-$*
+	SYNTH_SDC=syn/azr.sdc $(SYN_RUN) rtl/azr_$*.f $(BUILD)/synth-$* $(JOBS) \
+	  $(SYNTH_LIBS) $(SYNTH_MACROS) > $(BUILD)/synth-$*/synth.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/synth-$*/synth.log; exit 1; }
+	cat $(BUILD)/synth-$*/units.rpt
+	awk '/^estimated_slack/ { found = 1; if ($$2 !~ /^[0-9.]+$$/) bad = 1 } \
+	  END { exit !(found && !bad) }' $(BUILD)/synth-$*/units.rpt \
+	  || { echo "synth-$*: clock missed or no slack reported"; exit 1; }
 
 # ============================================================================
 # Tests
