@@ -600,6 +600,26 @@ module azr_det_engine
   assign tag_a = tag_q[PORT_A][PIPE-1];
   assign tag_b = tag_q[PORT_B][PIPE-1];
 
+  // Recursion start selections
+  // Each selection steers all 224 metric multiplexers of its recursion and
+  // lies on the add-compare-select loop, so it is decoded from the tag one
+  // stage early and taken from a register.
+  init_e init_f_q;
+  init_e init_a_q;
+  init_e init_b_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_f_q <= INIT_HOLD;
+      init_a_q <= INIT_HOLD;
+      init_b_q <= INIT_HOLD;
+    end else begin
+      init_f_q <= tag_q[PORT_F][PIPE-2].first ? tag_q[PORT_F][PIPE-2].init : INIT_HOLD;
+      init_a_q <= tag_q[PORT_A][PIPE-2].first ? INIT_ZERO : INIT_HOLD;
+      init_b_q <= tag_q[PORT_B][PIPE-2].first ? tag_q[PORT_B][PIPE-2].init : INIT_HOLD;
+    end
+  end
+
   metric_vec_t alpha;
   metric_vec_t alpha_used;
   metric_vec_t acq_alpha;
@@ -617,7 +637,7 @@ module azr_det_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (tag_f.valid),
-      .init       (tag_f.first ? tag_f.init : INIT_HOLD),
+      .init       (init_f_q),
       .init_metric(acq_alpha),
       .gamma      (gamma[PORT_F]),
       .metric     (alpha),
@@ -630,7 +650,7 @@ module azr_det_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (tag_a.valid && tag_a.fwd),
-      .init       (tag_a.first ? INIT_ZERO : INIT_HOLD),
+      .init       (init_a_q),
       .init_metric('0),
       .gamma      (gamma[PORT_A]),
       .metric     (acq_alpha),
@@ -643,7 +663,7 @@ module azr_det_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (tag_a.valid && !tag_a.fwd),
-      .init       (tag_a.first ? INIT_ZERO : INIT_HOLD),
+      .init       (init_a_q),
       .init_metric('0),
       .gamma      (gamma[PORT_A]),
       .metric     (acq_beta),
@@ -656,7 +676,7 @@ module azr_det_engine
       .clk        (clk),
       .rst_n      (rst_n),
       .step       (tag_b.valid),
-      .init       (tag_b.first ? tag_b.init : INIT_HOLD),
+      .init       (init_b_q),
       .init_metric(acq_beta),
       .gamma      (gamma[PORT_B]),
       .metric     (beta),
@@ -778,6 +798,13 @@ module azr_det_engine
   a_accept_free :
   assert property (@(posedge clk) disable iff (!rst_n) accept |-> can_accept)
   else $error("azr_det_engine: job taken without a free context");
+
+  a_init_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (init_f_q == (tag_f.first ? tag_f.init : INIT_HOLD))
+    && (init_a_q == (tag_a.first ? INIT_ZERO : INIT_HOLD))
+    && (init_b_q == (tag_b.first ? tag_b.init : INIT_HOLD)))
+  else $error("azr_det_engine: start selection out of step with the tags");
 
   a_one_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
