@@ -1,0 +1,199 @@
+.. ============================================================================
+.. synthesis.rst : slow-corner synthesis results of both builds
+.. ============================================================================
+
+=============================
+Azumaya-RDC Synthesis Results
+=============================
+
+1. Design
+=========
+
+Both builds are synthesized at full size, with all 16 (large) or 8 (small)
+window engines and all 512 or 256 LDPC lanes, by ``make synth``. The target
+is the ASAP7 slow corner (SS, RVT cells) with one clock ``clk`` at 360 MHz.
+Arrays of more than 4,096 bits that sit behind ``azr_ram_sp`` are mapped to
+the PDK's fakeram macros, and all other storage is built from flip-flops.
+The eight units of ``azr_top`` are kept as modules, so that every figure
+below can be given by unit. Netlists and reports are written to
+``build/synth-large/`` and ``build/synth-small/`` and are never committed.
+
+``make synth`` is not part of CI. It fails when synthesis stops, when a
+report is missing, or when the estimated worst slack of a build is negative.
+
+1.1 Constraints
+---------------
+
+The constraints in ``syn/azr.sdc`` are listed in the following table.
+Times are in picoseconds, the unit of the ASAP7 libraries.
+
+============================== ===========================================
+Constraint                     Value
+============================== ===========================================
+Clock ``clk``                  2,778 ps (360 MHz)
+Clock uncertainty              50 ps
+Input delay, every data input  700 ps maximum, 50 ps minimum
+Output delay, every output     700 ps maximum, 50 ps minimum
+Input drive                    BUFx2 cell of the library
+Output load                    2 fF
+``rst_n``                      false path before placement
+============================== ===========================================
+
+The reset is the only timing exception. Its net has no buffers before
+placement, and a single unbuffered net to every register would set the
+worst slack of the whole design. Recovery and removal from ``rst_n`` are
+left to layout, once the reset tree is built.
+
+1.2 Memories
+------------
+
+The forward metrics of each window engine (``azr_det_alpha_mem``, 64 words
+of 224 bits) are read in the same clock in which the next window rewrites
+them, and the read is combinational. No one-port macro serves that, so the
+array is built from flip-flops, and synthesis admits flip-flop memories of
+up to 16,384 bits for it. The macros that each build uses are listed in
+Section 2. The wrapper can also place fakeram7_256x32 and fakeram7_2048x39,
+which neither build uses at present.
+
+2. Results
+==========
+
+The results of both builds, as measured by ``make synth``, are given in the
+following table. The estimated slack is that of the synthesis estimate of
+the layout, which counts wires, the clock tree and the buffers that layout
+adds on wide nets. The netlist slack is the timing of the written netlist
+with ideal clocks and wires by fan-out alone, before any buffer is added.
+
+=================================== ============== ==============
+Figure (``make synth``)             Large          Small
+=================================== ============== ==============
+Cells, macros included              3,470,466      1,947,348
+Registers (bits)                    666,386        387,719
+Area (um^2)                         1,419,330      1,008,409
+Macros                              396            320
+Estimated worst slack (ps)          +4.1           +15.4
+Netlist worst slack (ps)            -2225          -2229
+Netlist total negative slack (ns)   -2,477         -2,083
+Run time, wall clock                12 min         4 min
+Peak memory                         13.2 GB        7.5 GB
+=================================== ============== ==============
+
+Both builds meet the clock by the estimate (Section 3). A full-size run is
+therefore feasible on this machine, and no unit had to be synthesized alone.
+
+The macros of each build are counted by type in the following table.
+
+=================== ========== ========== ============================================
+Macro               Large      Small      Arrays
+=================== ========== ========== ============================================
+fakeram7_256x256    320        244        Sample, Le_det and Le_ldpc arrays of the
+                                          sector buffer, LDPC check, posterior and
+                                          message stores
+fakeram_256x128     36         36         Sample and Le_det arrays
+fakeram_256x64      40         40         Le_det and decision arrays
+=================== ========== ========== ============================================
+
+2.1 Units
+---------
+
+Cells, macros and the netlist worst slack of each unit are given in the
+following table (``make synth``). A path counts in the unit that holds its
+endpoint.
+
+================= ========== ======== ========== ========== ======== ==========
+Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
+================= ========== ======== ========== ========== ======== ==========
+Intake            14,877     0        -100       8,607      0        -2
+Sector buffer     59,412     168      -1324      59,704     168      -1266
+Detector          2,396,826  0        -971       1,175,825  0        -946
+LDPC decoder      816,061    228      -2225      520,506    152      -2229
+Scheduler         4,819      0        509        4,625      0        231
+Outer decoder     157,020    0        -603       156,830    0        -801
+Output            18,244     0        -408       18,097     0        -196
+Registers         3,026      0        -510       2,993      0        -524
+Whole design      3,470,466  396      -2225      1,947,348  320      -2229
+================= ========== ======== ========== ========== ======== ==========
+
+L is the large build and S the small one, and slacks are netlist slacks in
+picoseconds.
+
+3. Critical paths
+=================
+
+The ten worst endpoints of every unit, with one path each, are written to
+``build/synth-<build>/paths_<instance>.rpt``. The worst path of each unit
+is summarized in the following table for the large build
+(``make synth``).
+
+============== ================================= ===================================== ==========
+Unit           Start register                    End                                   Slack (ps)
+============== ================================= ===================================== ==========
+Intake         ``u_intake/in_data_q``            ``u_intake/u_fir.prod_q``             -100
+Sector buffer  ``u_ldpc/u_ctrl.wbq_head``        Le_det bank row register              -1324
+Detector       ``u_engine.init_f_q``             ``u_engine.u_fwd.metric``             -971
+LDPC decoder   ``u_ldpc/u_ctrl.r``               Check store macro address             -2225
+Scheduler      ``u_sched/sect_q``                ``u_sched/handoff_q``                 +509
+Outer decoder  ``u_select.conf_index_q``         ``u_select.k1_check_q``               -603
+Output         ``u_ldpc/u_endpass.tag_q``        ``u_output/lel_word_q``               -408
+Registers      ``u_regs/counter_q``              ``u_regs/counter_q``                  -510
+============== ================================= ===================================== ==========
+
+The latest paths by the estimate are listed in the following table
+(``make synth``). Synthesis spends any time that a path has to spare on
+area, so every path of a build that meets the clock ends up close to zero
+slack, and the table shows which kinds of path are the first to miss.
+
+============= ========================================= ========================= ==========
+Build         Path                                      Unit                      Slack (ps)
+============= ========================================= ========================= ==========
+Large         Cyclic shifter, upper shift stage         LDPC decoder              +4.1
+Large         Layer schedule into the change flag       LDPC decoder              +6.1
+Large         Add-compare-select loop                   Detector                  +26.3
+Large         ``paddr`` to ``prdata``                   Registers                 +149.8
+Small         Add-compare-select loop                   Detector                  +15.4
+Small         ``paddr`` to ``prdata``                   Registers                 +30.5
+============= ========================================= ========================= ==========
+
+The add-compare-select loop of each recursion is entered through the
+selection of the recursion start, which steers all 224 metric multiplexers.
+That selection is decoded from the run tag one stage early and held in a
+register (``init_f_q``, ``init_a_q``, ``init_b_q``), so the loop starts at a
+register that decodes nothing. In the large build the loop is no longer the
+latest path. The upper stage of the cyclic shifter is, because each of its
+four shift bits steers 2,560 multiplexers through one buffer tree.
+
+The netlist slacks are lower than the estimate because wide nets have no
+buffers yet. Most of the negative figures come from single cells that drive
+the address and enable pins of tens of macros (LDPC check memories, sector
+buffer), or the 224 multiplexers of one recursion. Their logic depth is
+short, and the buffer trees that layout inserts on them are part of the
+estimate.
+
+4. Known issues
+===============
+
+The open items of synthesis are listed in the following table.
+
+=============================================== ==================================================
+Issue                                           Reason or status
+=============================================== ==================================================
+Netlist slack negative in both builds           No buffers on wide nets before layout. The
+                                                estimate meets the clock. Layout has not been run,
+                                                so the final slack at both corners is not known.
+Layout (``make pnr``) not run                   Past 40,000 cells it must run unit by unit or at
+                                                reduced size. Neither has been set up yet.
+Reset timing not checked                        ``rst_n`` is a false path before placement
+                                                (Section 1.1).
+Forward-metric arrays built from flip-flops     14,336 bits per engine, 229,376 bits in the large
+                                                build (Section 1.2).
+Reads that can pass the end of an array         Synthesis warns of indexes that can exceed arrays
+                                                whose depth is no power of two (window buffer
+                                                ring, LDPC schedule and posterior tables,
+                                                scheduler sector table). The netlist may return
+                                                any value there. Whether every such index stays
+                                                in range has not been checked here.
+Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
+                                                drives 2,560 multiplexers and sets the latest
+                                                path of the large build (+4.1 ps estimated).
+                                                It lies in a unit outside this change.
+=============================================== ==================================================
