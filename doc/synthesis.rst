@@ -74,7 +74,7 @@ Macros                              396            320
 Estimated worst slack (ps)          +4.1           +15.4
 Netlist worst slack (ps)            -2225          -2229
 Netlist total negative slack (ns)   -2,477         -2,083
-Run time, wall clock                12 min         4 min
+Run time, wall clock, 8 threads     12 min         4 min
 Peak memory                         13.2 GB        7.5 GB
 =================================== ============== ==============
 
@@ -158,9 +158,9 @@ The add-compare-select loop of each recursion is entered through the
 selection of the recursion start, which steers all 224 metric multiplexers.
 That selection is decoded from the run tag one stage early and held in a
 register (``init_f_q``, ``init_a_q``, ``init_b_q``), so the loop starts at a
-register that decodes nothing. In the large build the loop is no longer the
-latest path. The upper stage of the cyclic shifter is, because each of its
-four shift bits steers 2,560 multiplexers through one buffer tree.
+register that decodes nothing. In the large build the latest path lies in
+the upper stage of the LDPC cyclic shifter, where each of the four shift
+bits steers 2,560 multiplexers through one buffer tree.
 
 The netlist slacks are lower than the estimate because wide nets have no
 buffers yet. Most of the negative figures come from single cells that drive
@@ -195,5 +195,5 @@ Reads that can pass the end of an array         Synthesis warns of indexes that 
 Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
                                                 drives 2,560 multiplexers and sets the latest
                                                 path of the large build (+4.1 ps estimated).
-                                                It lies in a unit outside this change.
+                                                Layout will show whether its buffer tree holds.
 =============================================== ==================================================
