@@ -76,8 +76,11 @@ self-test, the detector and LDPC unit testbenches, and the top-level cases of
 elab` reads the whole design through synthesis with latches, combinational
 loops, undriven and multiply driven nets refused. `make mutants` runs the
 mutant table of `dv/mutants`. `make gen` regenerates the constant tables.
-The tools behind each target and their versions are listed in
-`tools/README.rst`.
+`make synth`, outside CI, synthesizes both builds whole and at full size at
+the ASAP7 slow corner and 360 MHz, with the constraints of `syn/azr.sdc`,
+and writes its reports to `build/synth-large` and `build/synth-small`. The
+results are in `doc/synthesis.rst`. The tools behind each target and their
+versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -94,6 +97,8 @@ make target named with each.
 | LDPC clocks per iteration | 292 large, 582 small | `make test-ldpc` |
 | Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model | `make test-top` |
 | LDPC code | girth 8, rank 4,095 | `make gen` |
+| Synthesis, large build, slow corner, 360 MHz | 3,470,466 cells, 396 macros, +4.1 ps estimated worst slack | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 1,947,348 cells, 320 macros, +15.4 ps estimated worst slack | `make synth` |
 | Mutants | see `dv/mutants/README.rst` | `make mutants` |
 
 ## Known issues
@@ -105,8 +110,9 @@ make target named with each.
   failed with BCH 0 and its LLRs.
 * The erasure detector and equalizer adaptation are not built. Erasure
   flags are 0, and the taps are those programmed.
-* Synthesis at 360 MHz, layout and equivalence checks have not been run, so
-  no timing or area figure exists. The fixed-point performance target (within
+* Layout and equivalence checks have not been run. Synthesis meets 360 MHz
+  by its estimate of the layout only, and the netlist before buffering has
+  negative slack (`doc/synthesis.rst`). The fixed-point performance target (within
   0.3 dB of floating point at a sector failure rate of 1e-2) has not been
   measured. Coverage and formal targets do not exist yet.
 * The scheduler's mutant share (M24 to M26, M28) is not in the suite,
