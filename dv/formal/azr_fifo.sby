@@ -1,0 +1,18 @@
+[tasks]
+depth3
+depth4
+
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 azr_fifo.sv azr_fifo_formal.sv --top azr_fifo_formal
+depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 azr_fifo.sv azr_fifo_formal.sv --top azr_fifo_formal
+prep -top azr_fifo_formal
+
+[files]
+rtl/azr_fifo.sv
+dv/formal/azr_fifo_formal.sv
