@@ -129,3 +129,123 @@ MUTANT_UNITS ?= buffer detector intake ldpc outer output regs top
 mutants:
 	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
 	  --elab "$(SIM_ELAB)" --build $(BUILD)/mutants --jobs 4
+
+# ============================================================================
+# Coverage
+# ============================================================================
+
+# Line and branch points of the RTL and the testbench cover points, from the
+# same Verilator runs as test. The coverage builds are separate from the test
+# builds and lighter on optimization, because they are run once.
+COV_DIR        := $(BUILD)/coverage
+COV_TARGET     := 90
+COV_EXCLUSIONS := dv/coverage/azr_cov_exclusions.tsv
+COV_VLT_FLAGS  := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) \
+                  --coverage-line --coverage-user --output-split 3000 --output-split-cfuncs 3000 \
+                  -CFLAGS "-O1 -I$(CURDIR)/dv/model"
+
+COV_UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/azr_*_tb.f))))
+COV_SEEDS_det  := $(DET_SEEDS)
+COV_SEEDS_ldpc := $(LDPC_SEEDS)
+cov_unit_f      = $(wildcard dv/unit/$(1)/azr_*_tb.f)
+cov_unit_top    = $(basename $(notdir $(call cov_unit_f,$(1))))
+
+COV_BINS       := $(foreach b,$(BUILDS),$(COV_DIR)/top-$(b)/azr_tb \
+                    $(foreach u,$(COV_UNITS),$(COV_DIR)/$(u)-$(b)/unit_tb))
+
+# Top level
+$(COV_DIR)/top-%/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
+	mkdir -p $(dir $@)
+	verilator $(COV_VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
+	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
+	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+cov-top-%: $(COV_DIR)/top-%/azr_tb
+	mkdir -p $(COV_DIR)/data
+	for case in $(TOP_CASES_$*); do \
+	  $< +case=dv/tests/cases/$$case.txt +verilator+coverage+file+$(COV_DIR)/data/top-$*-$$case.dat \
+	    > $(COV_DIR)/top-$*/$$case.log 2>&1 || { tail -n 40 $(COV_DIR)/top-$*/$$case.log; exit 1; }; \
+	  echo "coverage $$case: $$(grep -E '^(PASS|FAIL)' $(COV_DIR)/top-$*/$$case.log)"; \
+	done
+
+# Units, one build per unit and build flavour
+define COV_UNIT_RULES
+$(COV_DIR)/$(1)-$(2)/unit_tb: $(MODEL_DPI) $(MODEL_HDR) $$(shell cat $(call cov_unit_f,$(1)))
+	mkdir -p $$(dir $$@)
+	verilator $(COV_VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$(2)),+define+AZR_SMALL) \
+	  -f $(call cov_unit_f,$(1)) --top-module $(call cov_unit_top,$(1)) --Mdir $$(dir $$@) -o unit_tb \
+	  $(abspath $(MODEL_DPI)) > $$(dir $$@)/build.log 2>&1 || { tail -n 40 $$(dir $$@)/build.log; exit 1; }
+
+cov-$(1)-$(2): $(COV_DIR)/$(1)-$(2)/unit_tb
+	test -n "$(COV_SEEDS_$(1))" || { echo "no seeds for unit $(1)"; exit 1; }
+	mkdir -p $(COV_DIR)/data
+	for seed in $(COV_SEEDS_$(1)); do \
+	  $$< +seed=$$$$seed +verilator+seed+$$$$seed \
+	    +verilator+coverage+file+$(COV_DIR)/data/$(1)-$(2)-seed$$$$seed.dat \
+	    > $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log 2>&1 || { tail -n 40 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log; exit 1; }; \
+	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(tail -n 4 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log | head -n 1)"; \
+	done
+endef
+$(foreach u,$(COV_UNITS),$(foreach b,$(BUILDS),$(eval $(call COV_UNIT_RULES,$(u),$(b)))))
+
+COV_RUNS := $(foreach b,$(BUILDS),cov-top-$(b) $(foreach u,$(COV_UNITS),cov-$(u)-$(b)))
+
+cov-builds: $(COV_BINS)
+
+coverage:
+	$(MAKE) --no-print-directory -j 4 cov-builds
+	rm -rf $(COV_DIR)/data
+	$(MAKE) --no-print-directory -j 4 $(COV_RUNS)
+	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
+	cat rtl/azr_large.f rtl/azr_small.f > $(COV_DIR)/sources.f
+	python3 scripts/azr_cov_report.py $(COV_DIR)/merged.dat --sources $(COV_DIR)/sources.f \
+	  --exclusions $(COV_EXCLUSIONS) --target $(COV_TARGET) --report $(COV_DIR)/report.txt
+
+.PHONY: coverage cov-builds $(COV_RUNS)
+
+# ============================================================================
+# Formal
+# ============================================================================
+
+# Every task of every job must end in PASS. The same properties run as
+# concurrent assertions on random stimulus in both simulators.
+FORMAL_DIR   := $(BUILD)/formal
+FORMAL_JOBS  := $(wildcard dv/formal/azr_*.sby)
+FORMAL_SEEDS := 1 2 3
+
+formal: formal-prove formal-sim
+
+formal-prove:
+	test -n "$(FORMAL_JOBS)" || { echo "no formal jobs"; exit 1; }
+	rm -rf $(FORMAL_DIR)/prove
+	mkdir -p $(FORMAL_DIR)/prove
+	for job in $(FORMAL_JOBS); do \
+	  name=$$(basename $$job .sby); \
+	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $$job); \
+	  test -n "$$tasks" || { echo "$$job: no tasks"; exit 1; }; \
+	  sby -f --prefix $(FORMAL_DIR)/prove/$$name $$job > $(FORMAL_DIR)/prove/$$name.log 2>&1 || true; \
+	  for task in $$tasks; do \
+	    status=$$(cat $(FORMAL_DIR)/prove/$${name}_$$task/status 2>/dev/null | head -n 1 || true); \
+	    echo "formal $$name $$task: $${status:-NO STATUS}"; \
+	    case "$$status" in PASS*) ;; *) grep -E 'summary|ERROR' $(FORMAL_DIR)/prove/$$name.log | tail -n 20; exit 1;; esac; \
+	  done; \
+	done
+
+$(FORMAL_DIR)/vlt/azr_formal_tb: $(shell cat dv/formal/azr_formal_tb.f)
+	mkdir -p $(dir $@)
+	verilator --binary --timing --assert -Wall $(VLT_WAIVERS) -f dv/formal/azr_formal_tb.f \
+	  --top-module azr_formal_tb --Mdir $(dir $@) -o azr_formal_tb \
+	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
+	mkdir -p $(FORMAL_DIR)/sim
+	for seed in $(FORMAL_SEEDS); do \
+	  $< +seed=$$seed > $(FORMAL_DIR)/vlt/seed$$seed.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/vlt/seed$$seed.log; exit 1; }; \
+	  echo "verilator formal wrappers: $$(grep -E '^PASS' $(FORMAL_DIR)/vlt/seed$$seed.log)"; \
+	  $(SIM_RUN) -f dv/formal/azr_formal_tb.f $(SIM_TOP) azr_formal_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(FORMAL_DIR)/sim/seed$$seed.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/seed$$seed.log; exit 1; }; \
+	  echo "simulator formal wrappers: $$(grep -E '^PASS' $(FORMAL_DIR)/sim/seed$$seed.log)"; \
+	done
+
+.PHONY: formal formal-prove formal-sim

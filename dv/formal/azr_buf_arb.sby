@@ -4,6 +4,7 @@ agents3
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

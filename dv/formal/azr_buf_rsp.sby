@@ -5,6 +5,7 @@ samples_narrow
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

@@ -4,6 +4,7 @@ depth4
 
 [options]
 mode prove
+timeout 300
 
 [engines]
 abc pdr

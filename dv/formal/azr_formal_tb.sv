@@ -1,0 +1,184 @@
+// ============================================================================
+// azr_formal_tb.sv : random stimulus for the formal wrappers
+// ============================================================================
+
+module azr_formal_tb;
+
+  localparam int CYCLES = 20000;
+
+  logic clk;
+  logic rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // ==========================================================================
+  // Stimulus
+  // ==========================================================================
+
+  logic        fifo_push[2];
+  logic        fifo_pop [2];
+  logic [ 1:0] fifo_data[2];
+  // Outputs are checked inside the wrappers
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic        fifo_empty[2];
+  logic        fifo_full [2];
+  logic [ 2:0] arb_valid;
+  logic [ 2:0][2:0] arb_data;
+  logic        rsp_fire;
+  logic [ 2:0] rsp_sel;
+  logic [ 1:0] rsp_sb;
+  logic [4:0][3:0][1:0] rsp_rdata;
+  logic        rsp_valid[3];
+  logic [ 7:0] rsp_data_wide;
+  logic [ 1:0] rsp_data_sets;
+  logic [ 1:0] rsp_data_smp;
+  /* verilator lint_on UNUSEDSIGNAL */
+  int unsigned seed;
+  int unsigned full_seen[2];
+  int unsigned rsp_seen;
+
+  task automatic draw();
+    for (int i = 0; i < 2; i++) begin
+      fifo_push[i] = ($urandom % 100) < 55;
+      fifo_pop[i]  = ($urandom % 100) < 45;
+      fifo_data[i] = 2'($urandom);
+    end
+    arb_valid = 3'($urandom);
+    arb_data  = 9'($urandom);
+    rsp_fire  = ($urandom % 100) < 60;
+    rsp_sel   = 3'($urandom);
+    rsp_sb    = 2'($urandom);
+    rsp_rdata = 40'({$urandom, $urandom});
+  endtask
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    full_seen = '{0, 0};
+    rsp_seen  = 0;
+    rst_n     = 1'b0;
+    draw();
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      @(posedge clk);
+      #1;
+      // Reset now and then, as in the proofs
+      rst_n = ($urandom % 1000) != 0;
+      draw();
+      for (int i = 0; i < 2; i++) begin
+        full_seen[i] += fifo_full[i];
+      end
+      rsp_seen += rsp_valid[0] && rsp_valid[1] && rsp_valid[2];
+    end
+    if (full_seen[0] == 0 || full_seen[1] == 0 || rsp_seen == 0) begin
+      $error("azr_formal_tb: stimulus never filled a FIFO or never returned a response");
+    end
+    $display("PASS seed %0d cycles %0d", seed, CYCLES);
+    $finish;
+  end
+
+  // ==========================================================================
+  // Wrappers
+  // ==========================================================================
+
+  azr_fifo_formal #(
+      .DEPTH (3),
+      .DATA_W(2)
+  ) u_fifo3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_req (fifo_push[0]),
+      .push_data(fifo_data[0]),
+      .pop_req  (fifo_pop[0]),
+      .empty    (fifo_empty[0]),
+      .full     (fifo_full[0])
+  );
+
+  azr_fifo_formal #(
+      .DEPTH (4),
+      .DATA_W(2)
+  ) u_fifo4 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .push_req (fifo_push[1]),
+      .push_data(fifo_data[1]),
+      .pop_req  (fifo_pop[1]),
+      .empty    (fifo_empty[1]),
+      .full     (fifo_full[1])
+  );
+
+  azr_buf_arb_formal #(
+      .AGENTS(2),
+      .DATA_W(3)
+  ) u_arb2 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(arb_valid[1:0]),
+      .req_data (arb_data[1:0])
+  );
+
+  azr_buf_arb_formal #(
+      .AGENTS(3),
+      .DATA_W(3)
+  ) u_arb3 (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(arb_valid),
+      .req_data (arb_data)
+  );
+
+  azr_buf_rsp_formal #(
+      .ARRAYS(5),
+      .SEL_W (3),
+      .WORD_W(2),
+      .WIDE  (1'b0)
+  ) u_rsp_sets (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fire_req  (rsp_fire),
+      .sel       (rsp_sel),
+      .sb        (rsp_sb),
+      .rdata_flat(rsp_rdata),
+      .rsp_valid (rsp_valid[0]),
+      .rsp_data  (rsp_data_sets)
+  );
+
+  azr_buf_rsp_formal #(
+      .ARRAYS(5),
+      .SEL_W (3),
+      .WORD_W(2),
+      .WIDE  (1'b1)
+  ) u_rsp_wide (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fire_req  (rsp_fire),
+      .sel       (rsp_sel),
+      .sb        (rsp_sb),
+      .rdata_flat(rsp_rdata),
+      .rsp_valid (rsp_valid[1]),
+      .rsp_data  (rsp_data_wide)
+  );
+
+  azr_buf_rsp_formal #(
+      .ARRAYS(4),
+      .SEL_W (2),
+      .WORD_W(2),
+      .WIDE  (1'b0)
+  ) u_rsp_smp (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fire_req  (rsp_fire),
+      .sel       (rsp_sel[1:0]),
+      .sb        (rsp_sb),
+      .rdata_flat(rsp_rdata[3:0]),
+      .rsp_valid (rsp_valid[2]),
+      .rsp_data  (rsp_data_smp)
+  );
+
+endmodule
