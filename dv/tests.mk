@@ -160,13 +160,16 @@ $(COV_DIR)/top-%/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
 	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
 	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
 
-cov-top-%: $(COV_DIR)/top-%/azr_tb
+define COV_TOP_RULES
+cov-top-$(1): $(COV_DIR)/top-$(1)/azr_tb
 	mkdir -p $(COV_DIR)/data
-	for case in $(TOP_CASES_$*); do \
-	  $< +case=dv/tests/cases/$$case.txt +verilator+coverage+file+$(COV_DIR)/data/top-$*-$$case.dat \
-	    > $(COV_DIR)/top-$*/$$case.log 2>&1 || { tail -n 40 $(COV_DIR)/top-$*/$$case.log; exit 1; }; \
-	  echo "coverage $$case: $$(grep -E '^(PASS|FAIL)' $(COV_DIR)/top-$*/$$case.log)"; \
+	for case in $(TOP_CASES_$(1)); do \
+	  $$< +case=dv/tests/cases/$$$$case.txt +verilator+coverage+file+$(COV_DIR)/data/top-$(1)-$$$$case.dat \
+	    > $(COV_DIR)/top-$(1)/$$$$case.log 2>&1 || { tail -n 40 $(COV_DIR)/top-$(1)/$$$$case.log; exit 1; }; \
+	  echo "coverage $$$$case: $$$$(grep -E '^(PASS|FAIL)' $(COV_DIR)/top-$(1)/$$$$case.log)"; \
 	done
+endef
+$(foreach b,$(BUILDS),$(eval $(call COV_TOP_RULES,$(b))))
 
 # Units, one build per unit and build flavour
 define COV_UNIT_RULES
@@ -183,7 +186,7 @@ cov-$(1)-$(2): $(COV_DIR)/$(1)-$(2)/unit_tb
 	  $$< +seed=$$$$seed +verilator+seed+$$$$seed \
 	    +verilator+coverage+file+$(COV_DIR)/data/$(1)-$(2)-seed$$$$seed.dat \
 	    > $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log 2>&1 || { tail -n 40 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log; exit 1; }; \
-	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(tail -n 4 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log | head -n 1)"; \
+	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(grep -E '^(PASS|FAIL)' $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log)"; \
 	done
 endef
 $(foreach u,$(COV_UNITS),$(foreach b,$(BUILDS),$(eval $(call COV_UNIT_RULES,$(u),$(b)))))

@@ -5,6 +5,7 @@
 
 import argparse
 import collections
+import fnmatch
 import re
 import sys
 
@@ -44,7 +45,7 @@ def read_points(path):
             if key not in fields:
                 raise CoverageError(f"{path}:{number}: point without '{key}'")
         key = (fields["f"], int(fields["l"]), fields.get("n", ""), fields["t"],
-               fields["o"], fields.get("S", ""), fields["page"])
+               fields["o"], fields.get("S", ""), fields["page"].split("/")[0])
         points[key] += int(match.group(2))
     return points
 
@@ -62,8 +63,54 @@ def span_lines(span):
 # ============================================================================
 
 
-def read_exclusions(path):
-    """Rows of file, line range, anchor text and reason, tab separated."""
+def guarded_lines(lines, guard):
+    """Lines from `ifndef GUARD to its `endif, nested conditionals followed."""
+    result = set()
+    depth = 0
+    for number, text in enumerate(lines, start=1):
+        word = text.strip()
+        if depth == 0:
+            if word.startswith("`ifndef " + guard) and word.split()[1] == guard:
+                depth = 1
+                result.add(number)
+            continue
+        result.add(number)
+        if word.startswith(("`ifdef", "`ifndef")):
+            depth += 1
+        elif word.startswith("`endif"):
+            depth -= 1
+    if depth:
+        raise CoverageError(f"`ifndef {guard} without `endif")
+    return result
+
+
+def function_lines(name, lines, sources):
+    """Lines of a function that only initializes localparams."""
+    first = None
+    for number, text in enumerate(lines, start=1):
+        if re.search(r"\bfunction\b.*\b" + name + r"\s*\(", text):
+            first = number
+            break
+    if first is None:
+        raise CoverageError(f"function {name} not found")
+    last = next((number for number in range(first, len(lines) + 1)
+                 if re.search(r"\bendfunction\b", lines[number - 1])), None)
+    if last is None:
+        raise CoverageError(f"function {name} without endfunction")
+    for source, text in sources.items():
+        for number, line in enumerate(text, start=1):
+            if not re.search(r"\b" + name + r"\s*\(", line):
+                continue
+            if text is lines and first <= number <= last:
+                continue
+            if not re.match(r"\s*localparam\b", line):
+                raise CoverageError(f"function {name} is called outside a localparam at {source}:{number}")
+    return set(range(first, last + 1))
+
+
+def read_exclusions(path, sources):
+    """Rows of file pattern, excluded region and reason, tab separated."""
+    excluded = collections.defaultdict(set)
     rows = []
     with open(path, encoding="utf-8") as handle:
         for number, text in enumerate(handle, start=1):
@@ -71,20 +118,26 @@ def read_exclusions(path):
             if not text.strip() or text.startswith("#"):
                 continue
             cells = [cell.strip() for cell in text.split("\t") if cell.strip()]
-            if len(cells) != 4:
-                raise CoverageError(f"{path}:{number}: expected 4 tab-separated fields")
-            name, span, anchor, reason = cells
-            match = re.fullmatch(r"(\d+)-(\d+)", span)
-            if not match or len(reason) < 20:
-                raise CoverageError(f"{path}:{number}: bad line range or no reason")
-            first, last = int(match.group(1)), int(match.group(2))
-            with open(name, encoding="utf-8") as source:
-                source_lines = source.read().split("\n")
-            if last > len(source_lines) or anchor not in source_lines[first - 1]:
-                raise CoverageError(f"{path}:{number}: '{anchor}' not on {name}:{first}, "
-                                    "exclusion out of date")
-            rows.append((name, first, last, reason))
-    return rows
+            if len(cells) != 3 or len(cells[2]) < 20:
+                raise CoverageError(f"{path}:{number}: expected file, region and reason")
+            pattern, region, reason = cells
+            names = [name for name in sources if fnmatch.fnmatch(name, pattern)]
+            if not names:
+                raise CoverageError(f"{path}:{number}: no source matches {pattern}")
+            kind, _, argument = region.partition(" ")
+            for name in names:
+                try:
+                    if kind == "ifndef":
+                        found = guarded_lines(sources[name], argument)
+                    elif kind == "function":
+                        found = function_lines(argument, sources[name], sources)
+                    else:
+                        raise CoverageError(f"unknown region '{region}'")
+                except CoverageError as error:
+                    raise CoverageError(f"{path}:{number}: {name}: {error}") from None
+                excluded[name] |= found
+            rows.append((pattern, region, reason))
+    return excluded, rows
 
 
 # ============================================================================
@@ -92,10 +145,7 @@ def read_exclusions(path):
 # ============================================================================
 
 
-def figures(points, prefix, exclusions):
-    excluded = collections.defaultdict(set)
-    for name, first, last, _ in exclusions:
-        excluded[name].update(range(first, last + 1))
+def figures(points, prefix, excluded):
 
     files = collections.defaultdict(lambda: {
         "lines": {},
@@ -225,17 +275,25 @@ def main():
 
     try:
         points = read_points(args.data)
-        exclusions = read_exclusions(args.exclusions)
-        files = figures(points, args.prefix, exclusions)
+        with open(args.sources, encoding="utf-8") as handle:
+            names = sorted({word for word in handle.read().split() if word.startswith(args.prefix)})
+        sources = {}
+        for name in names:
+            with open(name, encoding="utf-8") as handle:
+                sources[name] = handle.read().split("\n")
+        excluded, rows = read_exclusions(args.exclusions, sources)
+        files = figures(points, args.prefix, excluded)
         kinds = {key[3] for key in points if key[0].startswith(args.prefix)}
         for kind in ("line", "branch"):
             if kind not in kinds:
                 raise CoverageError(f"no {kind} points under {args.prefix}")
         if not any(key[3] == "user" for key in points):
             raise CoverageError("no cover points (user coverage missing)")
-        with open(args.sources, encoding="utf-8") as handle:
-            sources = [word for word in handle.read().split() if word.startswith(args.prefix)]
         out, verdict, _ = report(files, points, args.target, args.least)
+        out.append("exclusions:")
+        for pattern, region, reason in rows:
+            out.append(f"  {pattern} {region}: {reason}")
+        out.append("")
         silent = sorted(set(sources) - set(files))
         if silent:
             out.append("sources without coverage points: " + " ".join(silent))
