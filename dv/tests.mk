@@ -212,10 +212,12 @@ coverage:
 # ============================================================================
 
 # Every task of every job must end in PASS. The same properties run as
-# concurrent assertions on random stimulus in both simulators.
+# concurrent assertions, those of the small units on random stimulus in both
+# simulators and those of the scheduler bound into the top-level testbench.
 FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  := $(wildcard dv/formal/azr_*.sby)
 FORMAL_SEEDS := 1 2 3
+FORMAL_CASES := truncation random
 
 formal: formal-prove formal-sim
 
@@ -249,6 +251,12 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 	  $(SIM_RUN) -f dv/formal/azr_formal_tb.f $(SIM_TOP) azr_formal_tb $(SIM_SEED) $$seed +seed=$$seed \
 	    > $(FORMAL_DIR)/sim/seed$$seed.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/seed$$seed.log; exit 1; }; \
 	  echo "simulator formal wrappers: $$(grep -E '^PASS' $(FORMAL_DIR)/sim/seed$$seed.log)"; \
+	done
+	for case in $(FORMAL_CASES); do \
+	  $(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f dv/formal/azr_sched_own.sv $(MODEL_DPI) -I dv/model \
+	    $(SIM_TOP) azr_tb +case=dv/tests/cases/$$case.txt \
+	    > $(FORMAL_DIR)/sim/top-$$case.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$$case.log; exit 1; }; \
+	  echo "simulator $$case with the ownership checker: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$$case.log)"; \
 	done
 
 .PHONY: formal formal-prove formal-sim

@@ -1,0 +1,136 @@
+.. ============================================================================
+.. coverage.rst : line and branch coverage of the RTL
+.. ============================================================================
+
+=======================
+Azumaya-RDC RTL Coverage
+=======================
+
+1. Measurement
+==============
+
+``make coverage`` builds the top-level testbench in both builds and every unit
+testbench under ``dv/unit`` in both builds with Verilator 5.052
+(``--coverage-line --coverage-user``), runs the same cases and seeds as
+``make test``, merges the data with ``verilator_coverage`` and reports the
+files under ``rtl/``. The testbench, the model and the RAM models are not
+counted.
+
+A line counts as covered when a statement block that holds it has run at
+least once. A branch is an if or else arm, a case item or an arm of the
+conditional operator. Both are counted per source position, with all
+instances and both builds taken together, so a generate branch that exists in
+one build only is still counted. Continuous assignments carry no points in
+Verilator, and files made of them alone (``azr_buf_array``, ``azr_top`` and
+the packages without functions) do not appear.
+
+The requirement is 90 % of the lines and 90 % of the branches, together with
+every cover point of the test plan. The target fails when either figure is
+short, when a cover point was never hit, and when a coverage file, a section
+of it or a line of it cannot be read.
+
+2. Exclusions
+=============
+
+``dv/coverage/azr_cov_exclusions.tsv`` holds every exclusion, with its reason.
+The report script checks each one against the sources and fails when it no
+longer applies.
+
+=============================== =================================================
+Region                          Reason
+=============================== =================================================
+```ifndef SYNTHESIS`` sections   Assertions and their helper logic are checks and
+                                are not part of the design.
+Constant functions              ``seg_ready_table`` (scheduler),
+                                ``build_bank_map``, ``build_addr_map`` and
+                                ``map_depth`` (LDPC posterior memory),
+                                ``build_first_read``, ``build_sign_base`` and
+                                ``build_last_beat`` (LDPC control) only compute
+                                localparams. They run during elaboration and
+                                generate no logic. The script accepts the
+                                exclusion only while every call sets a
+                                localparam.
+=============================== =================================================
+
+The exclusions remove 168 lines and 34 branches.
+
+3. Results
+==========
+
+Measured by ``make coverage`` on the sources of this release.
+
+========================== ============= ======= ============= =======
+File                       Lines         %       Branches      %
+========================== ============= ======= ============= =======
+azr_buf_arb.sv             11 / 11       100.0   2 / 2         100.0
+azr_buf_rsp.sv             25 / 25       100.0   8 / 8         100.0
+azr_det_acs.sv             36 / 36       100.0   6 / 6         100.0
+azr_det_alpha_mem.sv       3 / 3         100.0   2 / 2         100.0
+azr_det_app.sv             31 / 31       100.0   4 / 4         100.0
+azr_det_arb.sv             28 / 30       93.3    11 / 12       91.7
+azr_det_bmu.sv             49 / 49       100.0   10 / 10       100.0
+azr_det_engine.sv          269 / 269     100.0   69 / 70       98.6
+azr_det_ideal.sv           28 / 28       100.0   4 / 4         100.0
+azr_det_winbuf.sv          26 / 26       100.0   10 / 10       100.0
+azr_detector.sv            49 / 49       100.0   12 / 12       100.0
+azr_fifo.sv                17 / 17       100.0   14 / 14       100.0
+azr_fir.sv                 41 / 45       91.1    16 / 16       100.0
+azr_gf_pkg.sv              6 / 31        19.4    2 / 6         33.3
+azr_intake.sv              52 / 52       100.0   22 / 22       100.0
+azr_ldpc.sv                71 / 75       94.7    14 / 14       100.0
+azr_ldpc_bch.sv            40 / 40       100.0   8 / 8         100.0
+azr_ldpc_cmem.sv           30 / 30       100.0   12 / 12       100.0
+azr_ldpc_cnu.sv            70 / 70       100.0   28 / 30       93.3
+azr_ldpc_ctrl.sv           289 / 291     99.3    66 / 68       97.1
+azr_ldpc_endpass.sv        77 / 77       100.0   24 / 24       100.0
+azr_ldpc_pmem.sv           86 / 88       97.7    25 / 26       96.2
+azr_ldpc_qstore.sv         11 / 11       100.0   6 / 6         100.0
+azr_ldpc_shift.sv          19 / 19       100.0   4 / 4         100.0
+azr_outer.sv               29 / 33       87.9    4 / 4         100.0
+azr_output.sv              123 / 123     100.0   25 / 26       96.2
+azr_ram_sp.sv              5 / 5         100.0   4 / 4         100.0
+azr_regs.sv                142 / 171     83.0    20 / 22       90.9
+azr_sched.sv               237 / 263     90.1    74 / 86       86.0
+azr_sector_buffer.sv       83 / 83       100.0   18 / 18       100.0
+**Total**                  1983 / 2081   95.3    524 / 550     95.3
+========================== ============= ======= ============= =======
+
+Both totals meet the 90 % requirement. The cover points of the test plan are
+given in the following table.
+
+================================================== ======= =====================
+Cover point                                        Hits    Result
+================================================== ======= =====================
+TVALID held by TREADY low (stall)                  16,377  hit
+Status beat right after a TLAST                    12      hit
+Reset asserted while TVALID is high                0       **missed**
+LLR header taken                                   10      hit
+================================================== ======= =====================
+
+The reset cover point is missed, so ``make coverage`` fails. The only case
+with a reset (``reset_mid``) asserts it at beat 1,500 of sector 2, and in that
+run Verilator counted no reset that followed a clock with TVALID high.
+
+4. Least covered files
+======================
+
+The files below 95 % in either figure, and the code they miss, are listed in
+the following table.
+
+==================== ==================================================================
+File                 Code not reached
+==================== ==================================================================
+azr_gf_pkg.sv        ``gf_mul``, ``log255_index`` and ``log257_index`` are called by no
+                     unit of this release. Only ``gf_mul_const`` (BCH syndromes) runs.
+azr_regs.sv          No test writes or reads ``LDPC``, ``BUDGET``, ``ERASURE`` or
+                     ``ADAPT``, and no test clears ``ERROR.LOST``.
+azr_sched.sv         The overrun and buffer-full paths (no free result set, no free
+                     sample array, a victim with a run in progress) and the status
+                     queue at the head of the hand-off. No test holds five sectors.
+azr_outer.sv         A converged sector with a nonzero BCH syndrome (wrong codeword).
+azr_fir.sv           Equalizer saturation at -127 and 127.
+azr_det_arb.sv       The flush of a pending result.
+azr_ldpc.sv          Saturation of the posterior at its limit.
+azr_ldpc_cnu.sv      A message between the two smallest magnitudes, and the clamp of a
+                     normalized magnitude to the message limit.
+==================== ==================================================================

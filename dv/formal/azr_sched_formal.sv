@@ -1,0 +1,111 @@
+// ============================================================================
+// azr_sched_formal.sv : scheduler in a free environment
+// ============================================================================
+
+// Scheduler with a free environment, markers framed as the intake frames them
+module azr_sched_formal
+  import azr_pkg::*;
+(
+    input logic                                clk,
+    input logic                                rst_n,
+    input logic     [$bits(azr_cfg_t)-1:0]     cfg_bits,
+    input logic                                start_req,
+    input logic                                done_req,
+    input logic     [WORD_IDX_W-1:0]           words,
+    input logic     [11:0]                     erased,
+    input logic                                job_ready,
+    input logic                                job_done_valid,
+    input logic     [$bits(azr_job_done_t)-1:0] job_done_bits,
+    input logic                                run_ready,
+    input logic                                run_done_valid,
+    input logic     [$bits(azr_run_done_t)-1:0] run_done_bits,
+    input logic                                handoff_ready,
+    input logic                                set_free_valid,
+    input logic     [SET_SEL_W-1:0]            set_free_tag,
+    input logic                                output_busy
+);
+
+  // A sector ends with done or with the next marker, which then truncates it.
+  logic            rx_q;
+  azr_intake_evt_t evt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rx_q <= 1'b0;
+    end else if (evt.start) begin
+      rx_q <= 1'b1;
+    end else if (evt.done) begin
+      rx_q <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    evt        = '0;
+    evt.start  = start_req;
+    evt.trunc  = start_req && rx_q;
+    evt.done   = done_req && rx_q && !start_req;
+    evt.words  = words;
+    evt.erased = erased;
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [SMP_SEL_W-1:0] smp_sel;
+  logic                 job_valid;
+  azr_job_t             job;
+  logic                 cancel_valid;
+  logic [SET_SEL_W-1:0] cancel_tag;
+  logic                 run_valid;
+  azr_run_t             run;
+  logic                 handoff_valid;
+  azr_handoff_t         handoff;
+  logic                 idle;
+  logic                 receiving;
+  logic [3:0]           held;
+  azr_events_t          events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  azr_sched u_sched (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (azr_cfg_t'(cfg_bits)),
+      .evt           (evt),
+      .smp_sel       (smp_sel),
+      .job_valid     (job_valid),
+      .job_ready     (job_ready),
+      .job           (job),
+      .job_done_valid(job_done_valid),
+      .job_done      (azr_job_done_t'(job_done_bits)),
+      .cancel_valid  (cancel_valid),
+      .cancel_tag    (cancel_tag),
+      .run_valid     (run_valid),
+      .run_ready     (run_ready),
+      .run           (run),
+      .run_done_valid(run_done_valid),
+      .run_done      (azr_run_done_t'(run_done_bits)),
+      .handoff_valid (handoff_valid),
+      .handoff_ready (handoff_ready),
+      .handoff       (handoff),
+      .set_free_valid(set_free_valid),
+      .set_free_tag  (set_free_tag),
+      .idle          (idle),
+      .receiving     (receiving),
+      .held          (held),
+      .events        (events),
+      .output_busy   (output_busy)
+  );
+
+`ifdef FORMAL
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
+  end
+`endif
+
+endmodule
