@@ -2,7 +2,8 @@
 // azr_sched_formal.sv : scheduler in a free environment
 // ============================================================================
 
-// Scheduler with a free environment, markers framed as the intake frames them
+// Scheduler with a free environment, the intake events framed as the intake
+// frames them
 module azr_sched_formal
   import azr_pkg::*;
 (
@@ -39,13 +40,20 @@ module azr_sched_formal
     end
   end
 
+  // The last word is stored in the clock of done, so the count reaches the
+  // sector length only there.
+  localparam logic [WORD_IDX_W-1:0] WORDS_LAST = WORD_IDX_W'(SECTOR_WORDS - 1);
+
   always_comb begin
     evt        = '0;
     evt.start  = start_req;
     evt.trunc  = start_req && rx_q;
     evt.done   = done_req && rx_q && !start_req;
-    evt.words  = words;
+    evt.words  = (words > WORDS_LAST) ? WORDS_LAST : words;
     evt.erased = erased;
+    if (evt.done) begin
+      evt.words = WORD_IDX_W'(SECTOR_WORDS);
+    end
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
