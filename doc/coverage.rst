@@ -131,6 +131,6 @@ azr_outer.sv         A converged sector with a nonzero BCH syndrome (wrong codew
 azr_fir.sv           Equalizer saturation at -127 and 127.
 azr_det_arb.sv       The flush of a pending result.
 azr_ldpc.sv          Saturation of the posterior at its limit.
-azr_ldpc_cnu.sv      A message between the two smallest magnitudes, and the clamp of a
-                     normalized magnitude to the message limit.
+azr_ldpc_cnu.sv      The implicit else arm of the second-minimum update, and the clamp
+                     of a normalized magnitude to the message limit.
 ==================== ==================================================================
