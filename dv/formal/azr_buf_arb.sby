@@ -1,3 +1,7 @@
+# ============================================================================
+# azr_buf_arb.sby : array arbiter grant proofs
+# ============================================================================
+
 [tasks]
 agents2
 agents3

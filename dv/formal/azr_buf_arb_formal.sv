@@ -6,19 +6,19 @@ module azr_buf_arb_formal #(
     parameter int AGENTS = 3,
     parameter int DATA_W = 3
 ) (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic [AGENTS-1:0]              req_valid,
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic [AGENTS-1:0]             req_valid,
     input logic [AGENTS-1:0][DATA_W-1:0] req_data
 );
 
   typedef logic [DATA_W-1:0] data_t;
 
-  data_t             req       [AGENTS];
-  logic [AGENTS-1:0] req_ready;
-  logic [AGENTS-1:0] grant;
-  logic              acc_valid;
-  data_t             acc;
+  data_t              req       [AGENTS];
+  logic  [AGENTS-1:0] req_ready;
+  logic  [AGENTS-1:0] grant;
+  logic               acc_valid;
+  data_t              acc;
 
   always_comb begin
     for (int i = 0; i < AGENTS; i++) begin
@@ -42,9 +42,9 @@ module azr_buf_arb_formal #(
   // Reference
   // ==========================================================================
 
-  logic [AGENTS-1:0] ref_ready;
-  logic [AGENTS-1:0] ref_grant;
-  data_t             ref_acc;
+  logic  [AGENTS-1:0] ref_ready;
+  logic  [AGENTS-1:0] ref_grant;
+  data_t              ref_acc;
 
   always_comb begin
     ref_ready = '0;

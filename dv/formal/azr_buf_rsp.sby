@@ -1,3 +1,7 @@
+# ============================================================================
+# azr_buf_rsp.sby : read response latency and data proofs
+# ============================================================================
+
 [tasks]
 sets_narrow
 sets_wide

@@ -14,11 +14,11 @@ module azr_buf_rsp_formal
     input  logic                                        clk,
     input  logic                                        rst_n,
     input  logic                                        fire_req,
-    input  logic [   SEL_W-1:0]                         sel,
-    input  logic [    SB_W-1:0]                         sb,
-    input  logic [  ARRAYS-1:0][SUBBANKS-1:0][WORD_W-1:0] rdata_flat,
+    input  logic [ SEL_W-1:0]                           sel,
+    input  logic [  SB_W-1:0]                           sb,
+    input  logic [ARRAYS-1:0][SUBBANKS-1:0][WORD_W-1:0] rdata_flat,
     output logic                                        rsp_valid,
-    output logic [   RSP_W-1:0]                         rsp_data
+    output logic [ RSP_W-1:0]                           rsp_data
 );
 
   // Requests name an existing array, as the sector buffer checks.

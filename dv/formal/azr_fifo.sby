@@ -1,3 +1,7 @@
+# ============================================================================
+# azr_fifo.sby : FIFO order and occupancy proofs
+# ============================================================================
+
 [tasks]
 depth3
 depth4

@@ -45,9 +45,9 @@ module azr_fifo_formal #(
   // Reference
   // ==========================================================================
 
-  data_t                ref_data [DEPTH];
-  logic  [COUNT_W-1:0]  ref_count;
-  logic  [COUNT_W-1:0]  ref_keep;
+  data_t               ref_data  [DEPTH];
+  logic  [COUNT_W-1:0] ref_count;
+  logic  [COUNT_W-1:0] ref_keep;
 
   assign ref_keep = pop ? ref_count - 1'b1 : ref_count;
 

@@ -18,27 +18,27 @@ module azr_formal_tb;
   // Stimulus
   // ==========================================================================
 
-  logic        fifo_push[2];
-  logic        fifo_pop [2];
-  logic [ 1:0] fifo_data[2];
+  logic                        fifo_push     [2];
+  logic                        fifo_pop      [2];
+  logic        [1:0]           fifo_data     [2];
   // Outputs are checked inside the wrappers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic        fifo_empty[2];
-  logic        fifo_full [2];
-  logic [ 2:0] arb_valid;
-  logic [ 2:0][2:0] arb_data;
-  logic        rsp_fire;
-  logic [ 2:0] rsp_sel;
-  logic [ 1:0] rsp_sb;
-  logic [4:0][3:0][1:0] rsp_rdata;
-  logic        rsp_valid[3];
-  logic [ 7:0] rsp_data_wide;
-  logic [ 1:0] rsp_data_sets;
-  logic [ 1:0] rsp_data_smp;
+  logic                        fifo_empty    [2];
+  logic                        fifo_full     [2];
+  logic        [2:0]           arb_valid;
+  logic        [2:0][2:0]      arb_data;
+  logic                        rsp_fire;
+  logic        [2:0]           rsp_sel;
+  logic        [1:0]           rsp_sb;
+  logic        [4:0][3:0][1:0] rsp_rdata;
+  logic                        rsp_valid     [3];
+  logic        [7:0]           rsp_data_wide;
+  logic        [1:0]           rsp_data_sets;
+  logic        [1:0]           rsp_data_smp;
   /* verilator lint_on UNUSEDSIGNAL */
-  int unsigned seed;
-  int unsigned full_seen[2];
-  int unsigned rsp_seen;
+  int unsigned                 seed;
+  int unsigned                 full_seen     [2];
+  int unsigned                 rsp_seen;
 
   task automatic draw();
     for (int i = 0; i < 2; i++) begin

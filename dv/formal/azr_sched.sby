@@ -1,3 +1,7 @@
+# ============================================================================
+# azr_sched.sby : scheduler sample array ownership proofs
+# ============================================================================
+
 [tasks]
 exclusive
 rx_owner

@@ -7,23 +7,23 @@
 module azr_sched_formal
   import azr_pkg::*;
 (
-    input logic                                clk,
-    input logic                                rst_n,
-    input logic     [$bits(azr_cfg_t)-1:0]     cfg_bits,
-    input logic                                start_req,
-    input logic                                done_req,
-    input logic     [WORD_IDX_W-1:0]           words,
-    input logic     [11:0]                     erased,
-    input logic                                job_ready,
-    input logic                                job_done_valid,
-    input logic     [$bits(azr_job_done_t)-1:0] job_done_bits,
-    input logic                                run_ready,
-    input logic                                run_done_valid,
-    input logic     [$bits(azr_run_done_t)-1:0] run_done_bits,
-    input logic                                handoff_ready,
-    input logic                                set_free_valid,
-    input logic     [SET_SEL_W-1:0]            set_free_tag,
-    input logic                                output_busy
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic [     $bits(azr_cfg_t)-1:0] cfg_bits,
+    input logic                             start_req,
+    input logic                             done_req,
+    input logic [           WORD_IDX_W-1:0] words,
+    input logic [                     11:0] erased,
+    input logic                             job_ready,
+    input logic                             job_done_valid,
+    input logic [$bits(azr_job_done_t)-1:0] job_done_bits,
+    input logic                             run_ready,
+    input logic                             run_done_valid,
+    input logic [$bits(azr_run_done_t)-1:0] run_done_bits,
+    input logic                             handoff_ready,
+    input logic                             set_free_valid,
+    input logic [            SET_SEL_W-1:0] set_free_tag,
+    input logic                             output_busy
 );
 
   // A sector ends with done or with the next marker, which then truncates it.
@@ -57,19 +57,19 @@ module azr_sched_formal
   end
 
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [SMP_SEL_W-1:0] smp_sel;
-  logic                 job_valid;
-  azr_job_t             job;
-  logic                 cancel_valid;
-  logic [SET_SEL_W-1:0] cancel_tag;
-  logic                 run_valid;
-  azr_run_t             run;
-  logic                 handoff_valid;
-  azr_handoff_t         handoff;
-  logic                 idle;
-  logic                 receiving;
-  logic [3:0]           held;
-  azr_events_t          events;
+  logic         [SMP_SEL_W-1:0] smp_sel;
+  logic                         job_valid;
+  azr_job_t                     job;
+  logic                         cancel_valid;
+  logic         [SET_SEL_W-1:0] cancel_tag;
+  logic                         run_valid;
+  azr_run_t                     run;
+  logic                         handoff_valid;
+  azr_handoff_t                 handoff;
+  logic                         idle;
+  logic                         receiving;
+  logic         [          3:0] held;
+  azr_events_t                  events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   azr_sched u_sched (

@@ -5,13 +5,13 @@
 module azr_sched_own
   import azr_pkg::*;
 (
-    input logic                                       clk,
-    input logic                                       rst_n,
-    input logic [RESULT_SETS-1:0]                     has_smp,
-    input logic [RESULT_SETS-1:0][SMP_SEL_W-1:0]      smp,
-    input logic                                       rx_valid,
-    input logic [  SET_SEL_W-1:0]                     rx_tag,
-    input logic [  SMP_SEL_W-1:0]                     smp_sel
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [RESULT_SETS-1:0]                has_smp,
+    input logic [RESULT_SETS-1:0][SMP_SEL_W-1:0] smp,
+    input logic                                  rx_valid,
+    input logic [  SET_SEL_W-1:0]                rx_tag,
+    input logic [  SMP_SEL_W-1:0]                smp_sel
 );
 
   // ==========================================================================
@@ -61,12 +61,13 @@ module azr_sched_own
 endmodule
 
 bind azr_sched azr_sched_own u_own (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .has_smp ({sect_q[4].has_smp, sect_q[3].has_smp, sect_q[2].has_smp, sect_q[1].has_smp,
-               sect_q[0].has_smp}),
-    .smp     ({sect_q[4].smp, sect_q[3].smp, sect_q[2].smp, sect_q[1].smp, sect_q[0].smp}),
+    .clk(clk),
+    .rst_n(rst_n),
+    .has_smp({
+      sect_q[4].has_smp, sect_q[3].has_smp, sect_q[2].has_smp, sect_q[1].has_smp, sect_q[0].has_smp
+    }),
+    .smp({sect_q[4].smp, sect_q[3].smp, sect_q[2].smp, sect_q[1].smp, sect_q[0].smp}),
     .rx_valid(rx_valid_q),
-    .rx_tag  (rx_tag_q),
-    .smp_sel (smp_sel_q)
+    .rx_tag(rx_tag_q),
+    .smp_sel(smp_sel_q)
 );
