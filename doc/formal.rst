@@ -81,12 +81,17 @@ a_data               The response holds the addressed sub-bank word (narrow)
 -------------
 
 ``azr_sched`` at its full size (5 result sets, 4 sample arrays), with the
-checker ``azr_sched_own`` bound into it. Jobs, job completions, runs, run
-completions, set returns, every ready, the configuration and the output busy
-flag are free. The intake events are framed as the intake frames them: a
-marker truncates exactly when a sector is being received, ``done`` comes only
-while one is, and the word count stays below the sector length until the
-clock of ``done``.
+checker ``azr_sched_own`` bound into it. Set returns, every ready, the
+configuration, the erasure count and the output busy flag are free. The other
+inputs follow the units that drive them, as listed below.
+
+* A marker truncates exactly when a sector is being received, and ``done``
+  comes only while one is.
+* The word count stays below the sector length until the clock of ``done``.
+* A job completion names a sector with a job taken and not yet completed. A
+  cancel clears them one clock late, so a completion may still arrive in the
+  clock after the cancel.
+* A run completion comes only while a run is taken and not yet completed.
 
 ==================== ==========================================================
 Property             Statement
@@ -115,9 +120,13 @@ azr_sched       exclusive             abc pdr       unbounded proof           PA
 azr_sched       rx_owner              RX_ENGINE     RX_KIND                   RX_RESULT
 =============== ===================== ============= ========================= ======
 
-Each job was checked against a planted fault on a copy of the RTL (a FIFO
-read pointer that does not wrap, an arbiter that grants several agents, a
-response one clock early), and each then failed.
+Each job was run once against a planted fault on a copy of the RTL, and none
+ended in PASS. The arbiter that grants several agents, the response one clock
+early and the free-array search that picks a taken array gave
+counterexamples. The FIFO read pointer that does not wrap gave one at depth 3
+(``a_order``, frame 5), whose trace conversion then failed, and passed at
+depth 4, where the 2-bit pointer wraps by itself and the fault changes
+nothing.
 
 4. Simulation
 =============

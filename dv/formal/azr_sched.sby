@@ -7,11 +7,14 @@ exclusive
 rx_owner
 
 [options]
-mode prove
-timeout 900
+exclusive: mode prove
+rx_owner: mode bmc
+rx_owner: depth 25
+timeout 600
 
 [engines]
-abc pdr
+exclusive: abc pdr
+rx_owner: smtbmc yices
 
 [script]
 exclusive: read_slang -D SYNTHESIS -D FORMAL -D AZR_FORMAL_EXCLUSIVE_ONLY azr_pkg.sv azr_ldpc_code_pkg.sv azr_fifo.sv azr_sched.sv azr_sched_own.sv azr_sched_formal.sv --top azr_sched_formal

@@ -15,10 +15,10 @@ module azr_sched_formal
     input logic [           WORD_IDX_W-1:0] words,
     input logic [                     11:0] erased,
     input logic                             job_ready,
-    input logic                             job_done_valid,
+    input logic                             job_done_req,
     input logic [$bits(azr_job_done_t)-1:0] job_done_bits,
     input logic                             run_ready,
-    input logic                             run_done_valid,
+    input logic                             run_done_req,
     input logic [$bits(azr_run_done_t)-1:0] run_done_bits,
     input logic                             handoff_ready,
     input logic                             set_free_valid,
@@ -26,9 +26,27 @@ module azr_sched_formal
     input logic                             output_busy
 );
 
+  logic                            job_valid;
+  logic                            cancel_valid;
+  logic            [SET_SEL_W-1:0] cancel_tag;
+  logic                            run_valid;
+
+  // Outputs and fields not needed by the environment
+  /* verilator lint_off UNUSEDSIGNAL */
+  azr_job_t                        job;
+  azr_run_t                        run;
+  logic            [SMP_SEL_W-1:0] smp_sel;
+  logic                            handoff_valid;
+  azr_handoff_t                    handoff;
+  logic                            idle;
+  logic                            receiving;
+  logic            [          3:0] held;
+  azr_events_t                     events;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // A sector ends with done or with the next marker, which then truncates it.
-  logic            rx_q;
-  azr_intake_evt_t evt;
+  logic                            rx_q;
+  azr_intake_evt_t                 evt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -56,21 +74,53 @@ module azr_sched_formal
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic         [SMP_SEL_W-1:0] smp_sel;
-  logic                         job_valid;
-  azr_job_t                     job;
-  logic                         cancel_valid;
-  logic         [SET_SEL_W-1:0] cancel_tag;
-  logic                         run_valid;
-  azr_run_t                     run;
-  logic                         handoff_valid;
-  azr_handoff_t                 handoff;
-  logic                         idle;
-  logic                         receiving;
-  logic         [          3:0] held;
-  azr_events_t                  events;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // The detector reports only jobs it has taken, and may report one of a
+  // cancelled sector up to the clock after the cancel. The LDPC decoder
+  // reports only a run it has taken.
+  logic          [RESULT_SETS-1:0][SEG_W:0] jobs_out_q;
+  logic                                     cancel_q;
+  logic          [  SET_SEL_W-1:0]          cancel_tag_q;
+  logic                                     run_busy_q;
+  logic                                     job_done_valid;
+  logic                                     run_done_valid;
+  azr_job_done_t                            job_done;
+
+  assign job_done = azr_job_done_t'(job_done_bits);
+  assign job_done_valid = job_done_req && (int'(job_done.tag) < RESULT_SETS)
+      && (jobs_out_q[job_done.tag] != '0);
+  assign run_done_valid = run_done_req && run_busy_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jobs_out_q   <= '0;
+      cancel_q     <= 1'b0;
+      cancel_tag_q <= '0;
+      run_busy_q   <= 1'b0;
+    end else begin
+      for (int i = 0; i < RESULT_SETS; i++) begin
+        logic [SEG_W:0] count;
+        count = jobs_out_q[i];
+        if (job_valid && job_ready && (job.tag == SET_SEL_W'(i))) begin
+          count = count + 1'b1;
+        end
+        if (job_done_valid && (job_done.tag == SET_SEL_W'(i))) begin
+          count = count - 1'b1;
+        end
+        if (cancel_q && (cancel_tag_q == SET_SEL_W'(i))) begin
+          count = '0;
+        end
+        jobs_out_q[i] <= count;
+      end
+      cancel_q     <= cancel_valid;
+      cancel_tag_q <= cancel_tag;
+      if (run_valid && run_ready) begin
+        run_busy_q <= 1'b1;
+      end else if (run_done_valid) begin
+        run_busy_q <= 1'b0;
+      end
+    end
+  end
+
 
   azr_sched u_sched (
       .clk           (clk),
@@ -82,7 +132,7 @@ module azr_sched_formal
       .job_ready     (job_ready),
       .job           (job),
       .job_done_valid(job_done_valid),
-      .job_done      (azr_job_done_t'(job_done_bits)),
+      .job_done      (job_done),
       .cancel_valid  (cancel_valid),
       .cancel_tag    (cancel_tag),
       .run_valid     (run_valid),
