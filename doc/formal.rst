@@ -117,8 +117,15 @@ azr_buf_rsp     sets_narrow,          abc pdr       unbounded proof           PA
                 sets_wide,
                 samples_narrow
 azr_sched       exclusive             abc pdr       unbounded proof           PASS
-azr_sched       rx_owner              RX_ENGINE     RX_KIND                   RX_RESULT
+azr_sched       rx_owner              smtbmc yices  bounded, 25 clocks        PASS
 =============== ===================== ============= ========================= ======
+
+The bound of ``a_rx_owner`` covers every input sequence of 25 clocks after
+reset. That is enough for every set and every array to be taken and for
+overrun, buffer-full and truncated sectors, but not for the 32 job
+completions after which a sector leaves its first pass. An unbounded proof
+of it with abc pdr was stopped undecided after 15 minutes and is not part of
+the target.
 
 Each job was run once against a planted fault on a copy of the RTL, and none
 ended in PASS. The arbiter that grants several agents, the response one clock

@@ -58,7 +58,12 @@ module azr_buf_arb_formal #(
       end
     end
     for (int i = 0; i < AGENTS; i++) begin
-      ref_ready[i] = (req_valid & ((AGENTS)'(1) << i) - 1'b1) == '0;
+      ref_ready[i] = 1'b1;
+      for (int j = 0; j < i; j++) begin
+        if (req_valid[j]) begin
+          ref_ready[i] = 1'b0;
+        end
+      end
     end
   end
 

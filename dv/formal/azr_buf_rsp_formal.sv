@@ -57,7 +57,10 @@ module azr_buf_rsp_formal
   logic             fire_d1;
   logic             fire_d2;
   logic [SEL_W-1:0] sel_d1;
+  // Wide reads take every sub-bank
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [ SB_W-1:0] sb_d1;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [RSP_W-1:0] expect_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -75,11 +78,18 @@ module azr_buf_rsp_formal
       sel_d1 <= sel;
       sb_d1  <= sb;
     end
-    if (fire_d1) begin
-      if (WIDE) begin
+  end
+
+  if (WIDE) begin : g_wide
+    always_ff @(posedge clk) begin
+      if (fire_d1) begin
         expect_q <= RSP_W'(rdata_flat[sel_d1]);
-      end else begin
-        expect_q <= RSP_W'(rdata_flat[sel_d1][sb_d1]);
+      end
+    end
+  end else begin : g_narrow
+    always_ff @(posedge clk) begin
+      if (fire_d1) begin
+        expect_q <= rdata_flat[sel_d1][sb_d1];
       end
     end
   end

@@ -81,10 +81,10 @@ module azr_fifo_formal #(
 
   // Constant at a depth of 2**n - 1, kept for the other depths
   /* verilator lint_off CMPCONST */
-  assign p_count = ref_count <= COUNT_W'(DEPTH);
+  assign p_count = ref_count <= COUNT_W'(unsigned'(DEPTH));
   /* verilator lint_on CMPCONST */
   assign p_empty = empty == (ref_count == '0);
-  assign p_full  = full == (ref_count == COUNT_W'(DEPTH));
+  assign p_full  = full == (ref_count == COUNT_W'(unsigned'(DEPTH)));
   assign p_order = empty || (head == ref_data[0]);
 
 `ifdef FORMAL

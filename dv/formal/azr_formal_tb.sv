@@ -18,27 +18,31 @@ module azr_formal_tb;
   // Stimulus
   // ==========================================================================
 
-  logic                        fifo_push     [2];
-  logic                        fifo_pop      [2];
-  logic        [1:0]           fifo_data     [2];
-  // Outputs are checked inside the wrappers
+  typedef logic [2:0][2:0] arb_data_t;
+  typedef logic [4:0][3:0][1:0] rdata_t;
+
+  logic              fifo_push     [2];
+  logic              fifo_pop      [2];
+  logic        [1:0] fifo_data     [2];
+  logic              fifo_full     [2];
+  logic        [2:0] arb_valid;
+  arb_data_t         arb_data;
+  logic              rsp_fire;
+  logic        [2:0] rsp_sel;
+  logic        [1:0] rsp_sb;
+  rdata_t            rsp_rdata;
+  logic              rsp_valid     [3];
+  int                seed;
+  int unsigned       full_seen     [2];
+  int unsigned       rsp_seen;
+
+  // Outputs checked inside the wrappers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                        fifo_empty    [2];
-  logic                        fifo_full     [2];
-  logic        [2:0]           arb_valid;
-  logic        [2:0][2:0]      arb_data;
-  logic                        rsp_fire;
-  logic        [2:0]           rsp_sel;
-  logic        [1:0]           rsp_sb;
-  logic        [4:0][3:0][1:0] rsp_rdata;
-  logic                        rsp_valid     [3];
-  logic        [7:0]           rsp_data_wide;
-  logic        [1:0]           rsp_data_sets;
-  logic        [1:0]           rsp_data_smp;
+  logic              fifo_empty    [2];
+  logic        [7:0] rsp_data_wide;
+  logic        [1:0] rsp_data_sets;
+  logic        [1:0] rsp_data_smp;
   /* verilator lint_on UNUSEDSIGNAL */
-  int unsigned                 seed;
-  int unsigned                 full_seen     [2];
-  int unsigned                 rsp_seen;
 
   task automatic draw();
     for (int i = 0; i < 2; i++) begin
@@ -47,11 +51,11 @@ module azr_formal_tb;
       fifo_data[i] = 2'($urandom);
     end
     arb_valid = 3'($urandom);
-    arb_data  = 9'($urandom);
+    arb_data  = arb_data_t'($urandom);
     rsp_fire  = ($urandom % 100) < 60;
     rsp_sel   = 3'($urandom);
     rsp_sb    = 2'($urandom);
-    rsp_rdata = 40'({$urandom, $urandom});
+    rsp_rdata = rdata_t'({$urandom, $urandom});
   endtask
 
   initial begin
@@ -72,9 +76,13 @@ module azr_formal_tb;
       rst_n = ($urandom % 1000) != 0;
       draw();
       for (int i = 0; i < 2; i++) begin
-        full_seen[i] += fifo_full[i];
+        if (fifo_full[i]) begin
+          full_seen[i]++;
+        end
       end
-      rsp_seen += rsp_valid[0] && rsp_valid[1] && rsp_valid[2];
+      if (rsp_valid[0] && rsp_valid[1] && rsp_valid[2]) begin
+        rsp_seen++;
+      end
     end
     if (full_seen[0] == 0 || full_seen[1] == 0 || rsp_seen == 0) begin
       $error("azr_formal_tb: stimulus never filled a FIFO or never returned a response");

@@ -31,7 +31,7 @@ module azr_sched_formal
   logic            [SET_SEL_W-1:0] cancel_tag;
   logic                            run_valid;
 
-  // Outputs and fields not needed by the environment
+  // Outputs the environment does not read, and the job beyond its tag
   /* verilator lint_off UNUSEDSIGNAL */
   azr_job_t                        job;
   azr_run_t                        run;
@@ -100,13 +100,13 @@ module azr_sched_formal
       for (int i = 0; i < RESULT_SETS; i++) begin
         logic [SEG_W:0] count;
         count = jobs_out_q[i];
-        if (job_valid && job_ready && (job.tag == SET_SEL_W'(i))) begin
+        if (job_valid && job_ready && (job.tag == SET_SEL_W'(unsigned'(i)))) begin
           count = count + 1'b1;
         end
-        if (job_done_valid && (job_done.tag == SET_SEL_W'(i))) begin
+        if (job_done_valid && (job_done.tag == SET_SEL_W'(unsigned'(i)))) begin
           count = count - 1'b1;
         end
-        if (cancel_q && (cancel_tag_q == SET_SEL_W'(i))) begin
+        if (cancel_q && (cancel_tag_q == SET_SEL_W'(unsigned'(i)))) begin
           count = '0;
         end
         jobs_out_q[i] <= count;
