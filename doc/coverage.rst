@@ -21,8 +21,8 @@ least once. A branch is an if or else arm, a case item or an arm of the
 conditional operator. Both are counted per source position, with all
 instances and both builds taken together, so a generate branch that exists in
 one build only is still counted. Continuous assignments carry no points in
-Verilator, and files made of them alone (``azr_buf_array``, ``azr_top`` and
-the packages without functions) do not appear.
+Verilator. ``azr_buf_array``, ``azr_top``, ``azr_pkg``, ``azr_det_pkg`` and
+``azr_ldpc_code_pkg`` have no points and do not appear in the results.
 
 The requirement is 90 % of the lines and 90 % of the branches, together with
 every cover point of the test plan. The target fails when either figure is

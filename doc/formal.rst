@@ -129,8 +129,9 @@ the target.
 
 Each job was run once against a planted fault on a copy of the RTL, and none
 ended in PASS. The arbiter that grants several agents, the response one clock
-early and the free-array search that picks a taken array gave
-counterexamples. The FIFO read pointer that does not wrap gave one at depth 3
+early, the free-array search that picks a taken array (``a_exclusive``) and
+the intake's array loaded from that search on a truncation (``a_rx_owner``,
+step 3) gave counterexamples. The FIFO read pointer that does not wrap gave one at depth 3
 (``a_order``, frame 5), whose trace conversion then failed, and passed at
 depth 4, where the 2-bit pointer wraps by itself and the fault changes
 nothing.
