@@ -21,8 +21,9 @@ least once. A branch is an if or else arm, a case item or an arm of the
 conditional operator. Both are counted per source position, with all
 instances and both builds taken together, so a generate branch that exists in
 one build only is still counted. Continuous assignments carry no points in
-Verilator. ``azr_buf_array``, ``azr_top``, ``azr_pkg``, ``azr_det_pkg`` and
-``azr_ldpc_code_pkg`` have no points and do not appear in the results.
+Verilator. ``azr_buf_array``, ``azr_top``, ``azr_pkg``, ``azr_det_pkg``,
+``azr_ldpc_code_pkg`` and ``azr_outer_pkg`` have no points and do not appear
+in the results.
 
 The requirement is 90 % of the lines and 90 % of the branches, together with
 every cover point of the test plan. The target fails when either figure is
@@ -52,7 +53,7 @@ Constant functions              ``seg_ready_table`` (scheduler),
                                 localparam.
 =============================== =================================================
 
-The exclusions remove 168 lines and 34 branches.
+The exclusions remove 190 lines and 40 branches.
 
 3. Results
 ==========
@@ -75,24 +76,32 @@ azr_det_winbuf.sv          26 / 26       100.0   10 / 10       100.0
 azr_detector.sv            49 / 49       100.0   12 / 12       100.0
 azr_fifo.sv                17 / 17       100.0   14 / 14       100.0
 azr_fir.sv                 41 / 45       91.1    16 / 16       100.0
-azr_gf_pkg.sv              6 / 31        19.4    2 / 6         33.3
+azr_gf_exp.sv              20 / 20       100.0   4 / 4         100.0
+azr_gf_inv.sv              32 / 32       100.0   2 / 2         100.0
+azr_gf_log.sv              33 / 39       84.6    4 / 4         100.0
+azr_gf_pkg.sv              31 / 31       100.0   6 / 6         100.0
 azr_intake.sv              52 / 52       100.0   22 / 22       100.0
 azr_ldpc.sv                71 / 75       94.7    14 / 14       100.0
 azr_ldpc_bch.sv            40 / 40       100.0   8 / 8         100.0
 azr_ldpc_cmem.sv           30 / 30       100.0   12 / 12       100.0
-azr_ldpc_cnu.sv            70 / 70       100.0   28 / 30       93.3
-azr_ldpc_ctrl.sv           289 / 291     99.3    66 / 68       97.1
+azr_ldpc_cnu.sv            70 / 70       100.0   29 / 30       96.7
+azr_ldpc_ctrl.sv           289 / 291     99.3    67 / 68       98.5
 azr_ldpc_endpass.sv        77 / 77       100.0   24 / 24       100.0
 azr_ldpc_pmem.sv           86 / 88       97.7    25 / 26       96.2
 azr_ldpc_qstore.sv         11 / 11       100.0   6 / 6         100.0
 azr_ldpc_shift.sv          19 / 19       100.0   4 / 4         100.0
-azr_outer.sv               29 / 33       87.9    4 / 4         100.0
-azr_output.sv              123 / 123     100.0   25 / 26       96.2
+azr_outer.sv               56 / 60       93.3    27 / 28       96.4
+azr_outer_fetch.sv         11 / 11       100.0   2 / 2         100.0
+azr_outer_lrp.sv           93 / 93       100.0   14 / 14       100.0
+azr_outer_read.sv          112 / 112     100.0   26 / 26       100.0
+azr_outer_select.sv        144 / 152     94.7    47 / 50       94.0
+azr_outer_solve.sv         136 / 136     100.0   26 / 26       100.0
+azr_output.sv              131 / 131     100.0   25 / 26       96.2
 azr_ram_sp.sv              5 / 5         100.0   4 / 4         100.0
-azr_regs.sv                142 / 171     83.0    20 / 22       90.9
-azr_sched.sv               237 / 263     90.1    74 / 86       86.0
-azr_sector_buffer.sv       83 / 83       100.0   18 / 18       100.0
-**Total**                  1983 / 2081   95.3    524 / 550     95.3
+azr_regs.sv                147 / 171     86.0    20 / 22       90.9
+azr_sched.sv               237 / 263     90.1    75 / 86       87.2
+azr_sector_buffer.sv       117 / 117     100.0   26 / 26       100.0
+**Total**                  2,663 / 2,745 97.0    687 / 710     96.8
 ========================== ============= ======= ============= =======
 
 Both totals meet the 90 % requirement. The cover points of the test plan are
@@ -101,10 +110,10 @@ given in the following table.
 ================================================== ======= =====================
 Cover point                                        Hits    Result
 ================================================== ======= =====================
-TVALID held by TREADY low (stall)                  16,377  hit
-Status beat right after a TLAST                    12      hit
+TVALID held by TREADY low (stall)                  17,089  hit
+Status beat right after a TLAST                    13      hit
 Reset asserted while TVALID is high                0       **missed**
-LLR header taken                                   10      hit
+LLR header taken                                   11      hit
 ================================================== ======= =====================
 
 The reset cover point is missed, so ``make coverage`` fails. The only case
@@ -120,17 +129,18 @@ the following table.
 ==================== ==================================================================
 File                 Code not reached
 ==================== ==================================================================
-azr_gf_pkg.sv        ``gf_mul``, ``log255_index`` and ``log257_index`` are called by no
-                     unit of this release. Only ``gf_mul_const`` (BCH syndromes) runs.
-azr_regs.sv          No test writes or reads ``LDPC``, ``BUDGET``, ``ERASURE`` or
-                     ``ADAPT``, and no test clears ``ERROR.LOST``.
+azr_gf_log.sv        Lines 35 to 40, the return arms of ``garner_step``, count as
+                     missed although all four branch points of the same if statement
+                     are hit. The cause was not investigated.
+azr_regs.sv          No test writes ``BUDGET``, ``ERASURE`` or ``ADAPT``, reads
+                     ``ERASURE`` or ``ADAPT``, or clears ``ERROR.LOST``.
 azr_sched.sv         The overrun and buffer-full paths (no free result set, no free
                      sample array, a victim with a run in progress) and the status
                      queue at the head of the hand-off. No test holds five sectors.
-azr_outer.sv         A converged sector with a nonzero BCH syndrome (wrong codeword).
 azr_fir.sv           Equalizer saturation at -127 and 127.
 azr_det_arb.sv       The flush of a pending result.
+azr_outer.sv         A converged sector with a nonzero BCH syndrome (wrong codeword).
+azr_outer_select.sv  Two exchanges of the three-entry sort, and the sum that leaves
+                     out Le_ldpc.
 azr_ldpc.sv          Saturation of the posterior at its limit.
-azr_ldpc_cnu.sv      The implicit else arm of the second-minimum update, and the clamp
-                     of a normalized magnitude to the message limit.
 ==================== ==================================================================

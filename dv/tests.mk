@@ -186,7 +186,7 @@ cov-$(1)-$(2): $(COV_DIR)/$(1)-$(2)/unit_tb
 	  $$< +seed=$$$$seed +verilator+seed+$$$$seed \
 	    +verilator+coverage+file+$(COV_DIR)/data/$(1)-$(2)-seed$$$$seed.dat \
 	    > $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log 2>&1 || { tail -n 40 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log; exit 1; }; \
-	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(grep -E '^(PASS|FAIL)' $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log)"; \
+	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(grep -E 'PASS|FAIL' $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log | tail -n 1)"; \
 	done
 endef
 $(foreach u,$(COV_UNITS),$(foreach b,$(BUILDS),$(eval $(call COV_UNIT_RULES,$(u),$(b)))))
@@ -196,9 +196,9 @@ COV_RUNS := $(foreach b,$(BUILDS),cov-top-$(b) $(foreach u,$(COV_UNITS),cov-$(u)
 cov-builds: $(COV_BINS)
 
 coverage:
-	$(MAKE) --no-print-directory -j 4 cov-builds
+	$(MAKE) --no-print-directory -j $(words $(COV_BINS)) cov-builds
 	rm -rf $(COV_DIR)/data
-	$(MAKE) --no-print-directory -j 4 $(COV_RUNS)
+	$(MAKE) --no-print-directory -j $(words $(COV_RUNS)) $(COV_RUNS)
 	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
 	cat rtl/azr_large.f rtl/azr_small.f > $(COV_DIR)/sources.f
