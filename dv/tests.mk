@@ -129,3 +129,24 @@ MUTANT_UNITS ?= buffer detector intake ldpc outer output regs top
 mutants:
 	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
 	  --elab "$(SIM_ELAB)" --build $(BUILD)/mutants --jobs 4
+
+# ============================================================================
+# Performance, outside make test
+# ============================================================================
+
+# SFR of the float reference and the fixed-point model over an SNR sweep, on
+# two threads with fixed seeds
+PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
+PERF_SNR     := 18.6,18.7,18.8,18.9,19.0
+PERF_SECTORS := 3000
+PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=2 seed=1
+
+$(BUILD)/perf/azr_perf: $(PERF_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -pthread -o $@ $(PERF_SRC)
+
+perf: $(BUILD)/perf/azr_perf
+	$< $(PERF_ARGS) | tee $(BUILD)/perf/perf.log
+
+perf-quick: $(BUILD)/perf/azr_perf
+	$< snr=18.6,19.2 sectors=4 block=2 threads=2 seed=1 check=0 | tee $(BUILD)/perf/perf-quick.log

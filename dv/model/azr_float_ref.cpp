@@ -17,10 +17,32 @@ namespace {
 constexpr double kBig     = 1e30;
 constexpr double kLlrClip = 60.0;
 
+// The correction log(1 + exp(-d)) is read from a table with linear
+// interpolation in steps of 1/64, which is within 1e-5 of the exact value, and
+// dropped past d = 40.
+constexpr int    kCorrStep  = 64;
+constexpr int    kCorrCount = 40 * kCorrStep;
+
+struct Correction {
+  double value[kCorrCount + 2];
+  Correction() {
+    for (int i = 0; i < kCorrCount + 2; ++i) value[i] = std::log1p(std::exp(-static_cast<double>(i) / kCorrStep));
+  }
+};
+
+const Correction &correction() {
+  static const Correction table;
+  return table;
+}
+
 // Jacobian logarithm on costs
-inline double min_star(double a, double b) {
+inline double min_star(const Correction &corr, double a, double b) {
   const double m = a < b ? a : b;
-  return m - std::log1p(std::exp(-std::fabs(a - b)));
+  const double d = std::fabs(a - b) * kCorrStep;
+  if (d >= kCorrCount) return m;
+  const int    i = static_cast<int>(d);
+  const double f = d - i;
+  return m - (corr.value[i] + f * (corr.value[i + 1] - corr.value[i]));
 }
 
 inline int column(int circ, int check) {
@@ -34,6 +56,8 @@ inline int column(int circ, int check) {
 // ============================================================================
 
 void float_detect(const FloatParams &par, const double *y, const double *la, double *le) {
+  const Correction &corr = correction();
+
   // Branch br holds (b_k .. b_k-4) with b_k in bit 4, as in the fixed-point detector
   double ideal[32];
   for (int br = 0; br < 32; ++br) {
@@ -46,17 +70,25 @@ void float_detect(const FloatParams &par, const double *y, const double *la, dou
     ideal[br] = s0 - par.a1[p] * s1 - par.a2[p] * s2;
   }
 
+  double scale[8];
+  double offset[8];
+  for (int p = 0; p < 8; ++p) {
+    const double s2 = par.sigma2[p] > 0 ? par.sigma2[p] : 1e-9;
+    scale[p]  = 1.0 / (2 * s2);
+    offset[p] = 0.5 * std::log(s2);
+  }
+
   auto ys = [&](int k) { return k < 0 ? 0.0 : y[k]; };
   std::vector<double> gamma(static_cast<size_t>(kN) * 32);
   for (int k = 0; k < kN; ++k) {
+    double z[8];
+    for (int p = 0; p < 8; ++p) z[p] = ys(k) - par.a1[p] * ys(k - 1) - par.a2[p] * ys(k - 2);
+    // A priori cost relative to the cheaper bit
+    const double prior[2] = {std::max(-la[k], 0.0), std::max(la[k], 0.0)};
     for (int br = 0; br < 32; ++br) {
-      const int    p  = br >> 2;
-      const double s2 = par.sigma2[p] > 0 ? par.sigma2[p] : 1e-9;
-      const double z  = ys(k) - par.a1[p] * ys(k - 1) - par.a2[p] * ys(k - 2);
-      const double e  = z - ideal[br];
-      // A priori cost relative to the cheaper bit
-      const double prior = (br >> 4) ? std::max(la[k], 0.0) : std::max(-la[k], 0.0);
-      gamma[static_cast<size_t>(k) * 32 + br] = e * e / (2 * s2) + 0.5 * std::log(s2) + prior;
+      const int    p = br >> 2;
+      const double e = z[p] - ideal[br];
+      gamma[static_cast<size_t>(k) * 32 + br] = e * e * scale[p] + offset[p] + prior[br >> 4];
     }
   }
 
@@ -67,7 +99,7 @@ void float_detect(const FloatParams &par, const double *y, const double *la, dou
     const double *g = &gamma[static_cast<size_t>(k) * 32];
     double lowest = kBig;
     for (int t = 0; t < 16; ++t) {
-      n[t]   = min_star(a[(2 * t) & 15] + g[2 * t], a[(2 * t + 1) & 15] + g[2 * t + 1]);
+      n[t]   = min_star(corr, a[(2 * t) & 15] + g[2 * t], a[(2 * t + 1) & 15] + g[2 * t + 1]);
       lowest = std::min(lowest, n[t]);
     }
     for (int t = 0; t < 16; ++t) n[t] -= lowest;
@@ -78,13 +110,13 @@ void float_detect(const FloatParams &par, const double *y, const double *la, dou
     const double *a = &alpha[static_cast<size_t>(k) * 16];
     const double *g = &gamma[static_cast<size_t>(k) * 32];
     double m[2] = {kBig, kBig};
-    for (int br = 0; br < 32; ++br) m[br >> 4] = min_star(m[br >> 4], a[br & 15] + g[br] + beta[br >> 1]);
+    for (int br = 0; br < 32; ++br) m[br >> 4] = min_star(corr, m[br >> 4], a[br & 15] + g[br] + beta[br >> 1]);
     le[k] = std::max(-kLlrClip, std::min(kLlrClip, (m[1] - m[0]) - la[k]));
 
     double prev[16];
     double lowest = kBig;
     for (int s = 0; s < 16; ++s) {
-      prev[s] = min_star(g[s] + beta[s >> 1], g[s | 16] + beta[8 + (s >> 1)]);
+      prev[s] = min_star(corr, g[s] + beta[s >> 1], g[s | 16] + beta[8 + (s >> 1)]);
       lowest  = std::min(lowest, prev[s]);
     }
     for (int s = 0; s < 16; ++s) beta[s] = prev[s] - lowest;
@@ -99,6 +131,7 @@ bool float_ldpc(const double *lambda, int iters, double *le, double *post) {
   std::vector<double> l(lambda, lambda + kN);
   std::vector<double> msg(static_cast<size_t>(AZR_LDPC_NUM_CIRC) * kZ, 0.0);
   double q[AZR_LDPC_MAX_LAYER_SIZE];
+  double th[AZR_LDPC_MAX_LAYER_SIZE];
   double fwd[AZR_LDPC_MAX_LAYER_SIZE + 1];
   double bwd[AZR_LDPC_MAX_LAYER_SIZE + 1];
 
@@ -126,10 +159,11 @@ bool float_ldpc(const double *lambda, int iters, double *le, double *post) {
         for (int n = 0; n < size; ++n) {
           const int c = first + n;
           q[n]       = l[column(c, i)] - msg[static_cast<size_t>(c) * kZ + i];
-          fwd[n + 1] = fwd[n] * std::tanh(std::max(-kLlrClip, std::min(kLlrClip, q[n])) / 2);
+          th[n]      = std::tanh(std::max(-kLlrClip, std::min(kLlrClip, q[n])) / 2);
+          fwd[n + 1] = fwd[n] * th[n];
         }
         bwd[size] = 1.0;
-        for (int n = size - 1; n >= 0; --n) bwd[n] = bwd[n + 1] * std::tanh(std::max(-kLlrClip, std::min(kLlrClip, q[n])) / 2);
+        for (int n = size - 1; n >= 0; --n) bwd[n] = bwd[n + 1] * th[n];
         for (int n = 0; n < size; ++n) {
           const int    c = first + n;
           const double t = std::max(-1 + 1e-12, std::min(1 - 1e-12, fwd[n] * bwd[n + 1]));
@@ -163,7 +197,7 @@ void float_decode(const FloatParams &par, const double *y, FloatResult &out) {
   out.global_done = 0;
   for (int g = 0; g < par.global_max && !out.converged; ++g) {
     float_detect(par, y, la.data(), le_det.data());
-    out.converged = float_ldpc(le_det.data(), par.ldpc_iters, le_ldpc.data(), post.data());
+    out.converged = float_ldpc(le_det.data(), g == 0 ? par.ldpc_iters : par.ldpc_later, le_ldpc.data(), post.data());
     la = le_ldpc;
     ++out.global_done;
   }

@@ -17,7 +17,8 @@ struct FloatParams {
   double a2[8]       = {};
   double sigma2[8]   = {};   // prediction error variance of pattern p
   int    global_max  = 8;    // detector and decoder alternations
-  int    ldpc_iters  = 8;    // sum-product iterations per run
+  int    ldpc_iters  = 8;    // sum-product iterations of the first run
+  int    ldpc_later  = 8;    // and of every later run
 };
 
 struct FloatResult {
