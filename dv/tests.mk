@@ -150,3 +150,13 @@ perf: $(BUILD)/perf/azr_perf
 
 perf-quick: $(BUILD)/perf/azr_perf
 	$< snr=18.6,19.2 sectors=4 block=2 threads=2 seed=1 check=0 | tee $(BUILD)/perf/perf-quick.log
+
+# Fixed-point SFR at one SNR for other NORM values and metric scales
+PERF_REG_ARGS := snr=18.75 sectors=960 failures=960 block=32 threads=2 seed=5 models=fixed check=0
+PERF_REG_SETS := ldpc=0x8886,llr_units=2 ldpc=0x8885,llr_units=2 ldpc=0x8887,llr_units=2 \
+                 ldpc=0x8886,llr_units=1.5 ldpc=0x8886,llr_units=3 ldpc=0x8886,llr_units=4
+
+perf-registers: $(BUILD)/perf/azr_perf
+	for set in $(PERF_REG_SETS); do \
+	  echo "$$set: $$($< $(PERF_REG_ARGS) $${set/,/ } | grep -E '^ *[0-9]')"; \
+	done | tee $(BUILD)/perf/perf-registers.log

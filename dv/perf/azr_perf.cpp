@@ -43,6 +43,7 @@ struct Settings {
   bool                fixed     = true;
   bool                floating  = true;
   bool                check     = true;
+  bool                verbose   = false;  // a line per block
 };
 
 std::vector<double> parse_list(const std::string &text) {
@@ -94,6 +95,8 @@ bool parse(int argc, char **argv, Settings &s) {
         std::fprintf(stderr, "azr_perf: models is both, fixed or float\n");
         return false;
       }
+    } else if (key == "verbose") {
+      s.verbose = std::atol(value.c_str()) != 0;
     } else if (key == "check") {
       s.check = std::atol(value.c_str()) != 0;
     } else {
@@ -115,14 +118,16 @@ bool parse(int argc, char **argv, Settings &s) {
 struct Tally {
   long   float_sectors = 0;
   long   fixed_sectors = 0;
-  long   float_fail   = 0;
-  long   fixed_fail   = 0;
-  long   fixed_silent = 0;   // converged with zero syndromes, bits wrong
-  long   fixed_unconv = 0;   // not converged, bits right
-  long   float_gi     = 0;
-  long   fixed_gi     = 0;
-  double float_time   = 0.0;
-  double fixed_time   = 0.0;
+  long   float_fail    = 0;
+  long   fixed_fail    = 0;
+  long   fixed_silent  = 0;     // converged with zero syndromes, bits wrong
+  long   fixed_unconv  = 0;     // not converged, bits right
+  long   float_gi      = 0;
+  long   fixed_gi      = 0;
+  double float_time    = 0.0;
+  double fixed_time    = 0.0;
+  double phase         = 0.0;   // design of a single block
+  double mse           = 0.0;
 
   void add(const Tally &t) {
     float_sectors += t.float_sectors;
@@ -177,7 +182,7 @@ bool fixed_decode(const azr::Config &cfg, const int *y, std::vector<int> &hd, in
   for (int g = 0; g < limit && !converged; ++g) {
     azr::detect_pass(cfg, in, le_det.data());
     azr::ldpc_decode(le_det.data(), g == 0 ? cfg.cap_first : cfg.cap_later, cfg.norm, run);
-    la        = run.le_ldpc;
+    std::copy(run.le_ldpc.begin(), run.le_ldpc.end(), la.begin());
     converged = run.converged;
     ++gi_done;
   }
@@ -196,6 +201,8 @@ Tally run_block(const Settings &s, double snr, uint64_t seed, long count, bool f
   ccfg.seed         = seed;
   azr_channel ch(ccfg);
   const azr_eq_design &d = ch.design();
+  t.phase                = d.phase;
+  t.mse                  = d.mse;
 
   // Sectors back to back after a lead-in
   ch.append_random(kLeadBits);
@@ -299,7 +306,13 @@ Tally run_point(const Settings &s, int point) {
           [&, b, count, seed] { part[b - first] = run_block(s, s.snr[point], seed, count, floating, fixed); });
     }
     for (auto &th : pool) th.join();
-    for (const Tally &p : part) total.add(p);
+    for (size_t i = 0; i < part.size(); ++i) {
+      const Tally &p = part[i];
+      if (s.verbose)
+        std::printf("  block %ld phase %.2f mse %.1f float %ld/%ld fixed %ld/%ld\n", first + static_cast<long>(i),
+                    p.phase, p.mse, p.float_fail, p.float_sectors, p.fixed_fail, p.fixed_sectors);
+      total.add(p);
+    }
     floating = floating && total.float_fail < s.failures;
     fixed    = fixed && total.fixed_fail < s.failures;
   }
