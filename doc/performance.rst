@@ -19,7 +19,7 @@ the gap between their sector failure rates (SFR) is measured at an SFR of
 
 A sector fails when any of its 33,024 information bits is wrong after the
 last global iteration. The outer BCH decoder is not applied in either
-model.
+model, so the comparison covers the detector and the LDPC decoder.
 
 2. Channel
 ==========
