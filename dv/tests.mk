@@ -311,3 +311,34 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 	done
 
 .PHONY: formal formal-prove formal-sim
+
+# ============================================================================
+# Performance, outside make test
+# ============================================================================
+
+# SFR of the float reference and the fixed-point model over an SNR sweep, on
+# two threads with fixed seeds
+PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
+PERF_SNR     := 18.6,18.7,18.8,18.9,19.0
+PERF_SECTORS := 3000
+PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=2 seed=1
+
+$(BUILD)/perf/azr_perf: $(PERF_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -pthread -o $@ $(PERF_SRC)
+
+perf: $(BUILD)/perf/azr_perf
+	$< $(PERF_ARGS) | tee $(BUILD)/perf/perf.log
+
+perf-quick: $(BUILD)/perf/azr_perf
+	$< snr=18.6,19.2 sectors=4 block=2 threads=2 seed=1 check=0 | tee $(BUILD)/perf/perf-quick.log
+
+# Fixed-point SFR at one SNR for other NORM values and metric scales
+PERF_REG_ARGS := snr=18.75 sectors=960 failures=960 block=32 threads=2 seed=5 models=fixed check=0
+PERF_REG_SETS := ldpc=0x8886,llr_units=2 ldpc=0x8885,llr_units=2 ldpc=0x8887,llr_units=2 \
+                 ldpc=0x8886,llr_units=1.5 ldpc=0x8886,llr_units=3 ldpc=0x8886,llr_units=4
+
+perf-registers: $(BUILD)/perf/azr_perf
+	for set in $(PERF_REG_SETS); do \
+	  echo "$$set: $$($< $(PERF_REG_ARGS) $${set/,/ } | grep -E '^ *[0-9]')"; \
+	done | tee $(BUILD)/perf/perf-registers.log
