@@ -10,6 +10,7 @@ module azr_det_engine
     input  logic                           rst_n,
     input  azr_np_t       [  PATTERNS-1:0] np,
     input  ideal_vec_t                     ideal,
+    input  tgt_vec_t                       tgt,
     // Jobs
     output logic                           can_accept,
     output logic                           idle,
@@ -41,10 +42,10 @@ module azr_det_engine
     input  logic                           wr_grant
 );
 
-  localparam int PIPE = 8;  // read to branch metric
-  localparam int HALF_WIN = WIN_LEN / 2;
-  localparam int CLK_W = 16;
   localparam int ALLOC_W = WIN_W;
+  localparam int QUIET = 16;  // clocks from a flush to the end of its pipeline
+  localparam int QUIET_W = $clog2(QUIET + 1);
+  localparam int READS_W = RING_W + 2;
 
   typedef logic [RING_W-1:0] ring_t;
 
@@ -82,11 +83,13 @@ module azr_det_engine
 
   logic              free_id;
   logic              have_free;
+  logic              flush;
+  logic              quiet;
 
   assign have_free = !ctx[0].valid || !ctx[1].valid;
   assign free_id = ctx[0].valid;
   assign idle = !ctx[0].valid && !ctx[1].valid;
-  assign can_accept = have_free && !p_valid &&
+  assign can_accept = have_free && !p_valid && !quiet && !flush &&
       (!f_valid || ((f_win + WIN_W'(ACCEPT_WIN)) >= ctx[f_id].windows));
 
   // ==========================================================================
@@ -146,6 +149,47 @@ module azr_det_engine
   end
 
   // ==========================================================================
+  // Cancel
+  // ==========================================================================
+
+  // A cancel that leaves no live job flushes the engine at once. The engine
+  // then waits until its reads have returned and the pipeline has drained,
+  // so that nothing of the old job reaches a new one.
+  logic [  QUIET_W-1:0] quiet_clk;
+  logic [  READS_W-1:0] reads_out;
+  logic [      CTX-1:0] ctx_dead;
+
+  always_comb begin
+    for (int c = 0; c < CTX; c++) begin
+      ctx_dead[c] = !ctx[c].valid || ctx[c].killed || (cancel_valid && (ctx[c].job.tag == cancel_tag));
+    end
+  end
+
+  assign flush = cancel_valid && (&ctx_dead) && !idle;
+  logic drain_q;
+
+  assign quiet = drain_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      quiet_clk <= '0;
+      reads_out <= '0;
+      drain_q   <= 1'b0;
+    end else begin
+      if (flush) begin
+        quiet_clk <= QUIET_W'(QUIET);
+        drain_q   <= 1'b1;
+      end else if (quiet_clk != '0) begin
+        quiet_clk <= quiet_clk - 1'b1;
+      end else if (reads_out == '0) begin
+        drain_q <= 1'b0;
+      end
+      reads_out <= reads_out + READS_W'(smp_take) + READS_W'(lel_req && lel_grant)
+          - READS_W'(smp_rsp_valid) - READS_W'(lel_rsp_valid);
+    end
+  end
+
+  // ==========================================================================
   // Slot sequencer
   // ==========================================================================
 
@@ -171,6 +215,7 @@ module azr_det_engine
   init_e              d_b_init;
   logic               d_b_par;
   logic               d_b_buf;
+  bwd_info_t          d_b_info;
 
   // Window forwarded in the last slot, due for its backward run
   logic               bq_valid;
@@ -180,24 +225,16 @@ module azr_det_engine
   logic               bq_ctx;
   logic  [WORD_W-1:0] bq_word;
   logic               bq_last;
+  bwd_info_t          bq_info;
 
   logic               par;
 
-  // Output words
-  typedef enum logic [1:0] {
-    OB_FREE = 2'd0,
-    OB_FILL = 2'd1,
-    OB_FULL = 2'd2
-  } ob_state_e;
-
-  ob_state_e                              ob_state   [2];
-  logic                                   ob_ctx     [2];
-  logic      [  WORD_W-1:0]               ob_word    [2];
-  logic                                   ob_last    [2];
-  logic      [WORD_POS-1:0][LE_DET_W-1:0] ob_data    [2];
+  // Output words, held by the writer
   logic                                   ob_next;
-  logic                                   ob_wr;
+  logic                                   ob_next_free;
   logic                                   ob_release;
+  logic                                   ob_release_ctx;
+  logic                                   ob_release_last;
 
   // Readiness of the next slot
   logic      [ ALLOC_W-1:0]               f_off;
@@ -227,7 +264,7 @@ module azr_det_engine
   assign join_now = p_ready && (!f_valid || (f_go && f_last));
   assign a_go = join_now && p_pre;
   assign quick_join = p_ready && !p_pre && !f_valid;
-  assign ob_ok = !bq_valid || (ob_state[ob_next] == OB_FREE);
+  assign ob_ok = !bq_valid || ob_next_free;
   assign issue = decide && !quick_join && ob_ok && (bq_valid || f_go || join_now);
 
   always_comb begin
@@ -267,6 +304,7 @@ module azr_det_engine
       d_b_init    <= INIT_ZERO;
       d_b_par     <= 1'b0;
       d_b_buf     <= 1'b0;
+      d_b_info    <= '0;
       bq_valid    <= 1'b0;
       bq_entry    <= '0;
       bq_init     <= INIT_ZERO;
@@ -274,11 +312,22 @@ module azr_det_engine
       bq_ctx      <= 1'b0;
       bq_word     <= '0;
       bq_last     <= 1'b0;
+      bq_info     <= '0;
       par         <= 1'b0;
       f_valid     <= 1'b0;
       f_id        <= 1'b0;
       f_win       <= '0;
       f_entry     <= '0;
+    end else if (flush) begin
+      slot_active <= 1'b0;
+      slot_clk    <= '0;
+      d_f_valid   <= 1'b0;
+      d_q_valid   <= 1'b0;
+      d_a_valid   <= 1'b0;
+      d_b_valid   <= 1'b0;
+      bq_valid    <= 1'b0;
+      par         <= 1'b0;
+      f_valid     <= 1'b0;
     end else begin
       if (slot_active) begin
         slot_clk <= slot_clk + 1'b1;
@@ -313,6 +362,7 @@ module azr_det_engine
         d_b_init  <= bq_init;
         d_b_par   <= bq_par;
         d_b_buf   <= ob_next;
+        d_b_info  <= bq_info;
 
         bq_valid  <= f_go;
         bq_entry  <= f_entry;
@@ -321,6 +371,7 @@ module azr_det_engine
         bq_ctx    <= f_id;
         bq_word   <= ctx[f_id].first_word + WORD_W'(f_win);
         bq_last   <= f_last;
+        bq_info   <= '{ctx: f_id, win0: f_win == '0, pre: ctx[f_id].has_pre};
 
         if (f_go) begin
           par <= !par;
@@ -367,6 +418,19 @@ module azr_det_engine
       load_active <= 1'b0;
       load_id     <= 1'b0;
       load_off    <= '0;
+    end else if (flush) begin
+      for (int c = 0; c < CTX; c++) begin
+        ctx[c].valid <= 1'b0;
+      end
+      p_valid     <= 1'b0;
+      head        <= '0;
+      tail        <= '0;
+      count       <= '0;
+      ent_smp_ok  <= '0;
+      ent_lel_ok  <= '0;
+      lel_ptr     <= '0;
+      lel_pending <= '0;
+      load_active <= 1'b0;
     end else begin
       // Loader and allocation
       if (smp_take) begin
@@ -442,331 +506,100 @@ module azr_det_engine
       end
 
       // Job end at its last word
-      if (ob_release && ob_last[ob_wr]) begin
-        ctx[ob_ctx[ob_wr]].valid <= 1'b0;
+      if (ob_release && ob_release_last) begin
+        ctx[ob_release_ctx].valid <= 1'b0;
       end
     end
   end
-
   // ==========================================================================
-  // Read ports and branch metric units
+  // Datapath
   // ==========================================================================
-
-  localparam int PORT_F = 0;
-  localparam int PORT_A = 1;
-  localparam int PORT_B = 2;
-  localparam int PORTS = 3;
-
-  logic [PORTS-1:0][RING_W-1:0] rd_entry;
-  logic [PORTS-1:0][ IDX_W-1:0] rd_index;
-  pos_t [PORTS-1:0]             rd_pos;
-  logic [ RING-1:0]             la_zero;
-
-  assign la_zero = ent_first;
-
-  always_comb begin
-    rd_entry[PORT_F] = d_f_entry;
-    rd_index[PORT_F] = slot_clk;
-    if (slot_clk < IDX_W'(HALF_WIN)) begin
-      rd_entry[PORT_A] = d_q_entry;
-      rd_index[PORT_A] = IDX_W'(HALF_WIN - 1) - slot_clk;
-    end else begin
-      rd_entry[PORT_A] = d_a_entry;
-      rd_index[PORT_A] = slot_clk;
-    end
-    rd_entry[PORT_B] = d_b_entry;
-    rd_index[PORT_B] = IDX_W'(WIN_LEN - 1) - slot_clk;
-  end
-
-  azr_det_winbuf #(
-      .PORTS(PORTS)
-  ) u_winbuf (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .smp_valid (smp_rsp_valid),
-      .smp_entry (smp_rsp_entry),
-      .smp_origin(ent_word[smp_rsp_entry] == '0),
-      .smp_data  (smp_rsp_data),
-      .lel_valid (lel_rsp_valid),
-      .lel_entry (lel_rsp_entry),
-      .lel_data  (lel_rsp_data),
-      .la_zero   (la_zero),
-      .rd_entry  (rd_entry),
-      .rd_index  (rd_index),
-      .rd_pos    (rd_pos)
-  );
-
-  // Run tags, aligned with the branch metrics PIPE clocks after the read
-  typedef struct packed {
-    logic             valid;
-    logic             first;
-    logic             fwd;
-    init_e            init;
-    logic             par;
-    logic             buf_id;
-    logic [IDX_W-1:0] index;
-  } tag_t;
-
-  tag_t                        tag_now [ PORTS];
-  tag_t                        tag_q   [ PORTS] [PIPE];
-  logic signed [LE_LDPC_W-1:0] la_q    [PIPE-1];
-  logic                        erased_q[PIPE-1];
-
-  always_comb begin
-    tag_now[PORT_F] = '{
-        valid: slot_active && d_f_valid,
-        first: slot_clk == '0,
-        fwd: 1'b1,
-        init: d_f_init,
-        par: d_f_par,
-        buf_id: 1'b0,
-        index: slot_clk
-    };
-    tag_now[PORT_A] = '{
-        valid: slot_active && ((slot_clk < IDX_W'(HALF_WIN)) ? d_q_valid : d_a_valid),
-        first: (slot_clk == '0) || (slot_clk == IDX_W'(HALF_WIN)),
-        fwd: slot_clk >= IDX_W'(HALF_WIN),
-        init: INIT_ZERO,
-        par: 1'b0,
-        buf_id: 1'b0,
-        index: rd_index[PORT_A]
-    };
-    tag_now[PORT_B] = '{
-        valid: slot_active && d_b_valid,
-        first: slot_clk == '0,
-        fwd: 1'b0,
-        init: d_b_init,
-        par: d_b_par,
-        buf_id: d_b_buf,
-        index: rd_index[PORT_B]
-    };
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int r = 0; r < PORTS; r++) begin
-        for (int s = 0; s < PIPE; s++) begin
-          tag_q[r][s] <= '0;
-        end
-      end
-    end else begin
-      for (int r = 0; r < PORTS; r++) begin
-        tag_q[r][0] <= tag_now[r];
-        for (int s = 1; s < PIPE; s++) begin
-          tag_q[r][s] <= tag_q[r][s-1];
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    la_q[0]     <= rd_pos[PORT_B].la;
-    erased_q[0] <= rd_pos[PORT_B].erased;
-    for (int s = 1; s < PIPE - 1; s++) begin
-      la_q[s]     <= la_q[s-1];
-      erased_q[s] <= erased_q[s-1];
-    end
-  end
-
-  bm_vec_t gamma[PORTS];
-  logic    gamma_valid[PORTS];
-
-  for (genvar r = 0; r < PORTS; r++) begin : g_bmu
-    azr_det_bmu u_bmu (
-        .clk      (clk),
-        .rst_n    (rst_n),
-        .np       (np),
-        .ideal    (ideal),
-        .in_valid (tag_q[r][0].valid),
-        .in_pos   (rd_pos[r]),
-        .out_valid(gamma_valid[r]),
-        .out_gamma(gamma[r])
-    );
-  end
-
-  // ==========================================================================
-  // Recursions
-  // ==========================================================================
-
-  // The three runs share one tag record, and each uses only its own fields.
-  // The running metrics of the acquisition units and the metric the forward
-  // and backward units have just left are not needed outside.
-  /* verilator lint_off UNUSEDSIGNAL */
-  tag_t tag_f;
-  tag_t tag_a;
-  tag_t tag_b;
-
-  assign tag_f = tag_q[PORT_F][PIPE-1];
-  assign tag_a = tag_q[PORT_A][PIPE-1];
-  assign tag_b = tag_q[PORT_B][PIPE-1];
-
-  metric_vec_t alpha;
-  metric_vec_t alpha_used;
-  metric_vec_t acq_alpha;
-  metric_vec_t acq_alpha_used;
-  metric_vec_t acq_beta;
-  metric_vec_t acq_beta_used;
-  metric_vec_t beta;
-  metric_vec_t beta_used;
-  metric_vec_t alpha_read;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  azr_det_acs #(
-      .BACKWARD(1'b0)
-  ) u_fwd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (tag_f.valid),
-      .init       (tag_f.first ? tag_f.init : INIT_HOLD),
-      .init_metric(acq_alpha),
-      .gamma      (gamma[PORT_F]),
-      .metric     (alpha),
-      .metric_used(alpha_used)
-  );
-
-  azr_det_acs #(
-      .BACKWARD(1'b0)
-  ) u_acq_fwd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (tag_a.valid && tag_a.fwd),
-      .init       (tag_a.first ? INIT_ZERO : INIT_HOLD),
-      .init_metric('0),
-      .gamma      (gamma[PORT_A]),
-      .metric     (acq_alpha),
-      .metric_used(acq_alpha_used)
-  );
-
-  azr_det_acs #(
-      .BACKWARD(1'b1)
-  ) u_acq_bwd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (tag_a.valid && !tag_a.fwd),
-      .init       (tag_a.first ? INIT_ZERO : INIT_HOLD),
-      .init_metric('0),
-      .gamma      (gamma[PORT_A]),
-      .metric     (acq_beta),
-      .metric_used(acq_beta_used)
-  );
-
-  azr_det_acs #(
-      .BACKWARD(1'b1)
-  ) u_bwd (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .step       (tag_b.valid),
-      .init       (tag_b.first ? tag_b.init : INIT_HOLD),
-      .init_metric(acq_beta),
-      .gamma      (gamma[PORT_B]),
-      .metric     (beta),
-      .metric_used(beta_used)
-  );
-
-  azr_det_alpha_mem u_alpha_mem (
-      .clk     (clk),
-      .wr_valid(tag_f.valid),
-      .wr_addr (tag_f.par ? IDX_W'(WIN_LEN - 1) - tag_f.index : tag_f.index),
-      .wr_data (alpha_used),
-      .rd_addr (tag_b.par ? IDX_W'(WIN_LEN - 1) - tag_b.index : tag_b.index),
-      .rd_data (alpha_read)
-  );
-
-  // ==========================================================================
-  // Extrinsic output
-  // ==========================================================================
-
-  typedef struct packed {
-    logic             buf_id;
-    logic [IDX_W-1:0] index;
-  } app_side_t;
 
   logic                       le_valid;
   logic signed [LE_DET_W-1:0] le;
-  app_side_t                  le_side;
-  app_side_t                  app_side;
+  le_side_t                   le_side;
+  logic        [         2:0] port_valid;
+  logic        [2:0][RING_W-1:0] port_entry;
 
-  assign app_side = '{buf_id: tag_b.buf_id, index: tag_b.index};
-
-  azr_det_app #(
-      .side_t(app_side_t)
-  ) u_app (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (tag_b.valid),
-      .alpha    (alpha_read),
-      .gamma    (gamma[PORT_B]),
-      .beta     (beta_used),
-      .la       (la_q[PIPE-2]),
-      .erased   (erased_q[PIPE-2]),
-      .in_side  (app_side),
-      .out_valid(le_valid),
-      .out_le   (le),
-      .out_side (le_side)
+  azr_det_datapath u_datapath (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .np         (np),
+      .ideal      (ideal),
+      .slot_active(slot_active),
+      .slot_clk   (slot_clk),
+      .d_f_valid  (d_f_valid),
+      .d_f_entry  (d_f_entry),
+      .d_f_init   (d_f_init),
+      .d_f_par    (d_f_par),
+      .d_q_valid  (d_q_valid),
+      .d_q_entry  (d_q_entry),
+      .d_a_valid  (d_a_valid),
+      .d_a_entry  (d_a_entry),
+      .d_b_valid  (d_b_valid),
+      .d_b_entry  (d_b_entry),
+      .d_b_init   (d_b_init),
+      .d_b_par    (d_b_par),
+      .d_b_buf    (d_b_buf),
+      .d_b_info   (d_b_info),
+      .smp_valid  (smp_rsp_valid),
+      .smp_entry  (smp_rsp_entry),
+      .smp_origin (ent_word[smp_rsp_entry] == '0),
+      .smp_data   (smp_rsp_data),
+      .lel_valid  (lel_rsp_valid),
+      .lel_entry  (lel_rsp_entry),
+      .lel_data   (lel_rsp_data),
+      .la_zero    (ent_first),
+      .port_valid (port_valid),
+      .port_entry (port_entry),
+      .le_valid   (le_valid),
+      .le         (le),
+      .le_side    (le_side)
   );
 
   // ==========================================================================
   // Output words and writes
   // ==========================================================================
 
-  logic ob_drop;
-  logic [CLK_W-1:0] busy_clocks;
-
-  assign ob_drop    = (ob_state[ob_wr] == OB_FULL) && ctx[ob_ctx[ob_wr]].killed;
-  assign wr_req     = (ob_state[ob_wr] == OB_FULL) && !ctx[ob_ctx[ob_wr]].killed;
-  assign ob_release = ob_drop || (wr_req && wr_grant);
+  logic     [1:0] ctx_killed;
+  azr_job_t [1:0] ctx_job;
 
   always_comb begin
-    wr.addr.sel    = ctx[ob_ctx[ob_wr]].job.tag;
-    wr.addr.col    = COL_W'(ob_word[ob_wr] >> 2);
-    wr.addr.sb     = ob_word[ob_wr][SB_W-1:0];
-    wr.data        = ob_data[ob_wr];
-    wr_last        = ob_last[ob_wr];
-    wr_done.tag    = ctx[ob_ctx[ob_wr]].job.tag;
-    wr_done.seg    = ctx[ob_ctx[ob_wr]].job.seg;
-    wr_done.clocks = (busy_clocks == '1) ? busy_clocks : busy_clocks + 1'b1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (le_valid) begin
-      ob_data[le_side.buf_id][le_side.index] <= le;
+    for (int c = 0; c < CTX; c++) begin
+      ctx_killed[c] = ctx[c].killed;
+      ctx_job[c]    = ctx[c].job;
     end
   end
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int b = 0; b < 2; b++) begin
-        ob_state[b] <= OB_FREE;
-        ob_ctx[b]   <= 1'b0;
-        ob_word[b]  <= '0;
-        ob_last[b]  <= 1'b0;
-      end
-      ob_next     <= 1'b0;
-      ob_wr       <= 1'b0;
-      busy_clocks <= '0;
-    end else begin
-      if (issue && bq_valid) begin
-        ob_state[ob_next] <= OB_FILL;
-        ob_ctx[ob_next]   <= bq_ctx;
-        ob_word[ob_next]  <= bq_word;
-        ob_last[ob_next]  <= bq_last;
-        ob_next           <= !ob_next;
-      end
-      if (le_valid && (le_side.index == '0)) begin
-        ob_state[le_side.buf_id] <= OB_FULL;
-      end
-      if (ob_release) begin
-        ob_state[ob_wr] <= OB_FREE;
-        ob_wr           <= !ob_wr;
-      end
-
-      if (ob_release && ob_last[ob_wr]) begin
-        busy_clocks <= '0;
-      end else if (!idle && (busy_clocks != '1)) begin
-        busy_clocks <= busy_clocks + 1'b1;
-      end
-    end
-  end
+  azr_det_writer u_writer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .tgt          (tgt),
+      .flush        (flush),
+      .quiet        (quiet),
+      .idle         (idle),
+      .alloc_valid  (issue && bq_valid),
+      .alloc_ctx    (bq_ctx),
+      .alloc_word   (bq_word),
+      .alloc_last   (bq_last),
+      .next_buf     (ob_next),
+      .next_free    (ob_next_free),
+      .accept       (accept),
+      .accept_id    (free_id),
+      .ctx_killed   (ctx_killed),
+      .ctx_job      (ctx_job),
+      .le_valid     (le_valid),
+      .le           (le),
+      .le_side      (le_side),
+      .wr_req       (wr_req),
+      .wr           (wr),
+      .wr_last      (wr_last),
+      .wr_done      (wr_done),
+      .wr_grant     (wr_grant),
+      .release_valid(ob_release),
+      .release_ctx  (ob_release_ctx),
+      .release_last (ob_release_last)
+  );
 
   // ==========================================================================
   // Assertions
@@ -793,45 +626,32 @@ module azr_det_engine
   else $error("azr_det_engine: allocation into a full window buffer");
 
   a_fwd_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_now[PORT_F].valid |-> ent_ok[d_f_entry])
+  assert property (@(posedge clk) disable iff (!rst_n) port_valid[0] |-> ent_ok[port_entry[0]])
   else $error("azr_det_engine: forward run reads a word not yet loaded");
 
   a_bwd_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) tag_now[PORT_B].valid |-> ent_ok[d_b_entry])
+  assert property (@(posedge clk) disable iff (!rst_n) port_valid[2] |-> ent_ok[port_entry[2]])
   else $error("azr_det_engine: backward run reads a word not yet loaded");
 
   a_acq_ready :
   assert property (@(posedge clk) disable iff (!rst_n)
-    tag_now[PORT_A].valid |-> ent_ok[rd_entry[PORT_A]])
+    port_valid[1] |-> ent_ok[port_entry[1]])
   else $error("azr_det_engine: acquisition reads a word not yet loaded");
-
-  a_fill_target :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    le_valid |-> (ob_state[le_side.buf_id] == OB_FILL))
-  else $error("azr_det_engine: extrinsic into an idle output word");
-
-  a_gamma_aligned :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (gamma_valid[PORT_F] == tag_f.valid) && (gamma_valid[PORT_A] == tag_a.valid) &&
-    (gamma_valid[PORT_B] == tag_b.valid))
-  else $error("azr_det_engine: branch metrics out of step with their runs");
-
-  a_no_killed_write :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req |-> !ctx[ob_ctx[ob_wr]].killed)
-  else $error("azr_det_engine: write of a cancelled job");
 
   a_write_in_segment :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wr_req |-> (ob_word[ob_wr] >= ctx[ob_ctx[ob_wr]].first_word) &&
-               (ob_word[ob_wr] < ctx[ob_ctx[ob_wr]].first_word +
-                                 WORD_W'(ctx[ob_ctx[ob_wr]].windows)))
+    wr_req |-> ({wr.addr.col, wr.addr.sb} >= ctx[ob_release_ctx].first_word) &&
+               ({wr.addr.col, wr.addr.sb} < ctx[ob_release_ctx].first_word +
+                                          WORD_W'(ctx[ob_release_ctx].windows)))
   else $error("azr_det_engine: write outside the job's segment");
 
-  a_write_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req && !wr_grant |=> $stable(
-      wr
-  ) || !wr_req)
-  else $error("azr_det_engine: write payload changed while waiting");
+  a_flush_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |=> quiet && idle)
+  else $error("azr_det_engine: flushed engine not idle");
+
+  a_quiet_no_accept :
+  assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !accept)
+  else $error("azr_det_engine: job taken while the pipeline drains");
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

@@ -62,6 +62,34 @@ package azr_det_pkg;
     logic signed [LE_LDPC_W-1:0] la;
   } pos_t;
 
+  // Raw signs and erasures around a position, for the tap gradient. Element
+  // i belongs to position k - i.
+  typedef struct packed {
+    logic [FIR_TAPS-1:0] sign;
+    logic [2:0]          erased;
+  } grad_pos_t;
+
+  // Backward run of a window as the writer needs it
+  typedef struct packed {
+    logic ctx;     // job context
+    logic win0;    // first window of the job
+    logic pre;     // the segment has a word before it
+  } bwd_info_t;
+
+  // Extrinsic value side data, one position of a backward run
+  typedef struct packed {
+    logic                   buf_id;
+    logic [IDX_W-1:0]       index;
+    bwd_info_t              info;
+    logic signed [EQ_W-1:0] y;
+    grad_pos_t              grad;
+  } le_side_t;
+
+  // Target sum g0 a_k + g1 a_(k-1) + g2 a_(k-2), by 4 d_k + 2 d_(k-1) + d_(k-2)
+  localparam int TGT_W = 10;
+  typedef logic signed [TGT_W-1:0] tgt_t;
+  typedef tgt_t [7:0] tgt_vec_t;
+
   // Recursion start for the first step of a run
   typedef enum logic [1:0] {
     INIT_HOLD = 2'd0,

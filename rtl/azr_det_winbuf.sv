@@ -17,14 +17,19 @@ module azr_det_winbuf
     input  logic                              lel_valid,
     input  logic [    RING_W-1:0]             lel_entry,
     input  logic [LEL_WORD_W-1:0]             lel_data,
-    input  logic [      RING-1:0]             la_zero,
-    input  logic [     PORTS-1:0][RING_W-1:0] rd_entry,
-    input  logic [     PORTS-1:0][ IDX_W-1:0] rd_index,
-    output pos_t [     PORTS-1:0]             rd_pos
+    input  logic      [      RING-1:0]             la_zero,
+    input  logic      [     PORTS-1:0][RING_W-1:0] rd_entry,
+    input  logic      [     PORTS-1:0][ IDX_W-1:0] rd_index,
+    output pos_t      [     PORTS-1:0]             rd_pos,
+    output grad_pos_t                              rd_grad
 );
 
   localparam int HIST = 2;
   localparam int DEPTH = WORD_POS + HIST;
+  localparam int SIGN_HIST = FIR_TAPS - 1;
+  localparam int SIGN_DEPTH = WORD_POS + SIGN_HIST;
+  localparam int ERASED_DEPTH = WORD_POS + HIST;
+  localparam int SIGN_BIT = EQ_W + 1;
 
   // ==========================================================================
   // Storage
@@ -33,19 +38,30 @@ module azr_det_winbuf
   // Sample row element j + 2 holds lane j, and elements 0 and 1 hold the two
   // last samples of the word loaded before, which the filters of lanes 0 and
   // 1 reach back to.
-  logic [     EQ_W-1:0] sample_mem[RING] [   DEPTH];
-  logic [ WORD_POS-1:0] erased_mem[RING];
-  logic [LE_LDPC_W-1:0] la_mem    [RING] [WORD_POS];
-  logic [     EQ_W-1:0] tail      [HIST];
+  // Sign and erasure rows reach back further for the gradient port, nine
+  // and two positions.
+  logic [        EQ_W-1:0] sample_mem[RING] [DEPTH];
+  logic [ERASED_DEPTH-1:0] erased_mem[RING];
+  logic [  SIGN_DEPTH-1:0] sign_mem  [RING];
+  logic [   LE_LDPC_W-1:0] la_mem    [RING] [WORD_POS];
+  logic [        EQ_W-1:0] tail      [HIST];
+  logic [   SIGN_HIST-1:0] sign_tail;
+  logic [        HIST-1:0] erased_tail;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int h = 0; h < HIST; h++) begin
         tail[h] <= '0;
       end
+      sign_tail   <= '0;
+      erased_tail <= '0;
     end else if (smp_valid) begin
       for (int h = 0; h < HIST; h++) begin
-        tail[h] <= smp_data[SMP_FIELD_W*(WORD_POS-HIST+h)+:EQ_W];
+        tail[h]        <= smp_data[SMP_FIELD_W*(WORD_POS-HIST+h)+:EQ_W];
+        erased_tail[h] <= smp_data[SMP_FIELD_W*(WORD_POS-HIST+h)+EQ_W];
+      end
+      for (int h = 0; h < SIGN_HIST; h++) begin
+        sign_tail[h] <= smp_data[SMP_FIELD_W*(WORD_POS-SIGN_HIST+h)+SIGN_BIT];
       end
     end
   end
@@ -54,10 +70,15 @@ module azr_det_winbuf
     if (smp_valid) begin
       for (int h = 0; h < HIST; h++) begin
         sample_mem[smp_entry][h] <= smp_origin ? '0 : tail[h];
+        erased_mem[smp_entry][h] <= smp_origin ? 1'b0 : erased_tail[h];
+      end
+      for (int h = 0; h < SIGN_HIST; h++) begin
+        sign_mem[smp_entry][h] <= smp_origin ? 1'b0 : sign_tail[h];
       end
       for (int j = 0; j < WORD_POS; j++) begin
-        sample_mem[smp_entry][j+HIST] <= smp_data[SMP_FIELD_W*j+:EQ_W];
-        erased_mem[smp_entry][j]      <= smp_data[SMP_FIELD_W*j+EQ_W];
+        sample_mem[smp_entry][j+HIST]     <= smp_data[SMP_FIELD_W*j+:EQ_W];
+        erased_mem[smp_entry][j+HIST]     <= smp_data[SMP_FIELD_W*j+EQ_W];
+        sign_mem[smp_entry][j+SIGN_HIST]  <= smp_data[SMP_FIELD_W*j+SIGN_BIT];
       end
     end
     if (lel_valid) begin
@@ -80,8 +101,24 @@ module azr_det_winbuf
       rd_pos[r].y0     <= sample_mem[rd_entry[r]][row+ROW_W'(2)];
       rd_pos[r].y1     <= sample_mem[rd_entry[r]][row+ROW_W'(1)];
       rd_pos[r].y2     <= sample_mem[rd_entry[r]][row];
-      rd_pos[r].erased <= erased_mem[rd_entry[r]][rd_index[r]];
+      rd_pos[r].erased <= erased_mem[rd_entry[r]][row+ROW_W'(HIST)];
       rd_pos[r].la     <= la_zero[rd_entry[r]] ? '0 : la_mem[rd_entry[r]][rd_index[r]];
+    end
+  end
+
+  // Gradient port, beside the last read port
+  localparam int GRAD_PORT = PORTS - 1;
+
+  always_ff @(posedge clk) begin
+    logic [SIGN_DEPTH-1:0] sign_row;
+    logic [ERASED_DEPTH-1:0] erased_row;
+    sign_row   = sign_mem[rd_entry[GRAD_PORT]];
+    erased_row = erased_mem[rd_entry[GRAD_PORT]];
+    for (int i = 0; i < FIR_TAPS; i++) begin
+      rd_grad.sign[i] <= sign_row[int'(rd_index[GRAD_PORT])+SIGN_HIST-i];
+    end
+    for (int i = 0; i <= HIST; i++) begin
+      rd_grad.erased[i] <= erased_row[int'(rd_index[GRAD_PORT])+HIST-i];
     end
   end
 

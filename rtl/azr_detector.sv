@@ -60,6 +60,21 @@ module azr_detector
       .ideal (ideal)
   );
 
+  // Target sums for the tap gradient
+  tgt_vec_t tgt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgt <= '0;
+    end else begin
+      for (int d = 0; d < 8; d++) begin
+        tgt[d] <= (d[2] ? TGT_W'(cfg.target[0]) : -TGT_W'(cfg.target[0]))
+            + (d[1] ? TGT_W'(cfg.target[1]) : -TGT_W'(cfg.target[1]))
+            + (d[0] ? TGT_W'(cfg.target[2]) : -TGT_W'(cfg.target[2]));
+      end
+    end
+  end
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -148,6 +163,7 @@ module azr_detector
         .rst_n        (rst_n),
         .np           (cfg.np),
         .ideal        (ideal),
+        .tgt          (tgt),
         .can_accept   (can_accept[e]),
         .idle         (idle[e]),
         .accept       (accept[e]),

@@ -1,5 +1,5 @@
 // ============================================================================
-// azr_intake.sv : equalizer, sector framing and sample word packing
+// azr_intake.sv : equalizer, erasure flags, sector framing and packing
 // ============================================================================
 
 module azr_intake
@@ -14,7 +14,11 @@ module azr_intake
     input  logic                            adc_valid,
     input  logic                            adc_start,
     input  logic            [  ADC_W*P-1:0] adc_data,
+    input  logic signed     [ FIR_TAPS-1:0][TAP_W-1:0] taps,
     input  logic            [SMP_SEL_W-1:0] smp_sel,
+    output logic                            in_beat,
+    output logic                            in_mark,
+    output logic                            mark_pending,
     output azr_intake_evt_t                 evt,
     output logic                            smp_wr_valid,
     output azr_smp_wr_t                     smp_wr
@@ -35,10 +39,18 @@ module azr_intake
   } side_t;
 
   typedef struct packed {
-    logic                    sign;
-    logic                    erased;
+    logic            sign;
+    logic            erased;
     logic [EQ_W-1:0] sample;
   } field_t;
+
+  // Delay line of whole beats, deep enough for a guard of 255 samples
+  localparam int GUARD_MAX = 255;
+  localparam int DL_DEPTH = (GUARD_MAX + P - 1) / P;
+  localparam int DL_W = $clog2(DL_DEPTH);
+  localparam int DB_W = $clog2(DL_DEPTH + 1);
+  localparam int LANE_W = $clog2(P);
+  localparam int PEND_W = $clog2(DL_DEPTH + 8) + 1;
 
   // ==========================================================================
   // Input register
@@ -88,7 +100,7 @@ module azr_intake
   ) u_fir (
       .clk      (clk),
       .rst_n    (rst_n),
-      .taps     (cfg.fir_tap),
+      .taps     (taps),
       .in_valid (in_valid_q),
       .in_data  (in_data_q),
       .in_side  (in_side),
@@ -97,11 +109,232 @@ module azr_intake
       .out_side (eq_side)
   );
 
-  // Erasure flags are zero in this release. The erasure detector and its
-  // delay line go between the equalizer and the packing below.
-  logic [P-1:0] erased;
+  // ==========================================================================
+  // Erasure flags
+  // ==========================================================================
 
-  assign erased = '0;
+  localparam int SPAN = 16;  // samples per moving sum
+  localparam int XHIST = SPAN - 1;
+  localparam int XWIN = XHIST + P;
+  localparam int GROUP = 4;
+  localparam int GROUPS = SPAN / GROUP;
+  localparam int PART_W = ADC_W + 2;
+  localparam int MSUM_W = ADC_W + 4;
+  localparam int ASUM_W = ADC_W + 4;
+  localparam int THR_W = 10;
+  localparam int DIST_W = 9;
+  localparam int DIST_SUM_W = DIST_W + 1;
+
+  localparam logic [DIST_W-1:0] DIST_MAX = '1;
+
+  logic        [   XHIST-1:0][ADC_W-1:0] xhist_q;
+  logic        [    XWIN-1:0][ADC_W-1:0] xwin;
+  logic        [         2:0]            er_valid_q;
+  logic signed [  PART_W-1:0]            part_q     [P] [GROUPS];
+  logic        [  PART_W-1:0]            apart_q    [P] [GROUPS];
+  logic signed [  MSUM_W-1:0]            msum_q     [P];
+  logic        [  ASUM_W-1:0]            asum_q     [P];
+  logic        [       P-1:0]            flag_q;
+  logic        [       P-1:0]            near_q;
+  logic        [  DIST_W-1:0]            since_q;
+  logic        [   THR_W-1:0]            ta_limit;
+  logic        [   THR_W-1:0]            dropout_limit;
+  logic        [  DIST_W-1:0]            span_limit;
+
+  assign ta_limit      = {cfg.ta_threshold, 2'b00};
+  assign dropout_limit = {cfg.dropout_threshold, 2'b00};
+  assign span_limit    = DIST_W'(cfg.guard_before) + DIST_W'(cfg.guard_after);
+
+  // Element k is stream sample (beat start - 15 + k).
+  always_comb begin
+    for (int k = 0; k < XHIST; k++) begin
+      xwin[k] = xhist_q[k];
+    end
+    for (int j = 0; j < P; j++) begin
+      xwin[XHIST+j] = in_data_q[j];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xhist_q    <= '0;
+      er_valid_q <= '0;
+    end else begin
+      er_valid_q <= {er_valid_q[1:0], in_valid_q};
+      if (in_valid_q) begin
+        xhist_q <= xwin[XWIN-1-:XHIST];
+      end
+    end
+  end
+
+  // Sums of four, then of sixteen
+  always_ff @(posedge clk) begin
+    if (in_valid_q) begin
+      for (int j = 0; j < P; j++) begin
+        for (int g = 0; g < GROUPS; g++) begin
+          logic signed [PART_W-1:0] sum;
+          logic [PART_W-1:0] abs_sum;
+          sum     = '0;
+          abs_sum = '0;
+          for (int t = 0; t < GROUP; t++) begin
+            logic signed [ADC_W-1:0] x;
+            x       = $signed(xwin[j+GROUP*g+t]);
+            sum     = sum + PART_W'(x);
+            abs_sum = abs_sum + (x[ADC_W-1] ? -PART_W'(x) : PART_W'(x));
+          end
+          part_q[j][g]  <= sum;
+          apart_q[j][g] <= abs_sum;
+        end
+      end
+    end
+    if (er_valid_q[0]) begin
+      for (int j = 0; j < P; j++) begin
+        msum_q[j] <= MSUM_W'(part_q[j][0]) + MSUM_W'(part_q[j][1])
+            + MSUM_W'(part_q[j][2]) + MSUM_W'(part_q[j][3]);
+        asum_q[j] <= ASUM_W'(apart_q[j][0]) + ASUM_W'(apart_q[j][1])
+            + ASUM_W'(apart_q[j][2]) + ASUM_W'(apart_q[j][3]);
+      end
+    end
+  end
+
+  // Thermal asperity and drop-out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      flag_q <= '0;
+    end else if (er_valid_q[1]) begin
+      for (int j = 0; j < P; j++) begin
+        logic [MSUM_W:0] magnitude;
+        magnitude = msum_q[j][MSUM_W-1] ? (MSUM_W + 1)'(-msum_q[j]) : (MSUM_W + 1)'(msum_q[j]);
+        flag_q[j] <= ((cfg.ta_threshold != '0) && (magnitude >= (MSUM_W + 1)'(ta_limit)))
+            || ((cfg.dropout_threshold != '0) && (asum_q[j] < ASUM_W'(dropout_limit)));
+      end
+    end
+  end
+
+  // A sample is erased when a flag lies within GUARD_AFTER + GUARD_BEFORE
+  // samples at or before the sample GUARD_BEFORE later, so the guard is a
+  // single look-back here and the delay line below supplies the look-ahead.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      near_q  <= '0;
+      since_q <= DIST_MAX;
+    end else if (er_valid_q[2]) begin
+      logic [DIST_SUM_W-1:0] distance;
+      for (int j = 0; j < P; j++) begin
+        logic found;
+        int   last;
+        found = 1'b0;
+        last  = 0;
+        for (int l = 0; l <= j; l++) begin
+          if (flag_q[l]) begin
+            found = 1'b1;
+            last  = l;
+          end
+        end
+        distance = found ? DIST_SUM_W'(j - last) : DIST_SUM_W'(since_q) + DIST_SUM_W'(j + 1);
+        if (distance > DIST_SUM_W'(DIST_MAX)) begin
+          distance = DIST_SUM_W'(DIST_MAX);
+        end
+        near_q[j] <= (distance <= DIST_SUM_W'(span_limit));
+        if (j == P - 1) begin
+          since_q <= DIST_W'(distance);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Guard delay line
+  // ==========================================================================
+
+  // Beats wait ceil(GUARD_BEFORE / P) beats, and the flags are taken the
+  // remainder of samples earlier, so every lane meets the flag of the sample
+  // exactly GUARD_BEFORE after it. The line advances on valid beats only.
+  typedef struct packed {
+    logic [P-1:0]           sign;
+    logic [P-1:0][EQ_W-1:0] data;
+  } dl_beat_t;
+
+  logic     [    DB_W-1:0] delay_beats;
+  logic     [  LANE_W-1:0] delay_rem;
+  logic     [    DB_W-1:0] delay_q;
+  logic     [  LANE_W-1:0] rem_q;
+  logic     [    DL_W-1:0] wr_ptr_q;
+  logic     [    DB_W-1:0] fill_q;
+  dl_beat_t                dl_mem     [DL_DEPTH];
+  logic     [DL_DEPTH-1:0] dl_start_q;
+  logic     [       P-1:0] near_prev_q;
+  dl_beat_t                beat_now;
+  dl_beat_t                beat_old;
+  logic     [    DL_W-1:0] rd_ptr;
+  logic     [     2*P-1:0] near_pair;
+
+  assign delay_beats = DB_W'((DB_W + LANE_W)'(cfg.guard_before) + (DB_W + LANE_W)'(P - 1) >> LANE_W);
+  assign delay_rem   = LANE_W'((DB_W + LANE_W)'(delay_beats) * (DB_W + LANE_W)'(P)
+                               - (DB_W + LANE_W)'(cfg.guard_before));
+  assign beat_now    = '{sign: eq_side.sign, data: eq_data};
+  assign rd_ptr      = wr_ptr_q - DL_W'(delay_q);
+  assign beat_old    = dl_mem[rd_ptr];
+  assign near_pair   = {near_q, near_prev_q};
+
+  always_ff @(posedge clk) begin
+    if (eq_valid) begin
+      dl_mem[wr_ptr_q] <= beat_now;
+    end
+  end
+
+  logic                   dl_valid;
+  logic                   dl_start;
+  logic [P-1:0][EQ_W-1:0] dl_data;
+  logic [P-1:0]           dl_sign;
+  logic [P-1:0]           dl_erased;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      delay_q     <= '0;
+      rem_q       <= '0;
+      wr_ptr_q    <= '0;
+      fill_q      <= '0;
+      dl_start_q  <= '0;
+      near_prev_q <= '0;
+      dl_valid    <= 1'b0;
+      dl_start    <= 1'b0;
+      dl_sign     <= '0;
+      dl_erased   <= '0;
+    end else begin
+      delay_q <= delay_beats;
+      rem_q   <= delay_rem;
+
+      // A new depth starts the line empty, so no beat leaves twice.
+      if (delay_beats != delay_q) begin
+        fill_q     <= '0;
+        dl_start_q <= '0;
+      end else if (eq_valid) begin
+        wr_ptr_q             <= wr_ptr_q + 1'b1;
+        dl_start_q[wr_ptr_q] <= eq_side.start;
+        near_prev_q          <= near_q;
+        if (fill_q != DB_W'(DL_DEPTH)) begin
+          fill_q <= fill_q + 1'b1;
+        end
+      end
+
+      dl_valid <= eq_valid && (delay_beats == delay_q) && (fill_q >= delay_q);
+      if (eq_valid) begin
+        dl_start <= (delay_q == '0) ? eq_side.start : dl_start_q[rd_ptr];
+        dl_sign  <= (delay_q == '0) ? beat_now.sign : beat_old.sign;
+        for (int j = 0; j < P; j++) begin
+          dl_erased[j] <= near_pair[P+j-int'(rem_q)];
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (eq_valid) begin
+      dl_data <= (delay_q == '0) ? beat_now.data : beat_old.data;
+    end
+  end
+
 
   // ==========================================================================
   // Sector framing
@@ -117,10 +350,10 @@ module azr_intake
   logic                  word_full;
   logic                  sector_end;
 
-  assign marker     = eq_valid && eq_side.start;
-  assign in_sector  = eq_valid && (eq_side.start || active_q);
-  assign slot       = eq_side.start ? '0 : slot_q;
-  assign word       = eq_side.start ? '0 : word_q;
+  assign marker     = dl_valid && dl_start;
+  assign in_sector  = dl_valid && (dl_start || active_q);
+  assign slot       = dl_start ? '0 : slot_q;
+  assign word       = dl_start ? '0 : word_q;
   assign word_full  = in_sector && (slot == SLOT_LAST);
   assign sector_end = word_full && (word == WORD_LAST);
 
@@ -129,7 +362,7 @@ module azr_intake
       active_q <= 1'b0;
       slot_q   <= '0;
       word_q   <= '0;
-    end else if (eq_valid) begin
+    end else if (dl_valid) begin
       if (in_sector) begin
         active_q <= !sector_end;
         slot_q   <= slot + 1'b1;
@@ -137,6 +370,21 @@ module azr_intake
       end
     end
   end
+
+  // Accepted markers still on their way to the framing
+  logic [PEND_W-1:0] pending_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending_q <= '0;
+    end else begin
+      pending_q <= pending_q + PEND_W'(in_valid_q && in_start_q) - PEND_W'(marker);
+    end
+  end
+
+  assign in_beat      = adc_valid;
+  assign in_mark      = adc_valid && adc_start && cfg.enable;
+  assign mark_pending = (pending_q != '0);
 
   // ==========================================================================
   // Word packing
@@ -149,9 +397,9 @@ module azr_intake
   always_comb begin
     for (int j = 0; j < P; j++) begin
       field_t field;
-      field.sign = eq_side.sign[j];
-      field.erased = erased[j];
-      field.sample = eq_data[j];
+      field.sign = dl_sign[j];
+      field.erased = dl_erased[j];
+      field.sample = dl_data[j];
       beat[j*SMP_FIELD_W+:SMP_FIELD_W] = field;
     end
   end
@@ -200,6 +448,36 @@ module azr_intake
   assign smp_wr.data = pack_q;
 
   // ==========================================================================
+  // Erased positions of the sector
+  // ==========================================================================
+
+  localparam int ERASED_W = 12;
+  localparam int POP_W = LANE_W + 1;
+
+  logic [ERASED_W-1:0] erased_q;
+  logic [ERASED_W-1:0] erased_now;
+  logic [   POP_W-1:0] erased_pop;
+  logic [  ERASED_W:0] erased_sum;
+
+  assign erased_pop = POP_W'($countones(dl_erased));
+  assign erased_sum = (ERASED_W + 1)'(dl_start ? '0 : erased_q) + (ERASED_W + 1)'(erased_pop);
+
+  always_comb begin
+    erased_now = erased_q;
+    if (in_sector) begin
+      erased_now = erased_sum[ERASED_W] ? '1 : erased_sum[ERASED_W-1:0];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      erased_q <= '0;
+    end else begin
+      erased_q <= erased_now;
+    end
+  end
+
+  // ==========================================================================
   // Events
   // ==========================================================================
 
@@ -207,7 +485,7 @@ module azr_intake
   assign evt.trunc = marker && active_q;
   assign evt.done = done_q;
   assign evt.words = word_q;
-  assign evt.erased = '0;
+  assign evt.erased = erased_now;
 
   // ==========================================================================
   // Assertions
@@ -231,6 +509,38 @@ module azr_intake
   a_words_range :
   assert property (@(posedge clk) disable iff (!rst_n) evt.words <= WORDS_ALL)
   else $error("azr_intake: word count beyond the sector");
+
+  a_pending_marker :
+  assert property (@(posedge clk) disable iff (!rst_n) marker |-> pending_q != '0)
+  else $error("azr_intake: marker out of the delay line that never entered it");
+
+  a_delay_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) (delay_beats != delay_q) |-> pending_q == '0)
+  else $error("azr_intake: guard changed with a marker in the delay line");
+
+  if ((1 << DL_W) != DL_DEPTH) begin : g_depth_check
+    $error("azr_intake: delay line depth must be a power of two");
+  end
+
+  // Every beat leaves the line exactly its delay after it entered.
+  logic [31:0] shadow_in;
+  logic [31:0] shadow_mem[DL_DEPTH];
+  logic [31:0] shadow_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      shadow_in <= '0;
+    end else if (eq_valid) begin
+      shadow_in            <= shadow_in + 1;
+      shadow_mem[wr_ptr_q] <= shadow_in;
+      shadow_out           <= (delay_q == '0) ? shadow_in : shadow_mem[rd_ptr];
+    end
+  end
+
+  a_delay_alignment :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dl_valid |-> shadow_out + 32'(delay_q) + 1 == shadow_in)
+  else $error("azr_intake: delay line out of step with its depth");
 
   a_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n) smp_wr_valid |-> smp_wr.addr.col < COLS_ALL)

@@ -74,6 +74,8 @@ package azr_pkg;
   localparam int ITER_W        = 4;
   localparam int SEQ_W         = 12;
   localparam int GI_MAX        = 8;
+  localparam int GRAD_W        = 17;                      // tap gradient of a sector
+  localparam int GRAD_JOB_W    = 12;                      // tap gradient of a segment
 
   localparam int LE_DET_MAX    = 63;
   localparam int LE_LDPC_MAX   = 127;
@@ -239,10 +241,23 @@ package azr_pkg;
     logic                 first;    // first pass, Le_ldpc taken as zero
   } azr_job_t;
 
+  // Gradient terms of a segment's positions S and S + 1, which also depend on
+  // the decisions at S - 1 and S - 2 made by the segment before.
   typedef struct packed {
-    logic [SET_SEL_W-1:0] tag;
-    logic [SEG_W-1:0]     seg;
-    logic [15:0]          clocks;   // engine clocks charged to the pass
+    logic [FIR_TAPS:0] sign;        // raw signs of positions S - 9 to S + 1
+    logic [3:0]        erased;      // positions S - 2 to S + 1
+    logic [3:0]        err_neg0;    // e_S < 0, by 2 d_(S-1) + d_(S-2)
+    logic [1:0]        err_neg1;    // e_(S+1) < 0, by d_(S-1)
+  } azr_grad_head_t;
+
+  typedef struct packed {
+    logic [SET_SEL_W-1:0]                        tag;
+    logic [SEG_W-1:0]                            seg;
+    logic [15:0]                                 clocks;   // engine clocks charged to the pass
+    logic                                        first;
+    logic signed [FIR_TAPS-1:0][GRAD_JOB_W-1:0]  grad;     // positions S + 2 to the segment end
+    azr_grad_head_t                              head;
+    logic [1:0]                                  tail_d;   // decisions at E - 2 and E - 1
   } azr_job_done_t;
 
   typedef struct packed {

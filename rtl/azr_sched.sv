@@ -39,7 +39,11 @@ module azr_sched
     output logic                            receiving,
     output logic            [          3:0] held,
     output azr_events_t                     events,
-    input  logic                            output_busy
+    input  logic                            output_busy,
+    output logic                            alloc_valid,
+    output logic            [SET_SEL_W-1:0] alloc_tag,
+    input  logic                            lms_valid,
+    input  logic            [    SEQ_W-1:0] lms_source
 );
 
   localparam int SETS = RESULT_SETS;
@@ -71,6 +75,8 @@ module azr_sched
     logic [3:0]                    gi;
     logic [GI_MAX-1:0][ITER_W-1:0] iters;
     logic [11:0]                   erased;
+    logic                          lms_valid;
+    logic [SEQ_W-1:0]              lms_source;
     logic                          truncated;
     logic                          buf_full;
     logic                          converged;
@@ -159,6 +165,8 @@ module azr_sched
     status.global_iters = entry.gi;
     status.ldpc_iters   = entry.iters;
     status.erased       = entry.erased;
+    status.lms_valid    = entry.lms_valid;
+    status.lms_source   = entry.lms_source;
     for (int k = 0; k < 3; k++) begin
       status.corr_pos[k] = NO_POSITION;
     end
@@ -314,6 +322,8 @@ module azr_sched
       status_push_data        = '0;
       status_push_data.seq    = seq_next_q;
       status_push_data.reason = RSN_OVERRUN;
+      status_push_data.lms_valid  = lms_valid;
+      status_push_data.lms_source = lms_source;
       for (int k = 0; k < 3; k++) begin
         status_push_data.corr_pos[k] = NO_POSITION;
       end
@@ -518,6 +528,8 @@ module azr_sched
         sect_d[i].has_smp = 1'b1;
         sect_d[i].smp     = new_array;
         sect_d[i].reason  = RSN_NONE;
+        sect_d[i].lms_valid  = lms_valid;
+        sect_d[i].lms_source = lms_source;
       end
     end
   end
@@ -688,6 +700,8 @@ module azr_sched
   // Outputs
   // ==========================================================================
 
+  assign alloc_valid   = marker && !untracked;
+  assign alloc_tag     = new_tag;
   assign smp_sel       = smp_sel_q;
   assign job_valid     = job_valid_q;
   assign job           = job_q;

@@ -12,6 +12,8 @@ rtl/azr_det_alpha_mem.sv
 rtl/azr_det_app.sv
 rtl/azr_det_arb.sv
 rtl/azr_det_bmu.sv
+rtl/azr_det_datapath.sv
+rtl/azr_det_writer.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_ideal.sv
 rtl/azr_det_winbuf.sv
@@ -19,6 +21,7 @@ rtl/azr_detector.sv
 rtl/azr_fifo.sv
 rtl/azr_fir.sv
 rtl/azr_intake.sv
+rtl/azr_lms.sv
 rtl/azr_ldpc.sv
 rtl/azr_ldpc_bch.sv
 rtl/azr_ldpc_cmem.sv

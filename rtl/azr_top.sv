@@ -35,8 +35,16 @@ module azr_top
 
   azr_cfg_t                            cfg;
 
-  // Intake and scheduler
+  // Intake, adaptation and scheduler
   azr_intake_evt_t                     evt;
+  logic                                in_beat;
+  logic                                in_mark;
+  logic                                mark_pending;
+  logic signed        [FIR_TAPS-1:0][TAP_W-1:0] taps;
+  logic                                alloc_valid;
+  logic               [ SET_SEL_W-1:0] alloc_tag;
+  logic                                lms_valid;
+  logic               [     SEQ_W-1:0] lms_source;
   logic               [ SMP_SEL_W-1:0] smp_sel;
   logic                                smp_wr_valid;
   azr_smp_wr_t                         smp_wr;
@@ -132,6 +140,7 @@ module azr_top
 
   // Status and counters
   logic                                idle;
+  logic                                sched_idle;
   logic                                receiving;
   logic               [           3:0] held;
   logic                                output_busy;
@@ -177,10 +186,36 @@ module azr_top
       .adc_valid   (adc_valid),
       .adc_start   (adc_start),
       .adc_data    (adc_data),
+      .taps        (taps),
       .smp_sel     (smp_sel),
+      .in_beat     (in_beat),
+      .in_mark     (in_mark),
+      .mark_pending(mark_pending),
       .evt         (evt),
       .smp_wr_valid(smp_wr_valid),
       .smp_wr      (smp_wr)
+  );
+
+  // ==========================================================================
+  // Equalizer adaptation
+  // ==========================================================================
+
+  azr_lms u_lms (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .in_beat       (in_beat),
+      .in_mark       (in_mark),
+      .taps          (taps),
+      .evt           (evt),
+      .alloc_valid   (alloc_valid),
+      .alloc_tag     (alloc_tag),
+      .job_done_valid(job_done_valid),
+      .job_done      (job_done),
+      .cancel_valid  (cancel_valid),
+      .cancel_tag    (cancel_tag),
+      .lms_valid     (lms_valid),
+      .lms_source    (lms_source)
   );
 
   // ==========================================================================
@@ -333,12 +368,19 @@ module azr_top
       .handoff       (handoff),
       .set_free_valid(set_free_valid),
       .set_free_tag  (set_free_tag),
-      .idle          (idle),
+      .idle          (sched_idle),
       .receiving     (receiving),
       .held          (held),
       .events        (sched_events),
-      .output_busy   (output_busy)
+      .output_busy   (output_busy),
+      .alloc_valid   (alloc_valid),
+      .alloc_tag     (alloc_tag),
+      .lms_valid     (lms_valid),
+      .lms_source    (lms_source)
   );
+
+  // A marker in the intake's delay line counts as a sector held.
+  assign idle = sched_idle && !mark_pending;
 
   // ==========================================================================
   // Outer decoder

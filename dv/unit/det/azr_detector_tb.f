@@ -6,6 +6,8 @@ rtl/azr_det_acs.sv
 rtl/azr_det_app.sv
 rtl/azr_det_winbuf.sv
 rtl/azr_det_alpha_mem.sv
+rtl/azr_det_datapath.sv
+rtl/azr_det_writer.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_arb.sv
 rtl/azr_detector.sv
