@@ -402,6 +402,11 @@ n + ``GUARD_BEFORE`` is flagged. The erasure flag travels with the sample into
 the sample array. ERASED in the status beat counts the erased positions of
 the sector. The detector treats an erased position as Section 5.2 states.
 
+A sample is stored once the ``GUARD_BEFORE`` samples that follow it have
+arrived, so the last samples of a sector wait for that many further samples
+of the stream. While an accepted marker waits in this way, the block is not
+idle (``STATUS.IDLE`` is clear).
+
 5.9 Equalizer adaptation
 ------------------------
 
@@ -420,12 +425,29 @@ positions k, k - 1 or k - 2 that are erased are left out of the sum. When
 ``LMS_STEP`` is nonzero, the update of sector N sets every working tap to
 ``max(-128, min(127, h_i - LMS_STEP * sgn(G_i)))``, with sgn(0) = 0. It is
 applied at the first accepted marker that comes at least 37,120 samples after
-the last sample of N, before that marker's sector is equalized. A truncated
-sector gives no update. The first pass of a sector always ends before that
-marker, because first-pass jobs are dispatched ahead of every later pass but
-the oldest sector's, so the taps depend on the input alone. Updates are applied in sequence order, and LMSV and
-LMSSRC of every later status beat name the sector whose update was applied
-last.
+the last sample of N, before that marker's sector is equalized, with the
+``LMS_STEP`` value of that moment. The first pass of a sector always ends
+before that marker, because first-pass jobs are dispatched ahead of every
+later pass but the oldest sector's, so the taps depend on the input alone.
+When two updates are due at one marker, they are applied one after the other
+in sequence order.
+
+A truncated sector gives no update, and neither does a sector whose first
+pass does not run to its end (a sector that finds every result set taken, or
+whose first pass is stopped because it is retired or overrun). An update that
+is due while ``LMS_STEP`` is zero is dropped and counts as not applied. The
+updates still due when ``CTRL.ENABLE`` is set from 0 to 1 are kept, and they
+apply to the reloaded taps at their markers. The reload takes effect from the
+first sample beat whose marker would be accepted, and when that beat carries
+an accepted marker, the updates due there follow the reload.
+
+The status beat of every sector, status-only frames included, reports the
+adaptation state at the sector's own marker, after the updates applied at
+that marker. LMSV is 1 when an update has been applied since reset, and
+LMSSRC is then the sequence number of the sector whose update was applied
+last (0 while LMSV is 0). A status beat therefore names the update whose taps
+equalized the sector's sample 0, and the fields follow from the input alone,
+whatever the decoding and output timing.
 
 6. Scheduling and outcomes
 ==========================

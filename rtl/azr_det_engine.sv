@@ -155,9 +155,9 @@ module azr_det_engine
   // A cancel that leaves no live job flushes the engine at once. The engine
   // then waits until its reads have returned and the pipeline has drained,
   // so that nothing of the old job reaches a new one.
-  logic [  QUIET_W-1:0] quiet_clk;
-  logic [  READS_W-1:0] reads_out;
-  logic [      CTX-1:0] ctx_dead;
+  logic [QUIET_W-1:0] quiet_clk;
+  logic [READS_W-1:0] reads_out;
+  logic [    CTX-1:0] ctx_dead;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -198,58 +198,58 @@ module azr_det_engine
   // and the next job's forward acquisition in the second half, and the
   // backward run takes the window forwarded in the slot before.
 
-  logic               slot_active;
-  logic  [ IDX_W-1:0] slot_clk;
-  logic               decide;
+  logic                    slot_active;
+  logic      [  IDX_W-1:0] slot_clk;
+  logic                    decide;
 
-  logic               d_f_valid;
-  ring_t              d_f_entry;
-  init_e              d_f_init;
-  logic               d_f_par;
-  logic               d_q_valid;
-  ring_t              d_q_entry;
-  logic               d_a_valid;
-  ring_t              d_a_entry;
-  logic               d_b_valid;
-  ring_t              d_b_entry;
-  init_e              d_b_init;
-  logic               d_b_par;
-  logic               d_b_buf;
-  bwd_info_t          d_b_info;
+  logic                    d_f_valid;
+  ring_t                   d_f_entry;
+  init_e                   d_f_init;
+  logic                    d_f_par;
+  logic                    d_q_valid;
+  ring_t                   d_q_entry;
+  logic                    d_a_valid;
+  ring_t                   d_a_entry;
+  logic                    d_b_valid;
+  ring_t                   d_b_entry;
+  init_e                   d_b_init;
+  logic                    d_b_par;
+  logic                    d_b_buf;
+  bwd_info_t               d_b_info;
 
   // Window forwarded in the last slot, due for its backward run
-  logic               bq_valid;
-  ring_t              bq_entry;
-  init_e              bq_init;
-  logic               bq_par;
-  logic               bq_ctx;
-  logic  [WORD_W-1:0] bq_word;
-  logic               bq_last;
-  bwd_info_t          bq_info;
+  logic                    bq_valid;
+  ring_t                   bq_entry;
+  init_e                   bq_init;
+  logic                    bq_par;
+  logic                    bq_ctx;
+  logic      [ WORD_W-1:0] bq_word;
+  logic                    bq_last;
+  bwd_info_t               bq_info;
 
-  logic               par;
+  logic                    par;
 
   // Output words, held by the writer
-  logic                                   ob_next;
-  logic                                   ob_next_free;
-  logic                                   ob_release;
-  logic                                   ob_release_ctx;
-  logic                                   ob_release_last;
+  logic                    ob_next;
+  logic                    ob_next_free;
+  logic                    ob_release;
+  logic                    ob_release_ctx;
+  logic                    ob_release_last;
 
   // Readiness of the next slot
-  logic      [ ALLOC_W-1:0]               f_off;
-  logic                                   f_last;
-  logic                                   q_need;
-  logic                                   f_go;
-  logic                                   p_pre;
-  logic                                   p_ready;
-  logic                                   join_now;
-  logic                                   a_go;
-  logic                                   quick_join;
-  logic                                   ob_ok;
-  logic                                   issue;
-  ring_t                                  new_head;
-  logic      [    RING_W:0]               freed;
+  logic      [ALLOC_W-1:0] f_off;
+  logic                    f_last;
+  logic                    q_need;
+  logic                    f_go;
+  logic                    p_pre;
+  logic                    p_ready;
+  logic                    join_now;
+  logic                    a_go;
+  logic                    quick_join;
+  logic                    ob_ok;
+  logic                    issue;
+  ring_t                   new_head;
+  logic      [   RING_W:0] freed;
 
   assign decide = !slot_active || (slot_clk == IDX_W'(WIN_LEN - 1));
   assign f_off = ALLOC_W'(f_win) + ALLOC_W'(ctx[f_id].has_pre);
@@ -515,11 +515,11 @@ module azr_det_engine
   // Datapath
   // ==========================================================================
 
-  logic                       le_valid;
-  logic signed [LE_DET_W-1:0] le;
-  le_side_t                   le_side;
-  logic        [         2:0] port_valid;
-  logic        [2:0][RING_W-1:0] port_entry;
+  logic                                   le_valid;
+  logic signed [LE_DET_W-1:0]             le;
+  le_side_t                               le_side;
+  logic        [         2:0]             port_valid;
+  logic        [         2:0][RING_W-1:0] port_entry;
 
   azr_det_datapath u_datapath (
       .clk        (clk),
@@ -634,8 +634,7 @@ module azr_det_engine
   else $error("azr_det_engine: backward run reads a word not yet loaded");
 
   a_acq_ready :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    port_valid[1] |-> ent_ok[port_entry[1]])
+  assert property (@(posedge clk) disable iff (!rst_n) port_valid[1] |-> ent_ok[port_entry[1]])
   else $error("azr_det_engine: acquisition reads a word not yet loaded");
 
   a_write_in_segment :

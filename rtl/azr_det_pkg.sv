@@ -71,9 +71,9 @@ package azr_det_pkg;
 
   // Backward run of a window as the writer needs it
   typedef struct packed {
-    logic ctx;     // job context
-    logic win0;    // first window of the job
-    logic pre;     // the segment has a word before it
+    logic ctx;   // job context
+    logic win0;  // first window of the job
+    logic pre;   // the segment has a word before it
   } bwd_info_t;
 
   // Extrinsic value side data, one position of a backward run

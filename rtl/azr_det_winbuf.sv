@@ -8,15 +8,15 @@ module azr_det_winbuf
 #(
     parameter int PORTS = 3
 ) (
-    input  logic                              clk,
-    input  logic                              rst_n,
-    input  logic                              smp_valid,
-    input  logic [    RING_W-1:0]             smp_entry,
-    input  logic                              smp_origin,
-    input  logic [SMP_WORD_W-1:0]             smp_data,
-    input  logic                              lel_valid,
-    input  logic [    RING_W-1:0]             lel_entry,
-    input  logic [LEL_WORD_W-1:0]             lel_data,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   smp_valid,
+    input  logic      [    RING_W-1:0]             smp_entry,
+    input  logic                                   smp_origin,
+    input  logic      [SMP_WORD_W-1:0]             smp_data,
+    input  logic                                   lel_valid,
+    input  logic      [    RING_W-1:0]             lel_entry,
+    input  logic      [LEL_WORD_W-1:0]             lel_data,
     input  logic      [      RING-1:0]             la_zero,
     input  logic      [     PORTS-1:0][RING_W-1:0] rd_entry,
     input  logic      [     PORTS-1:0][ IDX_W-1:0] rd_index,
@@ -40,11 +40,11 @@ module azr_det_winbuf
   // 1 reach back to.
   // Sign and erasure rows reach back further for the gradient port, nine
   // and two positions.
-  logic [        EQ_W-1:0] sample_mem[RING] [DEPTH];
-  logic [ERASED_DEPTH-1:0] erased_mem[RING];
-  logic [  SIGN_DEPTH-1:0] sign_mem  [RING];
-  logic [   LE_LDPC_W-1:0] la_mem    [RING] [WORD_POS];
-  logic [        EQ_W-1:0] tail      [HIST];
+  logic [        EQ_W-1:0] sample_mem  [RING] [   DEPTH];
+  logic [ERASED_DEPTH-1:0] erased_mem  [RING];
+  logic [  SIGN_DEPTH-1:0] sign_mem    [RING];
+  logic [   LE_LDPC_W-1:0] la_mem      [RING] [WORD_POS];
+  logic [        EQ_W-1:0] tail        [HIST];
   logic [   SIGN_HIST-1:0] sign_tail;
   logic [        HIST-1:0] erased_tail;
 
@@ -76,9 +76,9 @@ module azr_det_winbuf
         sign_mem[smp_entry][h] <= smp_origin ? 1'b0 : sign_tail[h];
       end
       for (int j = 0; j < WORD_POS; j++) begin
-        sample_mem[smp_entry][j+HIST]     <= smp_data[SMP_FIELD_W*j+:EQ_W];
-        erased_mem[smp_entry][j+HIST]     <= smp_data[SMP_FIELD_W*j+EQ_W];
-        sign_mem[smp_entry][j+SIGN_HIST]  <= smp_data[SMP_FIELD_W*j+SIGN_BIT];
+        sample_mem[smp_entry][j+HIST]    <= smp_data[SMP_FIELD_W*j+:EQ_W];
+        erased_mem[smp_entry][j+HIST]    <= smp_data[SMP_FIELD_W*j+EQ_W];
+        sign_mem[smp_entry][j+SIGN_HIST] <= smp_data[SMP_FIELD_W*j+SIGN_BIT];
       end
     end
     if (lel_valid) begin
@@ -110,7 +110,7 @@ module azr_det_winbuf
   localparam int GRAD_PORT = PORTS - 1;
 
   always_ff @(posedge clk) begin
-    logic [SIGN_DEPTH-1:0] sign_row;
+    logic [  SIGN_DEPTH-1:0] sign_row;
     logic [ERASED_DEPTH-1:0] erased_row;
     sign_row   = sign_mem[rd_entry[GRAD_PORT]];
     erased_row = erased_mem[rd_entry[GRAD_PORT]];

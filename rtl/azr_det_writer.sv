@@ -6,37 +6,37 @@ module azr_det_writer
   import azr_pkg::*;
   import azr_det_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    input  tgt_vec_t                             tgt,
-    input  logic                                 flush,
-    input  logic                                 quiet,
-    input  logic                                 idle,
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  tgt_vec_t                     tgt,
+    input  logic                         flush,
+    input  logic                         quiet,
+    input  logic                         idle,
     // Output word of the next backward run
-    input  logic                                 alloc_valid,
-    input  logic                                 alloc_ctx,
-    input  logic                [    WORD_W-1:0] alloc_word,
-    input  logic                                 alloc_last,
-    output logic                                 next_buf,
-    output logic                                 next_free,
+    input  logic                         alloc_valid,
+    input  logic                         alloc_ctx,
+    input  logic          [  WORD_W-1:0] alloc_word,
+    input  logic                         alloc_last,
+    output logic                         next_buf,
+    output logic                         next_free,
     // Job contexts
-    input  logic                                 accept,
-    input  logic                                 accept_id,
-    input  logic                [         1:0]   ctx_killed,
-    input  azr_job_t            [         1:0]   ctx_job,
+    input  logic                         accept,
+    input  logic                         accept_id,
+    input  logic          [         1:0] ctx_killed,
+    input  azr_job_t      [         1:0] ctx_job,
     // Extrinsic values
-    input  logic                                 le_valid,
-    input  logic signed         [  LE_DET_W-1:0] le,
-    input  le_side_t                             le_side,
+    input  logic                         le_valid,
+    input  logic signed   [LE_DET_W-1:0] le,
+    input  le_side_t                     le_side,
     // Writes
-    output logic                                 wr_req,
-    output azr_led_wr_t                          wr,
-    output logic                                 wr_last,
-    output azr_job_done_t                        wr_done,
-    input  logic                                 wr_grant,
-    output logic                                 release_valid,
-    output logic                                 release_ctx,
-    output logic                                 release_last
+    output logic                         wr_req,
+    output azr_led_wr_t                  wr,
+    output logic                         wr_last,
+    output azr_job_done_t                wr_done,
+    input  logic                         wr_grant,
+    output logic                         release_valid,
+    output logic                         release_ctx,
+    output logic                         release_last
 );
 
   localparam int CLK_W = 16;
@@ -69,13 +69,13 @@ module azr_det_writer
   logic                                   le_take;
 
   // Values still in the pipeline when the engine was flushed are dropped.
-  assign le_take    = le_valid && !quiet;
-  assign next_buf   = ob_next;
-  assign next_free  = (ob_state[ob_next] == OB_FREE);
+  assign le_take       = le_valid && !quiet;
+  assign next_buf      = ob_next;
+  assign next_free     = (ob_state[ob_next] == OB_FREE);
 
-  assign ob_drop    = (ob_state[ob_wr] == OB_FULL) && ctx_killed[ob_ctx[ob_wr]];
-  assign wr_req     = (ob_state[ob_wr] == OB_FULL) && !ctx_killed[ob_ctx[ob_wr]];
-  assign ob_release = ob_drop || (wr_req && wr_grant);
+  assign ob_drop       = (ob_state[ob_wr] == OB_FULL) && ctx_killed[ob_ctx[ob_wr]];
+  assign wr_req        = (ob_state[ob_wr] == OB_FULL) && !ctx_killed[ob_ctx[ob_wr]];
+  assign ob_release    = ob_drop || (wr_req && wr_grant);
 
   assign release_valid = ob_release;
   assign release_ctx   = ob_ctx[ob_wr];
@@ -145,7 +145,7 @@ module azr_det_writer
                                       input logic valid);
     term_t t;
     logic  neg;
-    neg     = TGT_W'(y) < target[d];
+    neg     = $signed(TGT_W'(y)) < $signed(target[d]);
     t.valid = valid && !(|grad.erased);
     for (int i = 0; i < FIR_TAPS; i++) begin
       t.up[i] = (neg == grad.sign[i]);
@@ -191,12 +191,19 @@ module azr_det_writer
     logic main_ok;
     main_ok = (le_side.index <= IDX_W'(WIN_LEN - 3))
         && (!win_origin || (le_side.index >= IDX_W'(ORIGIN_FIRST - 2)));
-    term_main = grad_term(hist2_q.y, hist2_q.grad, {hist2_q.d, hist1_q.d, cur.d}, tgt,
-                          le_take && main_ok);
-    term_one = grad_term(hist1_q.y, hist1_q.grad, {hist1_q.d, cur.d, prev_top_q[1]}, tgt,
-                         le_take && win_end && !win_first);
-    term_zero = grad_term(cur.y, cur.grad, {cur.d, prev_top_q}, tgt,
-                          le_take && win_end && !win_first);
+    term_main =
+        grad_term(hist2_q.y, hist2_q.grad, {hist2_q.d, hist1_q.d, cur.d}, tgt, le_take && main_ok);
+    term_one = grad_term(
+      hist1_q.y,
+      hist1_q.grad,
+      {
+        hist1_q.d, cur.d, prev_top_q[1]
+      },
+      tgt,
+      le_take && win_end && !win_first
+    );
+    term_zero =
+        grad_term(cur.y, cur.grad, {cur.d, prev_top_q}, tgt, le_take && win_end && !win_first);
   end
 
   // Segment head, kept for the combination with the segment before
@@ -208,13 +215,14 @@ module azr_det_writer
       head_now.sign[FIR_TAPS-1-i] = cur.grad.sign[i];
     end
     head_now.sign[FIR_TAPS] = hist1_q.grad.sign[0];
-    head_now.erased = {hist1_q.grad.erased[0], cur.grad.erased[0], cur.grad.erased[1],
-                       cur.grad.erased[2]};
+    head_now.erased = {
+      hist1_q.grad.erased[0], cur.grad.erased[0], cur.grad.erased[1], cur.grad.erased[2]
+    };
     for (int c = 0; c < 4; c++) begin
-      head_now.err_neg0[c] = TGT_W'(cur.y) < tgt[{cur.d, 2'(c)}];
+      head_now.err_neg0[c] = $signed(TGT_W'(cur.y)) < $signed(tgt[{cur.d, 2'(c)}]);
     end
     for (int c = 0; c < 2; c++) begin
-      head_now.err_neg1[c] = TGT_W'(hist1_q.y) < tgt[{hist1_q.d, cur.d, 1'(c)}];
+      head_now.err_neg1[c] = $signed(TGT_W'(hist1_q.y)) < $signed(tgt[{hist1_q.d, cur.d, 1'(c)}]);
     end
   end
 
@@ -222,9 +230,9 @@ module azr_det_writer
   // Gradient sums per context
   // ==========================================================================
 
-  grad_job_t      [FIR_TAPS-1:0] grad_q      [2];
-  azr_grad_head_t                head_q      [2];
-  logic           [         1:0] tail_q      [2];
+  grad_job_t      [FIR_TAPS-1:0] grad_q[2];
+  azr_grad_head_t                head_q[2];
+  logic           [         1:0] tail_q[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -256,10 +264,9 @@ module azr_det_writer
         end
         for (int i = 0; i < FIR_TAPS; i++) begin
           delta_t delta;
-          delta = term_delta(term_main.valid, term_main.up[i])
-              + term_delta(term_one.valid, term_one.up[i])
-              + term_delta(term_zero.valid, term_zero.up[i]);
-          grad_q[in_ctx][i] <= grad_q[in_ctx][i] + GRAD_JOB_W'(delta);
+          delta = term_delta(term_main.valid, term_main.up[i]) + term_delta(
+              term_one.valid, term_one.up[i]) + term_delta(term_zero.valid, term_zero.up[i]);
+          grad_q[in_ctx][i] <= $signed(grad_q[in_ctx][i]) + GRAD_JOB_W'(delta);
         end
       end
       if (accept) begin
@@ -319,8 +326,15 @@ module azr_det_writer
   for (genvar c = 0; c < 2; c++) begin : g_grad_range
     for (genvar i = 0; i < FIR_TAPS; i++) begin : g_tap
       a_grad_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-        (grad_q[c][i] <= grad_job_t'(SEG_LONG)) && (grad_q[c][i] >= -grad_job_t'(SEG_LONG)))
+      assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+          grad_q[c][i]
+      ) <= $signed(
+          grad_job_t'(SEG_LONG)
+      )) && ($signed(
+          grad_q[c][i]
+      ) >= -$signed(
+          grad_job_t'(SEG_LONG)
+      )))
       else $error("azr_det_writer: segment gradient out of range");
     end
   end

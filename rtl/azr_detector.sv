@@ -68,9 +68,9 @@ module azr_detector
       tgt <= '0;
     end else begin
       for (int d = 0; d < 8; d++) begin
-        tgt[d] <= (d[2] ? TGT_W'(cfg.target[0]) : -TGT_W'(cfg.target[0]))
-            + (d[1] ? TGT_W'(cfg.target[1]) : -TGT_W'(cfg.target[1]))
-            + (d[0] ? TGT_W'(cfg.target[2]) : -TGT_W'(cfg.target[2]));
+        tgt[d] <= (d[2] ? TGT_W'($signed(cfg.target[0])) : -TGT_W'($signed(cfg.target[0]))) +
+            (d[1] ? TGT_W'($signed(cfg.target[1])) : -TGT_W'($signed(cfg.target[1]))) +
+            (d[0] ? TGT_W'($signed(cfg.target[2])) : -TGT_W'($signed(cfg.target[2])));
       end
     end
   end

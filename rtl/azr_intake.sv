@@ -5,23 +5,23 @@
 module azr_intake
   import azr_pkg::*;
 (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                        cfg,
+    input  azr_cfg_t                                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            adc_valid,
-    input  logic                            adc_start,
-    input  logic            [  ADC_W*P-1:0] adc_data,
+    input  logic                                       adc_valid,
+    input  logic                                       adc_start,
+    input  logic            [  ADC_W*P-1:0]            adc_data,
     input  logic signed     [ FIR_TAPS-1:0][TAP_W-1:0] taps,
-    input  logic            [SMP_SEL_W-1:0] smp_sel,
-    output logic                            in_beat,
-    output logic                            in_mark,
-    output logic                            mark_pending,
-    output azr_intake_evt_t                 evt,
-    output logic                            smp_wr_valid,
-    output azr_smp_wr_t                     smp_wr
+    input  logic            [SMP_SEL_W-1:0]            smp_sel,
+    output logic                                       in_beat,
+    output logic                                       in_mark,
+    output logic                                       mark_pending,
+    output azr_intake_evt_t                            evt,
+    output logic                                       smp_wr_valid,
+    output azr_smp_wr_t                                smp_wr
 );
 
   localparam int BEATS_PER_WORD = WORD_POS / P;
@@ -39,8 +39,8 @@ module azr_intake
   } side_t;
 
   typedef struct packed {
-    logic            sign;
-    logic            erased;
+    logic                    sign;
+    logic                    erased;
     logic [EQ_W-1:0] sample;
   } field_t;
 
@@ -127,19 +127,19 @@ module azr_intake
 
   localparam logic [DIST_W-1:0] DIST_MAX = '1;
 
-  logic        [   XHIST-1:0][ADC_W-1:0] xhist_q;
-  logic        [    XWIN-1:0][ADC_W-1:0] xwin;
-  logic        [         2:0]            er_valid_q;
-  logic signed [  PART_W-1:0]            part_q     [P] [GROUPS];
-  logic        [  PART_W-1:0]            apart_q    [P] [GROUPS];
-  logic signed [  MSUM_W-1:0]            msum_q     [P];
-  logic        [  ASUM_W-1:0]            asum_q     [P];
-  logic        [       P-1:0]            flag_q;
-  logic        [       P-1:0]            near_q;
-  logic        [  DIST_W-1:0]            since_q;
-  logic        [   THR_W-1:0]            ta_limit;
-  logic        [   THR_W-1:0]            dropout_limit;
-  logic        [  DIST_W-1:0]            span_limit;
+  logic        [ XHIST-1:0][ADC_W-1:0] xhist_q;
+  logic        [  XWIN-1:0][ADC_W-1:0] xwin;
+  logic        [       2:0]            er_valid_q;
+  logic signed [PART_W-1:0]            part_q        [P] [GROUPS];
+  logic        [PART_W-1:0]            apart_q       [P] [GROUPS];
+  logic signed [MSUM_W-1:0]            msum_q        [P];
+  logic        [ASUM_W-1:0]            asum_q        [P];
+  logic        [     P-1:0]            flag_q;
+  logic        [     P-1:0]            near_q;
+  logic        [DIST_W-1:0]            since_q;
+  logic        [ THR_W-1:0]            ta_limit;
+  logic        [ THR_W-1:0]            dropout_limit;
+  logic        [DIST_W-1:0]            span_limit;
 
   assign ta_limit      = {cfg.ta_threshold, 2'b00};
   assign dropout_limit = {cfg.dropout_threshold, 2'b00};
@@ -203,8 +203,10 @@ module azr_intake
       flag_q <= '0;
     end else if (er_valid_q[1]) begin
       for (int j = 0; j < P; j++) begin
+        logic signed [MSUM_W:0] wide;
         logic [MSUM_W:0] magnitude;
-        magnitude = msum_q[j][MSUM_W-1] ? (MSUM_W + 1)'(-msum_q[j]) : (MSUM_W + 1)'(msum_q[j]);
+        wide = (MSUM_W + 1)'($signed(msum_q[j]));
+        magnitude = wide[MSUM_W] ? -wide : wide;
         flag_q[j] <= ((cfg.ta_threshold != '0) && (magnitude >= (MSUM_W + 1)'(ta_limit)))
             || ((cfg.dropout_threshold != '0) && (asum_q[j] < ASUM_W'(dropout_limit)));
       end
@@ -261,7 +263,7 @@ module azr_intake
   logic     [  LANE_W-1:0] rem_q;
   logic     [    DL_W-1:0] wr_ptr_q;
   logic     [    DB_W-1:0] fill_q;
-  dl_beat_t                dl_mem     [DL_DEPTH];
+  dl_beat_t                dl_mem      [DL_DEPTH];
   logic     [DL_DEPTH-1:0] dl_start_q;
   logic     [       P-1:0] near_prev_q;
   dl_beat_t                beat_now;
@@ -272,10 +274,10 @@ module azr_intake
   assign delay_beats = DB_W'((DB_W + LANE_W)'(cfg.guard_before) + (DB_W + LANE_W)'(P - 1) >> LANE_W);
   assign delay_rem   = LANE_W'((DB_W + LANE_W)'(delay_beats) * (DB_W + LANE_W)'(P)
                                - (DB_W + LANE_W)'(cfg.guard_before));
-  assign beat_now    = '{sign: eq_side.sign, data: eq_data};
-  assign rd_ptr      = wr_ptr_q - DL_W'(delay_q);
-  assign beat_old    = dl_mem[rd_ptr];
-  assign near_pair   = {near_q, near_prev_q};
+  assign beat_now = '{sign: eq_side.sign, data: eq_data};
+  assign rd_ptr = wr_ptr_q - DL_W'(delay_q);
+  assign beat_old = dl_mem[rd_ptr];
+  assign near_pair = {near_q, near_prev_q};
 
   always_ff @(posedge clk) begin
     if (eq_valid) begin
@@ -444,8 +446,8 @@ module azr_intake
   end
 
   assign smp_wr_valid = wr_valid_q;
-  assign smp_wr.addr = wr_addr_q;
-  assign smp_wr.data = pack_q;
+  assign smp_wr.addr  = wr_addr_q;
+  assign smp_wr.data  = pack_q;
 
   // ==========================================================================
   // Erased positions of the sector
@@ -481,10 +483,10 @@ module azr_intake
   // Events
   // ==========================================================================
 
-  assign evt.start = marker;
-  assign evt.trunc = marker && active_q;
-  assign evt.done = done_q;
-  assign evt.words = word_q;
+  assign evt.start  = marker;
+  assign evt.trunc  = marker && active_q;
+  assign evt.done   = done_q;
+  assign evt.words  = word_q;
   assign evt.erased = erased_now;
 
   // ==========================================================================
@@ -524,7 +526,7 @@ module azr_intake
 
   // Every beat leaves the line exactly its delay after it entered.
   logic [31:0] shadow_in;
-  logic [31:0] shadow_mem[DL_DEPTH];
+  logic [31:0] shadow_mem [DL_DEPTH];
   logic [31:0] shadow_out;
 
   always_ff @(posedge clk or negedge rst_n) begin

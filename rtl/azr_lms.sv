@@ -5,30 +5,30 @@
 module azr_lms
   import azr_pkg::*;
 (
-    input  logic                                        clk,
-    input  logic                                        rst_n,
+    input  logic                                       clk,
+    input  logic                                       rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                                    cfg,
+    input  azr_cfg_t                                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Sample input, as it reaches the equalizer
-    input  logic                                        in_beat,
-    input  logic                                        in_mark,
-    output logic signed     [ FIR_TAPS-1:0][TAP_W-1:0]  taps,
+    input  logic                                       in_beat,
+    input  logic                                       in_mark,
+    output logic signed     [ FIR_TAPS-1:0][TAP_W-1:0] taps,
     // Markers as the scheduler sees them, start and trunc only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_intake_evt_t                             evt,
+    input  azr_intake_evt_t                            evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                        alloc_valid,
-    input  logic            [SET_SEL_W-1:0]             alloc_tag,
+    input  logic                                       alloc_valid,
+    input  logic            [SET_SEL_W-1:0]            alloc_tag,
     // First-pass results
-    input  logic                                        job_done_valid,
-    input  azr_job_done_t                               job_done,
-    input  logic                                        cancel_valid,
-    input  logic            [SET_SEL_W-1:0]             cancel_tag,
+    input  logic                                       job_done_valid,
+    input  azr_job_done_t                              job_done,
+    input  logic                                       cancel_valid,
+    input  logic            [SET_SEL_W-1:0]            cancel_tag,
     // Adaptation state at the marker now in evt
-    output logic                                        lms_valid,
-    output logic            [    SEQ_W-1:0]             lms_source
+    output logic                                       lms_valid,
+    output logic            [    SEQ_W-1:0]            lms_source
 );
 
   localparam int TAGS = RESULT_SETS;
@@ -67,7 +67,7 @@ module azr_lms
     taps_t result;
     for (int i = 0; i < FIR_TAPS; i++) begin
       logic signed [TAP_W+1:0] next;
-      next = (TAP_W + 2)'(base[i]);
+      next = (TAP_W + 2)'($signed(base[i]));
       if (sgn[i].nonzero) begin
         next = sgn[i].neg ? next + (TAP_W + 2)'(step) : next - (TAP_W + 2)'(step);
       end
@@ -84,7 +84,7 @@ module azr_lms
   // Terms at a segment's positions S and S + 1 once the decisions at S - 1
   // and S - 2 are known, {d_(S-1), d_(S-2)} in tail.
   function automatic delta_t [FIR_TAPS-1:0] head_terms(input azr_grad_head_t head,
-                                                        input logic [1:0] tail);
+                                                       input logic [1:0] tail);
     delta_t [FIR_TAPS-1:0] delta;
     logic                  ok0;
     logic                  ok1;
@@ -97,10 +97,12 @@ module azr_lms
     for (int i = 0; i < FIR_TAPS; i++) begin
       delta[i] = '0;
       if (ok0) begin
-        delta[i] = delta[i] + ((neg0 == head.sign[FIR_TAPS-1-i]) ? delta_t'(1) : delta_t'(-1));
+        delta[i] = $signed(delta[i]) +
+            ((neg0 == head.sign[FIR_TAPS-1-i]) ? delta_t'(1) : delta_t'(-1));
       end
       if (ok1) begin
-        delta[i] = delta[i] + ((neg1 == head.sign[FIR_TAPS-i]) ? delta_t'(1) : delta_t'(-1));
+        delta[i] = $signed(delta[i]) +
+            ((neg1 == head.sign[FIR_TAPS-i]) ? delta_t'(1) : delta_t'(-1));
       end
     end
     return delta;
@@ -114,99 +116,99 @@ module azr_lms
   // set when the scheduler sees the marker, and completed when the first pass
   // has ended. A truncated sector's record is replaced by the next one.
   typedef struct packed {
-    logic                      valid;
-    logic [SEQ_W-1:0]          seq;
-    logic [AGE_W-1:0]          age;        // beats after the marker beat
-    logic                      bound;
-    logic [SET_SEL_W-1:0]      tag;
-    logic                      dead;       // no update will come
-    logic                      done;       // gradient complete
-    sgn_t [FIR_TAPS-1:0]       sgn;
+    logic                 valid;
+    logic [SEQ_W-1:0]     seq;
+    logic [AGE_W-1:0]     age;    // beats after the marker beat
+    logic                 bound;
+    logic [SET_SEL_W-1:0] tag;
+    logic                 dead;   // no update will come
+    logic                 done;   // gradient complete
+    sgn_t [FIR_TAPS-1:0]  sgn;
   } rec_s;
 
-  rec_s                 rec_q      [RECS];
-  rec_t                 head_q;
-  logic [    REC_W:0]   count_q;
-  logic [  SEQ_W-1:0]   in_seq_q;
-  logic [  AGE_W-1:0]   rx_age_q;
-  logic                 rx_any_q;
-  logic                 rx_rec_q;
-  logic                 enable_q;
-  logic                 loaded_q;
-  taps_t                taps_q;
+  rec_s              rec_q     [RECS];
+  rec_t              head_q;
+  logic  [  REC_W:0] count_q;
+  logic  [SEQ_W-1:0] in_seq_q;
+  logic  [AGE_W-1:0] rx_age_q;
+  logic              rx_any_q;
+  logic              rx_rec_q;
+  logic              enable_q;
+  logic              loaded_q;
+  taps_t             taps_q;
 
   // Application at an accepted marker
-  rec_t                 rec0;
-  rec_t                 rec1;
-  rec_t                 rec_last;
-  rec_t                 rec_new;
-  logic                 due0;
-  logic                 due1;
-  logic                 apply0;
-  logic                 apply1;
-  logic                 step_on;
-  logic                 trunc_in;
-  logic                 replace;
-  logic                 pop_dead;
-  logic [    REC_W:0]   pops;
-  taps_t                taps_base;
-  taps_t                taps_one;
-  taps_t                taps_two;
+  rec_t              rec0;
+  rec_t              rec1;
+  rec_t              rec_last;
+  rec_t              rec_new;
+  logic              due0;
+  logic              due1;
+  logic              apply0;
+  logic              apply1;
+  logic              step_on;
+  logic              trunc_in;
+  logic              replace;
+  logic              pop_dead;
+  logic  [  REC_W:0] pops;
+  taps_t             taps_base;
+  taps_t             taps_one;
+  taps_t             taps_two;
 
-  assign rec0     = head_q;
-  assign rec1     = head_q + 1'b1;
+  assign rec0 = head_q;
+  assign rec1 = head_q + 1'b1;
   assign rec_last = head_q + REC_W'(count_q - 1'b1);
-  assign step_on  = (cfg.lms_step != '0);
+  assign step_on = (cfg.lms_step != '0);
   assign due0     = in_mark && (count_q != '0) && rec_q[rec0].valid && !rec_q[rec0].dead
       && (rec_q[rec0].age == AGE_DUE);
   assign due1     = due0 && (count_q > (REC_W + 1)'(1)) && rec_q[rec1].valid && !rec_q[rec1].dead
       && (rec_q[rec1].age == AGE_DUE);
-  assign apply0   = due0 && rec_q[rec0].done && step_on;
-  assign apply1   = due1 && rec_q[rec1].done && step_on;
+  assign apply0 = due0 && rec_q[rec0].done && step_on;
+  assign apply1 = due1 && rec_q[rec1].done && step_on;
   assign trunc_in = in_mark && rx_any_q && (rx_age_q < AGE_SECTOR);
-  assign replace  = trunc_in && rx_rec_q;
+  assign replace = trunc_in && rx_rec_q;
   assign pop_dead = !in_mark && (count_q != '0) && rec_q[rec0].dead;
-  assign pops     = (REC_W + 1)'(due0) + (REC_W + 1)'(due1) + (REC_W + 1)'(pop_dead);
-  assign rec_new  = replace ? rec_last : head_q + REC_W'(count_q);
+  assign pops = (REC_W + 1)'(due0) + (REC_W + 1)'(due1) + (REC_W + 1)'(pop_dead);
+  assign rec_new = replace ? rec_last : head_q + REC_W'(count_q);
 
   assign taps_base = (!loaded_q || (cfg.enable && !enable_q)) ? cfg.fir_tap : taps_q;
-  assign taps_one  = apply0 ? apply_update(taps_base, rec_q[rec0].sgn, cfg.lms_step) : taps_base;
-  assign taps_two  = apply1 ? apply_update(taps_one, rec_q[rec1].sgn, cfg.lms_step) : taps_one;
-  assign taps      = taps_q;
+  assign taps_one = apply0 ? apply_update(taps_base, rec_q[rec0].sgn, cfg.lms_step) : taps_base;
+  assign taps_two = apply1 ? apply_update(taps_one, rec_q[rec1].sgn, cfg.lms_step) : taps_one;
+  assign taps = taps_q;
 
   // ==========================================================================
   // Result sets in their first pass
   // ==========================================================================
 
-  logic  [       TAGS-1:0]                active_q;
-  logic  [       TAGS-1:0]                pend_cancel_q;
-  logic  [     JOBS_W-1:0]                jobs_q       [TAGS];
-  grad_t [   FIR_TAPS-1:0]                grad_q       [TAGS];
-  logic  [   SEGMENTS-1:0]                head_valid_q [TAGS];
-  azr_grad_head_t                         head_mem_q   [TAGS] [SEGMENTS];
-  logic  [   SEGMENTS-1:0]                tail_valid_q [TAGS];
-  logic  [            1:0]                tail_mem_q   [TAGS] [SEGMENTS];
-  logic  [  SET_SEL_W-1:0]                last_tag_q;
-  logic                                   last_tracked_q;
-  logic                                   cancel_late_q;
-  logic  [  SET_SEL_W-1:0]                cancel_late_tag_q;
-  logic                                   jd_valid_q;
+  logic           [     TAGS-1:0] active_q;
+  logic           [     TAGS-1:0] pend_cancel_q;
+  logic           [   JOBS_W-1:0] jobs_q            [TAGS];
+  grad_t          [ FIR_TAPS-1:0] grad_q            [TAGS];
+  logic           [ SEGMENTS-1:0] head_valid_q      [TAGS];
+  azr_grad_head_t                 head_mem_q        [TAGS] [SEGMENTS];
+  logic           [ SEGMENTS-1:0] tail_valid_q      [TAGS];
+  logic           [          1:0] tail_mem_q        [TAGS] [SEGMENTS];
+  logic           [SET_SEL_W-1:0] last_tag_q;
+  logic                           last_tracked_q;
+  logic                           cancel_late_q;
+  logic           [SET_SEL_W-1:0] cancel_late_tag_q;
+  logic                           jd_valid_q;
   // The engine clocks of a job are for the scheduler.
   /* verilator lint_off UNUSEDSIGNAL */
-  azr_job_done_t                          jd_q;
+  azr_job_done_t                  jd_q;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                   fin_valid_q;
-  logic  [  SET_SEL_W-1:0]                fin_tag_q;
-  logic  [      SEQ_W-1:0]                eq_seq_q;
+  logic                           fin_valid_q;
+  logic           [SET_SEL_W-1:0] fin_tag_q;
+  logic           [    SEQ_W-1:0] eq_seq_q;
 
-  logic                                   jd_take;
-  logic                                   jd_live;
-  logic  [      SEG_W-1:0]                jd_seg;
-  logic  [  SET_SEL_W-1:0]                jd_tag;
-  logic                                   lo_hit;
-  logic                                   hi_hit;
-  delta_t [  FIR_TAPS-1:0]                lo_delta;
-  delta_t [  FIR_TAPS-1:0]                hi_delta;
+  logic                           jd_take;
+  logic                           jd_live;
+  logic           [    SEG_W-1:0] jd_seg;
+  logic           [SET_SEL_W-1:0] jd_tag;
+  logic                           lo_hit;
+  logic                           hi_hit;
+  delta_t         [ FIR_TAPS-1:0] lo_delta;
+  delta_t         [ FIR_TAPS-1:0] hi_delta;
 
   // Jobs of a sector that is being cancelled still report until the clock
   // after the cancel, and none of them may count toward a new sector.
@@ -215,11 +217,11 @@ module azr_lms
       && !(cancel_valid && (cancel_tag == job_done.tag))
       && !(cancel_late_q && (cancel_late_tag_q == job_done.tag));
 
-  assign jd_seg  = jd_q.seg;
-  assign jd_tag  = jd_q.tag;
+  assign jd_seg = jd_q.seg;
+  assign jd_tag = jd_q.tag;
   assign jd_live = jd_valid_q && active_q[jd_tag] && !pend_cancel_q[jd_tag];
-  assign lo_hit  = (jd_seg != '0) && tail_valid_q[jd_tag][jd_seg-1'b1];
-  assign hi_hit  = (jd_seg != SEG_W'(SEGMENTS - 1)) && head_valid_q[jd_tag][jd_seg+1'b1];
+  assign lo_hit = (jd_seg != '0) && tail_valid_q[jd_tag][jd_seg-1'b1];
+  assign hi_hit = (jd_seg != SEG_W'(SEGMENTS - 1)) && head_valid_q[jd_tag][jd_seg+1'b1];
   assign lo_delta = head_terms(jd_q.head, tail_mem_q[jd_tag][jd_seg-1'b1]);
   assign hi_delta = head_terms(head_mem_q[jd_tag][jd_seg+1'b1], jd_q.tail_d);
 
@@ -369,9 +371,9 @@ module azr_lms
       // One segment in, combined with its neighbours where they are known
       if (jd_live) begin
         for (int i = 0; i < FIR_TAPS; i++) begin
-          grad_q[jd_tag][i] <= grad_q[jd_tag][i] + GRAD_W'(jd_q.grad[i])
-              + GRAD_W'(lo_hit ? lo_delta[i] : delta_t'(0))
-              + GRAD_W'(hi_hit ? hi_delta[i] : delta_t'(0));
+          grad_q[jd_tag][i] <= $signed(grad_q[jd_tag][i]) + GRAD_W'($signed(jd_q.grad[i])) +
+              GRAD_W'($signed(lo_hit ? lo_delta[i] : delta_t'(0))) +
+              GRAD_W'($signed(hi_hit ? hi_delta[i] : delta_t'(0)));
         end
         if (!lo_hit && (jd_seg != '0)) begin
           head_valid_q[jd_tag][jd_seg] <= 1'b1;
@@ -407,12 +409,12 @@ module azr_lms
         end
         last_tracked_q <= alloc_valid;
         if (alloc_valid) begin
-          last_tag_q                   <= alloc_tag;
-          active_q[alloc_tag]          <= 1'b1;
-          jobs_q[alloc_tag]            <= '0;
-          grad_q[alloc_tag]            <= '0;
-          head_valid_q[alloc_tag]      <= '0;
-          tail_valid_q[alloc_tag]      <= '0;
+          last_tag_q              <= alloc_tag;
+          active_q[alloc_tag]     <= 1'b1;
+          jobs_q[alloc_tag]       <= '0;
+          grad_q[alloc_tag]       <= '0;
+          head_valid_q[alloc_tag] <= '0;
+          tail_valid_q[alloc_tag] <= '0;
           if (active_q[alloc_tag]) begin
             pend_cancel_q[alloc_tag] <= 1'b1;
           end
@@ -439,8 +441,8 @@ module azr_lms
   // Updates are applied on the equalizer side and named in the status of the
   // sector whose marker applied them, which the scheduler sees some beats
   // later, so they wait in a short queue.
-  logic [SEQ_W-1:0] log_at_q   [LOG];
-  logic [SEQ_W-1:0] log_src_q  [LOG];
+  logic [SEQ_W-1:0] log_at_q       [LOG];
+  logic [SEQ_W-1:0] log_src_q      [LOG];
   logic [LOG_W-1:0] log_head_q;
   logic [  LOG_W:0] log_count_q;
   logic             shown_valid_q;
@@ -514,8 +516,15 @@ module azr_lms
   for (genvar t = 0; t < TAGS; t++) begin : g_grad_range
     for (genvar i = 0; i < FIR_TAPS; i++) begin : g_tap
       a_grad_range :
-      assert property (@(posedge clk) disable iff (!rst_n)
-          (grad_q[t][i] <= grad_t'(N_BITS)) && (grad_q[t][i] >= -grad_t'(N_BITS)))
+      assert property (@(posedge clk) disable iff (!rst_n) ($signed(
+          grad_q[t][i]
+      ) <= $signed(
+          grad_t'(N_BITS)
+      )) && ($signed(
+          grad_q[t][i]
+      ) >= -$signed(
+          grad_t'(N_BITS)
+      )))
       else $error("azr_lms: gradient sum out of range");
     end
   end

@@ -319,9 +319,9 @@ module azr_sched
       status_push_data = entry_status(sect_q[victim_tag],
                                       sect_q[victim_tag].truncated ? RSN_TRUNCATED : RSN_OVERRUN);
     end else begin
-      status_push_data        = '0;
-      status_push_data.seq    = seq_next_q;
-      status_push_data.reason = RSN_OVERRUN;
+      status_push_data            = '0;
+      status_push_data.seq        = seq_next_q;
+      status_push_data.reason     = RSN_OVERRUN;
       status_push_data.lms_valid  = lms_valid;
       status_push_data.lms_source = lms_source;
       for (int k = 0; k < 3; k++) begin
@@ -522,12 +522,12 @@ module azr_sched
 
       // New sector
       if (marker && !untracked && new_oh[i]) begin
-        sect_d[i]         = '0;
-        sect_d[i].state   = SECT_PASS;
-        sect_d[i].seq     = seq_next_q;
-        sect_d[i].has_smp = 1'b1;
-        sect_d[i].smp     = new_array;
-        sect_d[i].reason  = RSN_NONE;
+        sect_d[i]            = '0;
+        sect_d[i].state      = SECT_PASS;
+        sect_d[i].seq        = seq_next_q;
+        sect_d[i].has_smp    = 1'b1;
+        sect_d[i].smp        = new_array;
+        sect_d[i].reason     = RSN_NONE;
         sect_d[i].lms_valid  = lms_valid;
         sect_d[i].lms_source = lms_source;
       end

@@ -33,94 +33,94 @@ module azr_top
   // Interconnect
   // ==========================================================================
 
-  azr_cfg_t                            cfg;
+  azr_cfg_t                                       cfg;
 
   // Intake, adaptation and scheduler
-  azr_intake_evt_t                     evt;
-  logic                                in_beat;
-  logic                                in_mark;
-  logic                                mark_pending;
-  logic signed        [FIR_TAPS-1:0][TAP_W-1:0] taps;
-  logic                                alloc_valid;
-  logic               [ SET_SEL_W-1:0] alloc_tag;
-  logic                                lms_valid;
-  logic               [     SEQ_W-1:0] lms_source;
-  logic               [ SMP_SEL_W-1:0] smp_sel;
-  logic                                smp_wr_valid;
-  azr_smp_wr_t                         smp_wr;
+  azr_intake_evt_t                                evt;
+  logic                                           in_beat;
+  logic                                           in_mark;
+  logic                                           mark_pending;
+  logic signed        [  FIR_TAPS-1:0][TAP_W-1:0] taps;
+  logic                                           alloc_valid;
+  logic               [ SET_SEL_W-1:0]            alloc_tag;
+  logic                                           lms_valid;
+  logic               [     SEQ_W-1:0]            lms_source;
+  logic               [ SMP_SEL_W-1:0]            smp_sel;
+  logic                                           smp_wr_valid;
+  azr_smp_wr_t                                    smp_wr;
 
   // Scheduler and detector
-  logic                                job_valid;
-  logic                                job_ready;
-  azr_job_t                            job;
-  logic                                job_done_valid;
-  azr_job_done_t                       job_done;
-  logic                                cancel_valid;
-  logic               [ SET_SEL_W-1:0] cancel_tag;
+  logic                                           job_valid;
+  logic                                           job_ready;
+  azr_job_t                                       job;
+  logic                                           job_done_valid;
+  azr_job_done_t                                  job_done;
+  logic                                           cancel_valid;
+  logic               [ SET_SEL_W-1:0]            cancel_tag;
 
   // Detector and sector buffer
-  logic                                det_smp_rd_valid;
-  logic                                det_smp_rd_ready;
-  azr_smp_addr_t                       det_smp_rd;
-  logic                                det_smp_rsp_valid;
-  logic               [SMP_WORD_W-1:0] det_smp_rsp_data;
-  logic                                det_led_wr_valid;
-  logic                                det_led_wr_ready;
-  azr_led_wr_t                         det_led_wr;
-  logic                                det_lel_rd_valid;
-  logic                                det_lel_rd_ready;
-  azr_set_addr_t                       det_lel_rd;
-  logic                                det_lel_rsp_valid;
-  logic               [LEL_WORD_W-1:0] det_lel_rsp_data;
+  logic                                           det_smp_rd_valid;
+  logic                                           det_smp_rd_ready;
+  azr_smp_addr_t                                  det_smp_rd;
+  logic                                           det_smp_rsp_valid;
+  logic               [SMP_WORD_W-1:0]            det_smp_rsp_data;
+  logic                                           det_led_wr_valid;
+  logic                                           det_led_wr_ready;
+  azr_led_wr_t                                    det_led_wr;
+  logic                                           det_lel_rd_valid;
+  logic                                           det_lel_rd_ready;
+  azr_set_addr_t                                  det_lel_rd;
+  logic                                           det_lel_rsp_valid;
+  logic               [LEL_WORD_W-1:0]            det_lel_rsp_data;
 
   // Scheduler and LDPC
-  logic                                run_valid;
-  logic                                run_ready;
-  azr_run_t                            run;
-  logic                                run_done_valid;
-  azr_run_done_t                       run_done;
-  logic                                syn_valid;
-  azr_syndrome_t                       syn;
+  logic                                           run_valid;
+  logic                                           run_ready;
+  azr_run_t                                       run;
+  logic                                           run_done_valid;
+  azr_run_done_t                                  run_done;
+  logic                                           syn_valid;
+  azr_syndrome_t                                  syn;
 
   // LDPC and sector buffer
-  logic                                ldpc_led_rd_valid;
-  logic                                ldpc_led_rd_ready;
-  azr_set_wide_addr_t                  ldpc_led_rd;
-  logic                                ldpc_led_rsp_valid;
-  logic               [LED_WIDE_W-1:0] ldpc_led_rsp_data;
-  logic                                ldpc_lel_wr_valid;
-  logic                                ldpc_lel_wr_ready;
-  azr_lel_wrw_t                        ldpc_lel_wr;
-  logic                                ldpc_dat_wr_valid;
-  logic                                ldpc_dat_wr_ready;
-  azr_dat_wrw_t                        ldpc_dat_wr;
+  logic                                           ldpc_led_rd_valid;
+  logic                                           ldpc_led_rd_ready;
+  azr_set_wide_addr_t                             ldpc_led_rd;
+  logic                                           ldpc_led_rsp_valid;
+  logic               [LED_WIDE_W-1:0]            ldpc_led_rsp_data;
+  logic                                           ldpc_lel_wr_valid;
+  logic                                           ldpc_lel_wr_ready;
+  azr_lel_wrw_t                                   ldpc_lel_wr;
+  logic                                           ldpc_dat_wr_valid;
+  logic                                           ldpc_dat_wr_ready;
+  azr_dat_wrw_t                                   ldpc_dat_wr;
 
   // Hand-off and frames
-  logic                                handoff_valid;
-  logic                                handoff_ready;
-  azr_handoff_t                        handoff;
-  logic                                frame_valid;
-  logic                                frame_ready;
-  azr_frame_req_t                      frame;
-  logic                                set_free_valid;
-  logic               [ SET_SEL_W-1:0] set_free_tag;
+  logic                                           handoff_valid;
+  logic                                           handoff_ready;
+  azr_handoff_t                                   handoff;
+  logic                                           frame_valid;
+  logic                                           frame_ready;
+  azr_frame_req_t                                 frame;
+  logic                                           set_free_valid;
+  logic               [ SET_SEL_W-1:0]            set_free_tag;
 
   // Output and sector buffer
-  logic                                out_dat_rd_valid;
-  logic                                out_dat_rd_ready;
-  azr_set_wide_addr_t                  out_dat_rd;
-  logic                                out_dat_rsp_valid;
-  logic               [DAT_WIDE_W-1:0] out_dat_rsp_data;
-  logic                                out_led_rd_valid;
-  logic                                out_led_rd_ready;
-  azr_set_addr_t                       out_led_rd;
-  logic                                out_led_rsp_valid;
-  logic               [LED_WORD_W-1:0] out_led_rsp_data;
-  logic                                out_lel_rd_valid;
-  logic                                out_lel_rd_ready;
-  azr_set_addr_t                       out_lel_rd;
-  logic                                out_lel_rsp_valid;
-  logic               [LEL_WORD_W-1:0] out_lel_rsp_data;
+  logic                                           out_dat_rd_valid;
+  logic                                           out_dat_rd_ready;
+  azr_set_wide_addr_t                             out_dat_rd;
+  logic                                           out_dat_rsp_valid;
+  logic               [DAT_WIDE_W-1:0]            out_dat_rsp_data;
+  logic                                           out_led_rd_valid;
+  logic                                           out_led_rd_ready;
+  azr_set_addr_t                                  out_led_rd;
+  logic                                           out_led_rsp_valid;
+  logic               [LED_WORD_W-1:0]            out_led_rsp_data;
+  logic                                           out_lel_rd_valid;
+  logic                                           out_lel_rd_ready;
+  azr_set_addr_t                                  out_lel_rd;
+  logic                                           out_lel_rsp_valid;
+  logic               [LEL_WORD_W-1:0]            out_lel_rsp_data;
 
   // Outer decoder and sector buffer
   logic                                outer_led_rd_valid;
@@ -139,14 +139,14 @@ module azr_top
   logic               [  WORD_POS-1:0] outer_dat_wr_data;
 
   // Status and counters
-  logic                                idle;
-  logic                                sched_idle;
-  logic                                receiving;
-  logic               [           3:0] held;
-  logic                                output_busy;
-  azr_events_t                         sched_events;
-  azr_events_t                         output_events;
-  azr_events_t                         events;
+  logic                                           idle;
+  logic                                           sched_idle;
+  logic                                           receiving;
+  logic               [           3:0]            held;
+  logic                                           output_busy;
+  azr_events_t                                    sched_events;
+  azr_events_t                                    output_events;
+  azr_events_t                                    events;
 
   assign events = sched_events | output_events;
 
