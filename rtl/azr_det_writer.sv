@@ -133,6 +133,10 @@ module azr_det_writer
   // Gradient terms
   // ==========================================================================
 
+  function automatic tgt_t widen_y(input logic [EQ_W-1:0] y);
+    return {{(TGT_W - EQ_W) {y[EQ_W-1]}}, y};
+  endfunction
+
   // One term: e_k < 0 against the target of three decisions, and the taps
   // whose raw sign agrees with it count +1, the others -1.
   typedef struct packed {
@@ -145,7 +149,7 @@ module azr_det_writer
                                       input logic valid);
     term_t t;
     logic  neg;
-    neg     = $signed(TGT_W'(y)) < $signed(target[d]);
+    neg     = $signed(widen_y(y)) < $signed(target[d]);
     t.valid = valid && !(|grad.erased);
     for (int i = 0; i < FIR_TAPS; i++) begin
       t.up[i] = (neg == grad.sign[i]);
@@ -219,10 +223,10 @@ module azr_det_writer
       hist1_q.grad.erased[0], cur.grad.erased[0], cur.grad.erased[1], cur.grad.erased[2]
     };
     for (int c = 0; c < 4; c++) begin
-      head_now.err_neg0[c] = $signed(TGT_W'(cur.y)) < $signed(tgt[{cur.d, 2'(c)}]);
+      head_now.err_neg0[c] = $signed(widen_y(cur.y)) < $signed(tgt[{cur.d, 2'(c)}]);
     end
     for (int c = 0; c < 2; c++) begin
-      head_now.err_neg1[c] = $signed(TGT_W'(hist1_q.y)) < $signed(tgt[{hist1_q.d, cur.d, 1'(c)}]);
+      head_now.err_neg1[c] = $signed(widen_y(hist1_q.y)) < $signed(tgt[{hist1_q.d, cur.d, 1'(c)}]);
     end
   end
 
@@ -266,7 +270,7 @@ module azr_det_writer
           delta_t delta;
           delta = term_delta(term_main.valid, term_main.up[i]) + term_delta(
               term_one.valid, term_one.up[i]) + term_delta(term_zero.valid, term_zero.up[i]);
-          grad_q[in_ctx][i] <= $signed(grad_q[in_ctx][i]) + GRAD_JOB_W'(delta);
+          grad_q[in_ctx][i] <= grad_q[in_ctx][i] + {{(GRAD_JOB_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
         end
       end
       if (accept) begin

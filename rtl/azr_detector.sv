@@ -68,9 +68,14 @@ module azr_detector
       tgt <= '0;
     end else begin
       for (int d = 0; d < 8; d++) begin
-        tgt[d] <= (d[2] ? TGT_W'($signed(cfg.target[0])) : -TGT_W'($signed(cfg.target[0]))) +
-            (d[1] ? TGT_W'($signed(cfg.target[1])) : -TGT_W'($signed(cfg.target[1]))) +
-            (d[0] ? TGT_W'($signed(cfg.target[2])) : -TGT_W'($signed(cfg.target[2])));
+        tgt_t sum;
+        sum = '0;
+        for (int g = 0; g < 3; g++) begin
+          tgt_t coef;
+          coef = {{(TGT_W - COEF_W) {cfg.target[g][COEF_W-1]}}, cfg.target[g]};
+          sum  = d[2-g] ? sum + coef : sum - coef;
+        end
+        tgt[d] <= sum;
       end
     end
   end

@@ -177,10 +177,12 @@ module azr_intake
           sum     = '0;
           abs_sum = '0;
           for (int t = 0; t < GROUP; t++) begin
-            logic signed [ADC_W-1:0] x;
+            logic signed [ ADC_W-1:0] x;
+            logic signed [PART_W-1:0] wide_x;
             x       = $signed(xwin[j+GROUP*g+t]);
-            sum     = sum + PART_W'(x);
-            abs_sum = abs_sum + (x[ADC_W-1] ? -PART_W'(x) : PART_W'(x));
+            wide_x  = {{(PART_W - ADC_W) {x[ADC_W-1]}}, x};
+            sum     = sum + wide_x;
+            abs_sum = abs_sum + (x[ADC_W-1] ? PART_W'(-wide_x) : PART_W'(wide_x));
           end
           part_q[j][g]  <= sum;
           apart_q[j][g] <= abs_sum;
@@ -189,8 +191,12 @@ module azr_intake
     end
     if (er_valid_q[0]) begin
       for (int j = 0; j < P; j++) begin
-        msum_q[j] <= MSUM_W'(part_q[j][0]) + MSUM_W'(part_q[j][1])
-            + MSUM_W'(part_q[j][2]) + MSUM_W'(part_q[j][3]);
+        logic signed [MSUM_W-1:0] total;
+        total = '0;
+        for (int g = 0; g < GROUPS; g++) begin
+          total = total + {{(MSUM_W - PART_W) {part_q[j][g][PART_W-1]}}, part_q[j][g]};
+        end
+        msum_q[j] <= total;
         asum_q[j] <= ASUM_W'(apart_q[j][0]) + ASUM_W'(apart_q[j][1])
             + ASUM_W'(apart_q[j][2]) + ASUM_W'(apart_q[j][3]);
       end
@@ -205,7 +211,7 @@ module azr_intake
       for (int j = 0; j < P; j++) begin
         logic signed [MSUM_W:0] wide;
         logic [MSUM_W:0] magnitude;
-        wide = (MSUM_W + 1)'($signed(msum_q[j]));
+        wide = {msum_q[j][MSUM_W-1], msum_q[j]};
         magnitude = wide[MSUM_W] ? -wide : wide;
         flag_q[j] <= ((cfg.ta_threshold != '0) && (magnitude >= (MSUM_W + 1)'(ta_limit)))
             || ((cfg.dropout_threshold != '0) && (asum_q[j] < ASUM_W'(dropout_limit)));

@@ -67,7 +67,7 @@ module azr_lms
     taps_t result;
     for (int i = 0; i < FIR_TAPS; i++) begin
       logic signed [TAP_W+1:0] next;
-      next = (TAP_W + 2)'($signed(base[i]));
+      next = $signed({{2{base[i][TAP_W-1]}}, base[i]});
       if (sgn[i].nonzero) begin
         next = sgn[i].neg ? next + (TAP_W + 2)'(step) : next - (TAP_W + 2)'(step);
       end
@@ -79,6 +79,16 @@ module azr_lms
       result[i] = TAP_W'(next);
     end
     return result;
+  endfunction
+
+  // Sign extensions are spelled out, because a size cast of a selected
+  // packed element does not keep its sign in every tool.
+  function automatic grad_t widen_job(input logic [GRAD_JOB_W-1:0] value);
+    return {{(GRAD_W - GRAD_JOB_W) {value[GRAD_JOB_W-1]}}, value};
+  endfunction
+
+  function automatic grad_t widen_delta(input logic [DELTA_W-1:0] value);
+    return {{(GRAD_W - DELTA_W) {value[DELTA_W-1]}}, value};
   endfunction
 
   // Terms at a segment's positions S and S + 1 once the decisions at S - 1
@@ -371,9 +381,8 @@ module azr_lms
       // One segment in, combined with its neighbours where they are known
       if (jd_live) begin
         for (int i = 0; i < FIR_TAPS; i++) begin
-          grad_q[jd_tag][i] <= $signed(grad_q[jd_tag][i]) + GRAD_W'($signed(jd_q.grad[i])) +
-              GRAD_W'($signed(lo_hit ? lo_delta[i] : delta_t'(0))) +
-              GRAD_W'($signed(hi_hit ? hi_delta[i] : delta_t'(0)));
+          grad_q[jd_tag][i] <= grad_q[jd_tag][i] + widen_job(jd_q.grad[i]) +
+              widen_delta(lo_hit ? lo_delta[i] : '0) + widen_delta(hi_hit ? hi_delta[i] : '0);
         end
         if (!lo_hit && (jd_seg != '0)) begin
           head_valid_q[jd_tag][jd_seg] <= 1'b1;
