@@ -648,6 +648,9 @@ module azr_det_engine
   assert property (@(posedge clk) disable iff (!rst_n) flush |=> quiet && idle)
   else $error("azr_det_engine: flushed engine not idle");
 
+  c_flush :
+  cover property (@(posedge clk) disable iff (!rst_n) flush);
+
   a_quiet_no_accept :
   assert property (@(posedge clk) disable iff (!rst_n) quiet |-> !accept)
   else $error("azr_det_engine: job taken while the pipeline drains");
