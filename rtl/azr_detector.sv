@@ -60,6 +60,26 @@ module azr_detector
       .ideal (ideal)
   );
 
+  // Target sums for the tap gradient
+  tgt_vec_t tgt;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tgt <= '0;
+    end else begin
+      for (int d = 0; d < 8; d++) begin
+        tgt_t sum;
+        sum = '0;
+        for (int g = 0; g < 3; g++) begin
+          tgt_t coef;
+          coef = {{(TGT_W - COEF_W) {cfg.target[g][COEF_W-1]}}, cfg.target[g]};
+          sum  = d[2-g] ? sum + coef : sum - coef;
+        end
+        tgt[d] <= sum;
+      end
+    end
+  end
+
   // ==========================================================================
   // Dispatch
   // ==========================================================================
@@ -148,6 +168,7 @@ module azr_detector
         .rst_n        (rst_n),
         .np           (cfg.np),
         .ideal        (ideal),
+        .tgt          (tgt),
         .can_accept   (can_accept[e]),
         .idle         (idle[e]),
         .accept       (accept[e]),

@@ -34,6 +34,8 @@ package azr_sched_pkg;
     logic [GI_MAX-1:0][ITER_W-1:0] iters;
     logic [ITER_W-1:0]             run_cap;      // cap of the next later run
     logic [11:0]                   erased;
+    logic                          lms_valid;
+    logic [SEQ_W-1:0]              lms_source;
     logic                          truncated;
     logic                          buf_full;
     logic                          converged;
