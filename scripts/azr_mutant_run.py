@@ -44,9 +44,13 @@ def run_row(row, args, model_sources):
     target = os.path.join(work, "rtl", row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
+    # A line that other edits have moved is found by its text, once
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row["id"], "line gone", ""
+        matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row["id"], "line gone", ""
+        index = matches[0]
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w") as handle:
