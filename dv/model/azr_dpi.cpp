@@ -2,6 +2,7 @@
 // azr_dpi.cpp : case settings and sample stream for the testbench
 // ============================================================================
 
+#include <algorithm>
 #include <cmath>
 #include <cstdint>
 #include <cstdio>
@@ -60,6 +61,20 @@ const std::map<std::string, double> kDefaults = {
     {"stall_clocks", 0},
     {"latency_check", 0},    // first-iteration latency target fails the run
     {"budget_check", 0},     // budget retirements the model decodes fail the run
+    {"erasure", -1},         // ERASURE register value, -1 leaves the reset value
+    {"lms_step", -1},        // ADAPT.LMS_STEP, -1 leaves the reset value
+    {"tap_offset", 0},       // added to every programmed FIR tap
+    {"asperity_sector", -1}, // asperity placed at a sample offset of a sector
+    {"asperity_offset", 0},
+    {"dropout_sector", -1},  // drop-out placed at a sample offset of a sector
+    {"dropout_offset", 0},
+    {"dropout_span", 512},
+    {"pause_sector", -1},    // ENABLE cleared at a beat of a sector
+    {"pause_beat", 0},
+    {"resume_sector", -1},   // ENABLE set again at a beat of a later sector
+    {"resume_beat", 0},
+    {"first_clock", 0},      // accesses on every port in the first clock after reset
+    {"reset_lead", -1},      // lead beat at which reset is asserted
 };
 
 std::map<std::string, double> settings = kDefaults;
@@ -73,6 +88,8 @@ enum : int {
   kStart  = 2,
   kReset  = 4,
   kFinish = 8,
+  kPause  = 16,
+  kResume = 32,
 };
 
 struct clock_entry {
@@ -102,18 +119,23 @@ uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0
 void plan_registers() {
   const azr_eq_design &d = stream.channel->design();
   auto                &r = stream.registers;
+  int                  fir[10];
+  for (int i = 0; i < 10; ++i)
+    fir[i] = std::max(-128, std::min(127, d.fir[i] + static_cast<int>(setting("tap_offset"))));
   r.clear();
-  r.push_back({0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) |
-                          byte_of(d.fir[3], 3)});
-  r.push_back({0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) |
-                          byte_of(d.fir[7], 3)});
-  r.push_back({0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1)});
+  r.push_back({0x020, byte_of(fir[0], 0) | byte_of(fir[1], 1) | byte_of(fir[2], 2) |
+                          byte_of(fir[3], 3)});
+  r.push_back({0x024, byte_of(fir[4], 0) | byte_of(fir[5], 1) | byte_of(fir[6], 2) |
+                          byte_of(fir[7], 3)});
+  r.push_back({0x028, byte_of(fir[8], 0) | byte_of(fir[9], 1)});
   r.push_back({0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2)});
   for (int p = 0; p < 8; ++p)
     r.push_back({0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
                                     byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3)});
   if (setting("ldpc") >= 0) r.push_back({0x060, static_cast<uint32_t>(setting("ldpc"))});
   if (setting("budget") >= 0) r.push_back({0x064, static_cast<uint32_t>(setting("budget"))});
+  if (setting("erasure") >= 0) r.push_back({0x068, static_cast<uint32_t>(setting("erasure"))});
+  if (setting("lms_step") >= 0) r.push_back({0x06C, 0xC000u | (static_cast<uint32_t>(setting("lms_step")) & 15u)});
 }
 
 }  // namespace
@@ -200,7 +222,7 @@ int azr_tb_stream_build(int lanes) {
     ch.append_random(lanes);
   };
 
-  for (long b = 0; b < setting("lead_beats"); ++b) beat(0);
+  for (long b = 0; b < setting("lead_beats"); ++b) beat(b == setting("reset_lead") ? kReset : 0);
 
   for (long s = 0; s < setting("sectors"); ++s) {
     long first = static_cast<long>(ch.bits());
@@ -208,7 +230,11 @@ int azr_tb_stream_build(int lanes) {
     long beats = s == trunc_sector ? setting("trunc_beat") : sector_beats;
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
-    // Impairments may start before the marker, so some straddle sectors
+    // Placed impairments, then random ones, which may start before the
+    // marker, so some straddle sectors
+    if (s == setting("asperity_sector")) ch.add_asperity(first + setting("asperity_offset"));
+    if (s == setting("dropout_sector"))
+      ch.add_dropout(first + setting("dropout_offset"), setting("dropout_span"));
     if (uniform(shape) < cfg.ta_fraction)
       ch.add_asperity(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)));
     if (uniform(shape) < cfg.dropout_fraction)
@@ -221,6 +247,8 @@ int azr_tb_stream_build(int lanes) {
     for (long b = 0; b < beats; ++b) {
       int flags = b == 0 ? kStart : 0;
       if (s == reset_sector && b == setting("reset_beat")) flags |= kReset;
+      if (s == setting("pause_sector") && b == setting("pause_beat")) flags |= kPause;
+      if (s == setting("resume_sector") && b == setting("resume_beat")) flags |= kResume;
       while (valid_pct < 100.0 && uniform(shape) * 100.0 >= valid_pct)
         stream.clocks.push_back({0, -1, static_cast<int>(s)});
       stream.clocks.push_back({kValid | flags, static_cast<long>(ch.bits()), static_cast<int>(s)});

@@ -9,7 +9,8 @@
 
 namespace azr {
 
-void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out) {
+void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out,
+                   const uint8_t *erased_in) {
   out.gi        = 0;
   out.converged = false;
   out.end_pass  = false;
@@ -19,6 +20,7 @@ void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool
   out.hd.assign(kN, 0);
 
   std::vector<uint8_t> erased(kN, 0);
+  if (erased_in) std::copy(erased_in, erased_in + kN, erased.begin());
   std::vector<int>     la(kN, 0);
   const DetectorInput  in = {y, erased.data(), la.data()};
   LdpcResult           run;

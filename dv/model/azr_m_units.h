@@ -164,7 +164,9 @@ struct SectorResult {
 // Runs gi global iterations, run g capped by cap[g], and stops after a
 // converged run. With abort_last the last run is stopped before its end pass,
 // so its detector pass counts and its LDPC run leaves nothing behind.
-void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out);
+// Erasure flags, when given, hold one byte per position.
+void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out,
+                   const uint8_t *erased = nullptr);
 
 // ============================================================================
 // Encoder

@@ -9,6 +9,7 @@
 #include <memory>
 #include <vector>
 
+#include "azr_m_adapt.h"
 #include "azr_m_outer.h"
 #include "azr_m_units.h"
 #include "azr_model.h"
@@ -154,6 +155,7 @@ struct Model {
   int                     lanes       = 8;
   Config                  cfg{};
   Equalizer               eq;
+  Adaptation              adapt;
   int                     accepted    = 0;
   Sector                 *receiving   = nullptr;
   std::unique_ptr<Sector> sectors[kSeqCount];
@@ -181,6 +183,7 @@ struct Model {
     lanes       = small ? 4 : 8;
     config_reset(cfg, small);
     eq.reset();
+    adapt.reset(cfg);
     accepted  = 0;
     receiving = nullptr;
     for (auto &s : sectors) s.reset();
@@ -188,6 +191,12 @@ struct Model {
   }
 
   void push_beat(bool start, const azr_vec_t *adc) {
+    int raw[8];
+    for (int lane = 0; lane < lanes; ++lane) {
+      raw[lane] = static_cast<int>(get_bits(adc, 6 * lane, 6));
+      if (raw[lane] & 32) raw[lane] -= 64;
+    }
+    adapt.beat(cfg, start && cfg.enable, raw, lanes);
     if (start && cfg.enable) {
       if (receiving) receiving->truncated = true;
       auto &slot = sectors[accepted % kSeqCount];
@@ -229,9 +238,16 @@ int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
   for (int w = 0; w < 4; ++w) out[w] = 0;
   set_bits(out, kFSeq[0], kFSeq[1], static_cast<uint32_t>(seq));
   for (int i = 0; i < 3; ++i) set_bits(out, kFCorr + 16 * i, 16, 0xFFFFu);
-  set_bits(out, kFErased[0], kFErased[1], 0);
-  set_bits(out, kFLmsv[0], kFLmsv[1], 0);
-  set_bits(out, kFLmsSrc[0], kFLmsSrc[1], 0);
+  // A sector without a finished first pass gives no update
+  const long id = adapt.id_of(seq);
+  if (id < 0) return -1;
+  if (get_bits(in, kFGi[0], kFGi[1]) == 0) adapt.no_update(id);
+  int lmsv   = 0;
+  int lmssrc = 0;
+  adapt.lms_fields(cfg, id, lmsv, lmssrc);
+  set_bits(out, kFErased[0], kFErased[1], static_cast<uint32_t>(adapt.erased_count(cfg, id)));
+  set_bits(out, kFLmsv[0], kFLmsv[1], static_cast<uint32_t>(lmsv));
+  set_bits(out, kFLmsSrc[0], kFLmsSrc[1], static_cast<uint32_t>(lmssrc));
 
   have_result = false;
   std::fill(le_det.begin(), le_det.end(), 0);
@@ -260,9 +276,11 @@ int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
   }
   const bool aborted = abort_rule(rsn_in, gi_schedule, cap);
 
-  std::vector<int> y(s->y.begin(), s->y.end());
-  SectorResult     result;
-  decode_sector(cfg, y.data(), gi_schedule, cap, aborted, result);
+  std::vector<int>     y;
+  std::vector<uint8_t> erased;
+  adapt.sector_input(cfg, id, y, erased);
+  SectorResult result;
+  decode_sector(cfg, y.data(), gi_schedule, cap, aborted, result, erased.data());
   le_det = result.le_det;
   le_ldpc = result.le_ldpc;
   hd = result.hd;
@@ -318,9 +336,11 @@ int Model::full_budget(int seq) {
   if (!s || s->truncated || s->count < kN) return 0;
   int cap[kGiMax];
   for (int g = 0; g < kGiMax; ++g) cap[g] = g == 0 ? cfg.cap_first : cfg.cap_later;
-  std::vector<int> y(s->y.begin(), s->y.end());
-  SectorResult     result;
-  decode_sector(cfg, y.data(), kGiMax, cap, false, result);
+  std::vector<int>     y;
+  std::vector<uint8_t> erased;
+  adapt.sector_input(cfg, adapt.id_of(seq), y, erased);
+  SectorResult result;
+  decode_sector(cfg, y.data(), kGiMax, cap, false, result, erased.data());
   if (!result.converged) return 0;
   int s1 = 0;
   int s3 = 0;
@@ -349,7 +369,10 @@ extern "C" {
 void azr_m_reset(int small_build) { model().reset(small_build != 0); }
 
 void azr_m_apb_write(int addr, int data) {
-  azr::config_write(model().cfg, addr & 0xFFC, static_cast<uint32_t>(data));
+  auto     &m   = model();
+  const int was = m.cfg.enable;
+  azr::config_write(m.cfg, addr & 0xFFC, static_cast<uint32_t>(data));
+  if (!was && m.cfg.enable) m.adapt.enable_rise();
 }
 
 void azr_m_push_beat(int start, const azr_vec_t *adc) { model().push_beat(start != 0, adc); }

@@ -31,6 +31,29 @@ module azr_tb;
   localparam logic [11:0] REG_CNT_LOST = 12'h09C;
   localparam logic [11:0] REG_ID = 12'h0FC;
   localparam logic [11:0] REG_UNMAPPED = 12'h0F0;
+  localparam logic [11:0] REG_FIR1 = 12'h024;
+  localparam logic [11:0] REG_FIR2 = 12'h028;
+  localparam logic [11:0] REG_ERASURE = 12'h068;
+  localparam logic [11:0] REG_ADAPT = 12'h06C;
+
+  // Register map: reset value, writable bits and configuration lock
+  localparam int MAPPED = 30;
+  localparam logic [11:0] MAP_ADDR[MAPPED] = '{
+      12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h020, 12'h024, 12'h028,
+      12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058,
+      12'h05C, 12'h060, 12'h064, 12'h068, 12'h06C, 12'h080, 12'h084, 12'h088,
+      12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C, 12'h0FC
+  };
+  localparam logic [31:0] MAP_MASK[MAPPED] = '{
+      32'h0000_0007, 32'h0, 32'h0, 32'h0000_001F, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+      32'h0000_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+      32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
+      32'h0001_FFFF, 32'hFFFF_000F, 32'hFFFF_FFFF, 32'h0000_FF0F, 32'h0, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
+  };
+  localparam logic [11:0] UNMAPPED_ADDR[10] = '{
+      12'h014, 12'h01C, 12'h02C, 12'h034, 12'h03C, 12'h070, 12'h07C, 12'h0A0, 12'h0F8, 12'hFFC
+  };
 
   localparam int DATA_BEATS = K_BITS / 128;
   localparam int LLR_BEATS = K_BITS / 16;
@@ -140,13 +163,17 @@ module azr_tb;
   int             reset_clocks;
   int             watchdog;
   longint         max_cycles;
-  bit             regcheck;
+  int             regcheck;
   bit             latency_check;
   bit             budget_check;
   int             gi_limit;
   int             cap_first;
   int             cap_later;
   bit             no_early_stop;
+  bit             first_clock;
+  bit             pause_request;
+  bit             resume_request;
+  logic   [ 31:0] shadow             [logic [11:0]];
   logic   [ 11:0] program_addr       [$];
   logic   [ 31:0] program_data       [$];
 
@@ -532,7 +559,7 @@ module azr_tb;
   // Blocking assignments keep that order visible to the functions called.
   /* verilator lint_off BLKSEQ */
   always @(posedge clk) begin : tick
-    bit [ 3:0] flags;
+    bit [ 5:0] flags;
     // The stream always returns eight lanes, the small build drives four
     /* verilator lint_off UNUSEDSIGNAL */
     bit [47:0] next_adc;
@@ -593,7 +620,7 @@ module azr_tb;
       end
 
       // Next beat and sink ready
-      flags = 4'($unsigned(azr_tb_clock(next_adc)));
+      flags = 6'($unsigned(azr_tb_clock(next_adc)));
       driven_sector = azr_tb_clock_sector();
       adc_valid     <= flags[0];
       adc_start     <= flags[1];
@@ -601,6 +628,15 @@ module azr_tb;
       m_axis_tready <= azr_tb_ready() != 0;
       if (flags[2]) reset_request = 1'b1;
       if (flags[3]) stream_done = 1'b1;
+      if (flags[4]) pause_request = 1'b1;
+      if (flags[5]) resume_request = 1'b1;
+
+      // Every port busy in reset and in the first clock after it
+      if (first_clock && !rst_n) begin
+        adc_valid     <= 1'b1;
+        adc_start     <= 1'b1;
+        m_axis_tready <= 1'b1;
+      end
     end
   end
   /* verilator lint_on BLKSEQ */
@@ -608,6 +644,15 @@ module azr_tb;
   // ==========================================================================
   // APB driver
   // ==========================================================================
+
+  function automatic logic [31:0] reg_mask(input logic [11:0] addr);
+    foreach (MAP_ADDR[i]) if (MAP_ADDR[i] == addr) return MAP_MASK[i];
+    return 32'h0;
+  endfunction
+
+  function automatic bit config_reg(input logic [11:0] addr);
+    return addr >= REG_FIR0 && addr <= REG_ADAPT && reg_mask(addr) != 32'h0;
+  endfunction
 
   // Each access starts on the clock edge it is called at and ends with one
   // idle clock. Back-to-back accesses without it were lost in Verilator 5.052
@@ -634,6 +679,7 @@ module azr_tb;
            pslverr
            ));
     apb_read_data = prdata;
+    if (write && !error_expected && shadow.exists(addr)) shadow[addr] = data & reg_mask(addr);
     psel    <= 1'b0;
     penable <= 1'b0;
     @(posedge clk);
@@ -686,16 +732,187 @@ module azr_tb;
     apb_write(REG_CTRL, ctrl_word(1'b1));
   endtask
 
+  // Reset values of the whole map
+  function automatic void shadow_reset();
+    shadow.delete();
+    foreach (MAP_ADDR[i]) shadow[MAP_ADDR[i]] = 32'h0;
+    shadow[REG_CTRL]   = 32'h0000_0002;
+    shadow[REG_STATUS] = 32'h0000_0001;
+    shadow[REG_FIR0]   = 32'h0000_0040;
+    shadow[REG_TARGET] = 32'h0010_2010;
+    for (int p = 0; p < 8; p++) shadow[REG_NP0+12'(4*p)] = 32'h0040_0000;
+    shadow[REG_LDPC]   = 32'h0000_8886;
+    shadow[REG_BUDGET] = SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004;
+    shadow[REG_ADAPT]  = 32'h0000_C000;
+    shadow[REG_ID]     = 32'h415A_5200 | 32'(SMALL_BUILD);
+  endfunction
+
+  task automatic check_shadow();
+    foreach (shadow[addr]) apb_expect(addr, shadow[addr]);
+  endtask
+
+  // Writable registers and ID only, the others move with traffic
+  task automatic check_config();
+    foreach (shadow[addr]) if (reg_mask(addr) != 32'h0 || addr == REG_ID) apb_expect(addr, shadow[addr]);
+  endtask
+
+  // Reset values, read-back of writable bits, read-only, W1C and unmapped
+  // addresses, with every register back at its reset value afterwards
+  task automatic check_register_map();
+    logic [31:0] reset_value;
+    logic [31:0] pattern[3] = '{32'hFFFF_FFFF, 32'hA5A5_5A5A, 32'h0};
+
+    shadow_reset();
+    check_shadow();
+    foreach (MAP_ADDR[i]) begin
+      if (MAP_ADDR[i] == REG_CTRL || MAP_MASK[i] == 32'h0) continue;
+      reset_value = shadow[MAP_ADDR[i]];
+      foreach (pattern[j]) begin
+        apb_write(MAP_ADDR[i], pattern[j]);
+        apb_expect(MAP_ADDR[i], pattern[j] & MAP_MASK[i]);
+      end
+      apb_write(MAP_ADDR[i], reset_value);
+    end
+    apb_write(REG_CTRL, 32'hFFFF_FFFC);
+    apb_expect(REG_CTRL, 32'h0000_0004);
+    apb_write(REG_CTRL, 32'h0000_0000);
+    apb_expect(REG_CTRL, 32'h0000_0000);
+    apb_write(REG_CTRL, 32'h0000_0002);
+
+    // Read-only and W1C registers keep their values
+    foreach (MAP_ADDR[i]) begin
+      if (MAP_MASK[i] != 32'h0) continue;
+      apb_write(MAP_ADDR[i], 32'hFFFF_FFFF, MAP_ADDR[i] != REG_IRQ_STATUS &&
+                MAP_ADDR[i] != REG_ERROR);
+    end
+    foreach (UNMAPPED_ADDR[i]) begin
+      apb_expect(UNMAPPED_ADDR[i], 32'h0, 1'b1);
+      apb_write(UNMAPPED_ADDR[i], 32'h1234_5678, 1'b1);
+    end
+    check_shadow();
+  endtask
+
+  // Configuration writes while locked fail and change nothing
+  task automatic check_locked_writes(input bit enabled_now);
+    foreach (MAP_ADDR[i]) begin
+      if (!config_reg(MAP_ADDR[i])) continue;
+      apb_write(MAP_ADDR[i], ~shadow[MAP_ADDR[i]], 1'b1);
+    end
+    apb_write(REG_CTRL, ctrl_word(enabled_now) ^ 32'h2, 1'b1);
+    apb_write(REG_CTRL, ctrl_word(!enabled_now) ^ 32'h4, 1'b1);
+    apb_write(REG_CTRL, ctrl_word(enabled_now));
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0001);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
+    check_config();
+  endtask
+
+  // Counters against the frames seen so far
+  task automatic check_counters();
+    apb_expect(REG_CNT_IN, $unsigned(azr_m_sectors()));
+    apb_expect(REG_CNT_OUT, $unsigned(sector_frames));
+    apb_expect(REG_CNT_CLEAN, $unsigned(count_out[OUT_CLEAN]));
+    apb_expect(REG_CNT_CORRECTED, $unsigned(count_out[OUT_CORRECTED]));
+    apb_expect(REG_CNT_FAILED, $unsigned(count_out[OUT_FAILED]));
+    apb_expect(REG_CNT_TRUNCATED, $unsigned(count_truncated));
+    apb_expect(REG_CNT_OVERRUN, $unsigned(count_overrun));
+  endtask
+
+  // ENABLE cleared with a sector being received: writes stay locked while
+  // the block is busy, sectors in flight complete, then STATUS.IDLE is set
+  task automatic pause_markers();
+    longint limit;
+    bit     idle;
+    bit     locked_seen;
+
+    apb_write(REG_CTRL, ctrl_word(1'b0));
+    if (outstanding() == 0) fail("pause with no sector in flight");
+    limit = cycle + 8 * longint'(SECTOR_CLOCKS) + 4 * longint'(FRAME_BEATS);
+    idle  = 1'b0;
+    locked_seen = 1'b0;
+    while (!idle && !abort) begin
+      apb_access(REG_STATUS, 1'b0, 32'h0, 1'b0);
+      idle = apb_read_data[0];
+      if (idle && outstanding() != 0)
+        fail($sformatf("STATUS.IDLE set with %0d frames outstanding", outstanding()));
+      if (!idle && !locked_seen) begin
+        check_locked_writes(1'b0);
+        locked_seen = 1'b1;
+      end
+      if (cycle > limit) begin
+        fail("STATUS.IDLE not set after ENABLE was cleared");
+        abort = 1'b1;
+      end
+    end
+    if (!locked_seen) fail("block idle at once after ENABLE was cleared");
+    check_counters();
+    apb_write(REG_ERASURE, shadow[REG_ERASURE]);
+    apb_expect(REG_STATUS, 32'h0000_0001);
+  endtask
+
+  // Interrupt enable and level against IRQ_STATUS, sources kept
+  task automatic check_interrupts();
+    logic [31:0] irq_status;
+
+    apb_access(REG_IRQ_STATUS, 1'b0, 32'h0, 1'b0);
+    irq_status = apb_read_data;
+    if (irq_status[4] !== 1'b1) fail("IRQ_STATUS.FRAME clear after frames");
+    apb_write(REG_IRQ_ENABLE, 32'h0);
+    @(posedge clk);
+    if (irq !== 1'b0) fail("irq high with IRQ_ENABLE clear");
+    apb_write(REG_IRQ_ENABLE, 32'h0000_0010);
+    @(posedge clk);
+    if (irq !== 1'b1) fail("irq low with FRAME set and enabled");
+    apb_write(REG_IRQ_STATUS, 32'hFFFF_FFE0);
+    apb_write(REG_IRQ_STATUS, 32'h0);
+    apb_expect(REG_IRQ_STATUS, irq_status);
+    apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
+  endtask
+
   // Releases reset on the current edge and programs the block, with an
   // access and a sample beat in the first clock after reset
   task automatic release_and_program();
     rst_n <= 1'b1;
-    if (regcheck) check_reset_registers();
+    shadow_reset();
+
+    // The read held in its access phase through reset completes now
+    if (first_clock) begin
+      @(posedge clk);
+      if (pready !== 1'b1 || pslverr !== 1'b0 || prdata !== 32'h0000_0001)
+        fail($sformatf(
+             "first clock after reset: PREADY %0d PSLVERR %0d STATUS %08h, expected 1 0 00000001",
+             pready,
+             pslverr,
+             prdata
+             ));
+      psel    <= 1'b0;
+      penable <= 1'b0;
+      @(posedge clk);
+    end
+    if (regcheck == 1) check_reset_registers();
+    if (regcheck >= 2) check_register_map();
     foreach (program_addr[i]) apb_write(program_addr[i], program_data[i]);
     foreach (program_addr[i]) apb_expect(program_addr[i], program_data[i]);
     apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
     apb_write(REG_CTRL, ctrl_word(1'b1));
-    if (regcheck) check_locked_registers();
+    if (regcheck == 1) check_locked_registers();
+    if (regcheck >= 2) check_locked_writes(1'b1);
+  endtask
+
+  // Reset held for the given clocks, a STATUS read in its access phase
+  // throughout when first_clock is set
+  task automatic reset_and_release(input int clocks);
+    rst_n <= 1'b0;
+    if (first_clock) begin
+      psel    <= 1'b1;
+      penable <= 1'b0;
+      pwrite  <= 1'b0;
+      paddr   <= REG_STATUS;
+      @(posedge clk);
+      penable <= 1'b1;
+      clocks--;
+    end
+    repeat (clocks) @(posedge clk);
+    release_and_program();
   endtask
 
   task automatic final_checks();
@@ -866,7 +1083,8 @@ module azr_tb;
     llr_mode           = int'(azr_tb_case_get("llr_mode"));
     reset_clocks       = int'(azr_tb_case_get("reset_clocks"));
     watchdog           = int'(azr_tb_case_get("watchdog"));
-    regcheck           = azr_tb_case_get("regcheck") != 0.0;
+    regcheck           = int'(azr_tb_case_get("regcheck"));
+    first_clock        = azr_tb_case_get("first_clock") != 0.0;
     latency_check      = azr_tb_case_get("latency_check") != 0.0;
     budget_check       = azr_tb_case_get("budget_check") != 0.0;
     first_marker_cycle = -1;
@@ -896,17 +1114,24 @@ module azr_tb;
 
     // Power-on reset, then traffic with resets on request
     started = 1'b1;
-    repeat (4) @(posedge clk);
-    release_and_program();
+    reset_and_release(4);
     while (!stream_done && !abort) begin
       @(negedge clk);
       if (reset_request) begin
         reset_request = 1'b0;
         total_resets++;
         @(posedge clk);
-        rst_n <= 1'b0;
-        repeat (reset_clocks) @(posedge clk);
-        release_and_program();
+        reset_and_release(reset_clocks);
+      end
+      if (pause_request) begin
+        pause_request = 1'b0;
+        @(posedge clk);
+        pause_markers();
+      end
+      if (resume_request) begin
+        resume_request = 1'b0;
+        @(posedge clk);
+        apb_write(REG_CTRL, ctrl_word(1'b1));
       end
     end
 
@@ -918,7 +1143,10 @@ module azr_tb;
       repeat (32) @(posedge clk);
     end
     if (abort) register_dump();
-    else final_checks();
+    else begin
+      if (regcheck >= 2) check_interrupts();
+      final_checks();
+    end
     finish_run();
   end
 
