@@ -24,6 +24,10 @@ TESTS = {
                    "+case=dv/tests/cases/truncation.txt"),
     "reset_mid": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
                   "+case=dv/tests/cases/reset_mid.txt"),
+    "reset_first": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+                    "+case=dv/tests/cases/reset_first.txt"),
+    "regs": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+             "+case=dv/tests/cases/regs.txt"),
 }
 
 
