@@ -83,12 +83,16 @@ test: test-outer test-bch-py
 # Top level
 # ============================================================================
 
-TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8
-TOP_CASES_small := small_smoke small_random small_hard_easy
+TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
+                   adapt adapt_trunc asperity_edge erasure512 dropouts regs reset_first reset_idle
+TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt
 
 # Cases that fail on the current design, listed as known issues in the test
 # plan. They run and report, but do not fail the target.
-TOP_KNOWN       := dr8
+TOP_KNOWN       := dr8 $(TOP_ADAPT)
+
+# Cases that need erasure detection and equalizer adaptation in the design
+TOP_ADAPT       := adapt adapt_trunc asperity_edge erasure512 dropouts regs reset_idle small_adapt
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
 $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
