@@ -24,7 +24,19 @@ TESTS = {
                    "+case=dv/tests/cases/truncation.txt"),
     "reset_mid": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
                   "+case=dv/tests/cases/reset_mid.txt"),
+    "reset_first": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+                    "+case=dv/tests/cases/reset_first.txt"),
+    "regs": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+             "+case=dv/tests/cases/regs.txt"),
 }
+
+
+def test_of(name):
+    """A named unit test, or a top-level case of the large build."""
+    if name in TESTS:
+        return TESTS[name]
+    return ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",
+            f"+case=dv/tests/cases/{name}.txt")
 
 
 def read_table(path):
@@ -56,7 +68,7 @@ def run_row(row, args, model_sources):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
-    sources, plusargs = TESTS[row["test"]]
+    sources, plusargs = test_of(row["test"])
     elab = f"{args.elab} {sources}"
     built = subprocess.run(elab, shell=True, cwd=work, capture_output=True, text=True)
     if built.returncode != 0:
@@ -103,7 +115,8 @@ def main():
     if not rows:
         print("no mutant rows for units", args.units)
         return 1
-    missing = [row["id"] for row in rows if row["test"] not in TESTS]
+    missing = [row["id"] for row in rows if row["test"] not in TESTS
+               and not os.path.exists(f"dv/tests/cases/{row['test']}.txt")]
     if missing:
         print("rows without a runnable test:", " ".join(missing))
         return 1
