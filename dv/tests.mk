@@ -91,8 +91,6 @@ TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt
 # plan. They run and report, but do not fail the target.
 TOP_KNOWN       := dr8
 
-# Cases that need erasure detection and equalizer adaptation in the design
-TOP_ADAPT       := adapt adapt_trunc asperity_edge erasure512 dropouts regs reset_idle small_adapt
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
 $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
@@ -101,26 +99,17 @@ $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
 	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
 	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
 
+# Cases run in parallel, a few at a time, each with its own log
+CASE_JOBS       ?= 4
+
 test-top-vlt-%: $(BUILD)/top-%/vlt/azr_tb
-	for case in $(TOP_CASES_$*); do \
-	  if $< +case=dv/tests/cases/$$case.txt > $(BUILD)/top-$*/vlt/$$case.log 2>&1; then \
-	    echo "verilator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log)"; \
-	  elif [[ " $(TOP_KNOWN) " == *" $$case "* ]]; then \
-	    echo "verilator $$case: KNOWN ISSUE $$(grep -m1 -E 'MISMATCH|FAIL' $(BUILD)/top-$*/vlt/$$case.log)"; \
-	  else tail -n 40 $(BUILD)/top-$*/vlt/$$case.log; exit 1; fi; \
-	done
+	scripts/azr_run_cases.sh verilator $(BUILD)/top-$*/vlt $(CASE_JOBS) "$(TOP_KNOWN)" \
+	  "$(abspath $<)" $(TOP_CASES_$*)
 
 test-top-sim-%:
-	mkdir -p $(BUILD)/top-$*/sim
-	for case in $(TOP_CASES_$*); do \
-	  if $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
-	    $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb +case=dv/tests/cases/$$case.txt \
-	    > $(BUILD)/top-$*/sim/$$case.log 2>&1; then \
-	    echo "simulator $$case: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/sim/$$case.log)"; \
-	  elif [[ " $(TOP_KNOWN) " == *" $$case "* ]]; then \
-	    echo "simulator $$case: KNOWN ISSUE $$(grep -m1 -E 'MISMATCH|FAIL' $(BUILD)/top-$*/sim/$$case.log)"; \
-	  else tail -n 40 $(BUILD)/top-$*/sim/$$case.log; exit 1; fi; \
-	done
+	scripts/azr_run_cases.sh simulator $(BUILD)/top-$*/sim $(CASE_JOBS) "$(TOP_KNOWN)" \
+	  "$(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
+	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb" $(TOP_CASES_$*)
 
 # Large build on the macro simulation models of the RAM wrapper
 test-top-macros:

@@ -1,0 +1,34 @@
+#!/usr/bin/env bash
+# ============================================================================
+# azr_run_cases.sh : run top-level cases in parallel, report each verdict
+# ============================================================================
+# Usage: azr_run_cases.sh LABEL LOGDIR JOBS "KNOWN CASES" "COMMAND" CASE...
+# COMMAND is run with +case=dv/tests/cases/CASE.txt appended.
+set -uo pipefail
+
+label=$1
+logdir=$2
+jobs=$3
+known=" $4 "
+command=$5
+shift 5
+mkdir -p "$logdir"
+
+run_case() {
+  local case=$1
+  local log="$logdir/$case.log"
+  if $command "+case=dv/tests/cases/$case.txt" > "$log" 2>&1; then
+    echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict')"
+    grep -qE '^PASS' "$log"
+  elif [[ "$known" == *" $case "* ]]; then
+    echo "$label $case: KNOWN ISSUE $(grep -m1 -E 'MISMATCH|FAIL|Error|ERROR' "$log")"
+  else
+    echo "$label $case: FAILED"
+    tail -n 30 "$log"
+    return 1
+  fi
+}
+export -f run_case
+export label logdir known command
+
+printf '%s\n' "$@" | xargs -P "$jobs" -I{} bash -c 'run_case {}'
