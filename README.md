@@ -2,133 +2,164 @@
 
 Azumaya-RDC is the read-path detector of a nearline hard-disk SoC. It takes
 6-bit ADC samples, equalizes them, holds whole 4 KiB sectors in SRAM, and
-decodes each sector with a 16-state pattern-dependent noise-predictive
-max-log-MAP detector and a layered QC-LDPC decoder, checked by a
-double-error-correcting BCH code over GF(2^16). Sectors leave in arrival
-order on a 128-bit AXI4-Stream. Registers sit behind APB4. The large build
-takes 8 samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
+decodes each sector by alternating a 16-state pattern-dependent
+noise-predictive max-log-MAP detector with a layered QC-LDPC decoder over up
+to eight global iterations. A soft-aided double-error-correcting BCH decoder
+over GF(2^16) cleans up what remains. Sectors leave in arrival order on a
+128-bit AXI4-Stream, and registers sit behind APB4. The large build takes 8
+samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
 
 ```
- adc_*  ──► INTAKE ─────────────► SECTOR BUFFER ◄──────────────────────────┐
-            10-tap FIR,            4 sample arrays, 5 result sets           │
-            sector framing           │ narrow             │ wide            │
-                                     ▼                    ▼                 │
-                                 DETECTOR ──Le_det──►   LDPC ──► OUTER ─────┴──► OUTPUT ──► m_axis_*
-                                 E window engines     2 circulants   s1, s3       sector and
-                                     ▲                per clock       decision     LLR frames
-                                     └─────────── SCHEDULER ─────────────────────────┘
+ adc_* ──► INTAKE ─────────────────► SECTOR BUFFER ◄─────────────────────────────┐
+           FIR, erasure detector,     4 sample arrays, 5 result sets             │
+           LMS taps (azr_lms)           │ narrow              │ wide             │
+                                        ▼                     ▼                  │
+                                    DETECTOR ◄──Le_ldpc──  LDPC ──s1,s3──► OUTER ─┴──► OUTPUT ──► m_axis_*
+                                    E window   ──Le_det──► 2 circulants    BCH        sector and
+                                    engines                per clock       decoder    LLR frames
+                                        ▲                     ▲              ▲           ▲
+                                        └──────────────── SCHEDULER ─────────┴───────────┘
  APB ──► REGISTERS (azr_cfg_t, counters, interrupt) ──► every unit
 ```
 
 ## Features
 
-The following are built and run in the top-level tests.
-
-* Intake with the 10-tap FIR on P samples per clock, rounding and
-  saturation to 8 bits, marker acceptance while enabled, truncation on an
-  early marker, and 64-position word writes into the sample array.
-* Sector buffer of single-port RAMs behind `azr_ram_sp`, four sample arrays
+* Intake: 10-tap FIR on P samples per clock with working taps adapted by
+  block sign-sign LMS toward the programmable 3-tap target, a thermal-asperity
+  and drop-out detector with guards before and after a span, marker
+  acceptance, truncation, and 64-position word writes.
+* Sector buffer of single-port RAMs behind `azr_ram_sp`: four sample arrays
   and five result sets (Le_det, Le_ldpc, data area), narrow and wide
-  accesses, fixed-priority arbiters. With `AZR_SYNTH_MACROS` the wrapper
-  tiles arrays over 4,096 bits onto the ASAP7 fakeram macros, whose
-  simulation models are in `dv/ram/`.
+  accesses, fixed-priority arbiters. With `AZR_SYNTH_MACROS` the wrapper tiles
+  arrays over 4,096 bits onto the ASAP7 fakeram macros, whose simulation
+  models are in `dv/ram/`.
 * Detector with E window engines (16 large, 8 small): PDNP branch metrics
-  with 8 pattern filters and 32 ideal values, forward recursion with 32-step
-  acquisition, per-window backward recursion with 32-step acquisition,
-  normalized path metrics, 7-bit saturated extrinsic, word-aligned segment
-  jobs, the next job's acquisition hidden in the current job's last window,
-  job cancel, and first-pass jobs that stream as the sector arrives.
+  with 8 pattern filters and 32 ideal values, forward recursion and
+  per-window backward recursion with 32-step acquisition, normalized path
+  metrics, 7-bit extrinsic, word-aligned segment jobs, hidden acquisition of
+  the next job, job cancel, first-pass streaming, a priori input on later
+  passes, erasures, and the LMS gradient sums.
 * LDPC decoder, layered normalized min-sum with 6-bit messages, two
-  circulants per clock (one small), banked posterior memory with a write
-  buffer and bypass, a write-pending interlock, compressed check memory,
-  first-touch reads of Le_det, early stop on a clean iteration, iteration
-  cap, and an end pass writing Le_ldpc, hard decisions and the BCH
-  syndromes.
-* Code of 16 x 145 circulants of 256 with column weight 4 and girth 8,
-  designed and proved by `scripts/azr_gen_ldpc.py` (`doc/ldpc_code.rst`).
-* Scheduler with the sector table, sequence numbers, sample-array and
-  result-set allocation, truncation, buffer-full and overrun handling, a
-  16-entry status queue, and hand-off in sequence order. Every sector gets
-  one global iteration.
-* Outer decision for converged sectors (clean, or failed as a wrong
-  codeword).
+  circulants per clock (one small), banked posterior memory with write buffer
+  and bypass, write-pending interlock, compressed check memory, first-touch
+  reads of Le_det, early stop, iteration caps, run stop, and an end pass
+  writing Le_ldpc, hard decisions and the BCH syndromes.
+* Code of 16 x 145 circulants of 256, column weight 4, girth 8, designed and
+  proved by `scripts/azr_gen_ldpc.py` (`doc/ldpc_code.rst`).
+* Global scheduler: sector table, job dispatch order, LDPC runs oldest first
+  with separate first and later caps, credit pool, global iteration limit,
+  latency guard, buffer rule, and every retirement and error outcome of the
+  specification, with a 16-entry status queue.
+* Outer decoder: 64-position read pass with syndromes, the set of
+  unsatisfied LDPC checks and an exact rank-based 16-least-reliable list,
+  closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
+  logarithm, candidates confirmed against the LDPC checks, corrections applied
+  in the sector frame.
 * Output framer with sector frames on TDEST 0 and LLR frames on TDEST 1, in
   sequence order, under backpressure.
-* APB4 register block holding `azr_cfg_t`, with locking, PSLVERR, counters
-  and a level interrupt. The C header is `sw/azr_regs.h`.
+* APB4 register block with locking, PSLVERR, counters and a level interrupt.
+  The C header is `sw/azr_regs.h`.
 
 The specification is `doc/interface.rst`. The units and their ports are in
-`doc/microarchitecture.rst`, and the review findings in
-`doc/design_review.rst`.
+`doc/microarchitecture.rst`, and the review findings with the tests that
+cover them in `doc/design_review.rst`.
 
 ## Running
 
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants
+make lint test elab mutants coverage formal
 ```
 
-`make lint` runs Verilator `-Wall` and slang on both builds, with the
-waivers and their reasons in `rtl/azr_lint.vlt`. `make test` runs the model
-self-test, the detector and LDPC unit testbenches, and the top-level cases of
-`dv/tests/cases` in the simulator and in Verilator for both builds. `make
+`make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
+and their reasons in `rtl/azr_lint.vlt`. `make test` runs the model
+self-tests, the galois check of GF(2^16) and BCH decoding, the detector and
+LDPC unit testbenches, and the top-level cases of `dv/tests/cases` in the
+simulator and in Verilator for both builds (`dv/tests/README.rst`). `make
 elab` reads the whole design through synthesis with latches, combinational
 loops, undriven and multiply driven nets refused. `make mutants` runs the
-mutant table of `dv/mutants`. `make gen` regenerates the constant tables.
-`make synth`, outside CI, synthesizes both builds whole and at full size at
-the ASAP7 slow corner and 360 MHz, with the constraints of `syn/azr.sdc`,
-and writes its reports to `build/synth-large` and `build/synth-small`. The
-results are in `doc/synthesis.rst`. The tools behind each target and their
+mutant table of `dv/mutants`, `make coverage` measures line and branch
+coverage (`doc/coverage.rst`) and `make formal` runs the proofs
+(`doc/formal.rst`). Outside CI, `make synth` synthesizes both builds
+(`doc/synthesis.rst`), `make perf` compares the fixed-point and
+floating-point decoders (`doc/performance.rst`), and `make test-long` and
+`make test-throughput` run the 200-sector and full-load measurements. `make
+gen` regenerates the constant tables. The tools behind each target and their
 versions are listed in `tools/README.rst`.
 
 ## Measured results
 
 The figures in the following table were measured on this repository by the
-make target named with each.
+make target named with each. Targets that the requirements set are given
+beside the figure.
 
-| Result | Figure | Target |
-|---|---|---|
-| Lint, both builds | no warning beyond the waivers | `make lint` |
-| Synthesis read, both builds | no latch, loop, undriven or multiply driven net | `make elab` |
-| Model self-test | 118 checks pass | `make test-model` |
-| Detector unit, both builds, both simulators | every Le_det equal to the model, 3 seeds | `make test-det` |
-| LDPC unit, both builds, both simulators | iterations, Le_ldpc, decisions and syndromes equal to the model, 2 seeds | `make test-ldpc` |
-| LDPC clocks per iteration | 292 large, 582 small | `make test-ldpc` |
-| Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model | `make test-top` |
-| LDPC code | girth 8, rank 4,095 | `make gen` |
-| Synthesis, large build, slow corner, 360 MHz | 3,470,466 cells, 396 macros, +4.1 ps estimated worst slack | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 1,947,348 cells, 320 macros, +15.4 ps estimated worst slack | `make synth` |
-| Mutants | see `dv/mutants/README.rst` | `make mutants` |
+| Result | Figure | Target | Make target |
+|---|---|---|---|
+| Lint, both builds | clean beyond the waivers | | `make lint` |
+| Synthesis read, both builds | no latch, loop, undriven or multiply driven net | | `make elab` |
+| Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model in every case but `dr8` | bit-exact | `make test-top` |
+| Detector and LDPC units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
+| LDPC clocks per iteration | 292 large, 582 small | about 290 | `make test-ldpc` |
+| LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
+| BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
+| BCH, weight 3 with a position among the 16 least reliable | 600 of 600 corrected | 95 % | `make test-outer` |
+| BCH, hopeless sectors delivered as corrected | 0 of 400 | | `make test-outer` |
+| Fixed against floating point at SFR 1e-2 | 0.11 dB (18.86 against 18.74 dB) | 0.3 dB | `make perf` |
+| 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large, 177 small | 0 | `make test-long` |
+| 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | 1.46 and 10.1 large, 1.49 and 11.1 small | 2 and 16 | `make test-throughput` |
+| Line and branch coverage of the RTL | 97.0 % and 96.8 % | 90 % | `make coverage` |
+| Proofs | 5 properties, 4 unbounded, 1 bounded at 25 clocks | | `make formal` |
+| Synthesis, large build, slow corner, 360 MHz | 3,470,466 cells, 396 macros, +4.1 ps estimated, -2,225 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 1,947,348 cells, 320 macros, +15.4 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
+| Mutants | see `dv/mutants/README.rst` | | `make mutants` |
+
+The synthesis figures were measured before the iterative scheduler, the
+erasure detector and the adaptation unit were added, and the coverage
+figures before the register, reset, erasure and adaptation cases were added.
 
 ## Known issues
 
-* Later global iterations, the credit pool and the latency guard are not
-  built. Every sector gets one detector pass and one LDPC run, and the
-  200-sector latency and budget targets have not been measured.
-* The soft-aided BCH decoder is not built. An unconverged sector leaves as
-  failed with BCH 0 and its LLRs.
-* The erasure detector and equalizer adaptation are not built. Erasure
-  flags are 0, and the taps are those programmed.
-* Layout and equivalence checks have not been run. Synthesis meets 360 MHz
-  by its estimate of the layout only, and the netlist before buffering has
-  negative slack (`doc/synthesis.rst`). The fixed-point performance target (within
-  0.3 dB of floating point at a sector failure rate of 1e-2) has not been
-  measured. Coverage and formal targets do not exist yet.
-* The scheduler's mutant share (M24 to M26, M28) is not in the suite,
-  because M26 (STATUS.IDLE reset value, visible only in the first clock
-  after reset) and M28 (buffer-full detection) survive until tests of an
-  access in the first clock after reset and of a full buffer exist.
-* With four circulants per column and a per-run overhead of about 250
-  clocks, the LDPC delivers about 14 iterations per sector time against 16
-  nominal (DR-14).
-* A cancelled detector job stops writing at once, but its engine stays busy
-  until the job's natural end.
-* Each window engine keeps its window buffers and forward metrics in flops,
-  about 20 Kb per engine.
-* `azr_det_engine.sv`, `azr_sched.sv` and `azr_ldpc_ctrl.sv` are longer than
-  the 600-line guide.
+* The latency guard grants a later global iteration only rarely at full line
+  rate, so the 200-sector run misses the budget target (189 of 200 sectors in
+  the large build are retired for budget although the model decodes them with
+  the full budget). At 18.85 dB no sector converged in its first global
+  iteration, so the latency target was not measured there. The SNR comes from
+  a 400-sector sweep per point, and the failure rate varies with the channel
+  instance.
+* Full-load throughput is below the architecture's 2 passes and about 14
+  LDPC iterations per sector time (table above). The LDPC structure itself
+  gives about 14 iterations per sector time against 16 nominal, because the
+  end pass and first-touch stalls are not overlapped with another sector's
+  run (DR-14). A second posterior memory is not built.
+* The case `dr8` (an early marker while four sectors are held) stops on the
+  scheduler's assertion that a later pass follows an end pass. It stays in
+  the suite as a known issue.
+* Layout, equivalence checks and gate-level simulation have not been run.
+  Synthesis meets 360 MHz by its estimate of the layout only, the netlist
+  before buffering has negative slack on wide-fan-out nets, and recovery and
+  removal of `rst_n` are unchecked. Synthesis warns of reads past the end of
+  arrays whose depth is not a power of two, which have not been checked.
+* The window engines keep their forward metrics in flip-flops (229 Kb in the
+  large build), because the array is read in the clock it is rewritten.
+* A cancelled detector job that shares an engine with a live job of another
+  sector runs to its end with its writes dropped.
+* The outer decoder handles one sector at a time, so a converged sector can
+  wait about 750 clocks behind an unconverged one. A wrong LDPC parity bit
+  makes a sector uncorrectable even when every information bit is right. A
+  converged wrong codeword (RSN 7) and a nonzero BCH bias are exercised by the
+  model tests only.
+* The LLR frame of a sector whose later pass was cancelled part way, and the
+  data beats of a sector with no completed end pass, are undefined by the
+  specification.
+* A sector whose samples carry no information (Le_det all zero, for example
+  fully erased) decodes to the all-zero codeword, which both syndromes accept,
+  so it leaves as clean.
+* `azr_sched.sv`, `azr_ldpc_ctrl.sv`, `azr_sector_buffer.sv`,
+  `azr_det_engine.sv` and `azr_output.sv` are longer than the 600-line guide.
 * The LDPC write buffer's merge of a second write to one column is never
-  exercised by the unit test.
-* A sector whose samples carry no information (Le_det all zero) decodes to
-  the all-zero codeword, which both syndromes accept, so it leaves as clean.
+  exercised. The testbench leaves a clock between APB accesses, so
+  back-to-back APB accesses are not tested.
+* The proof that the intake writes the array of the sector being received is
+  bounded at 25 clocks, and the output framer's ordering has no proof.
