@@ -16,7 +16,10 @@ The block is built from the units in the following table. Every unit takes
 ================== ======================= ==================================================
 Unit               Top module              Contents
 ================== ======================= ==================================================
-Intake             azr_intake              FIR, quantizer, word packing, marker handling
+Intake             azr_intake              FIR, erasure detector and delay line, word
+                                           packing, marker handling
+Adaptation         azr_lms                 Working taps, per-sector gradient sums,
+                                           updates at markers, LMSV and LMSSRC
 Sector buffer      azr_sector_buffer       4 sample arrays, 5 result sets, arbiters
 Detector           azr_detector            Job dispatch, E window engines
 LDPC               azr_ldpc                Layered decoder, end pass, syndrome unit
@@ -88,6 +91,15 @@ written and is valid from the clock after ``start``. The scheduler answers a
 until the next ``start``. The intake reads ``smp_sel`` when it writes a
 sector's first word, which is at least 64 / P clocks after ``start``.
 
+Samples reach the sample array through the erasure detector's delay line, so
+``evt`` follows the equalizer input by that delay. ``in_beat`` and ``in_mark``
+show a beat and an accepted marker at the equalizer input, where ``azr_lms``
+switches the working taps (``taps``). ``mark_pending`` is set while an
+accepted marker is still in the delay line, and STATUS.IDLE waits for it.
+The scheduler reports each new sector's tag (``alloc_valid``, ``alloc_tag``)
+so that ``azr_lms`` can follow its first-pass jobs, and copies ``lms_valid``
+and ``lms_source`` into the sector's entry at its marker.
+
 4.2 Scheduler and detector
 --------------------------
 
@@ -95,7 +107,9 @@ sector's first word, which is at least 64 / P clocks after ``start``.
 segment. The detector takes a job when an engine is free. ``job_done``
 (``azr_job_done_t``, event) reports the job's last Le_det word written.
 ``cancel`` with ``cancel_tag`` (event) stops every queued or running job of
-that sector at once. No write of a cancelled job reaches the buffer after
+that sector at once, and an engine left with no live job is flushed and
+freed. ``job_done`` of a first-pass job carries the job's gradient sums and
+the terms at its segment boundary, which ``azr_lms`` combines. No write of a cancelled job reaches the buffer after
 the clock that follows ``cancel``, and no ``job_done`` is reported for it.
 The detector reads the result set whose index equals the job's tag.
 
@@ -158,7 +172,11 @@ adc_valid      in    logic                    top-level port
 adc_start      in    logic                    top-level port
 adc_data       in    logic [6*P-1:0]          top-level port
 smp_sel        in    logic [SMP_SEL_W-1:0]    from the scheduler
+taps           in    FIR_TAPS x TAP_W         working taps from azr_lms
 evt            out   azr_intake_evt_t         to the scheduler
+in_beat        out   logic                    beat at the equalizer input
+in_mark        out   logic                    accepted marker there
+mark_pending   out   logic                    marker in the delay line
 smp_wr_valid   out   logic                    always granted
 smp_wr         out   azr_smp_wr_t
 ============== ===== ======================== ===================================
@@ -246,6 +264,8 @@ receiving                 out   logic
 held                      out   logic [3:0]
 events                    out   azr_events_t, sector_in and lost only
 output_busy               in    logic
+alloc_valid, alloc_tag    out   new sector's tag, to azr_lms
+lms_valid, lms_source     in    from azr_lms
 ========================= ===== ==================================
 
 5.6 azr_outer
