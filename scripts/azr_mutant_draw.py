@@ -10,7 +10,8 @@ import subprocess
 import sys
 
 # Generated tables and the package hold no logic to mutate
-SKIP_FILES = {"azr_pkg.sv", "azr_ldpc_code_pkg.sv", "azr_gf_pkg.sv", "azr_det_pkg.sv"}
+SKIP_FILES = {"azr_pkg.sv", "azr_ldpc_code_pkg.sv", "azr_gf_pkg.sv", "azr_det_pkg.sv",
+              "azr_outer_pkg.sv", "azr_sched_pkg.sv"}
 
 # Fault operators, tried in this order from a per-row starting point
 OPERATORS = [
@@ -50,6 +51,8 @@ UNIT_OF = [
     ("azr_ram", "buffer"),
     ("azr_sched", "sched"),
     ("azr_outer", "outer"),
+    ("azr_gf_", "outer"),
+    ("azr_lms", "intake"),
     ("azr_output", "output"),
     ("azr_regs", "regs"),
     ("azr_fifo", "output"),
@@ -109,11 +112,15 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="azumaya-rdc-mutants")
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--files", default="", help="draw only from these files")
+    parser.add_argument("--append", action="store_true", help="add rows after the table's last")
     args = parser.parse_args()
 
     pools = {}
     for name in sorted(os.listdir(args.rtl)):
         if not name.endswith(".sv") or name in SKIP_FILES:
+            continue
+        if args.files and name not in args.files.split():
             continue
         unit = unit_of(name)
         for number, text in logic_lines(os.path.join(args.rtl, name)):
@@ -165,9 +172,14 @@ def main():
             rows.append((kind, name, int(number), text))
 
     os.makedirs(os.path.dirname(args.out), exist_ok=True)
-    with open(args.out, "w") as handle:
-        handle.write("id\tunit\tkind\tfile\tline\toperator\told\tnew\ttest\n")
-        for index, (kind, name, number, text) in enumerate(rows, start=1):
+    first = 1
+    if args.append:
+        with open(args.out) as handle:
+            first = sum(1 for line in handle if line.strip())
+    with open(args.out, "a" if args.append else "w") as handle:
+        if not args.append:
+            handle.write("id\tunit\tkind\tfile\tline\toperator\told\tnew\ttest\n")
+        for index, (kind, name, number, text) in enumerate(rows, start=first):
             old, new, mutated = mutate(text, index)
             unit = unit_of(name)
             handle.write(f"M{index:02d}\t{unit}\t{kind}\t{name}\t{number}\t{old.strip()}->"
