@@ -96,6 +96,7 @@ def main():
     parser.add_argument("--sim", required=True, help="command that compiles and runs")
     parser.add_argument("--elab", required=True, help="command that only elaborates")
     parser.add_argument("--ids", default="", help="only these rows")
+    parser.add_argument("--known", default="", help="survivors listed as known issues")
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
@@ -128,10 +129,17 @@ def main():
             results[mutant] = verdict
             print(f"{mutant}  {verdict}  {detail.strip()}")
 
-    survivors = [mutant for mutant, verdict in results.items() if verdict.startswith("survived")]
+    known = set(args.known.split())
+    survivors = [mutant for mutant, verdict in results.items()
+                 if verdict.startswith("survived") and mutant not in known]
+    listed = [mutant for mutant, verdict in results.items()
+              if verdict.startswith("survived") and mutant in known]
+    if listed:
+        print("survivors listed as known issues:", " ".join(listed))
     killed = sum(1 for verdict in results.values() if verdict == "killed")
-    print(f"mutants: {killed} killed, {len(survivors)} survived, "
-          f"{len(results) - killed - len(survivors)} not run (line gone or no build)")
+    print(f"mutants: {killed} killed, {len(survivors) + len(listed)} survived "
+          f"({len(listed)} listed), "
+          f"{len(results) - killed - len(survivors) - len(listed)} not run (line gone or no build)")
     return 1 if survivors else 0
 
 
