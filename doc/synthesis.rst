@@ -67,15 +67,15 @@ with ideal clocks and wires by fan-out alone, before any buffer is added.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,470,466      1,947,348
-Registers (bits)                    666,386        387,719
-Area (um^2)                         1,419,330      1,008,409
+Cells, macros included              3,495,399      2,055,977
+Registers (bits)                    694,154        406,541
+Area (um^2)                         1,429,391      1,020,734
 Macros                              396            320
-Estimated worst slack (ps)          +4.1           +15.4
-Netlist worst slack (ps)            -2225          -2229
-Netlist total negative slack (ns)   -2,477         -2,083
-Run time, wall clock, 8 threads     12 min         4 min
-Peak memory                         13.2 GB        7.5 GB
+Estimated worst slack (ps)          +3.3           +10.7
+Netlist worst slack (ps)            -2568          -2229
+Netlist total negative slack (ns)   -3,488         -2,220
+CPU time                            11 min         5.4 min
+Peak memory                         13.1 GB        7.5 GB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate (Section 3). A full-size run is
@@ -103,15 +103,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            14,877     0        -100       8,607      0        -2
-Sector buffer     59,412     168      -1324      59,704     168      -1266
-Detector          2,396,826  0        -971       1,175,825  0        -946
-LDPC decoder      816,061    228      -2225      520,506    152      -2229
-Scheduler         4,819      0        509        4,625      0        231
-Outer decoder     157,020    0        -603       156,830    0        -801
-Output            18,244     0        -408       18,097     0        -196
-Registers         3,026      0        -510       2,993      0        -524
-Whole design      3,470,466  396      -2225      1,947,348  320      -2229
+Intake            25,778     0        +38        18,278     0        -399
+Sector buffer     60,742     168      -1519      60,710     168      -1421
+Detector          2,414,796  0        -920       1,220,780  0        -873
+LDPC decoder      789,606    228      -2568      550,369    152      -2229
+Scheduler         8,717      0        -383       8,668      0        +56
+Outer decoder     155,717    0        -583       157,056    0        -1104
+Output            18,473     0        +102       18,417     0        -240
+Registers         3,054      0        -538       3,048      0        -390
+Whole design      3,495,399  396      -2568      2,055,977  320      -2229
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -121,7 +121,11 @@ picoseconds.
 =================
 
 The ten worst endpoints of every unit, with one path each, are written to
-``build/synth-<build>/paths_<instance>.rpt``. The worst path of each unit
+``build/synth-<build>/paths_<instance>.rpt``. The two tables of this section
+come from the run before the iterative scheduler, the erasure detector and
+the adaptation unit were added, whereas Section 2 gives the current design.
+In the current design the latest path of the large build by the estimate
+runs from the LDPC layer schedule into the change flag (+3.3 ps). The worst path of each unit
 is summarized in the following table for the large build
 (``make synth``).
 

@@ -111,13 +111,13 @@ beside the figure.
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 1.46 and 10.1 large, 1.49 and 11.1 small | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | 97.0 % and 96.8 % | 90 % | `make coverage` |
 | Proofs | 5 properties, 4 unbounded, 1 bounded at 25 clocks | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,470,466 cells, 396 macros, +4.1 ps estimated, -2,225 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 1,947,348 cells, 320 macros, +15.4 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, large build, slow corner, 360 MHz | 3,495,399 cells, 396 macros, +3.3 ps estimated, -2,568 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 2,055,977 cells, 320 macros, +10.7 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
 | Mutants | see `dv/mutants/README.rst` | | `make mutants` |
 
-The synthesis figures were measured before the iterative scheduler, the
-erasure detector and the adaptation unit were added, and the coverage
-figures before the register, reset, erasure and adaptation cases were added.
+The coverage figures were measured before the register, reset, erasure and
+adaptation cases were added. `doc/synthesis.rst` gives the synthesis figures
+per unit.
 
 ## Known issues
 
