@@ -56,13 +56,14 @@ def run_row(row, args, model_sources):
     target = os.path.join(work, "rtl", row["file"])
     with open(target) as handle:
         lines = handle.read().split("\n")
-    # A line that other edits have moved is found by its text, once
+    # A line that other edits have moved is found by its text, nearest to
+    # where it was drawn
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
         matches = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
-        if len(matches) != 1:
+        if not matches:
             return row["id"], "line gone", ""
-        index = matches[0]
+        index = min(matches, key=lambda number: abs(number - index))
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"]
     with open(target, "w") as handle:
