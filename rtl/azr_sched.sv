@@ -888,9 +888,11 @@ module azr_sched
       run_load |-> sect_q[run_pick].jobs_done == JOBS_ALL)
   else $error("azr_sched: run started before its pass ended");
 
+  // A job still offered when its sector lost the result set at a marker
+  // belongs to that sector, not to the new one, and is cancelled once taken.
   a_later_after_end_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job.first |-> sect_q[job.tag].ran)
+      job_valid && !job.first && !cancel_pending[job.tag] |-> sect_q[job.tag].ran)
   else $error("azr_sched: later pass without an end pass");
 
   a_later_pass_rule4 :
