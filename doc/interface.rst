@@ -553,6 +553,12 @@ PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
 PASS_TIME        4,100   6,850   Longest time from a later pass's first job to its last
                                  ``job_done``
 OUT_CLOCKS       600     600     Outer decoding and the sector frames of two sectors
+LATER_PASS       3,800   6,200   Time from ``run_done`` to the end of the later pass that
+                                 follows it, while a younger sector's first pass shares
+                                 the engines
+FIRST_TAIL       1,400   1,400   Time from a sector's last word to the end of its first
+                                 pass
+JOB_CLOCKS       1,400   1,400   Time of one segment job
 ================ ======= ======= =========================================================
 
 RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
@@ -574,18 +580,33 @@ sector S. Every younger sector Y that has not been handed off and is either
 retired or still in its first global iteration has a deadline
 D_Y = L_Y + ``LATENCY_ALLOW``, where L_Y is the clock at which its last word
 was stored. For the sector being received, L_Y is
-t + (580 - w) * 64 / P, with w its words stored at t. Y needs
-W_Y = OUT_CLOCKS after S's run when it is retired, and
-W_Y = RUN(``CAP_FIRST``) + OUT_CLOCKS otherwise. With
+t + (580 - w) * 64 / P, with w its words stored at t. The guard follows the
+timeline in which S's later pass goes first and the younger sectors' first
+passes and runs overlap it.
 
-``slack = min over Y of (D_Y - W_Y) - t - PASS_TIME``
+* S's later pass ends at t + LATER_PASS, and its run at cap c ends at
+  R_S(c) = t + LATER_PASS + RUN(c).
+* A younger sector's first pass ends at P_Y = L_Y + FIRST_TAIL when all its
+  jobs have been issued at t. Otherwise, with k_Y rounds of its jobs left,
+  k_Y = ceil(j_Y / E) for j_Y jobs not yet issued, P_Y is the later of
+  L_Y + FIRST_TAIL and t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS.
+* The first runs of the younger sectors follow S's run in age order. With
+  RF = RUN(``CAP_FIRST``) and n_Y the number of younger sectors in their
+  first global iteration up to and including Y, Y's run ends at
+  max(P_Y + RF, R_S(c) + n_Y * RF).
+* A retired Y is done OUT_CLOCKS after R_S(c), and any other Y is done
+  OUT_CLOCKS after its run.
 
-the next run's cap is the largest c from 1 to ``CAP_LATER`` with
-RUN(c) <= slack, and the guard fails when RUN(1) > slack. Without a younger
-sector the cap is ``CAP_LATER``, and a ``CAP_LATER`` of 0 acts as 1. The
-younger sectors' reception and decoding are taken to overlap S's pass, and
-S's run is capped by the time left. The cap itself is not reported. A run
-replayed with its ITERS as the cap gives the same result.
+Every Y must be done by D_Y. The conditions that do not depend on c are
+LATENCY_ALLOW >= FIRST_TAIL + RF + OUT_CLOCKS and, for every Y with jobs
+left, t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS + RF + OUT_CLOCKS <= D_Y. The
+others reduce to c * ITER_CLOCKS <= D_Y - t - LATER_PASS - RUN_OVERHEAD
+- OUT_CLOCKS - m_Y, where m_Y is n_Y * RF for a Y in its first global
+iteration and 0 for a retired Y. The next run's cap is the largest c from 1
+to ``CAP_LATER`` for which every condition holds, and the guard fails when
+c = 1 does not fit. Without a younger sector the cap is ``CAP_LATER``, and a
+``CAP_LATER`` of 0 acts as 1. The cap itself is not reported. A run replayed
+with its ITERS as the cap gives the same result.
 
 **Rule 4, buffer.** When every sample array is taken, a later pass starts
 only if its sector is the oldest in the loop and at least PASS_TIME clocks

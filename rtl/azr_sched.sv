@@ -153,6 +153,7 @@ module azr_sched
   logic                             rx_pass_ok;
   logic         [    SMP_SEL_W-1:0] entry_smp       [     SETS];
   logic         [        SEG_W-1:0] entry_seg       [     SETS];
+  logic         [          SEG_W:0] entry_jobs      [     SETS];
 
   always_comb begin
     array_taken = '0;
@@ -175,6 +176,7 @@ module azr_sched
       young_retired[i] = (sect_q[i].state == SECT_RETIRED);
       entry_smp[i] = sect_q[i].smp;
       entry_seg[i] = sect_q[i].jobs_issued[SEG_W-1:0];
+      entry_jobs[i] = sect_q[i].jobs_issued;
       if (sect_q[i].has_smp) begin
         array_taken[sect_q[i].smp] = 1'b1;
       end
@@ -391,6 +393,7 @@ module azr_sched
       .run_tag         (run_q.tag),
       .young_first     (young_first),
       .young_retired   (young_retired),
+      .entry_jobs      (entry_jobs),
       .deadline_set    (deadline_set),
       .rx_valid        (rx_valid_q),
       .rx_tag          (rx_tag_q),

@@ -10,6 +10,12 @@ package azr_sched_pkg;
   localparam int BUDGET_W = 21;  // signed clocks to a deadline
   localparam int GUARD_LAT = 5;  // run done to guard result
 
+  // Latency guard timeline, clocks
+  localparam int LATER_PASS = SMALL_BUILD ? 6200 : 3800;  // run done to later pass end
+  localparam int FIRST_TAIL = 1400;  // last word to first pass end
+  localparam int JOB_CLOCKS = 1400;  // one segment job
+  localparam int ROUNDS = SEGMENTS / E;  // job rounds of a whole pass
+
   typedef logic [SETS-1:0] set_mask_t;
 
   typedef enum logic [2:0] {
