@@ -597,12 +597,13 @@ passes and runs overlap it.
 * A retired Y is done OUT_CLOCKS after R_S(c), and any other Y is done
   OUT_CLOCKS after its run.
 
-Every Y must be done by D_Y. The conditions that do not depend on c are
-LATENCY_ALLOW >= FIRST_TAIL + RF + OUT_CLOCKS and, for every Y with jobs
-left, t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS + RF + OUT_CLOCKS <= D_Y. The
-others reduce to c * ITER_CLOCKS <= D_Y - t - LATER_PASS - RUN_OVERHEAD
-- OUT_CLOCKS - m_Y, where m_Y is n_Y * RF for a Y in its first global
-iteration and 0 for a retired Y. The next run's cap is the largest c from 1
+Every Y must be done by D_Y. For a Y in its first global iteration this
+requires LATENCY_ALLOW >= FIRST_TAIL + RF + OUT_CLOCKS and, when it has jobs
+left, t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS + RF + OUT_CLOCKS <= D_Y,
+whatever the cap. The remaining condition of every Y is
+c * ITER_CLOCKS <= D_Y - t - LATER_PASS - RUN_OVERHEAD - OUT_CLOCKS - m_Y,
+where m_Y is n_Y * RF for a Y in its first global iteration and 0 for a
+retired Y. The next run's cap is the largest c from 1
 to ``CAP_LATER`` for which every condition holds, and the guard fails when
 c = 1 does not fit. Without a younger sector the cap is ``CAP_LATER``, and a
 ``CAP_LATER`` of 0 acts as 1. The cap itself is not reported. A run replayed
