@@ -43,7 +43,7 @@ list of the README.
      - high
      - Two passes at 1,192 clocks per job and two LDPC runs with a read-modify-write end pass exceed one sector time.
      - Next job's acquisition hidden in the last window, separate Le_det and Le_ldpc arrays, credit pool charging real clocks.
-     - ``make test-throughput``: 1.46 passes and 10.1 LDPC iterations per sector time in the large build, below the plan (README, known issues)
+     - ``make test-throughput``: 1.44 passes and 10.0 LDPC iterations per sector time in the large build, below the plan (README, known issues)
    * - DR-5
      - high
      - A younger sector converges first and its end pass must wait for the older one, which needs the decoder (deadlock).
@@ -63,7 +63,7 @@ list of the README.
      - medium
      - An early marker both truncates the arriving sector and retires the oldest, whose jobs are still reading the array that is overwritten.
      - The truncated sector's array goes to the new sector and its jobs are cancelled. A pass starts only if it can end before the sector being received ends.
-     - Top case ``dr8``, which stops on a scheduler assertion and is listed as a known issue
+     - Top case ``dr8``, bit-exact with the model
    * - DR-9
      - medium
      - A compare-exchange chain merging 64 candidates per clock into the least-reliable list misses the clock.
@@ -94,7 +94,7 @@ following table. Each held for the plan as written.
      - high
      - With input back to back, a younger sector is always arriving, and the plain sum of its own path and the older sector's pass, end pass, outer decoding and frame already exceeds the allowance, so no second iteration is ever granted.
      - The guard is computed from a timeline in which the younger sector's reception and decoding overlap the older sector's pass, and the older sector's run is capped by the time left.
-     - ``make test-long``: the later global iteration is still rarely granted, so the target is missed (README, known issues)
+     - ``make test-long``: the guard now grants half of the sectors a second global iteration at cap 1, and 189 of 200 sectors are still retired for budget, so the target is missed (README, known issues)
    * - DR-12
      - high
      - A weight-2 pattern at strong positions loses to a false weight-3 candidate at weak ones unless the bias is large, and a large bias loses the weight-3 patterns that share a syndrome with an in-range pair.

@@ -159,7 +159,7 @@ long-run-%: $(BUILD)/top-%/vlt/azr_tb
 	  $< +case=dv/tests/cases/$$case.txt +verilator+error+limit+100000 > $(BUILD)/top-$*/vlt/$$case.log 2>&1 || status=1; \
 	  echo "verilator $* $$case:"; \
 	  grep -E '^summary: (first|budget|[0-9]+ detector)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || true; \
-	  grep -E '^(PASS|FAIL)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || echo "  FAIL no verdict"; \
+	  grep -oE '(PASS|FAIL) seed.*' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || echo "  FAIL no verdict"; \
 	done; exit $$status
 
 test-long: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb

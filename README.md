@@ -98,7 +98,7 @@ beside the figure.
 |---|---|---|---|
 | Lint, both builds | clean beyond the waivers | | `make lint` |
 | Synthesis read, both builds | no latch, loop, undriven or multiply driven net | | `make elab` |
-| Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model in every case but `dr8` | bit-exact | `make test-top` |
+| Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model in every case | bit-exact | `make test-top` |
 | Detector and LDPC units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
 | LDPC clocks per iteration | 292 large, 582 small | about 290 | `make test-ldpc` |
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
@@ -106,9 +106,9 @@ beside the figure.
 | BCH, weight 3 with a position among the 16 least reliable | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, hopeless sectors delivered as corrected | 0 of 400 | | `make test-outer` |
 | Fixed against floating point at SFR 1e-2 | 0.11 dB (18.86 against 18.74 dB) | 0.3 dB | `make perf` |
-| 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large, 177 small | 0 | `make test-long` |
+| 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large (after the guard rework), 177 small (before it) | 0 | `make test-long` |
 | 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | 1.46 and 10.1 large, 1.49 and 11.1 small | 2 and 16 | `make test-throughput` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | 1.44 and 10.0 large, 1.47 and 11.0 small | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | 97.0 % and 96.8 % | 90 % | `make coverage` |
 | Proofs | 5 properties, 4 unbounded, 1 bounded at 25 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,495,399 cells, 396 macros, +3.3 ps estimated, -2,568 ps before buffering | 360 MHz | `make synth` |
@@ -121,21 +121,26 @@ per unit.
 
 ## Known issues
 
-* The latency guard grants a later global iteration only rarely at full line
-  rate, so the 200-sector run misses the budget target (189 of 200 sectors in
-  the large build are retired for budget although the model decodes them with
-  the full budget). At 18.85 dB no sector converged in its first global
-  iteration, so the latency target was not measured there. The SNR comes from
-  a 400-sector sweep per point, and the failure rate varies with the channel
-  instance.
+* The budget target of the 200-sector run is missed after two attempts at
+  the latency guard. The guard now follows the overlapped timeline and grants
+  half of the sectors a second global iteration at a cap of 1 in the large
+  build, but 189 of 200 sectors are still retired for budget although the
+  model decodes them with the full budget. A later pass takes about 3,620
+  clocks at full line rate, because the younger sector's first-pass jobs
+  share the engines, so no larger cap fits the younger sector's deadline. The
+  small build was measured before the rework (177). At 18.85 dB no sector
+  converged in its first global iteration, so the latency target was not
+  measured, and the guard's constants come from back-to-back runs only. The
+  SNR comes from a 400-sector sweep per point, and the failure rate varies
+  with the channel instance.
 * Full-load throughput is below the architecture's 2 passes and about 14
-  LDPC iterations per sector time (table above). The LDPC structure itself
+  LDPC iterations per sector time (table above). Most of the loss comes from
+  the buffer rule, which retires the oldest sector (RSN 4) whenever its later
+  pass could not end before the sector being received, and part from the
+  start and end of the 12-sector run. The LDPC structure itself
   gives about 14 iterations per sector time against 16 nominal, because the
   end pass and first-touch stalls are not overlapped with another sector's
   run (DR-14). A second posterior memory is not built.
-* The case `dr8` (an early marker while four sectors are held) stops on the
-  scheduler's assertion that a later pass follows an end pass. It stays in
-  the suite as a known issue.
 * Layout, equivalence checks and gate-level simulation have not been run.
   Synthesis meets 360 MHz by its estimate of the layout only, the netlist
   before buffering has negative slack on wide-fan-out nets, and recovery and
@@ -161,5 +166,7 @@ per unit.
 * The LDPC write buffer's merge of a second write to one column is never
   exercised. The testbench leaves a clock between APB accesses, so
   back-to-back APB accesses are not tested.
+* Mutants M31, M34, M35, M38 and M39 survive their tests and are listed in
+  `dv/mutants/README.rst`.
 * The proof that the intake writes the array of the sector being received is
   bounded at 25 clocks, and the output framer's ordering has no proof.
