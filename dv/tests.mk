@@ -5,6 +5,7 @@
 MODEL_DPI    := $(MODEL_SRC)
 DET_SEEDS    := 1 2 3
 LDPC_SEEDS   := 1 2
+OUTER_SEEDS  := 1 2
 
 # ============================================================================
 # Detector unit
@@ -55,7 +56,37 @@ test-ldpc-sim-%:
 
 test-ldpc: $(foreach b,$(BUILDS),test-ldpc-vlt-$(b) test-ldpc-sim-$(b))
 
-test-units: test-det test-ldpc
+# ============================================================================
+# Outer decoder unit
+# ============================================================================
+
+OUTER_UNIT_SRC := $(shell cat dv/unit/outer/azr_outer_tb.f) dv/unit/outer/azr_outer_dpi.cpp
+
+$(BUILD)/outer-unit/vlt/Vazr_outer_tb: $(MODEL_DPI) $(MODEL_HDR) $(OUTER_UNIT_SRC)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f dv/unit/outer/azr_outer_tb.f \
+	  --top-module azr_outer_tb --Mdir $(dir $@) $(abspath dv/unit/outer/azr_outer_dpi.cpp $(MODEL_DPI)) \
+	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+test-outer-unit-vlt: $(BUILD)/outer-unit/vlt/Vazr_outer_tb
+	for seed in $(OUTER_SEEDS); do \
+	  $< +seed=$$seed +verilator+seed+$$seed > $(dir $<)/seed$$seed.log 2>&1 \
+	    || { tail -n 40 $(dir $<)/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(dir $<)/seed$$seed.log | tail -n 1 | sed 's/^/verilator /'; \
+	done
+
+test-outer-unit-sim:
+	mkdir -p $(BUILD)/outer-unit/sim
+	for seed in $(OUTER_SEEDS); do \
+	  $(SIM_RUN) -f dv/unit/outer/azr_outer_tb.f dv/unit/outer/azr_outer_dpi.cpp $(MODEL_DPI) -I dv/model \
+	    $(SIM_TOP) azr_outer_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(BUILD)/outer-unit/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/outer-unit/sim/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(BUILD)/outer-unit/sim/seed$$seed.log | tail -n 1 | sed 's/^/simulator /'; \
+	done
+
+test-outer-unit: test-outer-unit-vlt test-outer-unit-sim
+
+test-units: test-det test-ldpc test-outer-unit
 
 # ============================================================================
 # Outer decoder

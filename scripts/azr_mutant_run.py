@@ -14,6 +14,8 @@ import sys
 TESTS = {
     "det": ("-f dv/unit/det/azr_detector_tb.f --top azr_detector_tb +seed=1", ""),
     "ldpc": ("-f dv/unit/ldpc/azr_ldpc_tb.f --top azr_ldpc_tb +seed=2", ""),
+    "outer_unit": ("-f dv/unit/outer/azr_outer_tb.f dv/unit/outer/azr_outer_dpi.cpp -I dv/model "
+                   "--top azr_outer_tb +seed=1 +sectors=300", ""),
     "macros": ("+define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f "
                "-I dv/model --top azr_tb", "+case=dv/tests/cases/smoke.txt"),
     "smoke": ("-f rtl/azr_large.f -f dv/tb/azr_tb.f -I dv/model --top azr_tb",

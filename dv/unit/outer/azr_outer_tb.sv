@@ -1,0 +1,334 @@
+// ============================================================================
+// azr_outer_tb.sv : outer decoder testbench against the model
+// ============================================================================
+
+module azr_outer_tb;
+  import azr_pkg::*;
+
+  import "DPI-C" function int azr_outer_gen(
+    input int seed,
+    input int bias,
+    input int no_ldpc
+  );
+  import "DPI-C" function int azr_outer_led(input int v);
+  import "DPI-C" function int azr_outer_lel(input int v);
+  import "DPI-C" function int azr_outer_hard(input int v);
+  import "DPI-C" function int azr_outer_bch();
+  import "DPI-C" function int azr_outer_pos(input int i);
+  import "DPI-C" function int azr_outer_s1();
+  import "DPI-C" function int azr_outer_candidates();
+
+  localparam int SB_WORDS = Z / WORD_POS;
+  localparam int INFO_WORDS = K_BITS / WORD_POS;
+  localparam int WATCHDOG = 20000;
+
+  // ==========================================================================
+  // Unit under test
+  // ==========================================================================
+
+  logic                            clk;
+  logic                            rst_n;
+  azr_cfg_t                        cfg;
+  logic                            syn_valid;
+  azr_syndrome_t                   syn;
+  logic                            handoff_valid;
+  logic                            handoff_ready;
+  azr_handoff_t                    handoff;
+  logic                            frame_valid;
+  logic                            frame_ready;
+  azr_frame_req_t                  frame;
+  logic                            led_rd_valid;
+  logic                            led_rd_ready;
+  azr_set_addr_t                   led_rd;
+  logic                            led_rsp_valid;
+  logic           [LED_WORD_W-1:0] led_rsp_data;
+  logic                            lel_rd_valid;
+  logic                            lel_rd_ready;
+  azr_set_addr_t                   lel_rd;
+  logic                            lel_rsp_valid;
+  logic           [LEL_WORD_W-1:0] lel_rsp_data;
+  logic                            dat_wr_valid;
+  logic                            dat_wr_ready;
+  azr_set_addr_t                   dat_wr;
+  logic           [  WORD_POS-1:0] dat_wr_data;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  azr_outer u_outer (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .cfg          (cfg),
+      .syn_valid    (syn_valid),
+      .syn          (syn),
+      .handoff_valid(handoff_valid),
+      .handoff_ready(handoff_ready),
+      .handoff      (handoff),
+      .frame_valid  (frame_valid),
+      .frame_ready  (frame_ready),
+      .frame        (frame),
+      .led_rd_valid (led_rd_valid),
+      .led_rd_ready (led_rd_ready),
+      .led_rd       (led_rd),
+      .led_rsp_valid(led_rsp_valid),
+      .led_rsp_data (led_rsp_data),
+      .lel_rd_valid (lel_rd_valid),
+      .lel_rd_ready (lel_rd_ready),
+      .lel_rd       (lel_rd),
+      .lel_rsp_valid(lel_rsp_valid),
+      .lel_rsp_data (lel_rsp_data),
+      .dat_wr_valid (dat_wr_valid),
+      .dat_wr_ready (dat_wr_ready),
+      .dat_wr       (dat_wr),
+      .dat_wr_data  (dat_wr_data)
+  );
+
+  // ==========================================================================
+  // Result set arrays
+  // ==========================================================================
+
+  // Responses come exactly two clocks after the request handshake
+  logic signed [  LE_DET_W-1:0] led_mem       [    N_BITS];
+  logic signed [ LE_LDPC_W-1:0] lel_mem       [    N_BITS];
+  logic        [  WORD_POS-1:0] dat_mem       [INFO_WORDS];
+  int                           dat_writes    [INFO_WORDS];
+  logic        [LED_WORD_W-1:0] led_stage     [         2];
+  logic        [LEL_WORD_W-1:0] lel_stage     [         2];
+  logic        [           1:0] led_pipe;
+  logic        [           1:0] lel_pipe;
+  logic        [ SET_SEL_W-1:0] tag_now;
+  int                           ready_percent;
+  int                           bad_writes;
+  int unsigned                  random_state;
+
+  // Seeded xorshift, the same stimulus in every simulator
+  function automatic int unsigned next_random();
+    random_state ^= random_state << 13;
+    random_state ^= random_state >> 17;
+    random_state ^= random_state << 5;
+    return random_state;
+  endfunction
+
+  function automatic int word_base(logic [COL_W-1:0] col, logic [SB_W-1:0] sb);
+    return int'(col) * Z + int'(sb) * WORD_POS;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bad_writes   <= 0;
+      led_pipe     <= '0;
+      lel_pipe     <= '0;
+      led_rd_ready <= 1'b0;
+      lel_rd_ready <= 1'b0;
+      dat_wr_ready <= 1'b0;
+      frame_ready  <= 1'b0;
+    end else begin
+      led_rd_ready <= (next_random() % 100) < ready_percent;
+      lel_rd_ready <= (next_random() % 100) < ready_percent;
+      dat_wr_ready <= (next_random() % 100) < ready_percent;
+      frame_ready  <= (next_random() % 4) != 0;
+
+      led_pipe     <= {led_pipe[0], led_rd_valid && led_rd_ready};
+      lel_pipe     <= {lel_pipe[0], lel_rd_valid && lel_rd_ready};
+      led_stage[1] <= led_stage[0];
+      lel_stage[1] <= lel_stage[0];
+      if ((led_rd_valid && led_rd_ready && (led_rd.sel != tag_now))
+          || (lel_rd_valid && lel_rd_ready && (lel_rd.sel != tag_now))
+          || (dat_wr_valid && dat_wr_ready && ((dat_wr.sel != tag_now) || (int'(dat_wr.col) >= INFO_COLS)))) begin
+        bad_writes <= bad_writes + 1;
+      end
+      if (led_rd_valid && led_rd_ready) begin
+        for (int i = 0; i < WORD_POS; i++)
+        led_stage[0][i*LE_DET_W+:LE_DET_W] <= led_mem[word_base(led_rd.col, led_rd.sb)+i];
+      end
+      if (lel_rd_valid && lel_rd_ready) begin
+        for (int i = 0; i < WORD_POS; i++)
+        lel_stage[0][i*LE_LDPC_W+:LE_LDPC_W] <= lel_mem[word_base(lel_rd.col, lel_rd.sb)+i];
+      end
+      if (dat_wr_valid && dat_wr_ready) begin
+        if ((dat_wr.sel == tag_now) && (int'(dat_wr.col) < INFO_COLS)) begin
+          dat_mem[int'(dat_wr.col)*SB_WORDS+int'(dat_wr.sb)] <= dat_wr_data;
+          dat_writes[int'(dat_wr.col)*SB_WORDS+int'(dat_wr.sb)] <= dat_writes[int'(dat_wr.col)*SB_WORDS+int'(dat_wr.sb)] + 1;
+        end
+      end
+    end
+  end
+
+  assign led_rsp_valid = led_pipe[1];
+  assign led_rsp_data  = led_pipe[1] ? led_stage[1] : 'x;
+  assign lel_rsp_valid = lel_pipe[1];
+  assign lel_rsp_data  = lel_pipe[1] ? lel_stage[1] : 'x;
+
+  // ==========================================================================
+  // Sectors
+  // ==========================================================================
+
+  int unsigned seed;
+  int          sectors;
+  int          failures;
+  int          count_bch [4];
+  int          count_kind[8];
+  int          cycle;
+  int          resets;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(string message);
+    failures++;
+    $error("seed %0d: %s", seed, message);
+  endtask
+
+  task automatic run_sector(int index);
+    int bias;
+    int no_ldpc;
+    int kind;
+    int expect_bch;
+    int start;
+    int bad_seen;
+    logic expect_llr;
+    logic [WORD_POS-1:0] expect_word;
+    string where;
+
+    bias    = (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
+    no_ldpc = int'(index % 7 == 6);
+    bad_seen = bad_writes;
+    kind    = azr_outer_gen(int'(seed) * 100003 + index, bias, no_ldpc);
+    count_kind[kind]++;
+    for (int v = 0; v < N_BITS; v++) begin
+      led_mem[v] = LE_DET_W'(azr_outer_led(v));
+      lel_mem[v] = LE_LDPC_W'(azr_outer_lel(v));
+    end
+    for (int w = 0; w < INFO_WORDS; w++) begin
+      dat_mem[w]    = 'x;
+      dat_writes[w] = 0;
+    end
+    ready_percent = 40 + int'(next_random() % 61);
+
+    // Hand-off
+    @(negedge clk);
+    tag_now                     = SET_SEL_W'(next_random() % 5);
+    cfg.bch_bias                = 8'(bias);
+    handoff                     = '0;
+    handoff.tag                 = tag_now;
+    handoff.status.seq          = SEQ_W'(index);
+    cfg.llr_mode                = azr_llr_mode_e'(next_random() % 3);
+    handoff.status.global_iters = (no_ldpc != 0) ? 4'd0 : 4'd1 + 4'(index % 5);
+    handoff.status.reason       = RSN_LIMIT;
+    handoff.status.corr_pos     = {3{NO_POSITION}};
+    handoff_valid               = 1'b1;
+    start                       = cycle;
+    do @(posedge clk); while (!handoff_ready);
+    @(negedge clk);
+    handoff_valid = 1'b0;
+    handoff       = '0;
+
+    // Frame
+    do begin
+      @(posedge clk);
+      if (cycle - start > WATCHDOG) begin
+        $fatal(1, "FAIL seed %0d sector %0d: no frame within %0d cycles", seed, index, WATCHDOG);
+      end
+    end while (!(frame_valid && frame_ready));
+    @(negedge clk);
+
+    expect_bch = azr_outer_bch();
+    count_bch[expect_bch]++;
+    where = $sformatf(
+        "sector %0d kind %0d bias %0d s1 %h candidates %0d",
+        index,
+        kind,
+        bias,
+        azr_outer_s1(),
+        azr_outer_candidates()
+    );
+    if (int'(frame.status.bch) != expect_bch) begin
+      fail($sformatf("%s: BCH %0d, model %0d", where, frame.status.bch, expect_bch));
+    end
+    if (frame.status.outcome != ((expect_bch == 3) ? OUT_FAILED : OUT_CORRECTED)) begin
+      fail($sformatf("%s: OUT %0d for BCH %0d", where, frame.status.outcome, expect_bch));
+    end
+    for (int i = 0; i < 3; i++) begin
+      if (int'(frame.status.corr_pos[i]) != azr_outer_pos(i)) begin
+        fail($sformatf(
+             "%s: CORR[%0d] %h, model %h", where, i, frame.status.corr_pos[i], azr_outer_pos(i)));
+      end
+    end
+    if ((frame.tag != tag_now) || frame.status_only || (frame.status.seq != SEQ_W'(index))) begin
+      fail($sformatf(
+           "%s: tag %0d seq %0d status-only %0b",
+           where,
+           frame.tag,
+           frame.status.seq,
+           frame.status_only
+           ));
+    end
+
+    expect_llr = (cfg.llr_mode == LLR_ALL) || ((cfg.llr_mode == LLR_FAILED) && (expect_bch == 3));
+    if (frame.llr_frame != expect_llr) begin
+      fail($sformatf("%s: LLR frame %0b with LLR_MODE %0d", where, frame.llr_frame, cfg.llr_mode));
+    end
+
+    // Hard decisions of the data area
+    for (int w = 0; w < INFO_WORDS; w++) begin
+      for (int i = 0; i < WORD_POS; i++) expect_word[i] = azr_outer_hard(w * WORD_POS + i) != 0;
+      if (dat_writes[w] == 0) begin
+        fail($sformatf("%s: word %0d of the data area not written", where, w));
+      end else if (dat_mem[w] !== expect_word) begin
+        fail($sformatf("%s: word %0d hard decisions %h, model %h", where, w, dat_mem[w], expect_word
+             ));
+      end
+    end
+    if (bad_writes != bad_seen) begin
+      fail($sformatf("%s: %0d accesses outside the sector", where, bad_writes - bad_seen));
+    end
+    if (failures > 20) $fatal(1, "FAIL seed %0d: too many mismatches", seed);
+  endtask
+
+  initial begin
+    int unsigned plus_seed;
+    if ($value$plusargs("seed=%d", plus_seed)) seed = plus_seed;
+    else seed = 1;
+    if (!$value$plusargs("sectors=%d", sectors)) sectors = 300;
+    random_state  = (seed == 0) ? 32'h9e37_79b9 : seed;
+    cycle         = 0;
+    failures      = 0;
+    resets        = 0;
+    ready_percent = 100;
+    tag_now       = '0;
+    cfg           = '0;
+    cfg.llr_mode  = LLR_FAILED;
+    rst_n         = 1'b0;
+    syn_valid     = 1'b0;
+    syn           = '0;
+    handoff_valid = 1'b0;
+    handoff       = '0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    // Reset between sectors now and then, so that every kind of sector also
+    // comes first after a reset
+    for (int k = 0; k < sectors; k++) begin
+      if ((k != 0) && (next_random() % 6 == 0)) begin
+        @(negedge clk);
+        rst_n = 1'b0;
+        resets++;
+        repeat (2) @(negedge clk);
+        rst_n = 1'b1;
+      end
+      run_sector(k);
+    end
+
+    $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
+             sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d", count_kind[0], count_kind[1],
+             count_kind[2], count_kind[3], count_kind[4], count_kind[5], count_kind[6],
+             count_kind[7]);
+    if (failures != 0) $fatal(1, "FAIL seed %0d: %0d mismatches", seed, failures);
+    if ((count_bch[1] == 0) || (count_bch[2] == 0) || (count_bch[3] == 0)) begin
+      $fatal(1, "FAIL seed %0d: some BCH outcome never occurred", seed);
+    end
+    $display("PASS azr_outer_tb seed %0d", seed);
+    $finish;
+  end
+endmodule
