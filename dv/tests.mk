@@ -115,7 +115,7 @@ test: test-outer test-bch-py
 # ============================================================================
 
 TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
-                   adapt adapt_trunc asperity_edge erasure512 dropouts regs reset_first reset_idle
+                   adapt adapt_trunc adapt_stall asperity_edge erasure512 dropouts regs reset_first reset_idle
 TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt
 
 # Cases that fail on the current design, listed as known issues in the test
