@@ -159,7 +159,7 @@ test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b)) test-top-ma
 MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 
 # Survivors without a killing test yet, listed as known issues
-MUTANT_KNOWN ?= M31 M34 M35 M38 M39
+MUTANT_KNOWN ?= M34 M35 M38
 
 mutants:
 	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
