@@ -75,7 +75,7 @@ make lint test elab mutants coverage formal
 `make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
 and their reasons in `rtl/azr_lint.vlt`. `make test` runs the model
 self-tests, the galois check of GF(2^16) and BCH decoding, the detector and
-LDPC unit testbenches, and the top-level cases of `dv/tests/cases` in the
+LDPC and outer decoder unit testbenches, and the top-level cases of `dv/tests/cases` in the
 simulator and in Verilator for both builds (`dv/tests/README.rst`). `make
 elab` reads the whole design through synthesis with latches, combinational
 loops, undriven and multiply driven nets refused. `make mutants` runs the
@@ -100,6 +100,7 @@ beside the figure.
 | Synthesis read, both builds | no latch, loop, undriven or multiply driven net | | `make elab` |
 | Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model in every case | bit-exact | `make test-top` |
 | Detector and LDPC units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
+| Outer decoder unit, both simulators | OUT, BCH, CORR and every decision word equal to the model, 300 sectors per seed | bit-exact | `make test-outer-unit` |
 | LDPC clocks per iteration | 292 large, 582 small | about 290 | `make test-ldpc` |
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
 | BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
@@ -166,7 +167,7 @@ per unit.
 * The LDPC write buffer's merge of a second write to one column is never
   exercised. The testbench leaves a clock between APB accesses, so
   back-to-back APB accesses are not tested.
-* Mutants M31, M34, M35, M38 and M39 survive their tests and are listed in
-  `dv/mutants/README.rst`.
+* Mutants M34, M35 and M38 survive their tests and are listed in
+  `dv/mutants/README.rst`. Each looks equivalent, but none is proved.
 * The proof that the intake writes the array of the sector being received is
   bounded at 25 clocks, and the output framer's ordering has no proof.
