@@ -74,9 +74,10 @@ make lint test elab mutants coverage formal
 
 `make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
 and their reasons in `rtl/azr_lint.vlt`. `make test` runs the model
-self-tests, the galois check of GF(2^16) and BCH decoding, the detector and
-LDPC and outer decoder unit testbenches, and the top-level cases of `dv/tests/cases` in the
-simulator and in Verilator for both builds (`dv/tests/README.rst`). `make
+self-tests, the galois check of GF(2^16) and BCH decoding, the detector,
+LDPC and outer decoder unit testbenches, and the top-level cases of
+`dv/tests/cases` in the simulator and in Verilator for both builds
+(`dv/tests/README.rst`). `make
 elab` reads the whole design through synthesis with latches, combinational
 loops, undriven and multiply driven nets refused. `make mutants` runs the
 mutant table of `dv/mutants`, `make coverage` measures line and branch
