@@ -9,6 +9,8 @@ import os
 import random
 import sys
 
+from azr_gen_common import CheckFailed, ROOT, require
+
 M = 16
 ORDER = (1 << M) - 1
 POLY = (1 << 16) | (1 << 12) | (1 << 3) | (1 << 1) | 1
@@ -16,18 +18,6 @@ K_BITS = 33024
 DATA_META_BITS = 32992
 INFO_COLS = 129
 Z = 256
-
-HERE = os.path.dirname(os.path.abspath(__file__))
-ROOT = os.path.dirname(HERE)
-
-
-class CheckFailed(Exception):
-    pass
-
-
-def require(condition, message):
-    if not condition:
-        raise CheckFailed(message)
 
 
 # ----------------------------------------------------------------------------

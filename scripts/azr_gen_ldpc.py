@@ -11,6 +11,8 @@ import tempfile
 
 import numpy as np
 
+from azr_gen_common import HERE, ROOT, CheckFailed, require
+
 ROWS = 16
 COLS = 145
 INFO_COLS = 129
@@ -21,18 +23,6 @@ CHECKS = Z * ROWS
 PARITY_START = Z * INFO_COLS
 SEED = 1
 MAX_STEPS = 2000000
-
-HERE = os.path.dirname(os.path.abspath(__file__))
-ROOT = os.path.dirname(HERE)
-
-
-class CheckFailed(Exception):
-    pass
-
-
-def require(condition, message):
-    if not condition:
-        raise CheckFailed(message)
 
 
 # ----------------------------------------------------------------------------
