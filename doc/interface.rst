@@ -165,9 +165,8 @@ last LDPC run with both BCH syndromes zero is clean (OUT 0, RSN 0, BCH 1).
 One that converged with a nonzero syndrome failed as a wrong codeword
 (OUT 2, RSN 7, BCH 0) and is not corrected. A sector that did not converge
 carries the reason it stopped iterating (RSN 1 to 4) and the outer decoder's
-result (OUT 1 with BCH 1 or 2, or OUT 2 with BCH 3, Section 5.7). Until the
-soft-aided outer decoder is present, an unconverged sector leaves as failed
-with BCH 0. A status-only frame has OUT 3 and RSN 5 or 6.
+result (OUT 1 with BCH 1 or 2, or OUT 2 with BCH 3, Section 5.7). A
+status-only frame has OUT 3 and RSN 5 or 6.
 
 4.3 Information word
 --------------------
@@ -615,19 +614,6 @@ remain before the sector being received can end, (580 - w) * 64 / P with w
 its words stored. When no sector is being received, no time remains. The
 oldest sector that fails this is retired at once with RSN 4. A younger
 sector waits, because the next marker retires an older one first.
-
-6.5 Outer decoding
-------------------
-
-The rules in this section govern a feature that is not present in this
-release. They are stated here so that the design and the model follow one
-definition when it is added.
-
-The outer decoder accepts a BCH correction of an unconverged sector only if
-the corrected hard decisions also satisfy every LDPC check. Candidates are
-tried in order of summed \|LLR\|, ties to the pair and then to the earlier
-trial, and the first candidate that the LDPC checks confirm is applied. When
-no candidate is confirmed, the sector leaves as failed (BCH 3) with its LLRs.
 
 7. Registers
 ============

@@ -75,10 +75,11 @@ Detector                     Max-log-MAP, windows   Log-MAP, whole sector
 LDPC                         Min-sum, NORM 6/8      Sum-product
 ============================ ====================== ======================
 
-Note that the block in this release runs one global iteration per sector
-(Interface Specification, Section 6.1). The fixed-point figures below use
-the later global iterations defined in Section 6.3 of that document, as the
-model's detector and LDPC units compute them.
+The block grants later global iterations only as its credit pool and
+latency guard allow (Interface Specification, Section 6.4), which at full
+line rate is far fewer than eight. The figures below show what the
+fixed-point arithmetic reaches with the full schedule, not what the block
+delivers at full line rate.
 
 4. Results
 ==========
