@@ -107,7 +107,7 @@ beside the figure.
 | BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, hopeless sectors delivered as corrected | 0 of 400 | | `make test-outer` |
-| Fixed against floating point at SFR 1e-2 | 0.11 dB (18.86 against 18.74 dB) | 0.3 dB | `make perf` |
+| Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.11 dB (18.86 against 18.74 dB) | 0.3 dB | `make perf` |
 | 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large (after the guard rework), 177 small (before it) | 0 | `make test-long` |
 | 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 1.44 and 10.0 large, 1.47 and 11.0 small | 2 and 16 | `make test-throughput` |
