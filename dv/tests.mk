@@ -224,6 +224,7 @@ COV_VLT_FLAGS  := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --build
 COV_UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/azr_*_tb.f))))
 COV_SEEDS_det  := $(DET_SEEDS)
 COV_SEEDS_ldpc := $(LDPC_SEEDS)
+COV_SEEDS_outer := $(OUTER_SEEDS)
 cov_unit_f      = $(wildcard dv/unit/$(1)/azr_*_tb.f)
 cov_unit_top    = $(basename $(notdir $(call cov_unit_f,$(1))))
 
@@ -254,7 +255,8 @@ $(COV_DIR)/$(1)-$(2)/unit_tb: $(MODEL_DPI) $(MODEL_HDR) $$(shell cat $(call cov_
 	mkdir -p $$(dir $$@)
 	verilator $(COV_VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$(2)),+define+AZR_SMALL) \
 	  -f $(call cov_unit_f,$(1)) --top-module $(call cov_unit_top,$(1)) --Mdir $$(dir $$@) -o unit_tb \
-	  $(abspath $(MODEL_DPI)) > $$(dir $$@)/build.log 2>&1 || { tail -n 40 $$(dir $$@)/build.log; exit 1; }
+	  $(abspath $(wildcard dv/unit/$(1)/*.cpp) $(MODEL_DPI)) > $$(dir $$@)/build.log 2>&1 \
+	  || { tail -n 40 $$(dir $$@)/build.log; exit 1; }
 
 cov-$(1)-$(2): $(COV_DIR)/$(1)-$(2)/unit_tb
 	test -n "$(COV_SEEDS_$(1))" || { echo "no seeds for unit $(1)"; exit 1; }
