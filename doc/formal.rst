@@ -2,9 +2,9 @@
 .. formal.rst : formal proofs of the buffer and scheduler units
 .. ============================================================================
 
-========================
+=========================
 Azumaya-RDC Formal Proofs
-========================
+=========================
 
 1. Scope
 ========

@@ -122,6 +122,11 @@ module azr_sched_formal
   end
 
 
+  logic                 abort_valid;
+  logic [SET_SEL_W-1:0] abort_tag;
+  logic                 alloc_valid;
+  logic [SET_SEL_W-1:0] alloc_tag;
+
   azr_sched u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -140,6 +145,8 @@ module azr_sched_formal
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (azr_run_done_t'(run_done_bits)),
+      .abort_valid   (abort_valid),
+      .abort_tag     (abort_tag),
       .handoff_valid (handoff_valid),
       .handoff_ready (handoff_ready),
       .handoff       (handoff),
@@ -149,7 +156,11 @@ module azr_sched_formal
       .receiving     (receiving),
       .held          (held),
       .events        (events),
-      .output_busy   (output_busy)
+      .output_busy   (output_busy),
+      .alloc_valid   (alloc_valid),
+      .alloc_tag     (alloc_tag),
+      .lms_valid     (1'b0),
+      .lms_source    ('0)
   );
 
 `ifdef FORMAL

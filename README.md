@@ -111,15 +111,14 @@ beside the figure.
 | 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large (after the guard rework), 177 small (before it) | 0 | `make test-long` |
 | 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 1.44 and 10.0 large, 1.47 and 11.0 small | 2 and 16 | `make test-throughput` |
-| Line and branch coverage of the RTL | 97.0 % and 96.8 % | 90 % | `make coverage` |
+| Line and branch coverage of the RTL | 98.5 % and 98.0 % | 90 % | `make coverage` |
 | Proofs | 5 properties, 4 unbounded, 1 bounded at 25 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,495,399 cells, 396 macros, +3.3 ps estimated, -2,568 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,055,977 cells, 320 macros, +10.7 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
 | Mutants | see `dv/mutants/README.rst` | | `make mutants` |
 
-The coverage figures were measured before the register, reset, erasure and
-adaptation cases were added. `doc/synthesis.rst` gives the synthesis figures
-per unit.
+`doc/synthesis.rst` gives the synthesis figures per unit and
+`doc/coverage.rst` the coverage per file.
 
 ## Known issues
 
