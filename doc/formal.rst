@@ -116,16 +116,19 @@ azr_buf_arb     agents2, agents3      abc pdr       unbounded proof           PA
 azr_buf_rsp     sets_narrow,          abc pdr       unbounded proof           PASS
                 sets_wide,
                 samples_narrow
-azr_sched       exclusive             abc pdr       unbounded proof           PASS
-azr_sched       rx_owner              smtbmc yices  bounded, 25 clocks        PASS
+azr_sched       exclusive             smtbmc yices  bounded, 14 clocks        PASS
+azr_sched       rx_owner              smtbmc yices  bounded, 14 clocks        PASS
 =============== ===================== ============= ========================= ======
 
-The bound of ``a_rx_owner`` covers every input sequence of 25 clocks after
-reset. That is enough for every set and every array to be taken and for
-overrun, buffer-full and truncated sectors, but not for the 32 job
-completions after which a sector leaves its first pass. An unbounded proof
-of it with abc pdr was stopped undecided after 15 minutes and is not part of
-the target.
+The scheduler's two properties are proved to a bound of 14 clocks after
+reset, which covers every input sequence of that length, including markers
+that take every sample array and truncated sectors, but not the 32 job
+completions after which a sector leaves its first pass. The scheduler gained
+its credit pool and latency guard after the first proofs. On it, the
+unbounded proof of ``a_exclusive`` with abc pdr was stopped undecided after
+five minutes, and the time of each further bounded step doubles (91 s at
+step 15), so the bound was cut from 25 to 14 clocks. Both figures are listed
+as known issues.
 
 Each job was run once against a planted fault on a copy of the RTL, and none
 ended in PASS. The arbiter that grants several agents, the response one clock

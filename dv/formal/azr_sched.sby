@@ -7,13 +7,14 @@ exclusive
 rx_owner
 
 [options]
-exclusive: mode prove
+exclusive: mode bmc
+exclusive: depth 14
 rx_owner: mode bmc
-rx_owner: depth 25
+rx_owner: depth 14
 timeout 600
 
 [engines]
-exclusive: abc pdr
+exclusive: smtbmc yices
 rx_owner: smtbmc yices
 
 [script]

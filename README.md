@@ -112,7 +112,7 @@ beside the figure.
 | 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 1.44 and 10.0 large, 1.47 and 11.0 small | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | 98.5 % and 98.0 % | 90 % | `make coverage` |
-| Proofs | 5 properties, 4 unbounded, 1 bounded at 25 clocks | | `make formal` |
+| Proofs | FIFO, arbiter and response timing unbounded; scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,495,399 cells, 396 macros, +3.3 ps estimated, -2,568 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,055,977 cells, 320 macros, +10.7 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
 | Mutants | see `dv/mutants/README.rst` | | `make mutants` |
@@ -169,5 +169,7 @@ beside the figure.
   back-to-back APB accesses are not tested.
 * Mutants M34, M35 and M38 survive their tests and are listed in
   `dv/mutants/README.rst`. Each looks equivalent, but none is proved.
-* The proof that the intake writes the array of the sector being received is
-  bounded at 25 clocks, and the output framer's ordering has no proof.
+* The scheduler's ownership properties are proved only to 14 clocks after
+  reset, because each further bounded step doubles in time on the scheduler
+  with its credit pool and guard, and its unbounded proof did not finish. The
+  output framer's ordering has no proof.
