@@ -163,6 +163,8 @@ module azr_outer
 
   assign frame_valid       = (state_q == OD_FRAME);
   assign frame.status      = status_q;
+  assign frame.seg_mask    = sector_q.seg_mask;
+  assign frame.end_pass    = sector_q.end_pass;
   assign frame.tag         = sector_q.tag;
   assign frame.status_only = sector_q.status_only;
   assign frame.llr_frame   = llr_frame;

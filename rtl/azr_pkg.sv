@@ -143,6 +143,7 @@ package azr_pkg;
     logic [7:0]                               guard_after;
     logic [3:0]                               lms_step;
     logic [7:0]                               bch_bias;
+    logic [7:0]                               check_limit;
   } azr_cfg_t;
 
   // ==========================================================================
@@ -160,7 +161,7 @@ package azr_pkg;
     RSN_NONE      = 3'd0,
     RSN_LIMIT     = 3'd1,
     RSN_CREDIT    = 3'd2,
-    RSN_GUARD     = 3'd3,
+    RSN_LATENCY   = 3'd3,
     RSN_BUF_FULL  = 3'd4,
     RSN_TRUNCATED = 3'd5,
     RSN_OVERRUN   = 3'd6,
@@ -175,6 +176,9 @@ package azr_pkg;
   } azr_bch_e;
 
   localparam logic [15:0] NO_POSITION = 16'hFFFF;
+
+  // Coset word added to the 32 BCH parity bits, bit i on x^i
+  localparam logic [BCH_PAR_BITS-1:0] BCH_COSET = 32'h9E37_79B9;
 
   // Field order is MSB first, so the struct maps onto TDATA[127:0] as
   // documented with seq in the least significant bits.
@@ -293,9 +297,17 @@ package azr_pkg;
     logic [GF_M-1:0]      s3;
   } azr_syndrome_t;
 
+  // Second beat of a sector frame
+  typedef struct packed {
+    logic [127-SEGMENTS:0] zero;
+    logic [SEGMENTS-1:0]   seg_mask;  // segments of the last pass completed
+  } azr_sched_beat_t;
+
   // Sector handed to the outer decoder, in sequence order
   typedef struct packed {
     azr_status_t          status;   // outcome and bch filled in downstream
+    logic [SEGMENTS-1:0]  seg_mask;
+    logic                 end_pass; // an end pass has completed, Le_ldpc valid
     logic [SET_SEL_W-1:0] tag;
     logic                 status_only;
     logic                 converged;
@@ -303,6 +315,8 @@ package azr_pkg;
 
   typedef struct packed {
     azr_status_t          status;
+    logic [SEGMENTS-1:0]  seg_mask;
+    logic                 end_pass;
     logic [SET_SEL_W-1:0] tag;
     logic                 status_only;
     logic                 llr_frame;

@@ -121,7 +121,8 @@ module azr_regs
       guard_before: '0,
       guard_after: '0,
       lms_step: '0,
-      bch_bias: 8'd192
+      bch_bias: 8'd192,
+      check_limit: 8'd24
   };
 
   // ==========================================================================
@@ -284,7 +285,8 @@ module azr_regs
         end
         REG_ADAPT: begin
           cfg_q.lms_step <= pwdata[3:0];
-          cfg_q.bch_bias <= pwdata[15:8];
+          cfg_q.bch_bias    <= pwdata[15:8];
+          cfg_q.check_limit <= pwdata[23:16];
         end
         default: begin
         end
@@ -410,7 +412,8 @@ module azr_regs
       end
       REG_ADAPT: begin
         rd_word[3:0]  = cfg_q.lms_step;
-        rd_word[15:8] = cfg_q.bch_bias;
+        rd_word[15:8]  = cfg_q.bch_bias;
+        rd_word[23:16] = cfg_q.check_limit;
       end
       REG_CNT_IN: rd_word = counter_q[CNT_IN];
       REG_CNT_OUT: rd_word = counter_q[CNT_OUT];

@@ -518,7 +518,7 @@ module azr_sched
         end else if (!credit_ok) begin
           sect_d[i].reason = RSN_CREDIT;
         end else if (!guard_ok) begin
-          sect_d[i].reason = RSN_GUARD;
+          sect_d[i].reason = RSN_LATENCY;
         end else begin
           sect_d[i].state       = SECT_PASS;
           sect_d[i].has_smp     = 1'b1;

@@ -353,7 +353,7 @@ module azr_tb;
         mismatch(seq, "GI outside 1 to GI_LIMIT", wide(gi_allowed()), wide(gi));
       if (reason == RSN_LIMIT && gi != gi_allowed())
         mismatch(seq, "GI of a sector retired at the limit", wide(gi_allowed()), wide(gi));
-      if ((reason == RSN_CREDIT || reason == RSN_GUARD) && gi >= gi_allowed())
+      if ((reason == RSN_CREDIT || reason == RSN_LATENCY) && gi >= gi_allowed())
         mismatch(seq, "GI of a sector retired for budget", wide(gi_allowed() - 1), wide(gi));
       if (reason == RSN_TRUNCATED || reason == RSN_OVERRUN)
         mismatch(seq, "reason of a full frame", wide(int'(RSN_NONE)), wide(int'(reason)));
@@ -402,7 +402,7 @@ module azr_tb;
     end
 
     // Failed budget retirements that the full budget would have decoded
-    if (outcome == OUT_FAILED && (reason == RSN_CREDIT || reason == RSN_GUARD)) begin
+    if (outcome == OUT_FAILED && (reason == RSN_CREDIT || reason == RSN_LATENCY)) begin
       budget_retired++;
       full_gi = azr_m_full_budget(seq);
       if (full_gi > 0) begin
@@ -1202,7 +1202,7 @@ module azr_tb;
   cover property (@(posedge clk) disable iff (!rst_n)
       status_taken && m_axis_tdata[16:14] == RSN_BUF_FULL);
   cover property (@(posedge clk) disable iff (!rst_n)
-      status_taken && (m_axis_tdata[16:14] == RSN_CREDIT || m_axis_tdata[16:14] == RSN_GUARD));
+      status_taken && (m_axis_tdata[16:14] == RSN_CREDIT || m_axis_tdata[16:14] == RSN_LATENCY));
   cover property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid && !m_axis_tready);
   cover property (@(posedge clk) disable iff (!rst_n)
       m_axis_tvalid && m_axis_tready && m_axis_tlast ##1 m_axis_tvalid && m_axis_tuser);
