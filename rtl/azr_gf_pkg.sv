@@ -17,6 +17,8 @@ package azr_gf_pkg;
   localparam logic [16:0] BCH_M1   = 17'h1100B;
   localparam logic [16:0] BCH_M3   = 17'h11B1D;
   localparam logic [32:0] BCH_GEN  = 33'h10AA725CF;
+  localparam logic [15:0] BCH_COSET_S1 = 16'h1A43;
+  localparam logic [15:0] BCH_COSET_S3 = 16'h2E4B;
 
   // Column k of a constant multiplier is the product of x^k and the constant
   typedef logic [GF_M-1:0] azr_gf_matrix_t[GF_M];

@@ -18,6 +18,7 @@ K_BITS = 33024
 DATA_META_BITS = 32992
 INFO_COLS = 129
 Z = 256
+BCH_COSET = 0x9E3779B9   # azr_pkg::BCH_COSET
 
 
 # ----------------------------------------------------------------------------
@@ -185,6 +186,8 @@ def write_sv(path, c):
     t.append(f"  localparam logic [16:0] BCH_M1   = 17'h{c['m1']:05X};")
     t.append(f"  localparam logic [16:0] BCH_M3   = 17'h{c['m3']:05X};")
     t.append(f"  localparam logic [32:0] BCH_GEN  = 33'h{c['gen']:09X};")
+    t.append(f"  localparam logic [15:0] BCH_COSET_S1 = 16'h{c['coset_s1']:04X};")
+    t.append(f"  localparam logic [15:0] BCH_COSET_S3 = 16'h{c['coset_s3']:04X};")
     t.append("")
     t.append("  // Column k of a constant multiplier is the product of x^k and the constant")
     t.append("  typedef logic [GF_M-1:0] azr_gf_matrix_t[GF_M];")
@@ -351,6 +354,16 @@ def main():
                 "generator does not vanish at alpha and alpha^3")
         print(f"m1 = 0x{m1:05X}, m3 = 0x{m3:05X}, generator = 0x{gen:09X} (degree 32)")
 
+        # Syndromes of the coset word on the parity bits, bit i on alpha^i
+        coset_s1 = 0
+        coset_s3 = 0
+        for i in range(32):
+            if (BCH_COSET >> i) & 1:
+                coset_s1 ^= power(exp, i)
+                coset_s3 ^= power(exp, 3 * i)
+        require(coset_s1 != 0 and coset_s3 != 0, "a syndrome of the coset word is zero")
+        print(f"coset 0x{BCH_COSET:08X}: s1 = 0x{coset_s1:04X}, s3 = 0x{coset_s3:04X}")
+
         # syndrome lanes and constant multipliers
         s1_lane = [power(exp, 255 - i) for i in range(Z)]
         s3_lane = [power(exp, 3 * (255 - i)) for i in range(Z)]
@@ -487,6 +500,7 @@ def main():
             "m1": m1, "m3": m3, "gen": gen, "a256": a256, "a768": a768,
             "s1_lane": s1_lane, "s3_lane": s3_lane, "bits255": bits255, "frob": frob,
             "log255": log255, "log257": log257,
+            "coset_s1": coset_s1, "coset_s3": coset_s3,
         }
         write_sv(args.sv, constants)
         print(f"wrote {args.sv}")
