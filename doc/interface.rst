@@ -459,12 +459,21 @@ whatever the decoding and output timing.
 An accepted marker takes a sample array and a result set and assigns the
 next sequence number. The first detector pass streams as the sector arrives.
 A global iteration is one detector pass followed by one LDPC run, whose cap
-is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` (or less,
-Section 6.4) afterwards. A later pass takes Le_ldpc of the sector's last end
-pass as its a priori input. A sector that has not converged starts another
-global iteration when the rules of Section 6.4 allow it and is retired
-otherwise. A retired sector gives back its sample array at once and is
-handed to the outer decoder and output in sequence order.
+is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` afterwards
+(0 acts as 1 for both). A later pass takes Le_ldpc of the sector's last end
+pass as its a priori input. A sector whose run ends unconverged starts
+another global iteration when rules 1 and 2 of Section 6.4 hold, and is
+retired otherwise. A retired sector gives back its sample array at once and
+is handed to the outer decoder and output in sequence order.
+
+A detector job is started when the detector accepts it (``job_valid`` and
+``job_ready`` in one clock), and a pass has begun when its first job has
+started. A run is started when the LDPC accepts it, which can happen while
+another run is still iterating. GI counts the passes begun, and ITERS of a
+global iteration whose run did not start is 0. SEGMASK (beat 1 of the sector
+frame) is 0xFFFFFFFF unless the sector's last pass begun was cut by a stop
+time (Section 6.5), in which case bit j is set when the job of segment j
+completed.
 
 6.2 Error outcomes
 ------------------
@@ -476,9 +485,13 @@ Event                                          Outcome
 ============================================== =================================================
 Marker before 37,120 samples of the current    That sector leaves as status only, RSN 5, with
 sector                                         the iterations done so far
-Marker while every sample array is taken       Oldest sector in the loop retired, RSN 4
+Marker while every sample array is taken       Oldest holder of a sample array retired, RSN 4,
+                                               after its run in progress (Section 6.6)
 Marker while no result set is free             Oldest sector whose frame has not started leaves
                                                as status only, RSN 6
+Stop time of a younger sector reached          Started jobs finish, the run in progress ends
+                                               after its current iteration with its end pass,
+                                               and the sector is retired, RSN 3
 LDPC converged, BCH syndrome nonzero           OUT 2, RSN 7, no correction
 Status queue full when a status-only frame     Sector counted in ``CNT_LOST``, ``ERROR.LOST``
 is due                                         set, interrupt source LOST raised
@@ -489,19 +502,26 @@ address
 6.3 Dispatch and retirement
 ---------------------------
 
-Detector jobs are dispatched in the following order, one job per clock at
-most. Within a pass, segments go in increasing order.
+Detector jobs are dispatched one per clock at most, in the following order.
+Within a pass, segments go in increasing order.
 
-#. Jobs of the later pass of the oldest sector in the loop.
-#. First-pass jobs. The job of segment j is ready when the sector's words up
-   to the end of segment j plus 32 positions (the whole sector for segment
-   31) are stored.
+#. Jobs of an urgent later pass (Section 6.6).
+#. First-pass jobs, oldest sector first. The job of segment j is ready when
+   the sector's words up to the end of segment j plus 32 positions (the
+   whole sector for segment 31) are stored.
 #. Jobs of other later passes, oldest sector first.
 
-LDPC runs start oldest sector first, once the sector's pass has reported its
-32nd ``job_done``. A sector is retired for the reasons in the following
-table. RSN 1 to 3 are decided when an unconverged run ends, in that order of
-precedence, and take effect at once, because the run has already ended.
+A sector's run is ready once its pass has reported its 32nd ``job_done``.
+Runs start in the following order, and a run that has started is never
+preempted.
+
+#. First runs, oldest sector first.
+#. Later runs, oldest sector first.
+
+A sector is retired for the reasons in the following table. RSN 1 and 2 are
+decided when an unconverged run ends, in that order of precedence, and take
+effect at once, because the run has already ended. A run that converges is
+RSN 0 even when it was stopped.
 
 ==== ======================================================================
 RSN  Retirement
@@ -509,58 +529,58 @@ RSN  Retirement
 0    The run converged
 1    GI after the run has reached ``GI_LIMIT`` (0 acts as 1, above 8 as 8)
 2    The credit pool fails rule 2 of Section 6.4
-3    The latency guard fails (rule 3)
-4    A marker found every sample array taken and the sector was the oldest
-     holder, or the sector could not start its later pass under rule 4
+3    Latency, the sector was stopped by a younger sector's stop time
+     (Section 6.5)
+4    Buffer full, a marker found every sample array taken and the sector
+     was the oldest holder (Section 6.6)
 5    Truncated (Section 3.2)
 6    Overrun, no free result set at a marker
 ==== ======================================================================
 
-A sector retired for RSN 4 at a marker hands its sample array to the new
-sector in that clock, and its queued or running jobs are cancelled. When its
-LDPC run is in progress and the run's end pass has not begun, the run is
-stopped at once without an end pass. The values already stored in the result
-set are reported, so its Le_ldpc array and data area stay those of its last
-completed end pass. GI counts the detector passes completed, and ITERS of a
-global iteration whose run was stopped or never started is 0. A sector that
-has no completed end pass has no defined data beats, and a sector whose
-later pass was cancelled part way has no defined LLR frame. Rule 4 keeps the
-oldest sector from being in either state when such a marker arrives, and
-only a later pass that began while the sector was not the oldest can still
-be cancelled part way.
+A sector that has no completed end pass when it is retired reports Le_ldpc
+as 0 at every position, so its data beats are the signs of Le_det and its
+LLRs are Le_det alone. A retired sector's jobs are never cut part way,
+except those of a truncated sector and of an overrun victim, both of which
+leave as status only.
 
 The status of a status-only frame (RSN 5 and 6) waits in a queue of 16
 entries. When the queue is full, the sector is lost as described in Section
 6.2. The input never stalls.
 
-6.4 Credit pool, latency guard and buffer rule
-----------------------------------------------
+6.4 Credit pool and global iteration limit
+------------------------------------------
 
 A sector whose run ends unconverged starts another global iteration only if
-rules 1 to 3 hold at the clock of ``run_done``. Rule 4 is applied when the
-later pass would start. The constants are listed in the following table,
-clocks of ``clk``.
+rules 1 and 2 hold at the clock of ``run_done``, and it has not been stopped
+(Section 6.5). The constants of Sections 6.4 to 6.6 are listed in the
+following table, in clocks of ``clk``.
 
 ================ ======= ======= =========================================================
 Constant         Large   Small   Meaning
 ================ ======= ======= =========================================================
+WORD_CLOCKS      8       16      One word of 64 samples at line rate
 ITER_CLOCKS      290     580     One LDPC iteration
-RUN_OVERHEAD     300     450     First-touch stalls, drain and end pass of one run
+RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
+RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
+LDPC_DRAIN       1,180   2,060   2 * RUN_DRAIN, a stopped iterating run and the run
+                                 started behind it
+JOB_CLOCKS       1,400   1,400   Longest segment job, from its start to ``job_done``
+FIRST_TAIL       2,800   2,800   2 * JOB_CLOCKS, last word to the end of a first pass
+STOP_DRAIN       1,400   2,060   The larger of JOB_CLOCKS and LDPC_DRAIN
+OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged sector
+FRAME_CLOCKS     260     260     Sector frame at full rate
+SECTOR_OUT       1,060   1,060   OUTER_CLOCKS + FRAME_CLOCKS
+LLR_CLOCKS       2,065   2,065   One LLR frame, charged when ``LLR_MODE`` is not 0
+STOP_LAT         4       4       Longest delay from a stop time to the stop
+PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
+                                 ``job_done``
 ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
 DECODER_CREDIT   4,640   9,280   16 * ITER_CLOCKS
 PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
-PASS_TIME        4,100   6,850   Longest time from a later pass's first job to its last
-                                 ``job_done``
-OUT_CLOCKS       600     600     Outer decoding and the sector frames of two sectors
-LATER_PASS       3,800   6,200   Time from ``run_done`` to the end of the later pass that
-                                 follows it, while a younger sector's first pass shares
-                                 the engines
-FIRST_TAIL       1,400   1,400   Time from a sector's last word to the end of its first
-                                 pass
-JOB_CLOCKS       1,400   1,400   Time of one segment job
 ================ ======= ======= =========================================================
 
-RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
+RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c, and
+RF = RUN(``CAP_FIRST``).
 
 **Rule 1, limit.** GI after the run is below ``GI_LIMIT``.
 
@@ -574,46 +594,99 @@ rule holds when the engine part is at least PASS_COST and the decoder part
 is at least RUN(``CAP_LATER``). Because the charges include every overhead,
 the pool never promises more than the engines and the decoder deliver.
 
-**Rule 3, latency guard.** Let t be the clock of ``run_done`` of the older
-sector S. Every younger sector Y that has not been handed off and is either
-retired or still in its first global iteration has a deadline
-D_Y = L_Y + ``LATENCY_ALLOW``, where L_Y is the clock at which its last word
-was stored. For the sector being received, L_Y is
-t + (580 - w) * 64 / P, with w its words stored at t. The guard follows the
-timeline in which S's later pass goes first and the younger sectors' first
-passes and runs overlap it.
+6.5 Stop time
+-------------
 
-* S's later pass ends at t + LATER_PASS, and its run at cap c ends at
-  R_S(c) = t + LATER_PASS + RUN(c).
-* A younger sector's first pass ends at P_Y = L_Y + FIRST_TAIL when all its
-  jobs have been issued at t. Otherwise, with k_Y rounds of its jobs left,
-  k_Y = ceil(j_Y / E) for j_Y jobs not yet issued, P_Y is the later of
-  L_Y + FIRST_TAIL and t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS.
-* The first runs of the younger sectors follow S's run in age order. With
-  RF = RUN(``CAP_FIRST``) and n_Y the number of younger sectors in their
-  first global iteration up to and including Y, Y's run ends at
-  max(P_Y + RF, R_S(c) + n_Y * RF).
-* A retired Y is done OUT_CLOCKS after R_S(c), and any other Y is done
-  OUT_CLOCKS after its run.
+Latency is kept by stopping older sectors at a deadline. Work is never
+refused in advance. A younger sector Y sets a stop time for every older
+sector O that is still decoding (not retired) while Y is a candidate. Y is a
+candidate from its marker until it is handed off, as long as it can still
+leave converged in its first global iteration. It leaves the candidates when
+its first run ends unconverged, and it never becomes a candidate again. A
+truncated or overrun sector is never a candidate.
 
-Every Y must be done by D_Y. For a Y in its first global iteration this
-requires LATENCY_ALLOW >= FIRST_TAIL + RF + OUT_CLOCKS and, when it has jobs
-left, t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS + RF + OUT_CLOCKS <= D_Y,
-whatever the cap. The remaining condition of every Y is
-c * ITER_CLOCKS <= D_Y - t - LATER_PASS - RUN_OVERHEAD - OUT_CLOCKS - m_Y,
-where m_Y is n_Y * RF for a Y in its first global iteration and 0 for a
-retired Y. The next run's cap is the largest c from 1
-to ``CAP_LATER`` for which every condition holds, and the guard fails when
-c = 1 does not fit. Without a younger sector the cap is ``CAP_LATER``, and a
-``CAP_LATER`` of 0 acts as 1. The cap itself is not reported. A run replayed
-with its ITERS as the cap gives the same result.
+L_Y is the clock in which Y's 580th word is stored. It follows Y's last beat
+on ``adc_data`` by the fixed delay of the equalizer and of the erasure
+detector's delay line. While Y is being received, L_Y is taken as the
+earliest clock it can have at line rate, t + (580 - w) * WORD_CLOCKS at
+clock t with w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
 
-**Rule 4, buffer.** When every sample array is taken, a later pass starts
-only if its sector is the oldest in the loop and at least PASS_TIME clocks
-remain before the sector being received can end, (580 - w) * 64 / P with w
-its words stored. When no sector is being received, no time remains. The
-oldest sector that fails this is retired at once with RSN 4. A younger
-sector waits, because the next marker retires an older one first.
+The bound X_Y covers what remains of Y's own path after a stop time, and
+the drain of the stopped sectors. Let k_Y be the number of sectors older
+than Y that are in their first global iteration and whose first run has not
+ended. Then X_Y is as follows.
+
+* Before Y's first run has started, X_Y = LDPC_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has started and before it has ended,
+  X_Y = RUN_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has converged, X_Y = STOP_DRAIN.
+
+Let d be the number of sequence numbers from O up to Y, O included and Y
+excluded (seq(Y) - seq(O) modulo 4,096, at most 31), and let C = LLR_CLOCKS when
+``LLR_MODE`` is not 0 and C = 0 otherwise. The stop time that Y sets for O
+is the latest value, over every clock since Y became a candidate, of
+
+T(O, Y) = A_Y - X_Y - FRAME_CLOCKS - d * SECTOR_OUT - (d + 1) * C.
+
+C is charged once per sector frame from O to Y, because an LLR frame can
+start whenever the next sector frame is not yet ready.
+
+Because the bounds only shrink and the latest value is kept, a stop time
+never moves earlier once set. A new candidate can bring a sector's earliest
+stop time forward, and a candidate that leaves can take it back. O is
+stopped at the earliest stop time that any candidate sets for it, no earlier
+than that clock and at most STOP_LAT clocks after it. The stop is final.
+
+At the stop, the following happens to O, and it is then retired with RSN 3.
+
+* Jobs of O that have not started are dropped, and started jobs run to their
+  ``job_done``. If O's current pass has begun and not completed, SEGMASK
+  holds the segments whose jobs completed and GI includes that pass. A pass
+  granted but not begun does not count.
+* A run of O that is ready but has not started is dropped, and its ITERS is
+  0.
+* A run of O that has started ends after its current iteration, with at
+  least one iteration, and still performs its end pass. ITERS reports the
+  iterations done. When that run converges, O is retired with RSN 0.
+
+The bound assumes that the sink keeps TREADY high. First-pass jobs and
+first runs go ahead of later work (Section 6.3), so Y's own first pass ends
+by L_Y + FIRST_TAIL whatever the older sectors do. A stopped sector ends its
+jobs within JOB_CLOCKS and its run within RUN_DRAIN, and after the stop time
+no later run starts ahead of Y's first run. With the register defaults of
+Section 7, a candidate whose first pass and run fit within the allowance
+leaves within ``LATENCY_ALLOW`` clocks of its last word.
+
+6.6 Buffer rule
+---------------
+
+The holders of sample arrays are ranked by age, rank 0 the oldest. With f
+sample arrays free, a holder of rank r can lose its array no earlier than
+the (f + r + 1)th marker that finds no free array, and such markers are at
+least one sector time apart. The earliest clock at which it can lose its
+array is therefore B + (f + r) * SECTOR_CLOCKS, where B is the earliest
+clock at which the sector being received can end (t + (580 - w) *
+WORD_CLOCKS), or the present clock when no sector is being received.
+SECTOR_CLOCKS is 4,640 (large) or 9,280 (small).
+
+A later pass begins only if it ends before the earliest clock at which its
+sector can lose its array. Only the oldest holder with every array taken
+(f + r = 0) can lose it within PASS_TIME, so the rule holds back only that
+sector's later pass. That pass begins only while a sector is being received
+and at least PASS_TIME clocks remain before that sector can end, and it is
+urgent from then on. A later pass in progress also becomes urgent when its
+sector becomes the oldest holder with every array taken, which happens only
+at a marker and leaves at least one sector time. An urgent pass's jobs go
+ahead of first-pass jobs, so it ends within PASS_TIME and a marker never
+cuts a pass. A sector held back waits, and it is retired by the next marker
+(RSN 4) unless an array is freed first or it is stopped.
+
+A marker that finds every sample array taken retires the oldest holder with
+RSN 4 and gives its array to the new sector in the same clock. No job of
+that sector is then in flight. Its run, if started, ends after its current
+iteration with its end pass and is reported, and a run that is ready but
+not started is dropped. When that run converges, the sector is retired with
+RSN 0.
 
 7. Registers
 ============
