@@ -110,9 +110,10 @@ Every accepted sector produces exactly one sector frame on TDEST 0, unless
 a reset discards it. Sector frames leave in sequence order without gaps.
 A sector frame is one of the following.
 
-* A full frame of 259 beats. Beat 0 is the status beat (TUSER 1). Beats 1 to
-  258 carry the 33,024 information bits (TUSER 0). Information bit j is in
-  beat 1 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 258.
+* A full frame of 260 beats. Beat 0 is the status beat (TUSER 1) of
+  Section 4.2. Beat 1 is the schedule beat (TUSER 1) of Section 4.3. Beats
+  2 to 259 carry the 33,024 information bits (TUSER 0). Information bit j
+  is in beat 2 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 259.
 * A status-only frame of one beat, the status beat, with TUSER and TLAST
   set. Truncated and overrun sectors leave this way.
 
@@ -146,13 +147,15 @@ Bits        Name   Meaning
                    then one more per accepted marker, modulo 4,096
 [13:12]     OUT    0 clean, 1 corrected by BCH, 2 failed, 3 status only
 [16:14]     RSN    0 none, 1 global iteration limit, 2 credit,
-                   3 latency guard, 4 buffer full, 5 truncated,
+                   3 latency, 4 buffer full, 5 truncated,
                    6 overrun, 7 wrong codeword
 [18:17]     BCH    0 not run, 1 syndrome zero, 2 corrected,
                    3 uncorrectable
-[22:19]     GI     Global iterations done, 0 to 8
+[22:19]     GI     Detector passes begun, 0 to 8, a pass cut by a stop
+                   time included
 [54:23]     ITERS  LDPC iterations of global iteration g in bits
-                   [23+4g+3:23+4g], 0 for iterations not done
+                   [23+4g+3:23+4g], 0 when that global iteration had no
+                   LDPC run
 [102:55]    CORR   Three corrected positions, 16 bits each from bit 55,
                    0xFFFF where unused
 [114:103]   ERASED Erased samples of the sector, saturating at 4,095
@@ -168,7 +171,19 @@ carries the reason it stopped iterating (RSN 1 to 4) and the outer decoder's
 result (OUT 1 with BCH 1 or 2, or OUT 2 with BCH 3, Section 5.7). A
 status-only frame has OUT 3 and RSN 5 or 6.
 
-4.3 Information word
+4.3 Schedule beat
+-----------------
+
+The schedule beat carries SEGMASK in TDATA[31:0], and TDATA[127:32] is zero.
+Bit j of SEGMASK is set when segment j (Section 5.2) of the sector's last
+detector pass completed. It is 0xFFFFFFFF unless that pass was cut by a stop
+time (Section 6). The status and schedule beats together let the sector's
+values be replayed. For g from 0 to GI - 1 the detector pass g runs, the last
+one only over the segments in SEGMASK while every other segment keeps the
+Le_det of the pass before, and then, when ITERS[g] is nonzero, an LDPC run
+with ITERS[g] as its cap.
+
+4.4 Information word
 --------------------
 
 The 33,024 information bits are 32,768 user data bits (positions 0 to
@@ -321,41 +336,57 @@ hard decision of L_v.
 
 GF(2^16) is built on the primitive polynomial x^16 + x^12 + x^3 + x + 1
 with alpha = x. Information position j corresponds to alpha^(33,023 - j).
-The syndromes of a word with hard decisions d_j are
-
-``s1 = sum of alpha^(33,023 - j) over d_j = 1``, and
-``s3 = sum of alpha^(3 (33,023 - j)) over d_j = 1``.
-
 The generator polynomial is m1(x) m3(x), the product of the minimal
-polynomials of alpha and alpha^3, of degree 32. The encoder takes the
-32,992 user and metadata bits as the coefficients of x^33,023 down to
-x^32 and places the remainder of that polynomial modulo the generator at
-positions 32,992 to 33,023 (x^31 down to x^0).
+polynomials of alpha and alpha^3, of degree 32.
+
+The stored word is a fixed coset of the code. The encoder takes the 32,992
+user and metadata bits as the coefficients of x^33,023 down to x^32, places
+the remainder of that polynomial modulo the generator at positions 32,992 to
+33,023 (x^31 down to x^0), and then inverts the parity bits where the coset
+constant 0x9E3779B9 has a one. Bit i of the constant applies to x^i, which is
+information position 33,023 - i.
+
+The syndromes of a word with hard decisions d_j are those of the word minus
+the coset constant:
+
+``s1 = C1 + sum of alpha^(33,023 - j) over d_j = 1``, and
+``s3 = C3 + sum of alpha^(3 (33,023 - j)) over d_j = 1``,
+
+where C1 = 0x1A43 and C3 = 0x2E4B are the syndromes of the coset constant
+(the sums of alpha^i and alpha^(3i) over the ones of bit i). Field elements
+are written as polynomials in alpha, bit k holding the coefficient of
+alpha^k. A correctly encoded word therefore has s1 = s3 = 0, and the all-zero
+word has s1 = C1 and s3 = C3. Every syndrome that the block uses or reports
+is defined this way, at the end pass and in the outer decoder alike.
 
 5.6 Reported LLR
 ----------------
 
-The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127), where
-Le_ldpc_v is 0 before the sector's first end pass. The hard decisions of a
-converged sector's frame are those of its last end pass. Those of an
-unconverged sector are the hard decisions of its reported LLRs, with the
-outer decoder's corrections applied.
+The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127). Le_ldpc_v
+is that of the sector's last completed end pass, and it is 0 when no end pass
+of the sector has completed. Such a sector's data beats are therefore the
+hard decisions of Le_det, and its LLR frame carries Le_det alone. The hard
+decisions of a converged sector's frame are those of its last end pass.
+Those of an unconverged sector are the hard decisions of its reported LLRs,
+with the outer decoder's corrections applied.
 
 5.7 Outer decoding
 ------------------
 
 A converged sector is not decoded further. Its syndromes come from its last
-end pass, and a nonzero syndrome fails it as a wrong codeword.
+end pass, and a nonzero syndrome fails it as a wrong codeword (OUT 2, RSN 7,
+BCH 0). A fully erased or signal-free sector converges to the all-zero word
+and fails in this way.
 
 For an unconverged sector the outer decoder reads the reported LLRs r_v of
-all 37,120 positions and forms the hard decisions d_v. It computes s1 and s3
-over the information positions (Section 5.5) and the set U of LDPC checks
-that d does not satisfy. The reliability of an information position is
-\|r_v\|. The list holds the 16 information positions of least reliability,
-ordered by reliability and then by position, so ties go to the lower
-position. Positions and field elements correspond as in Section 5.5, so the
-position of a nonzero element x is 33,023 - log(x), which is in range when
-log(x) is at most 33,023. Tr is the absolute trace of GF(2^16).
+all 37,120 positions (Section 5.6) and forms the hard decisions d_v. It
+computes s1 and s3 over the information positions (Section 5.5) and the set
+U of LDPC checks that d does not satisfy. The reliability of an information
+position is \|r_v\|. The list holds the 16 information positions of least
+reliability, ordered by reliability and then by position, so ties go to the
+lower position. Positions and field elements correspond as in Section 5.5,
+so the position of a nonzero element x is 33,023 - log(x), which is in
+range when log(x) is at most 33,023. Tr is the absolute trace of GF(2^16).
 
 Candidates are sets of one to three information positions, collected as
 follows.
@@ -376,14 +407,20 @@ A candidate is dropped when a position is out of range, two of its
 positions are equal, or a root is zero. The score of a candidate is the
 sum of \|r_v\| over its positions, plus ``BCH_BIAS`` for a candidate of three
 positions. Candidates are ranked by score, then the pair (and the empty or
-single candidate) ahead of trials, then trials in list order. In that order,
-the first candidate whose positions, when flipped in d, zero both BCH
-syndromes and leave no LDPC check unsatisfied is applied. The last condition
-holds exactly when the checks of the flipped positions, each counted once per
-position and cancelled in pairs, are the set U. The sector then leaves with
-OUT 1 and BCH 2 (BCH 1 for the empty candidate), and its corrected positions
-in CORR in ascending order. When no candidate is confirmed, it leaves as
-failed with OUT 2 and BCH 3, uncorrected.
+single candidate) ahead of trials, then trials in list order.
+
+The unsatisfied count of a candidate is the number of LDPC checks that d
+with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
+plus a term for every check that an odd number of the candidate's positions
+touch, counted with multiplicity, which is +1 when the check is not in U and
+-1 when it is. In rank order, the first candidate that zeroes both BCH
+syndromes and has an unsatisfied count of at most ``CHECK_LIMIT`` is
+applied. The sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty
+candidate), and its corrected positions in CORR in ascending order. When no
+candidate is accepted, it leaves as failed with OUT 2 and BCH 3,
+uncorrected. The empty candidate is accepted only under the same count, so
+an unconverged sector whose syndromes are zero but whose decisions leave
+more than ``CHECK_LIMIT`` checks unsatisfied fails with BCH 3.
 
 5.8 Erasure detection
 ---------------------
@@ -626,6 +663,12 @@ PPROT are ignored. A read returns PRDATA in the access phase. A read of an
 unmapped address returns zero with PSLVERR. A write to a read-only or
 unmapped address returns PSLVERR and changes nothing.
 
+Accesses may follow one another with no idle clock between them, a setup
+phase directly after an access phase. A write takes effect at the end of its
+access phase, so a read of the same register in the next access returns the
+written value. A write that returns PSLVERR leaves no trace, and a write
+that follows it at once completes normally.
+
 The configuration is locked while ``CTRL.ENABLE`` is set or the block is not
 idle (``STATUS.IDLE`` clear). A write to a configuration register while
 locked returns PSLVERR and changes nothing. ``CTRL`` is special. Its ENABLE
@@ -660,7 +703,8 @@ Offset  Name           Access Reset         Fields
                               0x36600004    (small build)
 0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
                                             [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
-0x06C   ADAPT          RW     0x0000C000    [3:0] LMS_STEP, [15:8] BCH_BIAS
+0x06C   ADAPT          RW     0x0018C000    [3:0] LMS_STEP, [15:8] BCH_BIAS,
+                                            [23:16] CHECK_LIMIT
 0x080   CNT_IN         RO     0             Accepted markers
 0x084   CNT_OUT        RO     0             Sector frames sent
 0x088   CNT_CLEAN      RO     0             Frames with OUT 0
