@@ -45,6 +45,10 @@ rtl/azr_ram_sp.sv
 rtl/azr_regs.sv
 rtl/azr_sched.sv
 rtl/azr_sched_dispatch.sv
-rtl/azr_sched_guard.sv
+rtl/azr_sched_credit.sv
+rtl/azr_sched_stop.sv
+rtl/azr_sched_handoff.sv
+rtl/azr_sched_arrival.sv
+rtl/azr_sched_run.sv
 rtl/azr_sector_buffer.sv
 rtl/azr_top.sv

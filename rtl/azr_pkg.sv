@@ -103,8 +103,7 @@ package azr_pkg;
   localparam int ENGINE_CREDIT  = E * SECTOR_CLOCKS;          // two passes
   localparam int DECODER_CREDIT = 16 * ITER_CLOCKS;
   localparam int PASS_COST      = 42000;                      // engine clocks of a pass
-  localparam int PASS_TIME      = SMALL_BUILD ? 6850 : 4100;  // first job to last job done
-  localparam int OUT_CLOCKS     = 600;                        // outer decoder, two frames
+  localparam int PASS_TIME      = SMALL_BUILD ? 8400 : 4200;  // urgent later pass
   localparam int WORD_CLOCKS    = WORD_POS / P;               // a word at line rate
 
   // ==========================================================================

@@ -1,56 +1,62 @@
 // ============================================================================
-// azr_sched.sv : sector table, global iterations, retirement and hand-off
+// azr_sched.sv : sector table, global iterations, retirement and stops
 // ============================================================================
 
 module azr_sched
   import azr_pkg::*;
   import azr_sched_pkg::*;
-(
-    input  logic                            clk,
-    input  logic                            rst_n,
+#(
+    parameter type evt_t      = azr_intake_evt_t,
+    parameter type job_t      = azr_job_t,
+    parameter type job_done_t = azr_job_done_t,
+    parameter type run_t      = azr_run_t,
+    parameter type run_done_t = azr_run_done_t,
+    parameter type handoff_t  = azr_handoff_t
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                        cfg,
+    input  azr_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  azr_intake_evt_t                 evt,
-    output logic            [SMP_SEL_W-1:0] smp_sel,
-    output logic                            job_valid,
-    input  logic                            job_ready,
-    output azr_job_t                        job,
-    input  logic                            job_done_valid,
-    // The segment of a report is not needed, jobs are counted.
+    input  evt_t                       evt,
+    output logic       [SMP_SEL_W-1:0] smp_sel,
+    output logic                       job_valid,
+    input  logic                       job_ready,
+    output job_t                       job,
+    input  logic                       job_done_valid,
+    // Only the tag, segment and clocks of a report are needed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_job_done_t                   job_done,
+    input  job_done_t                  job_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            cancel_valid,
-    output logic            [SET_SEL_W-1:0] cancel_tag,
-    output logic                            run_valid,
-    input  logic                            run_ready,
-    output azr_run_t                        run,
-    input  logic                            run_done_valid,
-    // The tag of a report is that of the run register.
+    output logic                       cancel_valid,
+    output logic       [SET_SEL_W-1:0] cancel_tag,
+    output logic                       run_valid,
+    input  logic                       run_ready,
+    output run_t                       run,
+    input  logic                       run_done_valid,
+    // A stopped run still reports its iterations and end pass like any other.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_run_done_t                   run_done,
+    input  run_done_t                  run_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                            abort_valid,
-    output logic            [SET_SEL_W-1:0] abort_tag,
-    output logic                            handoff_valid,
-    input  logic                            handoff_ready,
-    output azr_handoff_t                    handoff,
-    input  logic                            set_free_valid,
-    input  logic            [SET_SEL_W-1:0] set_free_tag,
-    output logic                            idle,
-    output logic                            receiving,
-    output logic            [          3:0] held,
-    output azr_events_t                     events,
-    input  logic                            output_busy,
-    output logic                            alloc_valid,
-    output logic            [SET_SEL_W-1:0] alloc_tag,
-    input  logic                            lms_valid,
-    input  logic            [    SEQ_W-1:0] lms_source
+    output logic                       stop_valid,
+    output logic       [SET_SEL_W-1:0] stop_tag,
+    output logic                       handoff_valid,
+    input  logic                       handoff_ready,
+    output handoff_t                   handoff,
+    input  logic                       set_free_valid,
+    input  logic       [SET_SEL_W-1:0] set_free_tag,
+    output logic                       idle,
+    output logic                       receiving,
+    output logic       [          3:0] held,
+    output azr_events_t                events,
+    input  logic                       output_busy,
+    output logic                       alloc_valid,
+    output logic       [SET_SEL_W-1:0] alloc_tag,
+    input  logic                       lms_valid,
+    input  logic       [    SEQ_W-1:0] lms_source
 );
 
-  localparam int STATUS_QUEUE = 16;
   localparam int SHORT_WORDS = SEG_SHORT / WORD_POS;
   localparam int LONG_WORDS = SEG_LONG / WORD_POS;
   localparam int ACQ_WORDS = (ACQ_LEN + WORD_POS - 1) / WORD_POS;
@@ -84,99 +90,99 @@ module azr_sched
 
   localparam seg_table_t SEG_READY_WORDS = seg_ready_table();
 
-  // Only the reported fields of the entry are read.
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic azr_status_t entry_status(sect_t entry, azr_reason_e reason);
-    azr_status_t status;
-    status              = '0;
-    status.seq          = entry.seq;
-    status.reason       = reason;
-    status.global_iters = entry.gi;
-    status.ldpc_iters   = entry.iters;
-    status.erased       = entry.erased;
-    status.lms_valid    = entry.lms_valid;
-    status.lms_source   = entry.lms_source;
-    for (int k = 0; k < 3; k++) begin
-      status.corr_pos[k] = NO_POSITION;
-    end
-    return status;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
   // ==========================================================================
   // State
   // ==========================================================================
 
-  sect_t                            sect_q          [     SETS];
-  sect_t                            sect_d          [     SETS];
-  set_mask_t    [         SETS-1:0] older_q;
-  set_mask_t    [         SETS-1:0] older_d;
-  logic         [        SEQ_W-1:0] seq_next_q;
-  logic                             rx_valid_q;
-  logic         [    SET_SEL_W-1:0] rx_tag_q;
-  logic                             receiving_q;
-  logic         [   WORD_IDX_W-1:0] rx_words_q;
-  logic         [    SMP_SEL_W-1:0] smp_sel_q;
-  logic                             run_valid_q;
-  logic                             run_out_q;
-  logic                             run_orphan_q;
-  azr_run_t                         run_q;
-  logic                             abort_want_q;
-  logic                             abort_valid_q;
-  logic                             handoff_valid_q;
-  azr_handoff_t                     handoff_q;
-  logic                             idle_q;
-  logic         [              3:0] held_q;
-  azr_events_t                      events_q;
-  logic         [    GUARD_LAT-1:0] decide_pipe_q;
-  logic         [    SET_SEL_W-1:0] decide_tag_q    [GUARD_LAT];
+  sect_t                         sect_q        [     SETS];
+  sect_t                         sect_d        [     SETS];
+  sect_t                         sect_view     [     TAGS];
+  set_mask_t [         SETS-1:0] older_q;
+  set_mask_t [         SETS-1:0] older_d;
+  logic      [        SEQ_W-1:0] seq_next_q;
+  logic                          rx_valid_q;
+  logic      [    SET_SEL_W-1:0] rx_tag_q;
+  logic                          receiving_q;
+  logic      [   WORD_IDX_W-1:0] rx_words_q;
+  logic      [    SMP_SEL_W-1:0] smp_sel_q;
+  logic                          idle_q;
+  logic      [              3:0] held_q;
+  azr_events_t                   events_q;
+  logic      [   DECIDE_LAT-1:0] decide_pipe_q;
+  logic      [    SET_SEL_W-1:0] decide_tag_q  [DECIDE_LAT];
+
+  // Reads by tag go through a view sized to the tag's range, so no index
+  // can fall past the end of the table.
+  for (genvar t = 0; t < TAGS; t++) begin : g_view
+    if (t < SETS) begin : g_entry
+      assign sect_view[t] = sect_q[t];
+    end else begin : g_none
+      assign sect_view[t] = '0;
+    end
+  end
 
   // ==========================================================================
   // Entry classes
   // ==========================================================================
 
-  set_mask_t                        free_mask;
-  set_mask_t                        pending_mask;
-  set_mask_t                        holder_mask;
-  set_mask_t                        wait_run_mask;
-  set_mask_t                        first_ready;
-  set_mask_t                        later_wait;
-  set_mask_t                        later_ran;
-  set_mask_t                        later_ready;
-  set_mask_t                        young_first;
-  set_mask_t                        young_retired;
-  set_mask_t                        ran_mask;
-  set_mask_t                        cancel_pending;
-  set_mask_t                        loop_oldest;
-  logic         [SAMPLE_ARRAYS-1:0] array_taken;
-  logic                             arrays_full;
-  logic                             rx_pass_ok;
-  logic         [    SMP_SEL_W-1:0] entry_smp       [     SETS];
-  logic         [        SEG_W-1:0] entry_seg       [     SETS];
-  logic         [          SEG_W:0] entry_jobs      [     SETS];
+  set_mask_t                     free_mask;
+  set_mask_t                     pending_mask;
+  set_mask_t                     holder_mask;
+  set_mask_t                     ran_mask;
+  set_mask_t                     first_wait;
+  set_mask_t                     later_wait;
+  set_mask_t                     first_ready;
+  set_mask_t                     later_in_pass;
+  set_mask_t                     later_ready;
+  set_mask_t                     urgent;
+  set_mask_t                     cancel_pending;
+  set_mask_t                     loop_oldest;
+  set_mask_t                     run_offered;
+  set_mask_t                     first_open;
+  set_mask_t                     first_run;
+  set_mask_t                     converged_wait;
+  set_mask_t                     candidate;
+  set_mask_t                     decoding;
+  set_mask_t                     withdraw;
+  logic      [SAMPLE_ARRAYS-1:0] array_taken;
+  logic                          arrays_full;
+  logic                          rx_pass_ok;
+  logic      [    SMP_SEL_W-1:0] entry_smp       [     SETS];
+  logic      [        SEG_W-1:0] entry_seg       [     SETS];
+  logic      [        SEQ_W-1:0] entry_seq       [     SETS];
 
   always_comb begin
     array_taken = '0;
     for (int i = 0; i < SETS; i++) begin
       logic rx_here;
       logic in_pass;
+      logic active;
+      rx_here = rx_valid_q && (rx_tag_q == SET_SEL_W'(i));
+      active = (sect_q[i].state == SECT_PASS) || (sect_q[i].state == SECT_WAIT_RUN)
+          || (sect_q[i].state == SECT_RUN);
+      in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
+          && !cancel_pending[i] && !sect_q[i].stopped;
       free_mask[i] = (sect_q[i].state == SECT_FREE);
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
       holder_mask[i] = sect_q[i].has_smp;
-      wait_run_mask[i] = (sect_q[i].state == SECT_WAIT_RUN);
       ran_mask[i] = sect_q[i].ran;
-      rx_here = rx_valid_q && (rx_tag_q == SET_SEL_W'(i));
-      in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
-          && !cancel_pending[i];
+      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran;
+      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran;
       first_ready[i] = in_pass && !sect_q[i].ran
           && (!rx_here || (rx_words_q >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
-      later_wait[i] = in_pass && sect_q[i].ran && (sect_q[i].jobs_issued == '0);
-      later_ran[i] = in_pass && sect_q[i].ran;
-      young_first[i] = pending_mask[i] && (sect_q[i].state != SECT_RETIRED) && !sect_q[i].ran;
-      young_retired[i] = (sect_q[i].state == SECT_RETIRED);
+      later_in_pass[i] = in_pass && sect_q[i].ran;
+      first_open[i] = active && !sect_q[i].ran && !sect_q[i].truncated;
+      first_run[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i];
+      converged_wait[i] = (sect_q[i].state == SECT_RETIRED) && sect_q[i].converged
+          && (sect_q[i].gi == 4'd1);
+      candidate[i] = first_open[i] || converged_wait[i];
+      decoding[i] = (active || (sect_q[i].state == SECT_DECIDE)) && !sect_q[i].stopped
+          && !sect_q[i].buf_full;
+      withdraw[i] = sect_q[i].stopped || sect_q[i].buf_full || cancel_pending[i]
+          || (sect_q[i].state != SECT_PASS);
       entry_smp[i] = sect_q[i].smp;
       entry_seg[i] = sect_q[i].jobs_issued[SEG_W-1:0];
-      entry_jobs[i] = sect_q[i].jobs_issued;
+      entry_seq[i] = sect_q[i].seq;
       if (sect_q[i].has_smp) begin
         array_taken[sect_q[i].smp] = 1'b1;
       end
@@ -186,138 +192,70 @@ module azr_sched
   assign arrays_full = &array_taken;
   assign loop_oldest = oldest_of(holder_mask, older_q);
 
+  // Buffer rule: with every array taken, the oldest holder is the only one
+  // that can lose its array within a pass. Its later pass begins only while
+  // it can end before the sector being received can end, and goes ahead of
+  // first passes from then on.
+  set_mask_t at_risk;
+  set_mask_t begun;
+  set_mask_t held_back;
+
+  always_comb begin
+    for (int i = 0; i < SETS; i++) begin
+      begun[i] = (sect_q[i].jobs_issued != '0);
+    end
+  end
+
+  assign at_risk     = later_in_pass & loop_oldest & {SETS{arrays_full}};
+  assign held_back   = at_risk & ~begun & {SETS{!rx_pass_ok}};
+  assign urgent      = at_risk & ~held_back;
+  assign later_ready = later_in_pass & ~held_back;
+
   // ==========================================================================
-  // Marker
+  // Markers
   // ==========================================================================
 
-  // An accepted marker can truncate the sector being received (R), take the
-  // result set of an overrun victim (V) and retire a buffer-full victim (B)
-  // in the same clock. Grants and hand-off pause in that clock.
   logic                        marker;
-  logic                        trunc_hit;
   set_mask_t                   trunc_oh;
-  set_mask_t                   free_oh;
-  logic                        have_free_set;
   set_mask_t                   victim_oh;
-  logic                        have_victim;
+  set_mask_t                   buf_full_oh;
   logic                        untracked;
   set_mask_t                   new_oh;
   logic        [SET_SEL_W-1:0] new_tag;
-  logic        [SET_SEL_W-1:0] victim_tag;
-  logic                        free_array_any;
-  logic        [SMP_SEL_W-1:0] free_array;
-  logic                        victim_has_smp;
-  set_mask_t                   buf_full_oh;
-  logic        [SET_SEL_W-1:0] buf_full_tag;
   logic        [SMP_SEL_W-1:0] new_array;
   logic                        status_push_due;
   azr_status_t                 status_push_data;
 
-  assign marker        = evt.start;
-  assign trunc_hit     = evt.start && evt.trunc && rx_valid_q;
-  assign free_oh       = lowest_of(free_mask);
-  assign have_free_set = |free_mask;
-  assign victim_oh     = (marker && !have_free_set) ? oldest_of(pending_mask, older_q) : '0;
-  assign have_victim   = |victim_oh;
-  assign untracked     = marker && !have_free_set && !have_victim;
-  assign new_oh        = have_free_set ? free_oh : victim_oh;
-  assign new_tag       = index_of(new_oh);
-  assign victim_tag    = index_of(victim_oh);
-
-  always_comb begin
-    trunc_oh = '0;
-    if (trunc_hit) begin
-      trunc_oh[rx_tag_q] = 1'b1;
-    end
-  end
-
-  always_comb begin
-    free_array_any = 1'b0;
-    free_array     = '0;
-    for (int a = SAMPLE_ARRAYS - 1; a >= 0; a--) begin
-      if (!array_taken[a]) begin
-        free_array_any = 1'b1;
-        free_array     = SMP_SEL_W'(a);
-      end
-    end
-  end
-
-  assign victim_has_smp = have_victim && sect_q[victim_tag].has_smp;
-
-  always_comb begin
-    buf_full_oh = '0;
-    new_array   = free_array;
-    if (trunc_hit) begin
-      new_array = sect_q[rx_tag_q].smp;
-    end else if (free_array_any) begin
-      new_array = free_array;
-    end else if (victim_has_smp) begin
-      new_array = sect_q[victim_tag].smp;
-    end else if (marker) begin
-      buf_full_oh = oldest_of(holder_mask & ~victim_oh, older_q);
-      new_array   = sect_q[buf_full_tag].smp;
-    end
-  end
-
-  assign buf_full_tag = index_of(buf_full_oh);
-
-  // Status-only frames of overrun victims wait in the status queue, so the
-  // victim's result set can go to the new sector at once.
-  always_comb begin
-    status_push_due  = have_victim || untracked;
-    status_push_data = '0;
-    if (have_victim) begin
-      status_push_data = entry_status(sect_q[victim_tag],
-                                      sect_q[victim_tag].truncated ? RSN_TRUNCATED : RSN_OVERRUN);
-    end else begin
-      status_push_data            = '0;
-      status_push_data.seq        = seq_next_q;
-      status_push_data.reason     = RSN_OVERRUN;
-      status_push_data.lms_valid  = lms_valid;
-      status_push_data.lms_source = lms_source;
-      for (int k = 0; k < 3; k++) begin
-        status_push_data.corr_pos[k] = NO_POSITION;
-      end
-    end
-    status_push_data.outcome = OUT_STATUS_ONLY;
-  end
-
-  // Buffer rule: with every array taken, only the oldest sector may start a
-  // later pass, and only when it ends before the next marker can arrive.
-  set_mask_t later_go;
-  set_mask_t rule4_retire;
-
-  assign later_go     = arrays_full ? (loop_oldest & {SETS{rx_pass_ok}}) : '1;
-  assign rule4_retire = later_wait & loop_oldest & {SETS{arrays_full && !rx_pass_ok && !marker}};
-
-  assign later_ready  = later_ran & ~(later_wait & ~later_go);
-
-  // ==========================================================================
-  // Status queue
-  // ==========================================================================
-
-  logic        status_push;
-  logic        status_pop;
-  azr_status_t status_head;
-  logic        status_empty;
-  logic        status_full;
-  logic        lost;
-
-  assign status_push = status_push_due && !status_full;
-  assign lost        = status_push_due && status_full;
-
-  azr_fifo #(
-      .T    (azr_status_t),
-      .DEPTH(STATUS_QUEUE)
-  ) u_status_queue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (status_push),
-      .push_data(status_push_data),
-      .pop      (status_pop),
-      .head     (status_head),
-      .empty    (status_empty),
-      .full     (status_full)
+  azr_sched_arrival #(
+      .evt_t(evt_t)
+  ) u_arrival (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .evt             (evt),
+      .lms_valid       (lms_valid),
+      .lms_source      (lms_source),
+      .entry           (sect_q),
+      .free_mask       (free_mask),
+      .pending_mask    (pending_mask),
+      .holder_mask     (holder_mask),
+      .array_taken     (array_taken),
+      .older           (older_q),
+      .marker          (marker),
+      .trunc_oh        (trunc_oh),
+      .victim_oh       (victim_oh),
+      .buf_full_oh     (buf_full_oh),
+      .untracked       (untracked),
+      .new_oh          (new_oh),
+      .new_tag         (new_tag),
+      .new_array       (new_array),
+      .status_push_due (status_push_due),
+      .status_push_data(status_push_data),
+      .seq_next        (seq_next_q),
+      .rx_valid        (rx_valid_q),
+      .rx_tag          (rx_tag_q),
+      .rx_words        (rx_words_q),
+      .receiving       (receiving_q),
+      .smp_sel         (smp_sel_q)
   );
 
   // ==========================================================================
@@ -327,9 +265,13 @@ module azr_sched
   set_mask_t new_cancel;
   logic      job_load;
   set_mask_t job_oh;
+  set_mask_t job_start;
+  set_mask_t job_offered;
   logic      job_done_live;
   logic      job_done_take;
 
+  // A buffer-full victim has no job in flight. Its cancel only covers a
+  // break of the buffer rule, which an assertion reports.
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
       new_cancel[i] = (trunc_oh[i] || victim_oh[i] || buf_full_oh[i])
@@ -337,13 +279,16 @@ module azr_sched
     end
   end
 
-  azr_sched_dispatch u_dispatch (
+  azr_sched_dispatch #(
+      .job_t(job_t)
+  ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),
       .hold          (marker),
       .later_ready   (later_ready),
       .first_ready   (first_ready),
-      .loop_oldest   (loop_oldest),
+      .urgent        (urgent),
+      .withdraw      (withdraw),
       .older         (older_q),
       .entry_smp     (entry_smp),
       .entry_seg     (entry_seg),
@@ -358,20 +303,21 @@ module azr_sched
       .cancel_tag    (cancel_tag),
       .job_load      (job_load),
       .job_oh        (job_oh),
+      .job_start     (job_start),
+      .job_offered   (job_offered),
       .job_done_live (job_done_live),
       .cancel_pending(cancel_pending)
   );
 
-  assign job_done_take = job_done_live && (sect_q[job_done.tag].state == SECT_PASS);
+  assign job_done_take = job_done_live && (sect_view[job_done.tag].state == SECT_PASS);
 
   // ==========================================================================
-  // Credit pool and latency guard
+  // Credit pool and stop times
   // ==========================================================================
 
-  set_mask_t              deadline_set;
-  logic                   credit_ok;
-  logic                   guard_ok;
-  logic      [ITER_W-1:0] guard_cap;
+  set_mask_t deadline_set;
+  logic      credit_ok;
+  set_mask_t stop_due;
 
   always_comb begin
     deadline_set = '0;
@@ -380,7 +326,7 @@ module azr_sched
     end
   end
 
-  azr_sched_guard u_guard (
+  azr_sched_credit u_credit (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
@@ -389,150 +335,222 @@ module azr_sched
       .job_charge      (job_done.clocks),
       .run_charge_valid(run_done_valid),
       .run_charge      (run_done.clocks),
-      .older           (older_q),
-      .run_tag         (run_q.tag),
-      .young_first     (young_first),
-      .young_retired   (young_retired),
-      .entry_jobs      (entry_jobs),
-      .deadline_set    (deadline_set),
       .rx_valid        (rx_valid_q),
-      .rx_tag          (rx_tag_q),
       .rx_words        (rx_words_q),
       .credit_ok       (credit_ok),
-      .guard_ok        (guard_ok),
-      .guard_cap       (guard_cap),
       .rx_pass_ok      (rx_pass_ok)
   );
 
-  // Decision on another global iteration, GUARD_LAT clocks after the run
+  azr_sched_stop u_stop (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cfg           (cfg),
+      .older         (older_q),
+      .entry_seq     (entry_seq),
+      .candidate     (candidate),
+      .first_open    (first_open),
+      .first_run     (first_run),
+      .converged_wait(converged_wait),
+      .decoding      (decoding),
+      .fresh         (marker ? new_oh : '0),
+      .deadline_set  (deadline_set),
+      .rx_valid      (rx_valid_q),
+      .rx_tag        (rx_tag_q),
+      .rx_words      (rx_words_q),
+      .stop_due      (stop_due)
+  );
+
+  // Decision on another global iteration, DECIDE_LAT clocks after the run
   logic                 decide_now;
   logic [SET_SEL_W-1:0] decide_tag;
   logic [          3:0] gi_limit_eff;
+  logic [   ITER_W-1:0] cap_first_eff;
+  logic [   ITER_W-1:0] cap_later_eff;
 
-  assign decide_now = decide_pipe_q[GUARD_LAT-1];
-  assign decide_tag = decide_tag_q[GUARD_LAT-1];
+  assign decide_now = decide_pipe_q[DECIDE_LAT-1];
+  assign decide_tag = decide_tag_q[DECIDE_LAT-1];
   assign gi_limit_eff = (cfg.gi_limit == '0) ? 4'd1
       : ((cfg.gi_limit > 4'(GI_MAX)) ? 4'(GI_MAX) : cfg.gi_limit);
+  assign cap_first_eff = (cfg.cap_first == '0) ? ITER_W'(1) : cfg.cap_first;
+  assign cap_later_eff = (cfg.cap_later == '0) ? ITER_W'(1) : cfg.cap_later;
 
   // ==========================================================================
   // LDPC runs
   // ==========================================================================
 
-  set_mask_t                 run_oh;
-  logic      [SET_SEL_W-1:0] run_pick;
-  logic                      run_load;
-  logic                      run_done_take;
-  logic                      run_hit_victim;
-  logic                      abort_due;
+  set_mask_t in_run;
+  set_mask_t stopping;
+  set_mask_t run_load_oh;
+  set_mask_t run_drop_oh;
+  set_mask_t run_done_oh;
+  logic      run_done_take;
+  logic      runs_idle;
 
-  assign run_oh = oldest_of(wait_run_mask, older_q);
-  assign run_pick = index_of(run_oh);
-  assign run_load = !run_out_q && !marker && (|wait_run_mask);
-  assign run_done_take = run_done_valid && !run_orphan_q;
-  assign run_hit_victim = run_out_q && have_victim && (run_q.tag == victim_tag);
+  always_comb begin
+    for (int i = 0; i < SETS; i++) begin
+      in_run[i]   = (sect_q[i].state == SECT_RUN);
+      stopping[i] = sect_q[i].stopped || sect_q[i].buf_full;
+    end
+  end
 
-  // A run of a sector that loses its place at a marker is stopped.
-  assign abort_due = run_out_q && !run_done_valid && (buf_full_oh[run_q.tag] || run_hit_victim);
+  azr_sched_run #(
+      .run_t     (run_t),
+      .run_done_t(run_done_t)
+  ) u_run (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hold          (marker),
+      .cap_first     (cap_first_eff),
+      .cap_later     (cap_later_eff),
+      .older         (older_q),
+      .first_wait    (first_wait),
+      .later_wait    (later_wait),
+      .in_run        (in_run),
+      .stopping      (stopping),
+      .decoding      (decoding),
+      .victim_oh     (victim_oh),
+      .new_oh        (marker && !untracked ? new_oh : '0),
+      .run_valid     (run_valid),
+      .run_ready     (run_ready),
+      .run           (run),
+      .run_done_valid(run_done_valid),
+      .run_done      (run_done),
+      .stop_valid    (stop_valid),
+      .stop_tag      (stop_tag),
+      .run_load_oh   (run_load_oh),
+      .run_drop_oh   (run_drop_oh),
+      .run_done_oh   (run_done_oh),
+      .run_offered   (run_offered),
+      .runs_idle     (runs_idle)
+  );
+
+  assign run_done_take = |run_done_oh;
 
   // ==========================================================================
   // Hand-off
   // ==========================================================================
 
-  set_mask_t                 head_oh;
-  logic      [SET_SEL_W-1:0] head_tag;
-  logic                      head_any;
-  logic                      queue_first;
-  logic                      entry_ready;
-  logic                      handoff_load;
+  set_mask_t handoff_take_oh;
+  logic      lost;
+  logic      status_empty;
 
-  assign head_oh = oldest_of(pending_mask, older_q);
-  assign head_tag = index_of(head_oh);
-  assign head_any = |pending_mask;
-  assign queue_first = !status_empty && (!head_any || seq_before(
-      status_head.seq, sect_q[head_tag].seq
-  ));
-  assign entry_ready = head_any && (sect_q[head_tag].state == SECT_RETIRED);
-  assign handoff_load = (!handoff_valid_q || handoff_ready) && !marker && (queue_first || entry_ready);
-  assign status_pop = handoff_load && queue_first;
+  azr_sched_handoff #(
+      .handoff_t(handoff_t)
+  ) u_handoff (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .hold            (marker),
+      .status_push_due (status_push_due),
+      .status_push_data(status_push_data),
+      .lost            (lost),
+      .status_empty    (status_empty),
+      .entry           (sect_q),
+      .pending         (pending_mask),
+      .older           (older_q),
+      .handoff_take_oh (handoff_take_oh),
+      .handoff_valid   (handoff_valid),
+      .handoff_ready   (handoff_ready),
+      .handoff         (handoff)
+  );
 
   // ==========================================================================
   // Entry update
   // ==========================================================================
 
+  function automatic sect_t retire(sect_t entry, azr_reason_e reason);
+    sect_t result;
+    result         = entry;
+    result.state   = SECT_RETIRED;
+    result.reason  = reason;
+    result.has_smp = 1'b0;
+    return result;
+  endfunction
+
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
       logic [2:0] last_gi;
+      logic       drained;
       sect_d[i] = sect_q[i];
       last_gi   = 3'(sect_q[i].gi - 1'b1);
+      drained   = (sect_q[i].jobs_done == sect_q[i].jobs_started) && !job_offered[i] && !job_start[i];
 
       // Frames sent
       if (set_free_valid && (set_free_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_OUTPUT)) begin
         sect_d[i].state = SECT_FREE;
       end
 
+      // Stop time reached
+      if (stop_due[i] && decoding[i]) begin
+        sect_d[i].stopped = 1'b1;
+      end
+
       // Detector pass
       if (job_oh[i]) begin
         sect_d[i].jobs_issued = sect_q[i].jobs_issued + 1'b1;
       end
+      if (job_start[i]) begin
+        sect_d[i].jobs_started = sect_q[i].jobs_started + 1'b1;
+      end
       if (job_done_take && (job_done.tag == SET_SEL_W'(i))) begin
         sect_d[i].jobs_done = sect_q[i].jobs_done + 1'b1;
+        sect_d[i].seg_done[job_done.seg] = 1'b1;
         if (sect_d[i].jobs_done == JOBS_ALL) begin
-          sect_d[i].state = SECT_WAIT_RUN;
-          sect_d[i].gi    = sect_q[i].gi + 1'b1;
+          sect_d[i].state    = SECT_WAIT_RUN;
+          sect_d[i].gi       = sect_q[i].gi + 1'b1;
+          sect_d[i].seg_mask = '1;
         end
       end
 
+      // Stopped sector: started jobs drain, the cut pass is reported by its
+      // completed segments, and work that has not started is dropped.
+      if (sect_q[i].stopped && (sect_q[i].state == SECT_PASS) && drained) begin
+        sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+        if (sect_q[i].jobs_started != '0) begin
+          sect_d[i].gi       = sect_q[i].gi + 1'b1;
+          sect_d[i].seg_mask = sect_q[i].seg_done;
+        end
+      end
+      if (sect_q[i].stopped && (sect_q[i].state == SECT_WAIT_RUN)) begin
+        sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+      end
+
       // LDPC run
-      if (run_load && run_oh[i]) begin
+      if (run_load_oh[i]) begin
         sect_d[i].state = SECT_RUN;
       end
-      if (run_done_take && (run_q.tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_RUN)) begin
-        if (run_done.aborted) begin
-          sect_d[i].state   = SECT_RETIRED;
-          sect_d[i].reason  = RSN_BUF_FULL;
-          sect_d[i].has_smp = 1'b0;
+      if (run_drop_oh[i]) begin
+        sect_d[i] = retire(sect_d[i], sect_q[i].buf_full ? RSN_BUF_FULL : RSN_LATENCY);
+      end
+      if (run_done_oh[i]) begin
+        sect_d[i].iters[last_gi] = run_done.iters;
+        sect_d[i].ran            = 1'b1;
+        sect_d[i].converged      = run_done.converged;
+        if (run_done.converged) begin
+          sect_d[i] = retire(sect_d[i], RSN_NONE);
+        end else if (sect_q[i].buf_full) begin
+          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
+        end else if (sect_q[i].stopped || stop_due[i]) begin
+          sect_d[i] = retire(sect_d[i], RSN_LATENCY);
         end else begin
-          sect_d[i].iters[last_gi] = run_done.iters;
-          sect_d[i].ran            = 1'b1;
-          sect_d[i].converged      = run_done.converged;
-          if (run_done.converged) begin
-            sect_d[i].state   = SECT_RETIRED;
-            sect_d[i].reason  = RSN_NONE;
-            sect_d[i].has_smp = 1'b0;
-          end else if (sect_q[i].buf_full) begin
-            sect_d[i].state   = SECT_RETIRED;
-            sect_d[i].reason  = RSN_BUF_FULL;
-            sect_d[i].has_smp = 1'b0;
-          end else begin
-            sect_d[i].state = SECT_DECIDE;
-          end
+          sect_d[i].state = SECT_DECIDE;
         end
       end
 
       // Another global iteration, or retirement with its reason
       if (decide_now && (decide_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_DECIDE)) begin
-        sect_d[i].state   = SECT_RETIRED;
-        sect_d[i].has_smp = 1'b0;
         if (sect_q[i].gi >= gi_limit_eff) begin
-          sect_d[i].reason = RSN_LIMIT;
+          sect_d[i] = retire(sect_d[i], RSN_LIMIT);
         end else if (!credit_ok) begin
-          sect_d[i].reason = RSN_CREDIT;
-        end else if (!guard_ok) begin
-          sect_d[i].reason = RSN_LATENCY;
+          sect_d[i] = retire(sect_d[i], RSN_CREDIT);
+        end else if (sect_q[i].stopped || stop_due[i]) begin
+          sect_d[i] = retire(sect_d[i], RSN_LATENCY);
         end else begin
-          sect_d[i].state       = SECT_PASS;
-          sect_d[i].has_smp     = 1'b1;
-          sect_d[i].jobs_issued = '0;
-          sect_d[i].jobs_done   = '0;
-          sect_d[i].run_cap     = guard_cap;
+          sect_d[i].state        = SECT_PASS;
+          sect_d[i].jobs_issued  = '0;
+          sect_d[i].jobs_started = '0;
+          sect_d[i].jobs_done    = '0;
+          sect_d[i].seg_done     = '0;
         end
-      end
-
-      // Later pass that can no longer end before the next marker
-      if (rule4_retire[i]) begin
-        sect_d[i].state   = SECT_RETIRED;
-        sect_d[i].reason  = RSN_BUF_FULL;
-        sect_d[i].has_smp = 1'b0;
       end
 
       // Erased samples of the sector being received
@@ -541,25 +559,22 @@ module azr_sched
       end
 
       // Hand-off
-      if (handoff_load && !queue_first && head_oh[i]) begin
+      if (handoff_take_oh[i]) begin
         sect_d[i].state = sect_q[i].truncated ? SECT_FREE : SECT_OUTPUT;
       end
 
       // Truncated sector
       if (trunc_oh[i]) begin
-        sect_d[i].state     = SECT_RETIRED;
+        sect_d[i]           = retire(sect_d[i], RSN_TRUNCATED);
         sect_d[i].truncated = 1'b1;
-        sect_d[i].reason    = RSN_TRUNCATED;
-        sect_d[i].has_smp   = 1'b0;
       end
 
-      // Buffer-full victim. A run stops unless its end pass has begun.
+      // Buffer-full victim. A started run ends after its current iteration.
       if (buf_full_oh[i]) begin
         sect_d[i].has_smp  = 1'b0;
         sect_d[i].buf_full = 1'b1;
         if (sect_q[i].state != SECT_RUN) begin
-          sect_d[i].state  = SECT_RETIRED;
-          sect_d[i].reason = RSN_BUF_FULL;
+          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
         end
       end
 
@@ -576,6 +591,7 @@ module azr_sched
         sect_d[i].seq        = seq_next_q;
         sect_d[i].has_smp    = 1'b1;
         sect_d[i].smp        = new_array;
+        sect_d[i].seg_mask   = '1;
         sect_d[i].reason     = RSN_NONE;
         sect_d[i].lms_valid  = lms_valid;
         sect_d[i].lms_source = lms_source;
@@ -614,114 +630,18 @@ module azr_sched
     end
   end
 
-  // Sector being received
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      seq_next_q  <= '0;
-      rx_valid_q  <= 1'b0;
-      rx_tag_q    <= '0;
-      receiving_q <= 1'b0;
-      rx_words_q  <= '0;
-      smp_sel_q   <= '0;
-    end else begin
-      if (marker) begin
-        seq_next_q  <= seq_next_q + 1'b1;
-        rx_valid_q  <= !untracked;
-        rx_tag_q    <= new_tag;
-        receiving_q <= 1'b1;
-        rx_words_q  <= '0;
-        smp_sel_q   <= new_array;
-      end else begin
-        rx_words_q <= evt.words;
-        if (evt.done) begin
-          rx_valid_q  <= 1'b0;
-          receiving_q <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // LDPC run and stop
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      run_valid_q   <= 1'b0;
-      run_out_q     <= 1'b0;
-      run_orphan_q  <= 1'b0;
-      run_q         <= '0;
-      abort_want_q  <= 1'b0;
-      abort_valid_q <= 1'b0;
-    end else begin
-      if (run_load) begin
-        run_valid_q <= 1'b1;
-        run_out_q   <= 1'b1;
-        run_q.tag   <= run_pick;
-        run_q.cap   <= sect_q[run_pick].ran ? sect_q[run_pick].run_cap : cfg.cap_first;
-      end else begin
-        if (run_ready) begin
-          run_valid_q <= 1'b0;
-        end
-        if (run_done_valid) begin
-          run_out_q <= 1'b0;
-        end
-      end
-      if (run_done_valid) begin
-        run_orphan_q <= 1'b0;
-      end else if (run_hit_victim) begin
-        run_orphan_q <= 1'b1;
-      end
-
-      // The stop goes out once the decoder has taken the run.
-      abort_valid_q <= 1'b0;
-      if (run_done_valid) begin
-        abort_want_q <= 1'b0;
-      end else if ((abort_want_q || abort_due) && !run_valid_q && !abort_valid_q) begin
-        abort_valid_q <= 1'b1;
-        abort_want_q  <= 1'b0;
-      end else if (abort_due) begin
-        abort_want_q <= 1'b1;
-      end
-    end
-  end
-
-  // Run outcome into the guard pipeline
+  // Run outcome into the decision pipeline
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       decide_pipe_q <= '0;
-      for (int k = 0; k < GUARD_LAT; k++) begin
+      for (int k = 0; k < DECIDE_LAT; k++) begin
         decide_tag_q[k] <= '0;
       end
     end else begin
-      decide_pipe_q <= {
-        decide_pipe_q[GUARD_LAT-2:0], run_done_take && !run_done.aborted && !run_done.converged
-      };
-      decide_tag_q[0] <= run_q.tag;
-      for (int k = 1; k < GUARD_LAT; k++) begin
+      decide_pipe_q   <= {decide_pipe_q[DECIDE_LAT-2:0], run_done_take && !run_done.converged};
+      decide_tag_q[0] <= run_done.tag;
+      for (int k = 1; k < DECIDE_LAT; k++) begin
         decide_tag_q[k] <= decide_tag_q[k-1];
-      end
-    end
-  end
-
-  // Hand-off
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      handoff_valid_q <= 1'b0;
-      handoff_q       <= '0;
-    end else begin
-      if (handoff_load) begin
-        handoff_valid_q <= 1'b1;
-        if (queue_first) begin
-          handoff_q.status      <= status_head;
-          handoff_q.tag         <= '0;
-          handoff_q.status_only <= 1'b1;
-          handoff_q.converged   <= 1'b0;
-        end else begin
-          handoff_q.status      <= entry_status(sect_q[head_tag], sect_q[head_tag].reason);
-          handoff_q.tag         <= head_tag;
-          handoff_q.status_only <= sect_q[head_tag].truncated;
-          handoff_q.converged   <= sect_q[head_tag].converged;
-        end
-      end else if (handoff_ready) begin
-        handoff_valid_q <= 1'b0;
       end
     end
   end
@@ -741,8 +661,8 @@ module azr_sched
       held_q   <= '0;
       events_q <= '0;
     end else begin
-      idle_q   <= (&free_mask) && status_empty && !handoff_valid_q && !output_busy
-          && !receiving_q && !marker && !run_out_q && !job_valid;
+      idle_q <= (&free_mask) && status_empty && !handoff_valid && !output_busy && !receiving_q
+          && !marker && runs_idle && !job_valid;
       held_q <= 4'($countones(~free_mask));
       events_q <= events_d;
     end
@@ -752,19 +672,13 @@ module azr_sched
   // Outputs
   // ==========================================================================
 
-  assign alloc_valid   = marker && !untracked;
-  assign alloc_tag     = new_tag;
-  assign smp_sel       = smp_sel_q;
-  assign run_valid     = run_valid_q;
-  assign run           = run_q;
-  assign abort_valid   = abort_valid_q;
-  assign abort_tag     = run_q.tag;
-  assign handoff_valid = handoff_valid_q;
-  assign handoff       = handoff_q;
-  assign idle          = idle_q;
-  assign receiving     = receiving_q;
-  assign held          = held_q;
-  assign events        = events_q;
+  assign alloc_valid = marker && !untracked;
+  assign alloc_tag   = new_tag;
+  assign smp_sel     = smp_sel_q;
+  assign idle        = idle_q;
+  assign receiving   = receiving_q;
+  assign held        = held_q;
+  assign events      = events_q;
 
   // ==========================================================================
   // Assertions
@@ -809,8 +723,7 @@ module azr_sched
         if (cancel_valid && (cancel_tag == SET_SEL_W'(i))) begin
           in_flight[i] <= '0;
         end else begin
-          in_flight[i] <= in_flight[i]
-              + (SEG_W + 2)'(job_valid && job_ready && (job.tag == SET_SEL_W'(i)))
+          in_flight[i] <= in_flight[i] + (SEG_W + 2)'(job_start[i])
               - (SEG_W + 2)'(job_done_live && (job_done.tag == SET_SEL_W'(i)));
         end
       end
@@ -839,13 +752,9 @@ module azr_sched
 
   a_alloc_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      marker && !untracked |-> (sect_q[new_tag].state == SECT_FREE) || victim_oh[new_tag])
+      marker && !untracked |-> (new_tag < SET_SEL_W'(SETS))
+      && ((sect_view[new_tag].state == SECT_FREE) || victim_oh[new_tag]))
   else $error("azr_sched: result set allocated twice");
-
-  a_alloc_free_array :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      marker && !untracked && !trunc_hit && free_array_any |-> !array_taken[new_array])
-  else $error("azr_sched: sample array allocated twice");
 
   a_arrays_distinct :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -854,6 +763,15 @@ module azr_sched
       array_taken
   ))
   else $error("azr_sched: two sectors hold one sample array");
+
+  // Every tag that indexes the table is in range, so the view's spare
+  // entries are never read.
+  a_tags_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!rx_valid_q || (rx_tag_q < SET_SEL_W'(SETS)))
+      && (!job_done_valid || (job_done.tag < SET_SEL_W'(SETS)))
+      && (!set_free_valid || (set_free_tag < SET_SEL_W'(SETS))))
+  else $error("azr_sched: tag beyond the sector table");
 
   for (genvar i = 0; i < SETS; i++) begin : g_entry_checks
     logic retired;
@@ -867,67 +785,70 @@ module azr_sched
 
     a_retired_no_run :
     assert property (@(posedge clk) disable iff (!rst_n)
-        retired |-> !(run_out_q && !run_orphan_q && (run_q.tag == SET_SEL_W'(i))))
+        retired |-> !run_offered[i])
     else $error("azr_sched: retired sector %0d has a run", i);
 
     a_retired_no_array :
     assert property (@(posedge clk) disable iff (!rst_n) retired |-> !sect_q[i].has_smp)
     else $error("azr_sched: retired sector %0d holds a sample array", i);
 
+    // A job reads the sample array of its sector, which the sector keeps
+    // until the job has reported or been cancelled.
+    a_no_read_after_handover :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        in_flight[i] != '0 && !cancel_pending[i] && !(cancel_valid && (cancel_tag == SET_SEL_W'(i)))
+        |-> sect_q[i].has_smp)
+    else $error("azr_sched: a job of sector %0d reads an array handed to another sector", i);
+
+    a_buffer_full_no_jobs :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_full_oh[i] |-> (in_flight[i] == '0) && !job_start[i])
+    else $error("azr_sched: buffer-full marker cut a pass of sector %0d", i);
+
     a_jobs_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
-        sect_q[i].jobs_done <= sect_q[i].jobs_issued)
-    else $error("azr_sched: more jobs done than issued for sector %0d", i);
+        (sect_q[i].jobs_done <= sect_q[i].jobs_started)
+        && (sect_q[i].jobs_started <= sect_q[i].jobs_issued))
+    else $error("azr_sched: job counts out of order for sector %0d", i);
 
     a_gi_bounded :
     assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].gi <= 4'(GI_MAX))
     else $error("azr_sched: sector %0d beyond the global iteration limit", i);
+
+    // Only extrinsic values cross: a run reads the Le_det of a whole pass,
+    // and a later pass reads the Le_ldpc of a completed end pass.
+    a_run_after_pass :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        run_load_oh[i] |-> sect_q[i].jobs_done == JOBS_ALL)
+    else $error("azr_sched: run of sector %0d started before its pass ended", i);
+
+    a_stopped_no_new_job :
+    assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].stopped |-> !job_oh[i])
+    else $error("azr_sched: job offered for stopped sector %0d", i);
+
+    a_cut_mask_only_latency :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sect_q[i].state != SECT_FREE) && (sect_q[i].seg_mask != '1)
+        |-> sect_q[i].stopped && (sect_q[i].reason == RSN_LATENCY))
+    else $error("azr_sched: sector %0d has a cut pass without a stop", i);
   end
 
-  // Only extrinsic values cross: a run reads the Le_det of a whole pass, and
-  // a later pass reads the Le_ldpc of a completed end pass.
-  a_run_after_pass :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_load |-> sect_q[run_pick].jobs_done == JOBS_ALL)
-  else $error("azr_sched: run started before its pass ended");
-
   // A job still offered when its sector lost the result set at a marker
-  // belongs to that sector, not to the new one, and is cancelled once taken.
+  // belongs to that sector, not to the new one, and is withdrawn or
+  // cancelled once taken.
   a_later_after_end_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job.first && !cancel_pending[job.tag] |-> sect_q[job.tag].ran)
+      job_valid && !job.first && !cancel_pending[job.tag] |-> sect_view[job.tag].ran)
   else $error("azr_sched: later pass without an end pass");
 
-  a_later_pass_rule4 :
+  a_later_pass_buffer_rule :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_load && |(job_oh & later_wait) && arrays_full |-> |(job_oh & loop_oldest) && rx_pass_ok)
-  else $error("azr_sched: later pass started against the buffer rule");
-
-  a_run_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_valid && !run_ready |=> run_valid && $stable(
-      run
-  ))
-  else $error("azr_sched: run changed while waiting");
-
-  a_handoff_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      handoff_valid && !handoff_ready |=> handoff_valid && $stable(
-      handoff
-  ))
-  else $error("azr_sched: hand-off changed while waiting");
-
-  a_run_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) run_done_valid |-> run_out_q && !run_valid)
-  else $error("azr_sched: run done without a run");
-
-  a_abort_of_run :
-  assert property (@(posedge clk) disable iff (!rst_n) abort_valid |-> run_out_q && !run_valid)
-  else $error("azr_sched: stop without a run");
+      job_load && |(job_oh & at_risk & ~begun) |-> rx_pass_ok)
+  else $error("azr_sched: later pass begun against the buffer rule");
 
   a_set_free_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
-      set_free_valid |-> set_free_tag < SET_SEL_W'(SETS) && sect_q[set_free_tag].state == SECT_OUTPUT)
+      set_free_valid |-> sect_view[set_free_tag].state == SECT_OUTPUT)
   else $error("azr_sched: result set returned that was not sent");
 `endif
 

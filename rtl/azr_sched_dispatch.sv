@@ -5,14 +5,17 @@
 module azr_sched_dispatch
   import azr_pkg::*;
   import azr_sched_pkg::*;
-(
+#(
+    parameter type job_t = azr_job_t
+) (
     input  logic                      clk,
     input  logic                      rst_n,
     input  logic                      hold,
     // Ready jobs and their payloads per table entry
     input  set_mask_t                 later_ready,
     input  set_mask_t                 first_ready,
-    input  set_mask_t                 loop_oldest,
+    input  set_mask_t                 urgent,
+    input  set_mask_t                 withdraw,
     input  set_mask_t [     SETS-1:0] older,
     input  logic      [SMP_SEL_W-1:0] entry_smp     [SETS],
     input  logic      [    SEG_W-1:0] entry_seg     [SETS],
@@ -21,7 +24,7 @@ module azr_sched_dispatch
     // Detector
     output logic                      job_valid,
     input  logic                      job_ready,
-    output azr_job_t                  job,
+    output job_t                      job,
     input  logic                      job_done_valid,
     input  logic      [SET_SEL_W-1:0] job_done_tag,
     output logic                      cancel_valid,
@@ -29,6 +32,8 @@ module azr_sched_dispatch
     // Table updates
     output logic                      job_load,
     output set_mask_t                 job_oh,
+    output set_mask_t                 job_start,
+    output set_mask_t                 job_offered,
     output logic                      job_done_live,
     output set_mask_t                 cancel_pending
 );
@@ -37,22 +42,22 @@ module azr_sched_dispatch
   // Order
   // ==========================================================================
 
-  // The oldest sector's later pass, then first passes, then other later
-  // passes by age.
-  set_mask_t oldest_later;
+  // An urgent later pass, then first passes, then other later passes, each
+  // oldest sector first
+  set_mask_t urgent_ready;
   set_mask_t first_pick;
   set_mask_t later_pick;
   set_mask_t pick;
   logic      any_ready;
 
-  assign oldest_later = later_ready & loop_oldest;
+  assign urgent_ready = later_ready & urgent;
   assign first_pick   = oldest_of(first_ready, older);
   assign later_pick   = oldest_of(later_ready, older);
   assign any_ready    = |(later_ready | first_ready);
 
   always_comb begin
-    if (|oldest_later) begin
-      pick = oldest_later;
+    if (|urgent_ready) begin
+      pick = oldest_of(urgent_ready, older);
     end else if (|first_ready) begin
       pick = first_pick;
     end else begin
@@ -61,12 +66,43 @@ module azr_sched_dispatch
   end
 
   logic                     job_valid_q;
-  azr_job_t                 job_q;
+  job_t                     job_q;
   logic     [SET_SEL_W-1:0] pick_tag;
+  logic                     job_take;
+  logic                     job_drop;
 
   assign pick_tag = index_of(pick);
+  assign job_take = job_valid_q && job_ready;
+  assign job_drop = job_valid_q && !job_ready && withdraw[job_q.tag];
   assign job_load = (!job_valid_q || job_ready) && !hold && any_ready;
   assign job_oh   = job_load ? pick : '0;
+
+  // Payload of the picked entry, an AND-OR of the one-hot pick
+  logic [SMP_SEL_W-1:0] pick_smp;
+  logic [    SEG_W-1:0] pick_seg;
+  logic                 pick_ran;
+
+  always_comb begin
+    pick_smp = '0;
+    pick_seg = '0;
+    pick_ran = 1'b0;
+    for (int i = 0; i < SETS; i++) begin
+      pick_smp = pick_smp | (entry_smp[i] & {SMP_SEL_W{pick[i]}});
+      pick_seg = pick_seg | (entry_seg[i] & {SEG_W{pick[i]}});
+      pick_ran = pick_ran | (entry_ran[i] & pick[i]);
+    end
+  end
+
+  always_comb begin
+    job_start   = '0;
+    job_offered = '0;
+    if (job_take) begin
+      job_start[job_q.tag] = 1'b1;
+    end
+    if (job_valid_q) begin
+      job_offered[job_q.tag] = 1'b1;
+    end
+  end
 
   // ==========================================================================
   // Cancel
@@ -116,10 +152,10 @@ module azr_sched_dispatch
       if (job_load) begin
         job_valid_q   <= 1'b1;
         job_q.tag     <= pick_tag;
-        job_q.smp_sel <= entry_smp[pick_tag];
-        job_q.seg     <= entry_seg[pick_tag];
-        job_q.first   <= !entry_ran[pick_tag];
-      end else if (job_ready) begin
+        job_q.smp_sel <= pick_smp;
+        job_q.seg     <= pick_seg;
+        job_q.first   <= !pick_ran;
+      end else if (job_ready || job_drop) begin
         job_valid_q <= 1'b0;
       end
       need_cancel_q       <= (need_cancel_q & ~cancel_oh) | new_cancel;
@@ -149,22 +185,37 @@ module azr_sched_dispatch
       job_load |-> |(pick & (later_ready | first_ready)))
   else $error("azr_sched_dispatch: job picked for a sector with no job ready");
 
-  a_oldest_later_first :
+  a_urgent_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_load && |oldest_later |-> pick == oldest_later)
-  else $error("azr_sched_dispatch: oldest sector's later pass not dispatched first");
+      job_load && |urgent_ready |-> |(pick & urgent_ready))
+  else $error("azr_sched_dispatch: urgent later pass not dispatched first");
 
   a_first_before_later :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_load && !(|oldest_later) && |first_ready |-> |(pick & first_ready))
+      job_load && !(|urgent_ready) && |first_ready |-> |(pick & first_ready))
   else $error("azr_sched_dispatch: later pass dispatched before a ready first-pass job");
 
+  a_urgent_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(urgent))
+  else $error("azr_sched_dispatch: more than one urgent later pass");
+
+  // An offered job may be withdrawn only when its sector has been stopped.
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready |=> job_valid && $stable(
+      job_valid && !job_ready && !withdraw[job.tag] |=> job_valid && $stable(
       job
   ))
   else $error("azr_sched_dispatch: job changed while waiting");
+
+  a_job_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid |-> job.tag < SET_SEL_W'(SETS))
+  else $error("azr_sched_dispatch: job of a tag out of range");
+
+  a_job_done_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_done_valid |-> job_done_tag < SET_SEL_W'(SETS))
+  else $error("azr_sched_dispatch: job done of a tag out of range");
 
   a_cancel_onehot :
   assert property (@(posedge clk) disable iff (!rst_n)

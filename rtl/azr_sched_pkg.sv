@@ -7,14 +7,21 @@ package azr_sched_pkg;
   import azr_pkg::*;
 
   localparam int SETS = RESULT_SETS;
+  localparam int TAGS = 1 << SET_SEL_W;  // index range of a tag
   localparam int BUDGET_W = 21;  // signed clocks to a deadline
-  localparam int GUARD_LAT = 5;  // run done to guard result
+  localparam int DISTANCE_W = 5;  // sectors from an older one to a candidate
+  localparam int RUN_SLOTS = 2;  // runs started and not yet reported
+  localparam int DECIDE_LAT = 3;  // run done to the credit decision
 
-  // Latency guard timeline, clocks
-  localparam int LATER_PASS = SMALL_BUILD ? 6200 : 3800;  // run done to later pass end
-  localparam int FIRST_TAIL = 1400;  // last word to first pass end
-  localparam int JOB_CLOCKS = 1400;  // one segment job
-  localparam int ROUNDS = SEGMENTS / E;  // job rounds of a whole pass
+  // Stop-time bounds, clocks
+  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;  // a stopped run's end
+  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;  // iterating run and the one behind it
+  localparam int JOB_CLOCKS = 1400;  // longest segment job
+  localparam int STOP_DRAIN = (JOB_CLOCKS > LDPC_DRAIN) ? JOB_CLOCKS : LDPC_DRAIN;
+  localparam int OUTER_CLOCKS = 800;  // hand-off and outer decoding, unconverged
+  localparam int FRAME_CLOCKS = 260;  // sector frame
+  localparam int SECTOR_OUT = OUTER_CLOCKS + FRAME_CLOCKS;
+  localparam int LLR_CLOCKS = 2065;  // LLR frame
 
   typedef logic [SETS-1:0] set_mask_t;
 
@@ -33,17 +40,20 @@ package azr_sched_pkg;
     logic [SEQ_W-1:0]              seq;
     logic                          has_smp;
     logic [SMP_SEL_W-1:0]          smp;
-    logic [SEG_W:0]                jobs_issued;
+    logic [SEG_W:0]                jobs_issued;  // offered to the detector
+    logic [SEG_W:0]                jobs_started;
     logic [SEG_W:0]                jobs_done;
+    logic [SEGMENTS-1:0]           seg_done;     // segments of the current pass done
+    logic [SEGMENTS-1:0]           seg_mask;     // reported mask of the last pass
     logic                          ran;          // an end pass has been written
-    logic [3:0]                    gi;           // detector passes completed
+    logic [3:0]                    gi;           // detector passes completed or cut
     logic [GI_MAX-1:0][ITER_W-1:0] iters;
-    logic [ITER_W-1:0]             run_cap;      // cap of the next later run
     logic [11:0]                   erased;
     logic                          lms_valid;
     logic [SEQ_W-1:0]              lms_source;
     logic                          truncated;
     logic                          buf_full;
+    logic                          stopped;
     logic                          converged;
     azr_reason_e                   reason;
   } sect_t;
@@ -86,6 +96,26 @@ package azr_sched_pkg;
     end
     return index;
   endfunction
+
+  // Status of a table entry with the fields that the scheduler knows
+  // Only the reported fields of the entry are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic azr_status_t entry_status(sect_t entry, azr_reason_e reason);
+    azr_status_t status;
+    status              = '0;
+    status.seq          = entry.seq;
+    status.reason       = reason;
+    status.global_iters = entry.gi;
+    status.ldpc_iters   = entry.iters;
+    status.erased       = entry.erased;
+    status.lms_valid    = entry.lms_valid;
+    status.lms_source   = entry.lms_source;
+    for (int k = 0; k < 3; k++) begin
+      status.corr_pos[k] = NO_POSITION;
+    end
+    return status;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // True when sequence number a comes before b
   function automatic logic seq_before(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);

@@ -79,8 +79,8 @@ module azr_top
   azr_run_t                                       run;
   logic                                           run_done_valid;
   azr_run_done_t                                  run_done;
-  logic                                           abort_valid;
-  logic               [ SET_SEL_W-1:0]            abort_tag;
+  logic                                           stop_valid;
+  logic               [ SET_SEL_W-1:0]            stop_tag;
   logic                                           syn_valid;
   azr_syndrome_t                                  syn;
 
@@ -328,8 +328,8 @@ module azr_top
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
-      .abort_valid   (abort_valid),
-      .abort_tag     (abort_tag),
+      .abort_valid   (stop_valid),
+      .abort_tag     (stop_tag),
       .syn_valid     (syn_valid),
       .syn           (syn),
       .led_rd_valid  (ldpc_led_rd_valid),
@@ -349,7 +349,14 @@ module azr_top
   // Scheduler
   // ==========================================================================
 
-  azr_sched u_sched (
+  azr_sched #(
+      .evt_t     (azr_intake_evt_t),
+      .job_t     (azr_job_t),
+      .job_done_t(azr_job_done_t),
+      .run_t     (azr_run_t),
+      .run_done_t(azr_run_done_t),
+      .handoff_t (azr_handoff_t)
+  ) u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
@@ -367,8 +374,8 @@ module azr_top
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
-      .abort_valid   (abort_valid),
-      .abort_tag     (abort_tag),
+      .stop_valid    (stop_valid),
+      .stop_tag      (stop_tag),
       .handoff_valid (handoff_valid),
       .handoff_ready (handoff_ready),
       .handoff       (handoff),

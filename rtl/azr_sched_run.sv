@@ -1,0 +1,217 @@
+// ============================================================================
+// azr_sched_run.sv : LDPC run order, outstanding runs and stops
+// ============================================================================
+
+module azr_sched_run
+  import azr_pkg::*;
+  import azr_sched_pkg::*;
+#(
+    parameter type run_t      = azr_run_t,
+    parameter type run_done_t = azr_run_done_t
+) (
+    input  logic                      clk,
+    input  logic                      rst_n,
+    input  logic                      hold,
+    input  logic      [   ITER_W-1:0] cap_first,
+    input  logic      [   ITER_W-1:0] cap_later,
+    // Sector table view
+    input  set_mask_t [     SETS-1:0] older,
+    input  set_mask_t                 first_wait,
+    input  set_mask_t                 later_wait,
+    input  set_mask_t                 in_run,
+    input  set_mask_t                 stopping,
+    input  set_mask_t                 decoding,
+    input  set_mask_t                 victim_oh,
+    input  set_mask_t                 new_oh,
+    // LDPC
+    output logic                      run_valid,
+    input  logic                      run_ready,
+    output run_t                      run,
+    input  logic                      run_done_valid,
+    // Only the tag of a report is read here.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  run_done_t                 run_done,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                      stop_valid,
+    output logic      [SET_SEL_W-1:0] stop_tag,
+    // Table updates
+    output set_mask_t                 run_load_oh,
+    output set_mask_t                 run_drop_oh,
+    output set_mask_t                 run_done_oh,
+    output set_mask_t                 run_offered,
+    output logic                      runs_idle
+);
+
+  localparam int RUNS_W = $clog2(RUN_SLOTS + 1);
+
+  // ==========================================================================
+  // Order
+  // ==========================================================================
+
+  // First runs, then later runs, each oldest sector first. The decoder can
+  // take a run while another iterates, so up to RUN_SLOTS are outstanding.
+  set_mask_t                 run_oh;
+  logic      [SET_SEL_W-1:0] run_pick;
+  logic                      run_load;
+  logic                      run_take;
+  logic                      run_drop;
+  logic                      run_valid_q;
+  run_t                      run_q;
+  logic      [   RUNS_W-1:0] runs_out_q;
+  set_mask_t                 orphan_q;
+  set_mask_t                 offered_oh;
+  set_mask_t                 done_oh;
+
+  assign run_oh = (|first_wait) ? oldest_of(first_wait, older) : oldest_of(later_wait, older);
+  assign run_pick = index_of(run_oh);
+  assign run_take = run_valid_q && run_ready;
+  assign run_drop = run_valid_q && !run_ready && (|(offered_oh & (victim_oh | ~decoding)));
+  assign run_load = !run_valid_q && (runs_out_q < RUNS_W'(RUN_SLOTS)) && !hold
+      && (|(first_wait | later_wait));
+
+  always_comb begin
+    offered_oh = '0;
+    done_oh    = '0;
+    for (int i = 0; i < SETS; i++) begin
+      offered_oh[i] = run_valid_q && (run_q.tag == SET_SEL_W'(i));
+      done_oh[i]    = run_done_valid && (run_done.tag == SET_SEL_W'(i));
+    end
+  end
+
+  assign run_load_oh = run_load ? run_oh : '0;
+  assign run_drop_oh = run_drop ? offered_oh : '0;
+  assign run_done_oh = done_oh & ~orphan_q & in_run;
+  assign run_offered = offered_oh;
+  assign runs_idle   = (runs_out_q == '0) && !run_valid_q;
+
+  // ==========================================================================
+  // Stop requests
+  // ==========================================================================
+
+  // A started run of a stopped, buffer-full or overrun sector is asked to
+  // stop once.
+  set_mask_t stop_want;
+  set_mask_t stop_oh;
+  set_mask_t stop_sent_q;
+  set_mask_t stop_sent_d;
+  logic      stop_valid_q;
+  logic      [SET_SEL_W-1:0] stop_tag_q;
+
+  assign stop_want = ~stop_sent_q & ~done_oh
+      & (orphan_q | (in_run & ~offered_oh & stopping));
+  assign stop_oh = lowest_of(stop_want);
+
+  always_comb begin
+    stop_sent_d = stop_sent_q | stop_oh;
+    for (int i = 0; i < SETS; i++) begin
+      if (done_oh[i] || (new_oh[i] && !orphan_q[i])) begin
+        stop_sent_d[i] = 1'b0;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Registers
+  // ==========================================================================
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_valid_q  <= 1'b0;
+      run_q        <= '0;
+      runs_out_q   <= '0;
+      orphan_q     <= '0;
+      stop_sent_q  <= '0;
+      stop_valid_q <= 1'b0;
+      stop_tag_q   <= '0;
+    end else begin
+      if (run_load) begin
+        run_valid_q <= 1'b1;
+        run_q.tag   <= run_pick;
+        run_q.cap   <= (|(run_oh & first_wait)) ? cap_first : cap_later;
+      end else if (run_take || run_drop) begin
+        run_valid_q <= 1'b0;
+      end
+      runs_out_q <= runs_out_q + RUNS_W'(run_take) - RUNS_W'(run_done_valid);
+
+      // The run of an overrun victim goes on without a table entry.
+      for (int i = 0; i < SETS; i++) begin
+        if (done_oh[i]) begin
+          orphan_q[i] <= 1'b0;
+        end else if (victim_oh[i] && in_run[i] && (!offered_oh[i] || run_take)) begin
+          orphan_q[i] <= 1'b1;
+        end
+      end
+
+      stop_valid_q <= |stop_oh;
+      if (|stop_oh) begin
+        stop_tag_q <= index_of(stop_oh);
+      end
+      stop_sent_q <= stop_sent_d;
+    end
+  end
+
+  assign run_valid  = run_valid_q;
+  assign run        = run_q;
+  assign stop_valid = stop_valid_q;
+  assign stop_tag   = stop_tag_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+`ifndef SYNTHESIS
+  set_mask_t run_busy;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      run_busy <= '0;
+    end else begin
+      for (int i = 0; i < SETS; i++) begin
+        if (run_take && offered_oh[i]) begin
+          run_busy[i] <= 1'b1;
+        end else if (done_oh[i]) begin
+          run_busy[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  a_first_run_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_load && |first_wait |-> |(run_oh & first_wait))
+  else $error("azr_sched_run: later run started ahead of a first run");
+
+  a_run_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_valid && !run_ready && !run_drop |=> run_valid && $stable(
+      run
+  ))
+  else $error("azr_sched_run: run changed while waiting");
+
+  a_runs_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n) runs_out_q <= RUNS_W'(RUN_SLOTS))
+  else $error("azr_sched_run: more runs outstanding than the decoder holds");
+
+  a_run_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done_valid |-> (runs_out_q != '0) && (|(done_oh & run_busy)))
+  else $error("azr_sched_run: run done without a run");
+
+  a_stop_of_run :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stop_valid |-> (stop_tag < SET_SEL_W'(SETS)) && run_busy[stop_tag])
+  else $error("azr_sched_run: stop without a run");
+
+  a_run_tag_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!run_valid || (run.tag < SET_SEL_W'(SETS))) && (!run_done_valid || (run_done.tag < SET_SEL_W'(
+      SETS
+  ))))
+  else $error("azr_sched_run: run tag beyond the table");
+
+  a_run_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid |-> run.cap != '0)
+  else $error("azr_sched_run: run with a cap of 0");
+`endif
+
+endmodule
