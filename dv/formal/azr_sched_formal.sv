@@ -30,11 +30,11 @@ module azr_sched_formal
   logic                            cancel_valid;
   logic            [SET_SEL_W-1:0] cancel_tag;
   logic                            run_valid;
+  azr_run_t                        run;
 
   // Outputs the environment does not read, and the job beyond its tag
   /* verilator lint_off UNUSEDSIGNAL */
   azr_job_t                        job;
-  azr_run_t                        run;
   logic            [SMP_SEL_W-1:0] smp_sel;
   logic                            handoff_valid;
   azr_handoff_t                    handoff;
@@ -76,11 +76,14 @@ module azr_sched_formal
 
   // The detector reports only jobs it has taken, and may report one of a
   // cancelled sector up to the clock after the cancel. The LDPC decoder
-  // reports only a run it has taken.
+  // takes one run at a time here and reports it with its own tag.
   logic          [RESULT_SETS-1:0][SEG_W:0] jobs_out_q;
   logic                                     cancel_q;
   logic          [  SET_SEL_W-1:0]          cancel_tag_q;
   logic                                     run_busy_q;
+  logic          [  SET_SEL_W-1:0]          run_tag_q;
+  logic                                     run_take_ready;
+  azr_run_done_t                            run_done;
   logic                                     job_done_valid;
   logic                                     run_done_valid;
   azr_job_done_t                            job_done;
@@ -89,6 +92,12 @@ module azr_sched_formal
   assign job_done_valid = job_done_req && (int'(job_done.tag) < RESULT_SETS)
       && (jobs_out_q[job_done.tag] != '0);
   assign run_done_valid = run_done_req && run_busy_q;
+  assign run_take_ready = run_ready && !run_busy_q;
+
+  always_comb begin
+    run_done     = azr_run_done_t'(run_done_bits);
+    run_done.tag = run_tag_q;
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -96,6 +105,7 @@ module azr_sched_formal
       cancel_q     <= 1'b0;
       cancel_tag_q <= '0;
       run_busy_q   <= 1'b0;
+      run_tag_q    <= '0;
     end else begin
       for (int i = 0; i < RESULT_SETS; i++) begin
         logic [SEG_W:0] count;
@@ -113,8 +123,9 @@ module azr_sched_formal
       end
       cancel_q     <= cancel_valid;
       cancel_tag_q <= cancel_tag;
-      if (run_valid && run_ready) begin
+      if (run_valid && run_take_ready) begin
         run_busy_q <= 1'b1;
+        run_tag_q  <= run.tag;
       end else if (run_done_valid) begin
         run_busy_q <= 1'b0;
       end
@@ -122,8 +133,11 @@ module azr_sched_formal
   end
 
 
-  logic                 abort_valid;
-  logic [SET_SEL_W-1:0] abort_tag;
+  // Stops are not read by this environment.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 stop_valid;
+  logic [SET_SEL_W-1:0] stop_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                 alloc_valid;
   logic [SET_SEL_W-1:0] alloc_tag;
 
@@ -141,12 +155,12 @@ module azr_sched_formal
       .cancel_valid  (cancel_valid),
       .cancel_tag    (cancel_tag),
       .run_valid     (run_valid),
-      .run_ready     (run_ready),
+      .run_ready     (run_take_ready),
       .run           (run),
       .run_done_valid(run_done_valid),
-      .run_done      (azr_run_done_t'(run_done_bits)),
-      .abort_valid   (abort_valid),
-      .abort_tag     (abort_tag),
+      .run_done      (run_done),
+      .stop_valid    (stop_valid),
+      .stop_tag      (stop_tag),
       .handoff_valid (handoff_valid),
       .handoff_ready (handoff_ready),
       .handoff       (handoff),
