@@ -469,8 +469,10 @@ is handed to the outer decoder and output in sequence order.
 A detector job is started when the detector accepts it (``job_valid`` and
 ``job_ready`` in one clock), and a pass has begun when its first job has
 started. A run is started when the LDPC accepts it, which can happen while
-another run is still iterating. GI counts the passes begun, and ITERS of a
-global iteration whose run did not start is 0. SEGMASK (beat 1 of the sector
+another run is still iterating. GI counts the passes completed and a pass
+cut by a stop time, which are the passes begun for every sector that does
+not leave as status only. ITERS of a global iteration whose run did not
+start is 0. SEGMASK (beat 1 of the sector
 frame) is 0xFFFFFFFF unless the sector's last pass begun was cut by a stop
 time (Section 6.5), in which case bit j is set when the job of segment j
 completed.
@@ -571,7 +573,7 @@ OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged s
 FRAME_CLOCKS     260     260     Sector frame at full rate
 SECTOR_OUT       1,060   1,060   OUTER_CLOCKS + FRAME_CLOCKS
 LLR_CLOCKS       2,065   2,065   One LLR frame, charged when ``LLR_MODE`` is not 0
-STOP_LAT         4       4       Longest delay from a stop time to the stop
+STOP_LAT         24      24      Longest delay from a stop time to the stop
 PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
                                  ``job_done``
 ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
@@ -608,8 +610,8 @@ truncated or overrun sector is never a candidate.
 L_Y is the clock in which Y's 580th word is stored. It follows Y's last beat
 on ``adc_data`` by the fixed delay of the equalizer and of the erasure
 detector's delay line. While Y is being received, L_Y is taken as the
-earliest clock it can have at line rate, t + (580 - w) * WORD_CLOCKS at
-clock t with w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
+earliest clock it can have, t + 1 + (579 - w) * WORD_CLOCKS at clock t with
+w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
 
 The bound X_Y covers what remains of Y's own path after a stop time, and
 the drain of the stopped sectors. Let k_Y be the number of sectors older
@@ -665,12 +667,13 @@ sample arrays free, a holder of rank r can lose its array no earlier than
 the (f + r + 1)th marker that finds no free array, and such markers are at
 least one sector time apart. The earliest clock at which it can lose its
 array is therefore B + (f + r) * SECTOR_CLOCKS, where B is the earliest
-clock at which the sector being received can end (t + (580 - w) *
+clock at which the sector being received can end (t + 1 + (579 - w) *
 WORD_CLOCKS), or the present clock when no sector is being received.
 SECTOR_CLOCKS is 4,640 (large) or 9,280 (small).
 
 A later pass begins only if it ends before the earliest clock at which its
-sector can lose its array. Only the oldest holder with every array taken
+sector can lose its array. The rule is applied when the pass's first job is
+offered (``job_valid``). Only the oldest holder with every array taken
 (f + r = 0) can lose it within PASS_TIME, so the rule holds back only that
 sector's later pass. That pass begins only while a sector is being received
 and at least PASS_TIME clocks remain before that sector can end, and it is

@@ -112,6 +112,9 @@ freed. ``job_done`` of a first-pass job carries the job's gradient sums and
 the terms at its segment boundary, which ``azr_lms`` combines. No write of a cancelled job reaches the buffer after
 the clock that follows ``cancel``, and no ``job_done`` is reported for it.
 The detector reads the result set whose index equals the job's tag.
+The scheduler withdraws an offered job (``job_valid`` falls without a
+transfer) when its sector has been stopped, retired or cancelled, so a job
+that has not started is never started afterwards.
 
 A first-pass job for segment j is issued when the sector's words up to
 segment end + 32 positions (or the sector end) are written.
@@ -120,19 +123,59 @@ segment end + 32 positions (or the sector end) are written.
 ----------------------
 
 ``run`` (``azr_run_t``, valid and ready) starts a run on the result set
-``tag``. ``run_done`` (``azr_run_done_t``, event) follows the end pass.
-``syndrome`` (``azr_syndrome_t``, event) carries s1 and s3 of the end pass
-to the outer decoder no later than ``run_done``. The LDPC decodes one sector
-at a time. ``abort`` with ``abort_tag`` (event) stops the run of that tag
-when its end pass has not begun. Issue stops at once, the pipeline drains,
-and ``run_done`` follows with ``aborted`` set, the iterations decided so far
-and no end pass. An abort that arrives after the end pass has begun is
-ignored, and the run reports normally.
+``tag``. The decoder may take the next run while one is iterating, and
+preloads its Le_det into the idle posterior memory, so up to two runs are
+outstanding (``RUN_SLOTS``). ``run_done`` (``azr_run_done_t``, event)
+follows each run's end pass and carries the run's tag. ``syndrome``
+(``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
+decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
+the run of that tag to end after its current iteration, with at least one
+iteration. The end pass is still performed, and ``run_done`` reports the
+iterations done with ``stopped`` set. A stop for a run whose end pass has
+begun changes nothing.
 
-The scheduler is ``azr_sched`` with two submodules. ``azr_sched_dispatch``
-orders detector jobs and issues cancels, and ``azr_sched_guard`` keeps the
-credit pool and the deadlines and evaluates the latency guard in a pipeline
-of ``GUARD_LAT`` (5) clocks after ``run_done``.
+The scheduler withdraws an offered run (``run_valid`` falls without a
+transfer) when its sector is stopped or loses its sample array before the
+decoder has taken it.
+
+4.3.1 Scheduler structure
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``azr_sched`` keeps the sector table (``sect_q``, one entry per result set)
+and decides every state change of an entry. Its submodules are listed in
+the following table.
+
+===================== =================================================================
+Module                Work
+===================== =================================================================
+azr_sched_arrival     Marker decisions (truncation, overrun and buffer-full victims,
+                      sample array of the new sector), the sector being received
+azr_sched_dispatch    Job order (urgent later pass, first passes, later passes),
+                      withdrawal of offered jobs, cancels and live job reports
+azr_sched_run         Run order (first runs, then later runs), outstanding runs,
+                      withdrawal of offered runs and stop requests
+azr_sched_stop        Deadlines, the bound of every candidate, its stop time and the
+                      stop of every older sector whose earliest stop time is reached
+azr_sched_credit      Credit pool and the buffer time of an urgent later pass
+azr_sched_handoff     Status queue and the in-order hand-off register
+===================== =================================================================
+
+The stop unit is a pipeline of five stages, so a stop takes effect at most
+``STOP_LAT`` clocks after its stop time (Interface Specification, Section
+6.5). The first stage counts the older sectors whose first run is still
+open and selects the candidate's phase, the second takes the bound off the
+clocks left to the deadline, and the third keeps the latest stop time by
+letting the clocks left fall by one per clock unless a later value arrives.
+The fourth stage compares each candidate's stop time, less the frames of
+the sectors between, with every older sector, and the fifth ORs the
+comparisons of each older sector. Each stage holds one subtraction or
+comparison of 21 bits. The decision on another global iteration waits
+``DECIDE_LAT`` (3) clocks after ``run_done`` so that the credit pool has
+taken the run's charge.
+
+Table reads by tag go through a view of eight entries, the tag's range,
+whose entries 5 to 7 are zero. An assertion checks that no tag beyond the
+table reaches the scheduler.
 
 4.4 Scheduler, outer decoder and output
 ---------------------------------------
@@ -256,7 +299,7 @@ job_done (event)          in    azr_job_done_t
 cancel (event)            out   cancel_valid, cancel_tag
 run (request)             out   azr_run_t
 run_done (event)          in    azr_run_done_t
-abort (event)             out   abort_valid, abort_tag
+stop (event)              out   stop_valid, stop_tag
 handoff (request)         out   azr_handoff_t
 set_free (event)          in    set_free_valid, set_free_tag
 idle                      out   logic, no sector held and output idle
