@@ -256,20 +256,24 @@ module azr_sched_stop
 
 `ifndef SYNTHESIS
   for (genvar i = 0; i < SETS; i++) begin : g_checks
-    budget_t slack_now;
-    logic    cand_now;
-    assign slack_now = slack_c[i];
-    assign cand_now  = cand_c[i];
+    budget_t slack_past;
+    logic    cand_past;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        slack_past <= '0;
+        cand_past  <= 1'b0;
+      end else begin
+        slack_past <= slack_c[i];
+        cand_past  <= cand_c[i];
+      end
+    end
 
     // A candidate's stop time is an absolute clock, so the clocks left to
     // it fall by one per clock at most.
     a_stop_time_never_earlier :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cand_now && $past(
-        cand_now
-    ) |-> slack_now >= $past(
-        slack_now
-    ) - budget_t'(1))
+        cand_c[i] && cand_past |-> slack_c[i] >= slack_past - budget_t'(1))
     else $error("azr_sched_stop: stop time of candidate %0d moved earlier", i);
 
     a_stop_only_older :
