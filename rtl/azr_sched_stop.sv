@@ -113,6 +113,22 @@ module azr_sched_stop
   // Candidate stage A: phase and first runs ahead
   // ==========================================================================
 
+  // A new entry's deadline is valid two clocks after its marker, once the
+  // word count of the sector being received has been reloaded, so the
+  // entry joins the candidates only then.
+  set_mask_t               fresh_q;
+  set_mask_t               fresh_late_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fresh_q      <= '0;
+      fresh_late_q <= '0;
+    end else begin
+      fresh_q      <= fresh;
+      fresh_late_q <= fresh_q;
+    end
+  end
+
   logic      [COUNT_W-1:0] ahead_a    [SETS];
   logic                    in_run_a   [SETS];
   logic                    after_a    [SETS];
@@ -142,7 +158,7 @@ module azr_sched_stop
         after_a[i]  <= converged_wait[i];
         left_a[i]   <= (rx_valid && (rx_tag == SET_SEL_W'(i))) ? rx_budget_q : left_q[i];
       end
-      cand_a <= candidate & ~fresh;
+      cand_a <= candidate & ~(fresh | fresh_q | fresh_late_q);
     end
   end
 
