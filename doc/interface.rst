@@ -619,8 +619,12 @@ than Y that are in their first global iteration and whose first run has not
 ended. Then X_Y is as follows.
 
 * Before Y's first run has started, X_Y = LDPC_DRAIN + (k_Y + 1) * RF.
-* After Y's first run has started and before it has ended,
-  X_Y = RUN_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has started while an earlier run was outstanding
+  (started and without its ``run_done``), and until that earlier run's
+  ``run_done``, X_Y = RUN_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has started with no earlier run outstanding, or after
+  the earlier run's ``run_done``, X_Y = STOP_DRAIN. Y's run then iterates
+  whatever the older sectors do, and the bound covers only their drain.
 * After Y's first run has converged, X_Y = STOP_DRAIN.
 
 Let d be the number of sequence numbers from O up to Y, O included and Y

@@ -13,48 +13,48 @@ module azr_sched
     parameter type run_done_t = azr_run_done_t,
     parameter type handoff_t  = azr_handoff_t
 ) (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                        clk,
+    input  logic                        rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                   cfg,
+    input  azr_cfg_t                    cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  evt_t                       evt,
-    output logic       [SMP_SEL_W-1:0] smp_sel,
-    output logic                       job_valid,
-    input  logic                       job_ready,
-    output job_t                       job,
-    input  logic                       job_done_valid,
+    input  evt_t                        evt,
+    output logic        [SMP_SEL_W-1:0] smp_sel,
+    output logic                        job_valid,
+    input  logic                        job_ready,
+    output job_t                        job,
+    input  logic                        job_done_valid,
     // Only the tag, segment and clocks of a report are needed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_done_t                  job_done,
+    input  job_done_t                   job_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       cancel_valid,
-    output logic       [SET_SEL_W-1:0] cancel_tag,
-    output logic                       run_valid,
-    input  logic                       run_ready,
-    output run_t                       run,
-    input  logic                       run_done_valid,
+    output logic                        cancel_valid,
+    output logic        [SET_SEL_W-1:0] cancel_tag,
+    output logic                        run_valid,
+    input  logic                        run_ready,
+    output run_t                        run,
+    input  logic                        run_done_valid,
     // A stopped run still reports its iterations and end pass like any other.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_done_t                  run_done,
+    input  run_done_t                   run_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                       stop_valid,
-    output logic       [SET_SEL_W-1:0] stop_tag,
-    output logic                       handoff_valid,
-    input  logic                       handoff_ready,
-    output handoff_t                   handoff,
-    input  logic                       set_free_valid,
-    input  logic       [SET_SEL_W-1:0] set_free_tag,
-    output logic                       idle,
-    output logic                       receiving,
-    output logic       [          3:0] held,
-    output azr_events_t                events,
-    input  logic                       output_busy,
-    output logic                       alloc_valid,
-    output logic       [SET_SEL_W-1:0] alloc_tag,
-    input  logic                       lms_valid,
-    input  logic       [    SEQ_W-1:0] lms_source
+    output logic                        stop_valid,
+    output logic        [SET_SEL_W-1:0] stop_tag,
+    output logic                        handoff_valid,
+    input  logic                        handoff_ready,
+    output handoff_t                    handoff,
+    input  logic                        set_free_valid,
+    input  logic        [SET_SEL_W-1:0] set_free_tag,
+    output logic                        idle,
+    output logic                        receiving,
+    output logic        [          3:0] held,
+    output azr_events_t                 events,
+    input  logic                        output_busy,
+    output logic                        alloc_valid,
+    output logic        [SET_SEL_W-1:0] alloc_tag,
+    input  logic                        lms_valid,
+    input  logic        [    SEQ_W-1:0] lms_source
 );
 
   localparam int SHORT_WORDS = SEG_SHORT / WORD_POS;
@@ -94,22 +94,22 @@ module azr_sched
   // State
   // ==========================================================================
 
-  sect_t                         sect_q        [     SETS];
-  sect_t                         sect_d        [     SETS];
-  sect_t                         sect_view     [     TAGS];
-  set_mask_t [         SETS-1:0] older_q;
-  set_mask_t [         SETS-1:0] older_d;
-  logic      [        SEQ_W-1:0] seq_next_q;
-  logic                          rx_valid_q;
-  logic      [    SET_SEL_W-1:0] rx_tag_q;
-  logic                          receiving_q;
-  logic      [   WORD_IDX_W-1:0] rx_words_q;
-  logic      [    SMP_SEL_W-1:0] smp_sel_q;
-  logic                          idle_q;
-  logic      [              3:0] held_q;
-  azr_events_t                   events_q;
-  logic      [   DECIDE_LAT-1:0] decide_pipe_q;
-  logic      [    SET_SEL_W-1:0] decide_tag_q  [DECIDE_LAT];
+  sect_t                        sect_q        [      SETS];
+  sect_t                        sect_d        [      SETS];
+  sect_t                        sect_view     [      TAGS];
+  set_mask_t   [      SETS-1:0] older_q;
+  set_mask_t   [      SETS-1:0] older_d;
+  logic        [     SEQ_W-1:0] seq_next_q;
+  logic                         rx_valid_q;
+  logic        [ SET_SEL_W-1:0] rx_tag_q;
+  logic                         receiving_q;
+  logic        [WORD_IDX_W-1:0] rx_words_q;
+  logic        [ SMP_SEL_W-1:0] smp_sel_q;
+  logic                         idle_q;
+  logic        [           3:0] held_q;
+  azr_events_t                  events_q;
+  logic        [DECIDE_LAT-1:0] decide_pipe_q;
+  logic        [ SET_SEL_W-1:0] decide_tag_q  [DECIDE_LAT];
 
   // Reads by tag go through a view sized to the tag's range, so no index
   // can fall past the end of the table.
@@ -140,6 +140,7 @@ module azr_sched
   set_mask_t                     run_offered;
   set_mask_t                     first_open;
   set_mask_t                     first_run;
+  set_mask_t                     first_lead;
   set_mask_t                     converged_wait;
   set_mask_t                     candidate;
   set_mask_t                     decoding;
@@ -147,9 +148,9 @@ module azr_sched
   logic      [SAMPLE_ARRAYS-1:0] array_taken;
   logic                          arrays_full;
   logic                          rx_pass_ok;
-  logic      [    SMP_SEL_W-1:0] entry_smp       [     SETS];
-  logic      [        SEG_W-1:0] entry_seg       [     SETS];
-  logic      [        SEQ_W-1:0] entry_seq       [     SETS];
+  logic      [    SMP_SEL_W-1:0] entry_smp      [SETS];
+  logic      [        SEG_W-1:0] entry_seg      [SETS];
+  logic      [        SEQ_W-1:0] entry_seq      [SETS];
 
   always_comb begin
     array_taken = '0;
@@ -172,7 +173,10 @@ module azr_sched
           && (!rx_here || (rx_words_q >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
       later_in_pass[i] = in_pass && sect_q[i].ran;
       first_open[i] = active && !sect_q[i].ran && !sect_q[i].truncated;
-      first_run[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i];
+      first_run[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i]
+          && sect_q[i].behind;
+      first_lead[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i]
+          && !sect_q[i].behind;
       converged_wait[i] = (sect_q[i].state == SECT_RETIRED) && sect_q[i].converged
           && (sect_q[i].gi == 4'd1);
       candidate[i] = first_open[i] || converged_wait[i];
@@ -350,7 +354,7 @@ module azr_sched
       .candidate     (candidate),
       .first_open    (first_open),
       .first_run     (first_run),
-      .converged_wait(converged_wait),
+      .converged_wait(converged_wait | first_lead),
       .decoding      (decoding),
       .fresh         (marker ? new_oh : '0),
       .deadline_set  (deadline_set),
@@ -381,6 +385,8 @@ module azr_sched
   set_mask_t in_run;
   set_mask_t stopping;
   set_mask_t run_load_oh;
+  set_mask_t run_take_oh;
+  logic      run_take_behind;
   set_mask_t run_drop_oh;
   set_mask_t run_done_oh;
   logic      run_done_take;
@@ -397,31 +403,33 @@ module azr_sched
       .run_t     (run_t),
       .run_done_t(run_done_t)
   ) u_run (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .hold          (marker),
-      .cap_first     (cap_first_eff),
-      .cap_later     (cap_later_eff),
-      .older         (older_q),
-      .first_wait    (first_wait),
-      .later_wait    (later_wait),
-      .in_run        (in_run),
-      .stopping      (stopping),
-      .decoding      (decoding),
-      .victim_oh     (victim_oh),
-      .new_oh        (marker && !untracked ? new_oh : '0),
-      .run_valid     (run_valid),
-      .run_ready     (run_ready),
-      .run           (run),
-      .run_done_valid(run_done_valid),
-      .run_done      (run_done),
-      .stop_valid    (stop_valid),
-      .stop_tag      (stop_tag),
-      .run_load_oh   (run_load_oh),
-      .run_drop_oh   (run_drop_oh),
-      .run_done_oh   (run_done_oh),
-      .run_offered   (run_offered),
-      .runs_idle     (runs_idle)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .hold           (marker),
+      .cap_first      (cap_first_eff),
+      .cap_later      (cap_later_eff),
+      .older          (older_q),
+      .first_wait     (first_wait),
+      .later_wait     (later_wait),
+      .in_run         (in_run),
+      .stopping       (stopping),
+      .decoding       (decoding),
+      .victim_oh      (victim_oh),
+      .new_oh         (marker && !untracked ? new_oh : '0),
+      .run_valid      (run_valid),
+      .run_ready      (run_ready),
+      .run            (run),
+      .run_done_valid (run_done_valid),
+      .run_done       (run_done),
+      .stop_valid     (stop_valid),
+      .stop_tag       (stop_tag),
+      .run_load_oh    (run_load_oh),
+      .run_take_oh    (run_take_oh),
+      .run_take_behind(run_take_behind),
+      .run_drop_oh    (run_drop_oh),
+      .run_done_oh    (run_done_oh),
+      .run_offered    (run_offered),
+      .runs_idle      (runs_idle)
   );
 
   assign run_done_take = |run_done_oh;
@@ -471,8 +479,8 @@ module azr_sched
       logic [2:0] last_gi;
       logic       drained;
       sect_d[i] = sect_q[i];
-      last_gi   = 3'(sect_q[i].gi - 1'b1);
-      drained   = (sect_q[i].jobs_done == sect_q[i].jobs_started) && !job_offered[i] && !job_start[i];
+      last_gi = 3'(sect_q[i].gi - 1'b1);
+      drained = (sect_q[i].jobs_done == sect_q[i].jobs_started) && !job_offered[i] && !job_start[i];
 
       // Frames sent
       if (set_free_valid && (set_free_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_OUTPUT)) begin
@@ -517,6 +525,11 @@ module azr_sched
       // LDPC run
       if (run_load_oh[i]) begin
         sect_d[i].state = SECT_RUN;
+      end
+      if (run_take_oh[i]) begin
+        sect_d[i].behind = run_take_behind;
+      end else if (run_done_valid && (run_done.tag != SET_SEL_W'(i))) begin
+        sect_d[i].behind = 1'b0;
       end
       if (run_drop_oh[i]) begin
         sect_d[i] = retire(sect_d[i], sect_q[i].buf_full ? RSN_BUF_FULL : RSN_LATENCY);
@@ -784,8 +797,7 @@ module azr_sched
     else $error("azr_sched: retired sector %0d has a job in flight", i);
 
     a_retired_no_run :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        retired |-> !run_offered[i])
+    assert property (@(posedge clk) disable iff (!rst_n) retired |-> !run_offered[i])
     else $error("azr_sched: retired sector %0d has a run", i);
 
     a_retired_no_array :

@@ -8,39 +8,39 @@ module azr_sched_arrival
 #(
     parameter type evt_t = azr_intake_evt_t
 ) (
-    input  logic                          clk,
-    input  logic                          rst_n,
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Only the marker, its truncation, the end and the word count are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  evt_t                          evt,
+    input  evt_t                            evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                          lms_valid,
-    input  logic      [        SEQ_W-1:0] lms_source,
+    input  logic                            lms_valid,
+    input  logic        [        SEQ_W-1:0] lms_source,
     // Sector table view
-    input  sect_t                         entry            [SETS],
-    input  set_mask_t                     free_mask,
-    input  set_mask_t                     pending_mask,
-    input  set_mask_t                     holder_mask,
-    input  logic      [SAMPLE_ARRAYS-1:0] array_taken,
-    input  set_mask_t [         SETS-1:0] older,
+    input  sect_t                           entry           [SETS],
+    input  set_mask_t                       free_mask,
+    input  set_mask_t                       pending_mask,
+    input  set_mask_t                       holder_mask,
+    input  logic        [SAMPLE_ARRAYS-1:0] array_taken,
+    input  set_mask_t   [         SETS-1:0] older,
     // Marker decisions, in the clock of the marker
-    output logic                          marker,
-    output set_mask_t                     trunc_oh,
-    output set_mask_t                     victim_oh,
-    output set_mask_t                     buf_full_oh,
-    output logic                          untracked,
-    output set_mask_t                     new_oh,
-    output logic      [    SET_SEL_W-1:0] new_tag,
-    output logic      [    SMP_SEL_W-1:0] new_array,
-    output logic                          status_push_due,
-    output azr_status_t                   status_push_data,
+    output logic                            marker,
+    output set_mask_t                       trunc_oh,
+    output set_mask_t                       victim_oh,
+    output set_mask_t                       buf_full_oh,
+    output logic                            untracked,
+    output set_mask_t                       new_oh,
+    output logic        [    SET_SEL_W-1:0] new_tag,
+    output logic        [    SMP_SEL_W-1:0] new_array,
+    output logic                            status_push_due,
+    output azr_status_t                     status_push_data,
     // Sector being received
-    output logic      [        SEQ_W-1:0] seq_next,
-    output logic                          rx_valid,
-    output logic      [    SET_SEL_W-1:0] rx_tag,
-    output logic      [   WORD_IDX_W-1:0] rx_words,
-    output logic                          receiving,
-    output logic      [    SMP_SEL_W-1:0] smp_sel
+    output logic        [        SEQ_W-1:0] seq_next,
+    output logic                            rx_valid,
+    output logic        [    SET_SEL_W-1:0] rx_tag,
+    output logic        [   WORD_IDX_W-1:0] rx_words,
+    output logic                            receiving,
+    output logic        [    SMP_SEL_W-1:0] smp_sel
 );
 
   // ==========================================================================
@@ -50,21 +50,21 @@ module azr_sched_arrival
   // An accepted marker can truncate the sector being received (R), take the
   // result set of an overrun victim (V) and retire a buffer-full victim (B)
   // in the same clock.
-  logic                      trunc_hit;
-  logic                      free_array_any;
-  set_mask_t                 free_oh;
-  logic                      have_free_set;
-  logic                      have_victim;
-  logic      [SMP_SEL_W-1:0] free_array;
-  sect_t                     victim;
-  sect_t                     rx_entry;
-  sect_t                     buf_full_entry;
-  logic      [    SEQ_W-1:0] seq_next_q;
-  logic                      rx_valid_q;
-  logic      [SET_SEL_W-1:0] rx_tag_q;
-  logic      [ WORD_IDX_W-1:0] rx_words_q;
-  logic                      receiving_q;
-  logic      [SMP_SEL_W-1:0] smp_sel_q;
+  logic                       trunc_hit;
+  logic                       free_array_any;
+  set_mask_t                  free_oh;
+  logic                       have_free_set;
+  logic                       have_victim;
+  logic      [ SMP_SEL_W-1:0] free_array;
+  sect_t                      victim;
+  sect_t                      rx_entry;
+  sect_t                      buf_full_entry;
+  logic      [     SEQ_W-1:0] seq_next_q;
+  logic                       rx_valid_q;
+  logic      [ SET_SEL_W-1:0] rx_tag_q;
+  logic      [WORD_IDX_W-1:0] rx_words_q;
+  logic                       receiving_q;
+  logic      [ SMP_SEL_W-1:0] smp_sel_q;
 
   assign marker        = evt.start;
   assign trunc_hit     = evt.start && evt.trunc && rx_valid_q;
@@ -195,8 +195,13 @@ module azr_sched_arrival
   else $error("azr_sched_arrival: sample array allocated twice");
 
   a_victims_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0(victim_oh) && $onehot0(buf_full_oh) && $onehot0(trunc_oh))
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      victim_oh
+  ) && $onehot0(
+      buf_full_oh
+  ) && $onehot0(
+      trunc_oh
+  ))
   else $error("azr_sched_arrival: more than one victim of a kind");
 
   a_buffer_full_holds_array :

@@ -6,23 +6,23 @@ module azr_sched_credit
   import azr_pkg::*;
   import azr_sched_pkg::*;
 (
-    input  logic                       clk,
-    input  logic                       rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // Caps and pool size only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                   cfg,
+    input  azr_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                       marker,
-    input  logic                       job_charge_valid,
-    input  logic      [          15:0] job_charge,
-    input  logic                       run_charge_valid,
-    input  logic      [          15:0] run_charge,
-    input  logic                       rx_valid,
-    input  logic      [WORD_IDX_W-1:0] rx_words,
+    input  logic                      marker,
+    input  logic                      job_charge_valid,
+    input  logic     [          15:0] job_charge,
+    input  logic                      run_charge_valid,
+    input  logic     [          15:0] run_charge,
+    input  logic                      rx_valid,
+    input  logic     [WORD_IDX_W-1:0] rx_words,
     // Pool state three clocks after a charge
-    output logic                       credit_ok,
+    output logic                      credit_ok,
     // A later pass ends before the sector being received can end
-    output logic                       rx_pass_ok
+    output logic                      rx_pass_ok
 );
 
   localparam int ENGINE_W = 24;
@@ -58,16 +58,16 @@ module azr_sched_credit
   // Pool
   // ==========================================================================
 
-  logic                job_charge_q;
-  logic     [    15:0] job_clocks_q;
-  logic                run_charge_q;
-  logic     [    15:0] run_clocks_q;
-  logic                marker_q;
-  engine_t             engine_q;
-  decoder_t            decoder_q;
-  engine_t             engine_d;
-  decoder_t            decoder_d;
-  logic                credit_ok_q;
+  logic            job_charge_q;
+  logic     [15:0] job_clocks_q;
+  logic            run_charge_q;
+  logic     [15:0] run_clocks_q;
+  logic            marker_q;
+  engine_t         engine_q;
+  decoder_t        decoder_q;
+  engine_t         engine_d;
+  decoder_t        decoder_d;
+  logic            credit_ok_q;
 
   always_comb begin
     engine_d = engine_q - (job_charge_q ? engine_t'(job_clocks_q) : '0)
@@ -118,8 +118,7 @@ module azr_sched_credit
     if (!rst_n) begin
       rx_pass_q <= 1'b0;
     end else begin
-      rx_pass_q <= rx_valid
-          && ((SECTOR_WORDS - 2 - int'(rx_words)) * WORD_CLOCKS + 1 >= PASS_TIME);
+      rx_pass_q <= rx_valid && ((SECTOR_WORDS - 2 - int'(rx_words)) * WORD_CLOCKS + 1 >= PASS_TIME);
     end
   end
 

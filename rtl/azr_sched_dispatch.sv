@@ -65,11 +65,11 @@ module azr_sched_dispatch
     end
   end
 
-  logic                     job_valid_q;
-  job_t                     job_q;
-  logic     [SET_SEL_W-1:0] pick_tag;
-  logic                     job_take;
-  logic                     job_drop;
+  logic                 job_valid_q;
+  job_t                 job_q;
+  logic [SET_SEL_W-1:0] pick_tag;
+  logic                 job_take;
+  logic                 job_drop;
 
   assign pick_tag = index_of(pick);
   assign job_take = job_valid_q && job_ready;
@@ -208,8 +208,7 @@ module azr_sched_dispatch
   else $error("azr_sched_dispatch: job changed while waiting");
 
   a_job_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid |-> job.tag < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.tag < SET_SEL_W'(SETS))
   else $error("azr_sched_dispatch: job of a tag out of range");
 
   a_job_done_tag_range :

@@ -8,24 +8,24 @@ module azr_sched_handoff
 #(
     parameter type handoff_t = azr_handoff_t
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      hold,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   hold,
     // Status-only frames of overrun victims and untracked sectors
-    input  logic                      status_push_due,
-    input  azr_status_t               status_push_data,
-    output logic                      lost,
-    output logic                      status_empty,
+    input  logic                   status_push_due,
+    input  azr_status_t            status_push_data,
+    output logic                   lost,
+    output logic                   status_empty,
     // Sector table view
-    input  sect_t                     entry           [SETS],
-    input  set_mask_t                 pending,
-    input  set_mask_t [     SETS-1:0] older,
+    input  sect_t                  entry           [SETS],
+    input  set_mask_t              pending,
+    input  set_mask_t   [SETS-1:0] older,
     // Entry taken by the hand-off register
-    output set_mask_t                 handoff_take_oh,
+    output set_mask_t              handoff_take_oh,
     // Outer decoder
-    output logic                      handoff_valid,
-    input  logic                      handoff_ready,
-    output handoff_t                  handoff
+    output logic                   handoff_valid,
+    input  logic                   handoff_ready,
+    output handoff_t               handoff
 );
 
   localparam int STATUS_QUEUE = 16;
@@ -69,7 +69,7 @@ module azr_sched_handoff
   logic      handoff_valid_q;
   handoff_t  handoff_q;
 
-  assign head_oh = oldest_of(pending, older);
+  assign head_oh  = oldest_of(pending, older);
   assign head_any = |pending;
 
   always_comb begin

@@ -40,13 +40,13 @@ package azr_sched_pkg;
     logic [SEQ_W-1:0]              seq;
     logic                          has_smp;
     logic [SMP_SEL_W-1:0]          smp;
-    logic [SEG_W:0]                jobs_issued;  // offered to the detector
+    logic [SEG_W:0]                jobs_issued;   // offered to the detector
     logic [SEG_W:0]                jobs_started;
     logic [SEG_W:0]                jobs_done;
-    logic [SEGMENTS-1:0]           seg_done;     // segments of the current pass done
-    logic [SEGMENTS-1:0]           seg_mask;     // reported mask of the last pass
-    logic                          ran;          // an end pass has been written
-    logic [3:0]                    gi;           // detector passes completed or cut
+    logic [SEGMENTS-1:0]           seg_done;      // segments of the current pass done
+    logic [SEGMENTS-1:0]           seg_mask;      // reported mask of the last pass
+    logic                          ran;           // an end pass has been written
+    logic [3:0]                    gi;            // detector passes completed or cut
     logic [GI_MAX-1:0][ITER_W-1:0] iters;
     logic [11:0]                   erased;
     logic                          lms_valid;
@@ -54,6 +54,7 @@ package azr_sched_pkg;
     logic                          truncated;
     logic                          buf_full;
     logic                          stopped;
+    logic                          behind;        // run taken behind another run
     logic                          converged;
     azr_reason_e                   reason;
   } sect_t;

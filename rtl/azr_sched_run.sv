@@ -36,6 +36,8 @@ module azr_sched_run
     output logic      [SET_SEL_W-1:0] stop_tag,
     // Table updates
     output set_mask_t                 run_load_oh,
+    output set_mask_t                 run_take_oh,
+    output logic                      run_take_behind,
     output set_mask_t                 run_drop_oh,
     output set_mask_t                 run_done_oh,
     output set_mask_t                 run_offered,
@@ -79,10 +81,14 @@ module azr_sched_run
   end
 
   assign run_load_oh = run_load ? run_oh : '0;
+  assign run_take_oh = run_take ? offered_oh : '0;
+
+  // A run taken while an earlier one is still outstanding waits for it.
+  assign run_take_behind = (runs_out_q > RUNS_W'(run_done_valid));
   assign run_drop_oh = run_drop ? offered_oh : '0;
   assign run_done_oh = done_oh & ~orphan_q & in_run;
   assign run_offered = offered_oh;
-  assign runs_idle   = (runs_out_q == '0) && !run_valid_q;
+  assign runs_idle = (runs_out_q == '0) && !run_valid_q;
 
   // ==========================================================================
   // Stop requests
@@ -90,16 +96,15 @@ module azr_sched_run
 
   // A started run of a stopped, buffer-full or overrun sector is asked to
   // stop once.
-  set_mask_t stop_want;
-  set_mask_t stop_oh;
-  set_mask_t stop_sent_q;
-  set_mask_t stop_sent_d;
-  logic      stop_valid_q;
+  set_mask_t                 stop_want;
+  set_mask_t                 stop_oh;
+  set_mask_t                 stop_sent_q;
+  set_mask_t                 stop_sent_d;
+  logic                      stop_valid_q;
   logic      [SET_SEL_W-1:0] stop_tag_q;
 
-  assign stop_want = ~stop_sent_q & ~done_oh
-      & (orphan_q | (in_run & ~offered_oh & stopping));
-  assign stop_oh = lowest_of(stop_want);
+  assign stop_want = ~stop_sent_q & ~done_oh & (orphan_q | (in_run & ~offered_oh & stopping));
+  assign stop_oh   = lowest_of(stop_want);
 
   always_comb begin
     stop_sent_d = stop_sent_q | stop_oh;

@@ -14,7 +14,7 @@ module azr_sched_stop
     /* verilator lint_on UNUSEDSIGNAL */
     // Sector table view
     input  set_mask_t [      SETS-1:0] older,
-    input  logic      [     SEQ_W-1:0] entry_seq       [SETS],
+    input  logic      [     SEQ_W-1:0] entry_seq     [SETS],
     input  set_mask_t                  candidate,
     input  set_mask_t                  first_open,
     input  set_mask_t                  first_run,
@@ -51,8 +51,8 @@ module azr_sched_stop
   budget_t              allow_q;
   budget_t              llr_q;
   logic    [UNIT_W-1:0] unit_q;
-  budget_t              before_run_q     [SETS];
-  budget_t              in_run_q         [SETS];
+  budget_t              before_run_q  [SETS];
+  budget_t              in_run_q      [SETS];
   budget_t              after_run_q;
 
   assign cap_first_eff = (cfg.cap_first == '0) ? ITER_W'(1) : cfg.cap_first;
@@ -116,8 +116,8 @@ module azr_sched_stop
   // A new entry's deadline is valid two clocks after its marker, once the
   // word count of the sector being received has been reloaded, so the
   // entry joins the candidates only then.
-  set_mask_t               fresh_q;
-  set_mask_t               fresh_late_q;
+  set_mask_t fresh_q;
+  set_mask_t fresh_late_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,10 +129,10 @@ module azr_sched_stop
     end
   end
 
-  logic      [COUNT_W-1:0] ahead_a    [SETS];
-  logic                    in_run_a   [SETS];
-  logic                    after_a    [SETS];
-  budget_t                 left_a     [SETS];
+  logic      [COUNT_W-1:0] ahead_a [SETS];
+  logic                    in_run_a[SETS];
+  logic                    after_a [SETS];
+  budget_t                 left_a  [SETS];
   set_mask_t               cand_a;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -166,7 +166,7 @@ module azr_sched_stop
   // Candidate stage B: clocks from now to the candidate's own stop time
   // ==========================================================================
 
-  budget_t   slack_b [SETS];
+  budget_t   slack_b[SETS];
   set_mask_t cand_b;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -195,7 +195,7 @@ module azr_sched_stop
   // Candidate stage C: latest value since the sector became a candidate
   // ==========================================================================
 
-  budget_t   slack_c [SETS];
+  budget_t   slack_c[SETS];
   set_mask_t cand_c;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -220,9 +220,9 @@ module azr_sched_stop
   // Pairs: frames of the sectors from the older one to the candidate
   // ==========================================================================
 
-  distance_t                distance_p[SETS][SETS];
-  logic      [COST_W-1:0]   cost_p    [SETS][SETS];
-  set_mask_t hit_p     [SETS];
+  distance_t              distance_p[SETS] [SETS];
+  logic      [COST_W-1:0] cost_p    [SETS] [SETS];
+  set_mask_t              hit_p     [SETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -293,10 +293,7 @@ module azr_sched_stop
     else $error("azr_sched_stop: stop time of candidate %0d moved earlier", i);
 
     a_stop_only_older :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        stop_due[i] |-> $past(
-        decoding[i]
-    ))
+    assert property (@(posedge clk) disable iff (!rst_n) stop_due[i] |-> $past(decoding[i]))
     else $error("azr_sched_stop: stop of sector %0d that was not decoding", i);
   end
 
