@@ -66,7 +66,8 @@ SYNTH_MACROS  = $(addprefix $(ASAP7_LIB_DIR)/, \
                   fakeram_256x128.lib \
                   fakeram_256x64.lib \
                   fakeram7_256x32.lib \
-                  fakeram7_2048x39.lib)
+                  fakeram7_2048x39.lib \
+                  fakeregfile_64x64.lib)
 
 synth: $(addprefix synth-,$(BUILDS))
 

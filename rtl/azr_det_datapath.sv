@@ -296,13 +296,24 @@ module azr_det_datapath
       .metric_used(beta_used)
   );
 
+  // The store is read one clock ahead of the backward step that uses it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  tag_t tag_b_early;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign tag_b_early = tag_q[PORT_B][PIPE-2];
+
   azr_det_alpha_mem u_alpha_mem (
-      .clk     (clk),
-      .wr_valid(tag_f.valid),
-      .wr_addr (tag_f.par ? IDX_W'(WIN_LEN - 1) - tag_f.index : tag_f.index),
-      .wr_data (alpha_used),
-      .rd_addr (tag_b.par ? IDX_W'(WIN_LEN - 1) - tag_b.index : tag_b.index),
-      .rd_data (alpha_read)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .fwd_valid (tag_f.valid),
+      .fwd_index (tag_f.index),
+      .fwd_par   (tag_f.par),
+      .fwd_metric(alpha_used),
+      .bwd_valid (tag_b_early.valid),
+      .bwd_index (tag_b_early.index),
+      .bwd_par   (tag_b_early.par),
+      .bwd_metric(alpha_read)
   );
 
   // ==========================================================================

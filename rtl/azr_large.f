@@ -42,6 +42,7 @@ rtl/azr_outer_select.sv
 rtl/azr_outer_solve.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
+rtl/azr_ram_2p.sv
 rtl/azr_regs.sv
 rtl/azr_sched.sv
 rtl/azr_sched_dispatch.sv

@@ -5,6 +5,7 @@ rtl/azr_det_bmu.sv
 rtl/azr_det_acs.sv
 rtl/azr_det_app.sv
 rtl/azr_det_winbuf.sv
+rtl/azr_ram_2p.sv
 rtl/azr_det_alpha_mem.sv
 rtl/azr_det_datapath.sv
 rtl/azr_det_writer.sv
