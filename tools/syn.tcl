@@ -32,10 +32,9 @@ foreach library $libraries {
 
 set_thread_count $threads
 
-# The forward metrics of each window engine (64 x 224 bits) are read in the
-# clock they are rewritten, so they stay in flip-flops above the flow's
-# 4,096-bit default.
-set_memory_limit 16384
+# Arrays over 4,096 bits are macros behind the RAM wrappers, so a larger
+# flip-flop memory is an error.
+set_memory_limit 4096
 
 set_design_rules -same_polarity
 set_keep_hierarchy [dict values $units]
