@@ -90,12 +90,36 @@ package azr_det_pkg;
   typedef logic signed [TGT_W-1:0] tgt_t;
   typedef tgt_t [7:0] tgt_vec_t;
 
+  typedef logic [RING_W-1:0] ring_t;
+
+  // Window buffer entry of a read, with the entry's allocation parity so
+  // that a response to an earlier owner of the entry is recognized
+  typedef struct packed {
+    logic  gen;
+    ring_t entry;
+  } ring_ref_t;
+
+  // Job context as the slot sequencer sees it
+  typedef struct packed {
+    logic              live;        // held and not cancelled
+    logic [WORD_W-1:0] first_word;  // word of the segment start
+    logic [WIN_W-1:0]  windows;
+    logic              has_pre;
+    logic              has_post;
+    ring_t             base;
+    logic [WIN_W-1:0]  alloc;
+  } slot_ctx_t;
+
   // Recursion start for the first step of a run
   typedef enum logic [1:0] {
     INIT_HOLD = 2'd0,
     INIT_ZERO = 2'd1,
     INIT_ACQ  = 2'd2
   } init_e;
+
+  function automatic ring_t ring_inc(input ring_t r);
+    return (r == ring_t'(RING - 1)) ? '0 : r + 1'b1;
+  endfunction
 
   // Segment geometry
   function automatic logic [WORD_W-1:0] seg_first_word(input logic [SEG_W-1:0] seg);

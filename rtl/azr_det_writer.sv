@@ -5,7 +5,11 @@
 module azr_det_writer
   import azr_pkg::*;
   import azr_det_pkg::*;
-(
+#(
+    parameter type job_t      = azr_job_t,
+    parameter type job_done_t = azr_job_done_t,
+    parameter type led_wr_t   = azr_led_wr_t
+) (
     input  logic                         clk,
     input  logic                         rst_n,
     input  tgt_vec_t                     tgt,
@@ -23,16 +27,16 @@ module azr_det_writer
     input  logic                         accept,
     input  logic                         accept_id,
     input  logic          [         1:0] ctx_killed,
-    input  azr_job_t      [         1:0] ctx_job,
+    input  job_t          [         1:0] ctx_job,
     // Extrinsic values
     input  logic                         le_valid,
     input  logic signed   [LE_DET_W-1:0] le,
     input  le_side_t                     le_side,
     // Writes
     output logic                         wr_req,
-    output azr_led_wr_t                  wr,
+    output led_wr_t                      wr,
     output logic                         wr_last,
-    output azr_job_done_t                wr_done,
+    output job_done_t                    wr_done,
     input  logic                         wr_grant,
     output logic                         release_valid,
     output logic                         release_ctx,
@@ -57,6 +61,8 @@ module azr_det_writer
   } ob_state_e;
 
   ob_state_e                              ob_state    [2];
+  logic      [         1:0]               ob_dead;
+  logic      [         1:0]               ob_dead_now;
   logic                                   ob_ctx      [2];
   logic      [  WORD_W-1:0]               ob_word     [2];
   logic                                   ob_last     [2];
@@ -69,15 +75,23 @@ module azr_det_writer
   logic                                   le_take;
 
   // Values still in the pipeline when the engine was flushed are dropped.
+  // A word of a cancelled job keeps its mark after the job has left its
+  // context, because the context can then hold a new job.
   assign le_take       = le_valid && !quiet;
   assign next_buf      = ob_next;
   assign next_free     = (ob_state[ob_next] == OB_FREE);
 
-  assign ob_drop       = (ob_state[ob_wr] == OB_FULL) && ctx_killed[ob_ctx[ob_wr]];
-  assign wr_req        = (ob_state[ob_wr] == OB_FULL) && !ctx_killed[ob_ctx[ob_wr]];
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      ob_dead_now[b] = ob_dead[b] || ctx_killed[ob_ctx[b]];
+    end
+  end
+
+  assign ob_drop       = (ob_state[ob_wr] == OB_FULL) && ob_dead_now[ob_wr];
+  assign wr_req        = (ob_state[ob_wr] == OB_FULL) && !ob_dead_now[ob_wr];
   assign ob_release    = ob_drop || (wr_req && wr_grant);
 
-  assign release_valid = ob_release;
+  assign release_valid = wr_req && wr_grant;
   assign release_ctx   = ob_ctx[ob_wr];
   assign release_last  = ob_last[ob_wr];
 
@@ -95,6 +109,7 @@ module azr_det_writer
         ob_word[b]  <= '0;
         ob_last[b]  <= 1'b0;
       end
+      ob_dead     <= '0;
       ob_next     <= 1'b0;
       ob_wr       <= 1'b0;
       busy_clocks <= '0;
@@ -106,7 +121,13 @@ module azr_det_writer
       ob_wr       <= 1'b0;
       busy_clocks <= '0;
     end else begin
+      for (int b = 0; b < 2; b++) begin
+        if (ob_state[b] != OB_FREE) begin
+          ob_dead[b] <= ob_dead_now[b];
+        end
+      end
       if (alloc_valid) begin
+        ob_dead[ob_next]  <= ctx_killed[alloc_ctx];
         ob_state[ob_next] <= OB_FILL;
         ob_ctx[ob_next]   <= alloc_ctx;
         ob_word[ob_next]  <= alloc_word;
@@ -260,7 +281,9 @@ module azr_det_writer
           top_q[0] <= cur.d;
         end
         if (win_end) begin
-          prev_top_q     <= top_q;
+          prev_top_q <= top_q;
+        end
+        if (win_end && !ob_dead_now[le_side.buf_id]) begin
           tail_q[in_ctx] <= top_q;
           if (win_first && le_side.info.pre) begin
             head_q[in_ctx] <= head_now;
@@ -270,7 +293,9 @@ module azr_det_writer
           delta_t delta;
           delta = term_delta(term_main.valid, term_main.up[i]) + term_delta(
               term_one.valid, term_one.up[i]) + term_delta(term_zero.valid, term_zero.up[i]);
-          grad_q[in_ctx][i] <= grad_q[in_ctx][i] + {{(GRAD_JOB_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
+          if (!ob_dead_now[le_side.buf_id]) begin
+            grad_q[in_ctx][i] <= grad_q[in_ctx][i] + {{(GRAD_JOB_W - DELTA_W) {delta[DELTA_W-1]}}, delta};
+          end
         end
       end
       if (accept) begin
@@ -287,11 +312,13 @@ module azr_det_writer
 
   // The sample array of the job is not needed for its writes.
   /* verilator lint_off UNUSEDSIGNAL */
-  azr_job_t job;
+  job_t job;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always_comb begin
     job            = ctx_job[ob_ctx[ob_wr]];
+    wr             = '0;
+    wr_done        = '0;
     wr.addr.sel    = job.tag;
     wr.addr.col    = COL_W'(ob_word[ob_wr] >> 2);
     wr.addr.sb     = ob_word[ob_wr][SB_W-1:0];

@@ -5,7 +5,13 @@
 module azr_detector
   import azr_pkg::*;
   import azr_det_pkg::*;
-(
+#(
+    parameter type job_t      = azr_job_t,
+    parameter type job_done_t = azr_job_done_t,
+    parameter type smp_rd_t   = azr_smp_addr_t,
+    parameter type lel_rd_t   = azr_set_addr_t,
+    parameter type led_wr_t   = azr_led_wr_t
+) (
     input  logic                           clk,
     input  logic                           rst_n,
     // Only the target and the noise predictors are read here.
@@ -15,35 +21,34 @@ module azr_detector
     // Jobs
     input  logic                           job_valid,
     output logic                           job_ready,
-    input  azr_job_t                       job,
+    input  job_t                           job,
     output logic                           job_done_valid,
-    output azr_job_done_t                  job_done,
+    output job_done_t                      job_done,
     input  logic                           cancel_valid,
     input  logic          [ SET_SEL_W-1:0] cancel_tag,
     // Sample array
     output logic                           smp_rd_valid,
     input  logic                           smp_rd_ready,
-    output azr_smp_addr_t                  smp_rd,
+    output smp_rd_t                        smp_rd,
     input  logic                           smp_rsp_valid,
     input  logic          [SMP_WORD_W-1:0] smp_rsp_data,
     // Le_det array
     output logic                           led_wr_valid,
     input  logic                           led_wr_ready,
-    output azr_led_wr_t                    led_wr,
+    output led_wr_t                        led_wr,
     // Le_ldpc array
     output logic                           lel_rd_valid,
     input  logic                           lel_rd_ready,
-    output azr_set_addr_t                  lel_rd,
+    output lel_rd_t                        lel_rd,
     input  logic                           lel_rsp_valid,
     input  logic          [LEL_WORD_W-1:0] lel_rsp_data
 );
 
   typedef logic [ENG_W-1:0] eng_t;
-  typedef logic [RING_W-1:0] ring_t;
 
   typedef struct packed {
-    logic          last;
-    azr_job_done_t done;
+    logic      last;
+    job_done_t done;
   } wr_side_t;
 
   // ==========================================================================
@@ -138,32 +143,39 @@ module azr_detector
   // Engines
   // ==========================================================================
 
-  logic          [E-1:0] smp_req;
-  azr_smp_addr_t         smp_addr        [E];
-  ring_t                 smp_entry       [E];
-  logic          [E-1:0] smp_grant;
-  logic          [E-1:0] lel_req;
-  azr_set_addr_t         lel_addr        [E];
-  ring_t                 lel_entry       [E];
-  logic          [E-1:0] lel_grant;
-  logic          [E-1:0] wr_req;
-  azr_led_wr_t           wr_payload      [E];
-  wr_side_t              wr_side         [E];
-  logic          [E-1:0] wr_grant;
-  logic          [E-1:0] wr_drop;
+  logic      [E-1:0] smp_req;
+  smp_rd_t           smp_addr        [E];
+  ring_ref_t         smp_ref         [E];
+  logic      [E-1:0] smp_grant;
+  logic      [E-1:0] lel_req;
+  lel_rd_t           lel_addr        [E];
+  ring_ref_t         lel_ref         [E];
+  logic      [E-1:0] lel_grant;
+  logic      [E-1:0] lel_drop;
+  logic      [E-1:0] wr_req;
+  led_wr_t           wr_payload      [E];
+  wr_side_t          wr_side         [E];
+  logic      [E-1:0] wr_grant;
+  logic      [E-1:0] wr_drop;
 
-  logic                  smp_route_valid;
-  eng_t                  smp_route_id;
-  ring_t                 smp_route_entry;
-  logic                  lel_route_valid;
-  eng_t                  lel_route_id;
-  ring_t                 lel_route_entry;
+  logic              smp_route_valid;
+  eng_t              smp_route_id;
+  ring_ref_t         smp_route_ref;
+  logic              lel_route_valid;
+  eng_t              lel_route_id;
+  ring_ref_t         lel_route_ref;
 
   for (genvar e = 0; e < E; e++) begin : g_engine
-    logic          wr_last;
-    azr_job_done_t wr_done;
+    logic      wr_last;
+    job_done_t wr_done;
 
-    azr_det_engine u_engine (
+    azr_det_engine #(
+        .job_t     (job_t),
+        .job_done_t(job_done_t),
+        .smp_rd_t  (smp_rd_t),
+        .lel_rd_t  (lel_rd_t),
+        .led_wr_t  (led_wr_t)
+    ) u_engine (
         .clk          (clk),
         .rst_n        (rst_n),
         .np           (cfg.np),
@@ -177,17 +189,17 @@ module azr_detector
         .cancel_tag   (cancel_tag),
         .smp_req      (smp_req[e]),
         .smp_addr     (smp_addr[e]),
-        .smp_entry    (smp_entry[e]),
+        .smp_ref      (smp_ref[e]),
         .smp_grant    (smp_grant[e]),
         .smp_rsp_valid(smp_rsp_valid && (smp_route_id == eng_t'(e))),
-        .smp_rsp_entry(smp_route_entry),
+        .smp_rsp_ref  (smp_route_ref),
         .smp_rsp_data (smp_rsp_data),
         .lel_req      (lel_req[e]),
         .lel_addr     (lel_addr[e]),
-        .lel_entry    (lel_entry[e]),
+        .lel_ref      (lel_ref[e]),
         .lel_grant    (lel_grant[e]),
         .lel_rsp_valid(lel_rsp_valid && (lel_route_id == eng_t'(e))),
-        .lel_rsp_entry(lel_route_entry),
+        .lel_rsp_ref  (lel_route_ref),
         .lel_rsp_data (lel_rsp_data),
         .wr_req       (wr_req[e]),
         .wr           (wr_payload[e]),
@@ -197,35 +209,36 @@ module azr_detector
     );
 
     assign wr_side[e] = '{last: wr_last, done: wr_done};
-    assign wr_drop[e] = cancel_valid && (wr_payload[e].addr.sel == cancel_tag);
+    assign wr_drop[e]  = cancel_valid && (wr_payload[e].addr.sel == cancel_tag);
+    assign lel_drop[e] = cancel_valid && (lel_addr[e].sel == cancel_tag);
   end
 
   // ==========================================================================
   // Sample reads
   // ==========================================================================
 
-  logic  smp_fire;
-  eng_t  smp_out_id;
-  ring_t smp_out_entry;
+  logic      smp_fire;
+  eng_t      smp_out_id;
+  ring_ref_t smp_out_ref;
 
   azr_det_arb #(
       .N        (E),
       .ID_W     (ENG_W),
-      .payload_t(azr_smp_addr_t),
-      .side_t   (ring_t)
+      .payload_t(smp_rd_t),
+      .side_t   (ring_ref_t)
   ) u_smp_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (smp_req),
       .req_payload(smp_addr),
-      .req_side   (smp_entry),
+      .req_side   (smp_ref),
       .grant      (smp_grant),
       .drop       ('0),
       .flush      (1'b0),
       .out_valid  (smp_rd_valid),
       .out_ready  (smp_rd_ready),
       .out_payload(smp_rd),
-      .out_side   (smp_out_entry),
+      .out_side   (smp_out_ref),
       .out_id     (smp_out_id),
       .fire       (smp_fire)
   );
@@ -234,28 +247,30 @@ module azr_detector
   // A priori reads
   // ==========================================================================
 
-  logic  lel_fire;
-  eng_t  lel_out_id;
-  ring_t lel_out_entry;
+  // A read of a cancelled job is withdrawn in the cancel clock, so no a
+  // priori read of that job is answered later than two clocks after it.
+  logic      lel_fire;
+  eng_t      lel_out_id;
+  ring_ref_t lel_out_ref;
 
   azr_det_arb #(
       .N        (E),
       .ID_W     (ENG_W),
-      .payload_t(azr_set_addr_t),
-      .side_t   (ring_t)
+      .payload_t(lel_rd_t),
+      .side_t   (ring_ref_t)
   ) u_lel_arb (
       .clk        (clk),
       .rst_n      (rst_n),
       .req        (lel_req),
       .req_payload(lel_addr),
-      .req_side   (lel_entry),
+      .req_side   (lel_ref),
       .grant      (lel_grant),
-      .drop       ('0),
-      .flush      (1'b0),
+      .drop       (lel_drop),
+      .flush      (cancel_valid && (lel_rd.sel == cancel_tag)),
       .out_valid  (lel_rd_valid),
       .out_ready  (lel_rd_ready),
       .out_payload(lel_rd),
-      .out_side   (lel_out_entry),
+      .out_side   (lel_out_ref),
       .out_id     (lel_out_id),
       .fire       (lel_fire)
   );
@@ -264,37 +279,37 @@ module azr_detector
   // Response routing
   // ==========================================================================
 
-  logic  [BUF_RD_LAT-1:0] smp_pipe_valid;
-  eng_t                   smp_pipe_id    [BUF_RD_LAT];
-  ring_t                  smp_pipe_entry [BUF_RD_LAT];
-  logic  [BUF_RD_LAT-1:0] lel_pipe_valid;
-  eng_t                   lel_pipe_id    [BUF_RD_LAT];
-  ring_t                  lel_pipe_entry [BUF_RD_LAT];
+  logic      [BUF_RD_LAT-1:0] smp_pipe_valid;
+  eng_t                       smp_pipe_id    [BUF_RD_LAT];
+  ring_ref_t                  smp_pipe_ref   [BUF_RD_LAT];
+  logic      [BUF_RD_LAT-1:0] lel_pipe_valid;
+  eng_t                       lel_pipe_id    [BUF_RD_LAT];
+  ring_ref_t                  lel_pipe_ref   [BUF_RD_LAT];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       smp_pipe_valid <= '0;
       lel_pipe_valid <= '0;
       for (int s = 0; s < BUF_RD_LAT; s++) begin
-        smp_pipe_id[s]    <= '0;
-        smp_pipe_entry[s] <= '0;
-        lel_pipe_id[s]    <= '0;
-        lel_pipe_entry[s] <= '0;
+        smp_pipe_id[s]  <= '0;
+        smp_pipe_ref[s] <= '0;
+        lel_pipe_id[s]  <= '0;
+        lel_pipe_ref[s] <= '0;
       end
     end else begin
       smp_pipe_valid[0] <= smp_fire;
       smp_pipe_id[0]    <= smp_out_id;
-      smp_pipe_entry[0] <= smp_out_entry;
+      smp_pipe_ref[0]   <= smp_out_ref;
       lel_pipe_valid[0] <= lel_fire;
       lel_pipe_id[0]    <= lel_out_id;
-      lel_pipe_entry[0] <= lel_out_entry;
+      lel_pipe_ref[0]   <= lel_out_ref;
       for (int s = 1; s < BUF_RD_LAT; s++) begin
         smp_pipe_valid[s] <= smp_pipe_valid[s-1];
         smp_pipe_id[s]    <= smp_pipe_id[s-1];
-        smp_pipe_entry[s] <= smp_pipe_entry[s-1];
+        smp_pipe_ref[s]   <= smp_pipe_ref[s-1];
         lel_pipe_valid[s] <= lel_pipe_valid[s-1];
         lel_pipe_id[s]    <= lel_pipe_id[s-1];
-        lel_pipe_entry[s] <= lel_pipe_entry[s-1];
+        lel_pipe_ref[s]   <= lel_pipe_ref[s-1];
       end
     end
   end
@@ -302,10 +317,10 @@ module azr_detector
   // The pipe valid only sits in the response assertions below.
   assign smp_route_valid = smp_pipe_valid[BUF_RD_LAT-1];
   assign smp_route_id    = smp_pipe_id[BUF_RD_LAT-1];
-  assign smp_route_entry = smp_pipe_entry[BUF_RD_LAT-1];
+  assign smp_route_ref   = smp_pipe_ref[BUF_RD_LAT-1];
   assign lel_route_valid = lel_pipe_valid[BUF_RD_LAT-1];
   assign lel_route_id    = lel_pipe_id[BUF_RD_LAT-1];
-  assign lel_route_entry = lel_pipe_entry[BUF_RD_LAT-1];
+  assign lel_route_ref   = lel_pipe_ref[BUF_RD_LAT-1];
 
   // ==========================================================================
   // Extrinsic writes and job completion
@@ -321,7 +336,7 @@ module azr_detector
   azr_det_arb #(
       .N        (E),
       .ID_W     (ENG_W),
-      .payload_t(azr_led_wr_t),
+      .payload_t(led_wr_t),
       .side_t   (wr_side_t)
   ) u_wr_arb (
       .clk        (clk),
@@ -405,9 +420,8 @@ module azr_detector
 
   a_lel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    lel_rd_valid && !lel_rd_ready |=> lel_rd_valid && $stable(
-      lel_rd
-  ))
+    lel_rd_valid && !lel_rd_ready && !(cancel_valid && (lel_rd.sel == cancel_tag)) |=>
+      lel_rd_valid && $stable(lel_rd))
   else $error("azr_detector: a priori read changed before it was taken");
 
   a_wr_stable :

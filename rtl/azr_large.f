@@ -14,6 +14,7 @@ rtl/azr_det_arb.sv
 rtl/azr_det_bmu.sv
 rtl/azr_det_datapath.sv
 rtl/azr_det_writer.sv
+rtl/azr_det_slot.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_ideal.sv
 rtl/azr_det_winbuf.sv

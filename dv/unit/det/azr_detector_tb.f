@@ -9,6 +9,7 @@ rtl/azr_ram_2p.sv
 rtl/azr_det_alpha_mem.sv
 rtl/azr_det_datapath.sv
 rtl/azr_det_writer.sv
+rtl/azr_det_slot.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_arb.sv
 rtl/azr_detector.sv
