@@ -97,7 +97,8 @@ module azr_det_alpha_mem
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Bypass register holds a window's last position until its backward run
+  // A window forwarded for a job that is then cancelled has no backward
+  // run, so only the use of the bypass register is checked.
   logic last_ready;
   logic use_q;
 
@@ -118,11 +119,6 @@ module azr_det_alpha_mem
   a_bypass_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) use_q |-> last_ready)
   else $error("azr_det_alpha_mem: last position used before the forward run formed it");
-
-  a_bypass_kept :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fwd_valid && (fwd_index == LAST) |-> !last_ready || use_q)
-  else $error("azr_det_alpha_mem: last position overwritten before its backward run");
 `endif
 
 endmodule

@@ -31,6 +31,8 @@ module azr_detector_tb;
   localparam int ADDR_TARGET = 'h030;
   localparam int ADDR_NP = 'h040;
   localparam int TIMEOUT = 40000;
+  localparam int MIXED_RELEASE = 7000;
+  localparam int STALL_CLOCKS = 120;
 
   // ==========================================================================
   // Random source
@@ -148,6 +150,10 @@ module azr_detector_tb;
   int                           cancel_at;
   int                           cancel_set;
   int                           cancel_accepts;
+  int                           mixed_at;
+  int                           mixed_set;
+  int                           mixed_jobs;
+  int                           mixed_accepts;
   int                           cancelled_at   [  RESULT_SETS];
   int                           done_clocks    [            $];
   int                           first_accept;
@@ -269,11 +275,19 @@ module azr_detector_tb;
   assign lel_rsp_valid = lel_pipe_valid[BUF_RD_LAT-1];
   assign lel_rsp_data  = lel_pipe[BUF_RD_LAT-1];
 
+  // Every port stalls around the second cancel, so that reads of the
+  // cancelled set are still waiting when it arrives.
   always @(negedge clk) begin
     if (rst_n) begin
-      smp_rd_ready <= rng.chance(smp_ready_pct);
-      lel_rd_ready <= rng.chance(lel_ready_pct);
-      led_wr_ready <= rng.chance(wr_ready_pct);
+      if (mixed_at >= 0 && cycle >= mixed_at - 3 && cycle < mixed_at + STALL_CLOCKS) begin
+        smp_rd_ready <= 1'b0;
+        lel_rd_ready <= 1'b0;
+        led_wr_ready <= 1'b0;
+      end else begin
+        smp_rd_ready <= rng.chance(smp_ready_pct);
+        lel_rd_ready <= rng.chance(lel_ready_pct);
+        led_wr_ready <= rng.chance(wr_ready_pct);
+      end
     end
   end
 
@@ -395,6 +409,10 @@ module azr_detector_tb;
       cancel_valid <= 1'b1;
       cancel_tag   <= SET_SEL_W'(cancel_set);
     end
+    if (rst_n && cycle == mixed_at) begin
+      cancel_valid <= 1'b1;
+      cancel_tag   <= SET_SEL_W'(mixed_set);
+    end
   end
 
   always @(posedge clk) begin
@@ -419,6 +437,14 @@ module azr_detector_tb;
         cancel_accepts++;
         if (cancel_accepts == 3) begin
           cancel_at = cycle + rng.range(100, 900);
+        end
+      end
+      // The last job of the cancelled set waits behind a running job, and
+      // the first ones run ahead of waiting jobs of the live set.
+      if (r.tag == mixed_set && mixed_at < 0) begin
+        mixed_accepts++;
+        if (mixed_accepts == mixed_jobs) begin
+          mixed_at = cycle + rng.range(40, 250);
         end
       end
       if (first_accept < 0) begin
@@ -464,6 +490,40 @@ module azr_detector_tb;
   end
 
   // ==========================================================================
+  // Engine probes
+  // ==========================================================================
+
+  // Cancels that meet a live job of another set on one engine, counted
+  // inside the engines because the ports do not show which engine ran a job
+  int drops_beside_live;
+  int drops_tail;
+  int stale_responses;
+
+  initial begin
+    drops_beside_live = 0;
+    drops_tail        = 0;
+    stale_responses   = 0;
+  end
+
+  for (genvar e = 0; e < E; e++) begin : g_probe
+    always @(posedge clk) begin
+      if (rst_n && u_dut.g_engine[e].u_engine.drop
+          && u_dut.g_engine[e].u_engine.ctx_info[!u_dut.g_engine[e].u_engine.drop_id].live) begin
+        drops_beside_live++;
+        if (u_dut.g_engine[e].u_engine.drop_tail) begin
+          drops_tail++;
+        end
+      end
+      if (rst_n && ((u_dut.g_engine[e].u_engine.smp_rsp_valid
+                     && !u_dut.g_engine[e].u_engine.smp_rsp_ok)
+                    || (u_dut.g_engine[e].u_engine.lel_rsp_valid
+                        && !u_dut.g_engine[e].u_engine.lel_rsp_ok))) begin
+        stale_responses++;
+      end
+    end
+  end
+
+  // ==========================================================================
   // Scenario
   // ==========================================================================
 
@@ -498,6 +558,10 @@ module azr_detector_tb;
     cancel_at      = -1;
     cancel_accepts = 0;
     cancel_set     = 0;
+    mixed_at       = -1;
+    mixed_set      = 4;
+    mixed_jobs     = E;
+    mixed_accepts  = 0;
     job_valid      = 1'b0;
     job            = '0;
     cancel_valid   = 1'b0;
@@ -519,10 +583,10 @@ module azr_detector_tb;
     wr_ready_pct  = rng.range(50, 100);
 
     make_config();
-    for (int a = 0; a < 3; a++) begin
+    for (int a = 0; a < SAMPLE_ARRAYS; a++) begin
       make_samples(a);
     end
-    for (int s = 0; s < 3; s++) begin
+    for (int s = 0; s < RESULT_SETS; s++) begin
       make_apriori(s);
     end
 
@@ -562,6 +626,35 @@ module azr_detector_tb;
     end
     add_job(0, 0, SEGMENTS - 1, 1'b0, t);
 
+    // Sets 3 and 4 share every engine, one job running and one waiting, and
+    // set 4 is cancelled while set 3 goes on beside it.
+    begin
+      int segs[2][SEGMENTS];
+      for (int m = 0; m < 2; m++) begin
+        for (int j = 0; j < SEGMENTS; j++) begin
+          segs[m][j] = j;
+        end
+        for (int j = SEGMENTS - 1; j > 0; j--) begin
+          int k;
+          int tmp;
+          k          = rng.range(0, j);
+          tmp        = segs[m][j];
+          segs[m][j] = segs[m][k];
+          segs[m][k] = tmp;
+        end
+      end
+      for (int j = 0; j < E; j++) begin
+        int m;
+        m = (j % 2 == 0) ? 0 : 1;
+        add_job(3 + m, (m == 0) ? 3 : 1, segs[m][j/2], 1'b0, MIXED_RELEASE);
+      end
+      for (int j = 0; j < E; j++) begin
+        int m;
+        m = (j % 2 == 0) ? 1 : 0;
+        add_job(3 + m, (m == 0) ? 3 : 1, segs[m][E/2+j/2], 1'b0, MIXED_RELEASE);
+      end
+    end
+
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
@@ -580,6 +673,16 @@ module azr_detector_tb;
     if (cancel_at < 0 || cancel_at >= cycle) begin
       fail("the cancel was never issued");
     end
+    if (mixed_at < 0 || mixed_at >= cycle) begin
+      fail("the cancel beside live jobs was never issued");
+    end
+    if (drops_beside_live == 0 || drops_tail == 0) begin
+      fail($sformatf(
+           "cancel beside a live job not exercised: %0d drops, %0d from the ring tail",
+           drops_beside_live,
+           drops_tail
+           ));
+    end
     begin
       int lo;
       int hi;
@@ -593,6 +696,9 @@ module azr_detector_tb;
           "azr_detector_tb: %0d jobs, %0d values checked, charged clocks %0d to %0d, %0d clocks",
           checked_jobs, checked_values, lo, hi, last_done - first_accept);
       $display("azr_detector_tb: set %0d cancelled at cycle %0d", cancel_set, cancel_at);
+      $display(
+          "azr_detector_tb: set %0d cancelled at cycle %0d, %0d drops beside a live job, %0d from the ring tail, %0d stale responses",
+          mixed_set, mixed_at, drops_beside_live, drops_tail, stale_responses);
     end
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
