@@ -107,10 +107,13 @@ and ``lms_source`` into the sector's entry at its marker.
 segment. The detector takes a job when an engine is free. ``job_done``
 (``azr_job_done_t``, event) reports the job's last Le_det word written.
 ``cancel`` with ``cancel_tag`` (event) stops every queued or running job of
-that sector at once, and an engine left with no live job is flushed and
-freed. ``job_done`` of a first-pass job carries the job's gradient sums and
-the terms at its segment boundary, which ``azr_lms`` combines. No write of a cancelled job reaches the buffer after
-the clock that follows ``cancel``, and no ``job_done`` is reported for it.
+that sector. No write of a cancelled job reaches the buffer after the clock
+that follows ``cancel``, and no ``job_done`` is reported for it. An a priori
+read of a cancelled job that is waiting for ``lel_rd_ready`` is withdrawn in
+the ``cancel`` clock, and no new read is issued for the job after it. Every
+cancelled job leaves its engine within the bound of Section 7.3.
+``job_done`` of a first-pass job carries the job's gradient sums and the
+terms at its segment boundary, which ``azr_lms`` combines.
 The detector reads the result set whose index equals the job's tag.
 
 A first-pass job for segment j is issued when the sector's words up to
@@ -358,3 +361,96 @@ entry is 0 for the closed form and 1 + t for trial t.
 The read pass takes about 600 clocks and the rest about 150, well inside
 one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
+
+7. Detector
+===========
+
+``azr_detector`` passes each job to one of its E engines
+(``azr_det_engine``) and arbitrates the engines' sample reads, a priori
+reads and Le_det writes round robin. Its job, completion and buffer port
+types are the type parameters ``job_t``, ``job_done_t``, ``smp_rd_t``,
+``lel_rd_t`` and ``led_wr_t``, which default to the package structs of
+Section 5.3. An idle engine is preferred. Otherwise a job goes to an engine
+whose running job is in its last four windows, and waits there as the
+engine's second job.
+
+7.1 Engine
+----------
+
+An engine holds two job contexts and a ring of six window buffer words. A
+loader reads each job's words into the ring in order, one word before the
+segment for the forward acquisition and one after it for the last backward
+acquisition, and requests the a priori word of each later-pass word. The
+slot sequencer (``azr_det_slot``) starts a slot of 64 clocks when the words
+it needs are present. In one slot the forward run takes one window, the
+backward run takes the window forwarded in the slot before, and the
+acquisition unit runs the backward acquisition of the forwarded window in
+the first 32 clocks and the next job's forward acquisition in the last 32.
+The next job's first window therefore follows the last window of the
+running job in the next slot, and back-to-back jobs leave no idle slot.
+
+The modules of an engine are listed in the following table.
+
+=================== =========================================================
+Module              Contents
+=================== =========================================================
+azr_det_engine      Job contexts, ring state, loader, cancel and drop
+azr_det_slot        Slot sequencer
+azr_det_datapath    Window buffer, branch metric units, four recursions,
+                    forward-metric store, extrinsic output
+azr_det_alpha_mem   Forward-metric store with its write stage and bypass
+azr_det_writer      Output words, Le_det writes, tap gradient sums
+=================== =========================================================
+
+7.2 Forward-metric store
+------------------------
+
+The forward metrics of a window (64 positions of 16 metrics of 14 bits)
+are kept in ``azr_ram_2p``, a two-port RAM with one read and one write port
+and one clock of read latency. Windows alternate between rising and falling
+addresses, so the backward run of a window reads each address just before
+the forward run of the next window needs it. The store is read one clock
+ahead of the backward step, and each forward metric is written one clock
+after it is formed. A read therefore precedes the write of its address by
+two clocks, and a read and a write never meet on one address in one clock,
+which the wrapper asserts.
+
+The metrics of a window's last position are formed in the clock before the
+backward run starts on them. They are held in a bypass register, which the
+backward run takes in place of a read, and they are never written to the
+store.
+
+With ``AZR_SYNTH_MACROS`` defined, ``azr_ram_2p`` maps arrays of more than
+4,096 bits onto fakeregfile_64x64 macros, four side by side for one
+engine's store of 224 bits. Otherwise it is a behavioural array. The macro
+model used in simulation is ``dv/ram/fakeregfile_64x64.sv``.
+
+7.3 Cancel
+----------
+
+A cancel that leaves an engine with no live job flushes it in the
+``cancel`` clock. The engine then takes no job for 16 clocks, while its
+pipeline drains, and values that leave the pipeline in that time are
+dropped.
+
+A cancelled job that shares its engine with a live job is dropped at the
+next slot boundary. Its remaining forward windows and its pending backward
+run are not issued, its ring words are freed, and its context is released.
+The ring words of one job are contiguous, so they are taken from the head
+of the ring when they come before the live job's words and from the tail
+otherwise. Output words that the job still holds are marked and discarded,
+and the mark stays with the word after the context holds a new job. The
+live job continues unchanged, and a waiting live job starts in the slot that
+follows the drop.
+
+A cancelled job's context is released at most 64 clocks after the clock
+that follows ``cancel``, which ``a_cancel_bound`` in ``azr_det_engine``
+asserts. The engine's clocks from its last completed job to the next one
+are charged to that next job, including the clocks of a job dropped in
+between.
+
+Every read carries its ring entry and the parity of that entry's
+allocation. A response whose parity differs from the entry's, or that
+arrives while its entry is allocated again, is ignored, so a response to a
+dropped or flushed job never reaches a new job's words, and no drop or
+flush waits for outstanding reads.

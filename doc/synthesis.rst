@@ -13,7 +13,8 @@ Both builds are synthesized at full size, with all 16 (large) or 8 (small)
 window engines and all 512 or 256 LDPC lanes, by ``make synth``. The target
 is the ASAP7 slow corner (SS, RVT cells) with one clock ``clk`` at 360 MHz.
 Arrays of more than 4,096 bits that sit behind ``azr_ram_sp`` are mapped to
-the PDK's fakeram macros, and all other storage is built from flip-flops.
+the PDK's fakeram macros, those behind ``azr_ram_2p`` to its fakeregfile
+macros, and all other storage is built from flip-flops.
 The eight units of ``azr_top`` are kept as modules, so that every figure
 below can be given by unit. Netlists and reports are written to
 ``build/synth-large/`` and ``build/synth-small/`` and are never committed.
@@ -47,13 +48,14 @@ left to layout, once the reset tree is built.
 1.2 Memories
 ------------
 
-The forward metrics of each window engine (``azr_det_alpha_mem``, 64 words
-of 224 bits) are read in the same clock in which the next window rewrites
-them, and the read is combinational. No one-port macro serves that, so the
-array is built from flip-flops, and synthesis admits flip-flop memories of
-up to 16,384 bits for it. The macros that each build uses are listed in
-Section 2. The wrapper can also place fakeram7_256x32 and fakeram7_2048x39,
-which neither build uses at present.
+The forward metrics of each window engine (64 words of 224 bits) sit in
+``azr_ram_2p``, which places four fakeregfile_64x64 macros (64 words of 64
+bits, one read and one write port) side by side. The store is written one
+clock after each read of the same address, so no read-during-write
+behaviour of the macro is relied on. Synthesis admits flip-flop memories of
+up to 4,096 bits, and a larger one stops the run. The macros that each
+build uses are listed in Section 2. The single-port wrapper can also place
+fakeram7_256x32 and fakeram7_2048x39, which neither build uses at present.
 
 2. Results
 ==========
@@ -91,7 +93,16 @@ fakeram7_256x256    320        244        Sample, Le_det and Le_ldpc arrays of t
                                           message stores
 fakeram_256x128     36         36         Sample and Le_det arrays
 fakeram_256x64      40         40         Le_det and decision arrays
+fakeregfile_64x64   64         32         Forward-metric stores of the window
+                                          engines, four per engine (not yet
+                                          synthesized, see below)
 =================== ========== ========== ============================================
+
+The fakeregfile_64x64 counts follow from the wrapper's tiling and are not
+figures of ``make synth``, which has not been run since the forward-metric
+stores moved onto these macros. The other rows of this section, and the
+detector row of Section 2.1, come from the run before that change, when
+the stores were built from flip-flops.
 
 2.1 Units
 ---------
@@ -188,16 +199,37 @@ Layout (``make pnr``) not run                   Past 40,000 cells it must run un
                                                 reduced size. Neither has been set up yet.
 Reset timing not checked                        ``rst_n`` is a false path before placement
                                                 (Section 1.1).
-Forward-metric arrays built from flip-flops     14,336 bits per engine, 229,376 bits in the large
-                                                build (Section 1.2).
+Forward-metric stores on macros not            ``make synth`` has not been run since the stores
+synthesized                                     moved onto fakeregfile_64x64 macros (Section 1.2),
+                                                so the detector's cells, area and slack with the
+                                                macros are not known.
 Reads that can pass the end of an array         Synthesis warns of indexes that can exceed arrays
-                                                whose depth is no power of two (window buffer
-                                                ring, LDPC schedule and posterior tables,
-                                                scheduler sector table). The netlist may return
-                                                any value there. Whether every such index stays
-                                                in range has not been checked here.
+                                                whose depth is no power of two. The window buffer
+                                                ring is handled in Section 4.1. The LDPC schedule
+                                                and posterior tables and the scheduler sector
+                                                table have not been checked here.
 Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
                                                 drives 2,560 multiplexers and sets the latest
                                                 path of the large build (+4.1 ps estimated).
                                                 Layout will show whether its buffer tree holds.
 =============================================== ==================================================
+
+4.1 Index ranges
+----------------
+
+The arrays whose depth is no power of two and whose indexes have been
+checked are listed in the following table. Each index is held in range by
+a concurrent assertion that every detector test runs (``make test-det`` and
+the top-level tests).
+
+=================================== ====== ======== ================================================
+Array                               Depth  Index    Outcome
+=================================== ====== ======== ================================================
+Window buffer words                 6      3 bits   In range. ``a_read_entry`` and the fill checks
+(``azr_det_winbuf``)                                of ``azr_det_winbuf`` assert every read and
+                                                    write entry below 6.
+Ring entry state (``ent_word``,     6      3 bits   In range. ``a_ring_index`` and
+``ent_tag`` and the entry flags                     ``a_response_index`` of ``azr_det_engine`` and
+of ``azr_det_engine``)                              ``a_ring_index`` of ``azr_det_slot`` assert
+                                                    every ring pointer and response entry below 6.
+=================================== ====== ======== ================================================

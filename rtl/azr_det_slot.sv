@@ -261,6 +261,12 @@ module azr_det_slot
     issue |-> (!f_go || f_ctx.live) && (!bq_live || ctx_info[bq_ctx].live))
   else $error("azr_det_slot: run issued for a cancelled job");
 
+  a_ring_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (int'(f_entry) < RING) && (int'(bq_entry) < RING) && (int'(d_f_entry) < RING)
+    && (int'(d_q_entry) < RING) && (int'(d_a_entry) < RING) && (int'(d_b_entry) < RING))
+  else $error("azr_det_slot: window buffer entry beyond the ring");
+
   a_slot_length :
   assert property (@(posedge clk) disable iff (!rst_n)
     slot_active && !decide && !flush |=> slot_active && (slot_clk == $past(slot_clk) + 1'b1))

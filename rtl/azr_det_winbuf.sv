@@ -136,6 +136,13 @@ module azr_det_winbuf
   a_lel_entry :
   assert property (@(posedge clk) disable iff (!rst_n) lel_valid |-> (int'(lel_entry) < RING))
   else $error("azr_det_winbuf: a priori word to a missing entry");
+
+  // The ring has six entries on three-bit indexes, so each read is checked.
+  for (genvar r = 0; r < PORTS; r++) begin : g_read_entry
+    a_read_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(rd_entry[r]) < RING)
+    else $error("azr_det_winbuf: read port %0d at a missing entry", r);
+  end
   /* verilator lint_on SYNCASYNCNET */
 `endif
 

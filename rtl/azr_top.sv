@@ -289,7 +289,13 @@ module azr_top
   // Detector
   // ==========================================================================
 
-  azr_detector u_detector (
+  azr_detector #(
+      .job_t     (azr_job_t),
+      .job_done_t(azr_job_done_t),
+      .smp_rd_t  (azr_smp_addr_t),
+      .lel_rd_t  (azr_set_addr_t),
+      .led_wr_t  (azr_led_wr_t)
+  ) u_detector (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
