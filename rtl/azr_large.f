@@ -14,6 +14,7 @@ rtl/azr_det_arb.sv
 rtl/azr_det_bmu.sv
 rtl/azr_det_datapath.sv
 rtl/azr_det_writer.sv
+rtl/azr_det_slot.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_ideal.sv
 rtl/azr_det_winbuf.sv
@@ -42,9 +43,14 @@ rtl/azr_outer_select.sv
 rtl/azr_outer_solve.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
+rtl/azr_ram_2p.sv
 rtl/azr_regs.sv
 rtl/azr_sched.sv
 rtl/azr_sched_dispatch.sv
-rtl/azr_sched_guard.sv
+rtl/azr_sched_credit.sv
+rtl/azr_sched_stop.sv
+rtl/azr_sched_handoff.sv
+rtl/azr_sched_arrival.sv
+rtl/azr_sched_run.sv
 rtl/azr_sector_buffer.sv
 rtl/azr_top.sv
