@@ -4,7 +4,14 @@
 
 module azr_ldpc
   import azr_pkg::*;
-(
+#(
+    parameter type run_t      = azr_run_t,
+    parameter type run_done_t = azr_run_done_t,
+    parameter type syndrome_t = azr_syndrome_t,
+    parameter type led_rd_t   = azr_set_wide_addr_t,
+    parameter type lel_wr_t   = azr_lel_wrw_t,
+    parameter type dat_wr_t   = azr_dat_wrw_t
+) (
     input  logic                                clk,
     input  logic                                rst_n,
     // Only the normalization factor and the early-stop switch are read here
@@ -14,26 +21,26 @@ module azr_ldpc
     // Runs
     input  logic                                run_valid,
     output logic                                run_ready,
-    input  azr_run_t                            run,
+    input  run_t                                run,
     output logic                                run_done_valid,
-    output azr_run_done_t                       run_done,
-    input  logic                                abort_valid,
-    input  logic               [ SET_SEL_W-1:0] abort_tag,
+    output run_done_t                           run_done,
+    input  logic                                stop_valid,
+    input  logic               [ SET_SEL_W-1:0] stop_tag,
     output logic                                syn_valid,
-    output azr_syndrome_t                       syn,
+    output syndrome_t                           syn,
     // Le_det array, wide reads
     output logic                                led_rd_valid,
     input  logic                                led_rd_ready,
-    output azr_set_wide_addr_t                  led_rd,
+    output led_rd_t                             led_rd,
     input  logic                                led_rsp_valid,
     input  logic               [LED_WIDE_W-1:0] led_rsp_data,
     // Le_ldpc array and data area, wide writes
     output logic                                lel_wr_valid,
     input  logic                                lel_wr_ready,
-    output azr_lel_wrw_t                        lel_wr,
+    output lel_wr_t                             lel_wr,
     output logic                                dat_wr_valid,
     input  logic                                dat_wr_ready,
-    output azr_dat_wrw_t                        dat_wr
+    output dat_wr_t                             dat_wr
 );
 
   localparam int NSLOT = CIRC_PER_CLK;
@@ -54,16 +61,85 @@ module azr_ldpc
   localparam int BEAT_W = $clog2(MAX_BEATS);
 
   // ==========================================================================
-  // Control
+  // Run slots
   // ==========================================================================
 
-  logic                                              ctl_led_valid;
-  azr_set_wide_addr_t                                ctl_led_rd;
+  logic                  preload_start;
+  logic [ SET_SEL_W-1:0] preload_tag;
+  logic                  preload_memory;
+  logic                  preload_done;
+  logic                  begin_valid;
+  logic [      ITER_W:0] begin_cap;
+  logic                  begin_no_early_stop;
+  logic                  begin_memory;
+  logic                  begin_stop;
+  logic                  stop_request;
+  logic                  lanes_idle;
+  logic                  finish_valid;
+  logic [  ITER_W-1:0]   finish_iters;
+  logic                  finish_converged;
+  logic                  finish_stopped;
+  logic                  release_run;
+  logic [         3:0]   norm;
+  logic [         1:0]   write_busy;
+  logic [         1:0]   buffer_empty;
+  logic                  end_start;
+  logic [ SET_SEL_W-1:0] end_tag;
+  logic                  end_memory;
+  logic                  end_done;
+  logic                  syn_done;
+
+  azr_ldpc_runs #(
+      .run_t     (run_t),
+      .run_done_t(run_done_t)
+  ) u_runs (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_norm           (cfg.ldpc_norm),
+      .cfg_no_early_stop  (cfg.ldpc_no_early_stop),
+      .run_valid          (run_valid),
+      .run_ready          (run_ready),
+      .run                (run),
+      .run_done_valid     (run_done_valid),
+      .run_done           (run_done),
+      .stop_valid         (stop_valid),
+      .stop_tag           (stop_tag),
+      .preload_start      (preload_start),
+      .preload_tag        (preload_tag),
+      .preload_memory     (preload_memory),
+      .preload_done       (preload_done),
+      .begin_valid        (begin_valid),
+      .begin_cap          (begin_cap),
+      .begin_no_early_stop(begin_no_early_stop),
+      .begin_memory       (begin_memory),
+      .begin_stop         (begin_stop),
+      .stop_request       (stop_request),
+      .lanes_idle         (lanes_idle),
+      .finish_valid       (finish_valid),
+      .finish_iters       (finish_iters),
+      .finish_converged   (finish_converged),
+      .finish_stopped     (finish_stopped),
+      .release_run        (release_run),
+      .norm               (norm),
+      .write_busy         (write_busy),
+      .buffer_empty       (buffer_empty),
+      .end_start          (end_start),
+      .end_tag            (end_tag),
+      .end_memory         (end_memory),
+      .end_done           (end_done),
+      .syn_done           (syn_done)
+  );
+
+  // ==========================================================================
+  // Schedule
+  // ==========================================================================
+
+  logic                                              memory;
   logic               [      NSLOT-1:0]              ctl_resv_valid;
   logic               [      NSLOT-1:0][  COL_W-1:0] ctl_resv_col;
   logic               [      NSLOT-1:0]              ctl_rd_valid;
   logic               [      NSLOT-1:0][  COL_W-1:0] ctl_rd_col;
-  logic               [      NSLOT-1:0]              r2_led;
+  logic                                              r1_memory;
   logic               [      NSLOT-1:0][SHIFT_W-1:0] r2_shift;
   logic               [      NSLOT-1:0]              sg_rd_valid;
   logic                                              sg_rd_ipar;
@@ -99,132 +175,207 @@ module azr_ldpc
   logic               [      NSLOT-1:0]              w2_change;
   logic               [      NSLOT-1:0][SHIFT_W-1:0] w2_shift;
   logic               [      NSLOT-1:0]              w4_valid;
+  logic                                              w4_memory;
   logic               [      NSLOT-1:0][  COL_W-1:0] w4_col;
   logic               [       WB_W-1:0]              wb_used;
-  logic                                              end_start;
-  logic                                              end_done;
-  logic                                              syn_done;
-  logic               [            3:0]              norm;
-  logic               [  SET_SEL_W-1:0]              tag;
 
   azr_ldpc_ctrl #(
       .NSLOT (NSLOT),
       .NWB   (NWB),
       .BEAT_W(BEAT_W)
   ) u_ctrl (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg_norm         (cfg.ldpc_norm),
-      .cfg_no_early_stop(cfg.ldpc_no_early_stop),
-      .run_valid     (run_valid),
-      .run_ready     (run_ready),
-      .run           (run),
-      .run_done_valid(run_done_valid),
-      .run_done      (run_done),
-      .abort_valid   (abort_valid),
-      .abort_tag     (abort_tag),
-      .norm          (norm),
-      .tag           (tag),
-      .led_rd_valid  (ctl_led_valid),
-      .led_rd_ready  (led_rd_ready),
-      .led_rd        (ctl_led_rd),
-      .resv_valid    (ctl_resv_valid),
-      .resv_col      (ctl_resv_col),
-      .rd_valid      (ctl_rd_valid),
-      .rd_col        (ctl_rd_col),
-      .r2_led        (r2_led),
-      .r2_shift      (r2_shift),
-      .sg_rd_valid   (sg_rd_valid),
-      .sg_rd_ipar    (sg_rd_ipar),
-      .sg_rd_lpar    (sg_rd_lpar),
-      .sg_rd_addr    (sg_rd_addr),
-      .rold_k        (rold_k),
-      .rold_zero     (rold_zero),
-      .rold_lpar     (rold_lpar),
-      .r5_valid      (r5_valid),
-      .r5_first      (r5_first),
-      .r5_last       (r5_last),
-      .r5_lpar       (r5_lpar),
-      .r5_k          (r5_k),
-      .r5_qbuf       (r5_qbuf),
-      .r5_beat       (r5_beat),
-      .r5_ipar       (r5_ipar),
-      .r5_saddr      (r5_saddr),
-      .fin_valid     (fin_valid),
-      .fin_unsat     (fin_unsat),
-      .rec_wr_valid  (rec_wr_valid),
-      .rec_wr_ipar   (rec_wr_ipar),
-      .rec_wr_layer  (rec_wr_layer),
-      .rec_ld_valid  (rec_ld_valid),
-      .rec_ld_ipar   (rec_ld_ipar),
-      .rec_ld_layer  (rec_ld_layer),
-      .w0_valid      (w0_valid),
-      .w0_qbuf       (w0_qbuf),
-      .w0_beat       (w0_beat),
-      .w1_valid      (w1_valid),
-      .w1_k          (w1_k),
-      .w1_lpar       (w1_lpar),
-      .w2_change     (w2_change),
-      .w2_shift      (w2_shift),
-      .w4_valid      (w4_valid),
-      .w4_col        (w4_col),
-      .wb_used       (wb_used),
-      .end_start     (end_start),
-      .end_done      (end_done),
-      .syn_done      (syn_done)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .begin_valid        (begin_valid),
+      .begin_cap          (begin_cap),
+      .begin_no_early_stop(begin_no_early_stop),
+      .begin_memory       (begin_memory),
+      .begin_stop         (begin_stop),
+      .stop_request       (stop_request),
+      .idle               (lanes_idle),
+      .finish_valid       (finish_valid),
+      .finish_iters       (finish_iters),
+      .finish_converged   (finish_converged),
+      .finish_stopped     (finish_stopped),
+      .release_run        (release_run),
+      .memory             (memory),
+      .resv_valid         (ctl_resv_valid),
+      .resv_col           (ctl_resv_col),
+      .rd_valid           (ctl_rd_valid),
+      .rd_col             (ctl_rd_col),
+      .r1_memory          (r1_memory),
+      .r2_shift           (r2_shift),
+      .sg_rd_valid        (sg_rd_valid),
+      .sg_rd_ipar         (sg_rd_ipar),
+      .sg_rd_lpar         (sg_rd_lpar),
+      .sg_rd_addr         (sg_rd_addr),
+      .rold_k             (rold_k),
+      .rold_zero          (rold_zero),
+      .rold_lpar          (rold_lpar),
+      .r5_valid           (r5_valid),
+      .r5_first           (r5_first),
+      .r5_last            (r5_last),
+      .r5_lpar            (r5_lpar),
+      .r5_k               (r5_k),
+      .r5_qbuf            (r5_qbuf),
+      .r5_beat            (r5_beat),
+      .r5_ipar            (r5_ipar),
+      .r5_saddr           (r5_saddr),
+      .fin_valid          (fin_valid),
+      .fin_unsat          (fin_unsat),
+      .rec_wr_valid       (rec_wr_valid),
+      .rec_wr_ipar        (rec_wr_ipar),
+      .rec_wr_layer       (rec_wr_layer),
+      .rec_ld_valid       (rec_ld_valid),
+      .rec_ld_ipar        (rec_ld_ipar),
+      .rec_ld_layer       (rec_ld_layer),
+      .w0_valid           (w0_valid),
+      .w0_qbuf            (w0_qbuf),
+      .w0_beat            (w0_beat),
+      .w1_valid           (w1_valid),
+      .w1_k               (w1_k),
+      .w1_lpar            (w1_lpar),
+      .w2_change          (w2_change),
+      .w2_shift           (w2_shift),
+      .w4_valid           (w4_valid),
+      .w4_memory          (w4_memory),
+      .w4_col             (w4_col),
+      .wb_used            (wb_used),
+      .write_busy         (write_busy)
   );
 
   // ==========================================================================
-  // Posterior memory
+  // Le_det port
   // ==========================================================================
 
-  logic [NSLOT-1:0]             pm_resv_valid;
-  logic [NSLOT-1:0][ COL_W-1:0] pm_resv_col;
-  logic [NSLOT-1:0]             pm_rd_valid;
-  logic [NSLOT-1:0][ COL_W-1:0] pm_rd_col;
-  logic [NSLOT-1:0][WORD_W-1:0] pm_rd_data;
-  logic [NSLOT-1:0][WORD_W-1:0] pm_wr_data;
-  logic                         ep_resv_valid;
-  logic                         ep_rd_valid;
-  logic [COL_W-1:0]             ep_rd_col;
+  // The end pass goes first. A request that was not taken keeps the port, so
+  // the buffer sees a stable request.
+  logic    ep_led_valid;
+  logic    ep_led_ready;
+  led_rd_t ep_led_rd;
+  logic    pl_led_valid;
+  logic    pl_led_ready;
+  led_rd_t pl_led_rd;
+  logic    hold_preload;
+  logic    grant_preload;
 
-  // The end pass runs alone and uses slot 0
-  always_comb begin
-    pm_resv_valid    = ctl_resv_valid;
-    pm_resv_col      = ctl_resv_col;
-    pm_rd_valid      = ctl_rd_valid;
-    pm_rd_col        = ctl_rd_col;
-    pm_resv_valid[0] = ctl_resv_valid[0] || ep_resv_valid;
-    pm_rd_valid[0]   = ctl_rd_valid[0] || ep_rd_valid;
-    if (ep_resv_valid) begin
-      pm_resv_col[0] = ep_rd_col;
-      pm_rd_col[0]   = ep_rd_col;
+  assign grant_preload = hold_preload || !ep_led_valid;
+  assign led_rd_valid  = grant_preload ? pl_led_valid : ep_led_valid;
+  assign led_rd        = grant_preload ? pl_led_rd : ep_led_rd;
+  assign ep_led_ready  = led_rd_ready && !grant_preload;
+  assign pl_led_ready  = led_rd_ready && grant_preload;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_preload <= 1'b0;
+    end else begin
+      hold_preload <= grant_preload && pl_led_valid && !led_rd_ready;
     end
   end
 
-  azr_ldpc_pmem #(
-      .NSLOT(NSLOT),
-      .NWB  (NWB)
-  ) u_pmem (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .resv_valid(pm_resv_valid),
-      .resv_col  (pm_resv_col),
-      .rd_valid  (pm_rd_valid),
-      .rd_col    (pm_rd_col),
-      .rd_data   (pm_rd_data),
-      .wr_valid  (w4_valid),
-      .wr_col    (w4_col),
-      .wr_data   (pm_wr_data),
-      .wb_used   (wb_used)
+  // ==========================================================================
+  // Preload
+  // ==========================================================================
+
+  logic              pl_wr_valid;
+  logic              pl_wr_memory;
+  logic [COL_W-1:0]  pl_wr_col;
+  logic [WORD_W-1:0] pl_wr_data;
+
+  azr_ldpc_preload #(
+      .led_rd_t(led_rd_t)
+  ) u_preload (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .start        (preload_start),
+      .tag          (preload_tag),
+      .memory       (preload_memory),
+      .done         (preload_done),
+      .led_rd_valid (pl_led_valid),
+      .led_rd_ready (pl_led_ready),
+      .led_rd       (pl_led_rd),
+      .led_rsp_valid(led_rsp_valid),
+      .led_rsp_data (led_rsp_data),
+      .wr_valid     (pl_wr_valid),
+      .wr_memory    (pl_wr_memory),
+      .wr_col       (pl_wr_col),
+      .wr_data      (pl_wr_data)
   );
+
+  // ==========================================================================
+  // Posterior memories
+  // ==========================================================================
+
+  logic                               ep_resv_valid;
+  logic                               ep_rd_valid;
+  logic [COL_W-1:0]                   ep_rd_col;
+  logic [      1:0][NSLOT-1:0][WORD_W-1:0] pm_rd_data;
+  logic [NSLOT-1:0][WORD_W-1:0]             pm_wr_data;
+  logic [      1:0][ WB_W-1:0]              pm_wb_used;
+
+  for (genvar m = 0; m < 2; m++) begin : g_post
+    logic [NSLOT-1:0]              resv_valid;
+    logic [NSLOT-1:0][ COL_W-1:0]  resv_col;
+    logic [NSLOT-1:0]              rd_valid;
+    logic [NSLOT-1:0][ COL_W-1:0]  rd_col;
+    logic [NSLOT-1:0]              wr_valid;
+    logic [NSLOT-1:0][ COL_W-1:0]  wr_col;
+    logic [NSLOT-1:0][WORD_W-1:0]  wr_data;
+
+    // The lanes, the end pass and the preload each own a different memory, so
+    // the selections below never meet.
+    always_comb begin
+      resv_valid = '0;
+      resv_col   = ctl_resv_col;
+      rd_valid   = '0;
+      rd_col     = ctl_rd_col;
+      if (int'(memory) == m && !lanes_idle) begin
+        resv_valid = ctl_resv_valid;
+        rd_valid   = ctl_rd_valid;
+      end
+      if (int'(end_memory) == m && ep_resv_valid) begin
+        resv_valid[0] = 1'b1;
+        resv_col[0]   = ep_rd_col;
+        rd_valid[0]   = ep_rd_valid;
+        rd_col[0]     = ep_rd_col;
+      end
+      wr_valid = (int'(w4_memory) == m) ? w4_valid : '0;
+      wr_col   = w4_col;
+      wr_data  = pm_wr_data;
+      if (int'(pl_wr_memory) == m && pl_wr_valid) begin
+        wr_valid[0] = 1'b1;
+        wr_col[0]   = pl_wr_col;
+        wr_data[0]  = pl_wr_data;
+      end
+    end
+
+    azr_ldpc_pmem #(
+        .NSLOT(NSLOT),
+        .NWB  (NWB)
+    ) u_pmem (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .resv_valid(resv_valid),
+        .resv_col  (resv_col),
+        .rd_valid  (rd_valid),
+        .rd_col    (rd_col),
+        .rd_data   (pm_rd_data[m]),
+        .wr_valid  (wr_valid),
+        .wr_col    (wr_col),
+        .wr_data   (wr_data),
+        .wb_used   (pm_wb_used[m])
+    );
+
+    assign buffer_empty[m] = (pm_wb_used[m] == '0);
+  end
+
+  assign wb_used = pm_wb_used[memory];
 
   // ==========================================================================
   // Read path: select, shift, Q
   // ==========================================================================
 
   logic [NSLOT-1:0][WORD_W-1:0]             post_r2;
-  logic [NSLOT-1:0][WORD_W-1:0]             shift_in;
   logic [NSLOT-1:0][WORD_W-1:0]             post_r4;
   logic [NSLOT-1:0][     Z-1:0]             rold_sgn;
   logic [NSLOT-1:0][     Z-1:0][RMAG_W-1:0] rold_mag;
@@ -235,21 +386,7 @@ module azr_ldpc
   logic [NSLOT-1:0][Z*QE_W-1:0]             qs_wr_data;
 
   always_ff @(posedge clk) begin
-    post_r2 <= pm_rd_data;
-  end
-
-  always_comb begin
-    for (int s = 0; s < NSLOT; s++) begin
-      shift_in[s] = post_r2[s];
-      if (r2_led[s]) begin
-        for (int i = 0; i < Z; i++) begin
-          shift_in[s][i*POST_W+:POST_W] = {
-            {(POST_W - LE_DET_W) {led_rsp_data[(i+1)*LE_DET_W-1]}},
-            led_rsp_data[i*LE_DET_W+:LE_DET_W]
-          };
-        end
-      end
-    end
+    post_r2 <= pm_rd_data[r1_memory];
   end
 
   for (genvar s = 0; s < NSLOT; s++) begin : g_read_shift
@@ -258,7 +395,7 @@ module azr_ldpc
         .LANES (Z)
     ) u_shift (
         .clk     (clk),
-        .in_data (shift_in[s]),
+        .in_data (post_r2[s]),
         .in_shift(r2_shift[s]),
         .out_data(post_r4[s])
     );
@@ -438,25 +575,27 @@ module azr_ldpc
   // End pass and syndromes
   // ==========================================================================
 
-  logic                          ep_led_valid;
-  azr_set_wide_addr_t            ep_led_rd;
-  logic                          hd_valid;
-  logic               [   Z-1:0] hd_bits;
-  logic               [GF_M-1:0] s1;
-  logic               [GF_M-1:0] s3;
+  logic            hd_valid;
+  logic [   Z-1:0] hd_bits;
+  logic [GF_M-1:0] s1;
+  logic [GF_M-1:0] s3;
 
-  azr_ldpc_endpass u_endpass (
+  azr_ldpc_endpass #(
+      .led_rd_t(led_rd_t),
+      .lel_wr_t(lel_wr_t),
+      .dat_wr_t(dat_wr_t)
+  ) u_endpass (
       .clk          (clk),
       .rst_n        (rst_n),
       .start        (end_start),
-      .tag          (tag),
+      .tag          (end_tag),
       .done         (end_done),
       .resv_valid   (ep_resv_valid),
       .rd_valid     (ep_rd_valid),
       .rd_col       (ep_rd_col),
-      .rd_data      (pm_rd_data[0]),
+      .rd_data      (pm_rd_data[end_memory][0]),
       .led_rd_valid (ep_led_valid),
-      .led_rd_ready (led_rd_ready),
+      .led_rd_ready (ep_led_ready),
       .led_rd       (ep_led_rd),
       .led_rsp_valid(led_rsp_valid),
       .led_rsp_data (led_rsp_data),
@@ -470,9 +609,6 @@ module azr_ldpc
       .hd_bits      (hd_bits)
   );
 
-  assign led_rd_valid = ctl_led_valid || ep_led_valid;
-  assign led_rd       = ep_led_valid ? ep_led_rd : ctl_led_rd;
-
   azr_ldpc_bch u_bch (
       .clk     (clk),
       .rst_n   (rst_n),
@@ -485,7 +621,7 @@ module azr_ldpc
   );
 
   assign syn_valid = syn_done;
-  assign syn.tag   = tag;
+  assign syn.tag   = end_tag;
   assign syn.s1    = s1;
   assign syn.s3    = s3;
 
@@ -494,18 +630,27 @@ module azr_ldpc
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  a_one_led_agent :
-  assert property (@(posedge clk) disable iff (!rst_n) !(ctl_led_valid && ep_led_valid))
-  else $error("azr_ldpc: decoder and end pass request Le_det in one clock");
-
   a_led_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       (led_rd_valid && led_rd_ready) |-> ##2 led_rsp_valid)
   else $error("azr_ldpc: Le_det response missing");
 
-  a_end_pass_alone :
-  assert property (@(posedge clk) disable iff (!rst_n) ep_resv_valid |-> !(|ctl_resv_valid))
-  else $error("azr_ldpc: end pass overlaps decoding");
+  a_end_pass_own_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (ep_resv_valid && !lanes_idle) |-> (end_memory != memory))
+  else $error("azr_ldpc: end pass on the memory of the run at the lanes");
+
+  a_preload_own_memory :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pl_wr_valid |-> !(ep_resv_valid && (end_memory == pl_wr_memory)) &&
+                      !(!lanes_idle && (memory == pl_wr_memory)) &&
+                      !((|w4_valid) && (w4_memory == pl_wr_memory)))
+  else $error("azr_ldpc: preload into a memory in use");
+
+  a_read_memory_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|ctl_rd_valid) |=> (r1_memory == $past(memory)))
+  else $error("azr_ldpc: read data taken from the wrong memory");
 `endif
 
 endmodule

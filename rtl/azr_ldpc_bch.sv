@@ -56,8 +56,10 @@ module azr_ldpc_bch
   // Horner step over columns
   // ==========================================================================
 
-  logic [GF_M-1:0] sum1;
-  logic [GF_M-1:0] sum3;
+  logic [   GF_M-1:0] sum1;
+  logic [   GF_M-1:0] sum3;
+  logic [   GF_M-1:0] acc1;
+  logic [   GF_M-1:0] acc3;
   logic [COUNT_W-1:0] count;
 
   always_comb begin
@@ -71,24 +73,28 @@ module azr_ldpc_bch
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1    <= '0;
-      s3    <= '0;
+      acc1  <= '0;
+      acc3  <= '0;
       count <= '0;
       done  <= 1'b0;
     end else begin
       done <= 1'b0;
       if (start) begin
-        s1    <= '0;
-        s3    <= '0;
+        acc1  <= '0;
+        acc3  <= '0;
         count <= '0;
       end else if (part_valid) begin
-        s1    <= azr_gf_pkg::gf_mul_const(s1, azr_gf_pkg::MUL_A256) ^ sum1;
-        s3    <= azr_gf_pkg::gf_mul_const(s3, azr_gf_pkg::MUL_A768) ^ sum3;
+        acc1  <= azr_gf_pkg::gf_mul_const(acc1, azr_gf_pkg::MUL_A256) ^ sum1;
+        acc3  <= azr_gf_pkg::gf_mul_const(acc3, azr_gf_pkg::MUL_A768) ^ sum3;
         count <= count + 1'b1;
         done  <= (int'(count) == INFO_COLS - 1);
       end
     end
   end
+
+  // Syndromes of the word less the BCH coset word
+  assign s1 = acc1 ^ azr_gf_pkg::BCH_COSET_S1;
+  assign s3 = acc3 ^ azr_gf_pkg::BCH_COSET_S3;
 
   // ==========================================================================
   // Assertions

@@ -21,29 +21,28 @@ module azr_ldpc_ctrl
 ) (
     input  logic                                              clk,
     input  logic                                              rst_n,
-    input  logic               [            3:0]              cfg_norm,
-    input  logic                                              cfg_no_early_stop,
-    // Run
-    input  logic                                              run_valid,
-    output logic                                              run_ready,
-    input  azr_run_t                                          run,
-    output logic                                              run_done_valid,
-    output azr_run_done_t                                     run_done,
-    input  logic                                              abort_valid,
-    input  logic               [  SET_SEL_W-1:0]              abort_tag,
-    output logic               [            3:0]              norm,
-    output logic               [  SET_SEL_W-1:0]              tag,
-    // Le_det reads of first touches
-    output logic                                              led_rd_valid,
-    input  logic                                              led_rd_ready,
-    output azr_set_wide_addr_t                                led_rd,
+    // Run at the lanes
+    input  logic                                              begin_valid,
+    input  logic               [       IT_W-1:0]              begin_cap,
+    input  logic                                              begin_no_early_stop,
+    input  logic                                              begin_memory,
+    input  logic                                              begin_stop,
+    input  logic                                              stop_request,
+    output logic                                              idle,
+    output logic                                              finish_valid,
+    output logic               [     ITER_W-1:0]              finish_iters,
+    output logic                                              finish_converged,
+    output logic                                              finish_stopped,
+    input  logic                                              release_run,
+    output logic                                              memory,
     // Posterior reads, issue clock
     output logic               [      NSLOT-1:0]              resv_valid,
     output logic               [      NSLOT-1:0][  COL_W-1:0] resv_col,
     output logic               [      NSLOT-1:0]              rd_valid,
     output logic               [      NSLOT-1:0][  COL_W-1:0] rd_col,
+    // Read data, one clock after issue
+    output logic                                              r1_memory,
     // Shifter input, two clocks after issue
-    output logic               [      NSLOT-1:0]              r2_led,
     output logic               [      NSLOT-1:0][SHIFT_W-1:0] r2_shift,
     // Old signs, three clocks after issue
     output logic               [      NSLOT-1:0]              sg_rd_valid,
@@ -83,33 +82,42 @@ module azr_ldpc_ctrl
     input  logic               [      NSLOT-1:0]              w2_change,
     output logic               [      NSLOT-1:0][SHIFT_W-1:0] w2_shift,
     output logic               [      NSLOT-1:0]              w4_valid,
+    output logic                                              w4_memory,
     output logic               [      NSLOT-1:0][  COL_W-1:0] w4_col,
     input  logic               [       WB_W-1:0]              wb_used,
-    // End pass
-    output logic                                              end_start,
-    input  logic                                              end_done,
-    input  logic                                              syn_done
+    output logic               [            1:0]              write_busy
 );
 
   // ==========================================================================
   // Schedule tables
   // ==========================================================================
 
-  typedef logic [NUM_CIRC-1:0] circ_bits_t;
+
+  localparam int G_RANGE = 1 << G_W;
+
+  typedef logic [G_RANGE-1:0][COL_W-1:0] circ_col_t;
+  typedef logic [G_RANGE-1:0][SHIFT_W-1:0] circ_shift_t;
   typedef logic [NUM_LAYERS-1:0][SIGN_ADDR_W-1:0] layer_addr_t;
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
 
-  // A circulant is a first read when no earlier one in the table has its
-  // column, which holds for the first iteration only.
-  function automatic circ_bits_t build_first_read();
-    circ_bits_t                  first;
-    logic       [BLOCK_COLS-1:0] seen;
-    seen = '0;
+  // The circulant tables cover the whole index range, zero past the last
+  // circulant, so no lookup can fall off the end of the package table.
+  function automatic circ_col_t build_circ_col();
+    circ_col_t table_col;
+    table_col = '0;
     for (int g = 0; g < NUM_CIRC; g++) begin
-      first[g] = !seen[azr_ldpc_code_pkg::CIRC_COL[g]];
-      seen[azr_ldpc_code_pkg::CIRC_COL[g]] = 1'b1;
+      table_col[g] = COL_W'(unsigned'(azr_ldpc_code_pkg::CIRC_COL[g]));
     end
-    return first;
+    return table_col;
+  endfunction
+
+  function automatic circ_shift_t build_circ_shift();
+    circ_shift_t table_shift;
+    table_shift = '0;
+    for (int g = 0; g < NUM_CIRC; g++) begin
+      table_shift[g] = SHIFT_W'(unsigned'(azr_ldpc_code_pkg::CIRC_SHIFT[g]));
+    end
+    return table_shift;
   endfunction
 
   function automatic layer_addr_t build_sign_base();
@@ -132,17 +140,10 @@ module azr_ldpc_ctrl
     return last;
   endfunction
 
-  localparam circ_bits_t FIRST_READ = build_first_read();
+  localparam circ_col_t CIRC_COL = build_circ_col();
+  localparam circ_shift_t CIRC_SHIFT = build_circ_shift();
   localparam layer_addr_t SIGN_BASE = build_sign_base();
   localparam layer_beats_t LAST_BEAT = build_last_beat();
-
-  function automatic logic [COL_W-1:0] col_of(logic [G_W-1:0] g);
-    return COL_W'(unsigned'(azr_ldpc_code_pkg::CIRC_COL[g]));
-  endfunction
-
-  function automatic logic [SHIFT_W-1:0] shift_of(logic [G_W-1:0] g);
-    return SHIFT_W'(unsigned'(azr_ldpc_code_pkg::CIRC_SHIFT[g]));
-  endfunction
 
   function automatic logic [G_W-1:0] start_of(logic [3:0] layer);
     return G_W'(unsigned'(azr_ldpc_code_pkg::LAYER_START[layer]));
@@ -155,65 +156,55 @@ module azr_ldpc_ctrl
   typedef enum logic [1:0] {
     ST_IDLE   = 2'd0,
     ST_DECODE = 2'd1,
-    ST_DRAIN  = 2'd2,
-    ST_END    = 2'd3
+    ST_FINISH = 2'd2
   } state_e;
 
   state_e              state;
   logic   [  IT_W-1:0] cap_q;
-  logic   [      15:0] clocks;
-  logic                syn_seen;
-  logic                end_seen;
   logic   [  IT_W-1:0] dec_iter;
   logic                dec_stop;
   logic                converged_q;
+  logic                stopped_q;
+  logic                stop_pending;
   logic   [ITER_W-1:0] iters_q;
   logic                no_early_stop_q;
-  logic                aborted_q;
-  logic                abort_take;
   logic   [       1:0] unsat_f;
   logic   [       1:0] chg_f;
-  logic                drained;
-  logic                run_take;
 
-  assign run_ready = (state == ST_IDLE);
-  assign run_take = run_valid && run_ready;
-
-  // An abort before the end pass stops issue at once and skips the end pass
-  assign abort_take = abort_valid && (abort_tag == tag) && !aborted_q &&
-                      ((state == ST_DECODE) || (state == ST_DRAIN));
+  assign idle             = (state == ST_IDLE);
+  assign finish_valid     = (state == ST_FINISH);
+  assign finish_iters     = iters_q;
+  assign finish_converged = converged_q;
+  assign finish_stopped   = stopped_q;
 
   // ==========================================================================
   // Read candidate and the beat after it
   // ==========================================================================
 
-  logic                                    cand_valid;
-  logic [          NSLOT-1:0]              cand_rem;
-  logic [          NSLOT-1:0][  COL_W-1:0] cand_col;
-  logic [          NSLOT-1:0][SHIFT_W-1:0] cand_shift;
-  logic [          NSLOT-1:0]              cand_fr;
-  logic [                3:0]              cand_layer;
-  logic [         BEAT_W-1:0]              cand_beat;
-  logic [           IT_W-1:0]              cand_iter;
-  logic [         LSEQ_W-1:0]              cand_seq;
-  logic [                1:0]              cand_qbuf;
-  logic [    SIGN_ADDR_W-1:0]              cand_saddr;
+  logic                                 cand_valid;
+  logic [       NSLOT-1:0]              cand_rem;
+  logic [       NSLOT-1:0][  COL_W-1:0] cand_col;
+  logic [       NSLOT-1:0][SHIFT_W-1:0] cand_shift;
+  logic [             3:0]              cand_layer;
+  logic [      BEAT_W-1:0]              cand_beat;
+  logic [        IT_W-1:0]              cand_iter;
+  logic [      LSEQ_W-1:0]              cand_seq;
+  logic [             1:0]              cand_qbuf;
+  logic [ SIGN_ADDR_W-1:0]              cand_saddr;
 
-  logic [            G_W-1:0]              a_g;
-  logic [                3:0]              a_layer;
-  logic [         BEAT_W-1:0]              a_beat;
-  logic [           IT_W-1:0]              a_iter;
-  logic [         LSEQ_W-1:0]              a_seq;
-  logic [                1:0]              a_qbuf;
+  logic [         G_W-1:0]              a_g;
+  logic [             3:0]              a_layer;
+  logic [      BEAT_W-1:0]              a_beat;
+  logic [        IT_W-1:0]              a_iter;
+  logic [      LSEQ_W-1:0]              a_seq;
+  logic [             1:0]              a_qbuf;
 
-  logic [     BLOCK_COLS-1:0]              pend;
-  logic [         LSEQ_W-1:0]              wb_done;
-  logic [          NSLOT-1:0]              iss;
-  logic [          NSLOT-1:0]              can;
-  logic [          NSLOT-1:0]              led;
-  logic                                    gate;
-  logic                                    advance;
-  logic [$clog2(NSLOT+1)-1:0]              led_slot;
+  logic [  BLOCK_COLS-1:0]              pend;
+  logic [      LSEQ_W-1:0]              wb_done;
+  logic [       NSLOT-1:0]              iss;
+  logic [       NSLOT-1:0]              can;
+  logic                                 gate;
+  logic                                 advance;
 
   always_comb begin
     logic first_ok;
@@ -224,41 +215,18 @@ module azr_ldpc_ctrl
            last_ok;
   end
 
-  // Slots go in table order, and at most one first touch per clock
-  always_comb begin
-    logic prior;
-    logic led_taken;
-    prior     = 1'b1;
-    led_taken = 1'b0;
-    led_slot  = '0;
-    for (int s = 0; s < NSLOT; s++) begin
-      led[s] = (cand_iter == IT_W'(1'b1)) && cand_fr[s];
-      can[s] = 1'b0;
-      if (cand_rem[s]) begin
-        can[s] = gate && prior && !pend[cand_col[s]] && !(led[s] && led_taken);
-        if (led[s] && can[s]) begin
-          led_taken = 1'b1;
-          led_slot  = ($clog2(NSLOT + 1))'(unsigned'(s));
-        end
-        prior = can[s];
-      end
-    end
-    led_rd_valid = led_taken;
-  end
-
-  assign led_rd.sel = tag;
-  assign led_rd.col = cand_col[led_slot];
-
+  // Slots go in table order
   always_comb begin
     logic prior;
     prior = 1'b1;
     for (int s = 0; s < NSLOT; s++) begin
-      iss[s] = 1'b0;
+      can[s] = 1'b0;
       if (cand_rem[s]) begin
-        iss[s] = can[s] && prior && (!led[s] || led_rd_ready);
-        prior  = iss[s];
+        can[s] = gate && prior && !pend[cand_col[s]];
+        prior  = can[s];
       end
     end
+    iss     = can;
     advance = (state == ST_DECODE) && (!cand_valid || ((cand_rem & ~iss) == '0));
   end
 
@@ -266,9 +234,9 @@ module azr_ldpc_ctrl
   // keeps the write that it waits for out of the memory.
   always_comb begin
     for (int s = 0; s < NSLOT; s++) begin
-      resv_valid[s] = can[s] && !led[s];
+      resv_valid[s] = can[s];
       resv_col[s]   = cand_col[s];
-      rd_valid[s]   = iss[s] && !led[s];
+      rd_valid[s]   = iss[s];
       rd_col[s]     = cand_col[s];
     end
   end
@@ -279,7 +247,6 @@ module azr_ldpc_ctrl
       cand_rem   <= '0;
       cand_col   <= '0;
       cand_shift <= '0;
-      cand_fr    <= '0;
       cand_layer <= '0;
       cand_beat  <= '0;
       cand_iter  <= '0;
@@ -292,7 +259,7 @@ module azr_ldpc_ctrl
       a_iter     <= '0;
       a_seq      <= '0;
       a_qbuf     <= '0;
-    end else if (run_take) begin
+    end else if (begin_valid) begin
       cand_valid <= 1'b0;
       cand_rem   <= '0;
       a_g        <= '0;
@@ -305,9 +272,8 @@ module azr_ldpc_ctrl
       cand_valid <= 1'b1;
       cand_rem   <= '1;
       for (int s = 0; s < NSLOT; s++) begin
-        cand_col[s]   <= col_of(a_g + G_W'(unsigned'(s)));
-        cand_shift[s] <= shift_of(a_g + G_W'(unsigned'(s)));
-        cand_fr[s]    <= FIRST_READ[a_g+G_W'(unsigned'(s))];
+        cand_col[s]   <= CIRC_COL[a_g+G_W'(unsigned'(s))];
+        cand_shift[s] <= CIRC_SHIFT[a_g+G_W'(unsigned'(s))];
       end
       cand_layer <= a_layer;
       cand_beat  <= a_beat;
@@ -336,9 +302,13 @@ module azr_ldpc_ctrl
   // Read pipeline tags
   // ==========================================================================
 
+  // Every tag carries the posterior memory of its run. Reads that the last
+  // iteration of a run issued past its outcome reach the check nodes after the
+  // next run has started, and the memory tells them apart so they update
+  // nothing.
   typedef struct packed {
     logic [NSLOT-1:0]              valid;
-    logic [NSLOT-1:0]              led;
+    logic                          memory;
     logic [NSLOT-1:0][SHIFT_W-1:0] shift;
     logic [NSLOT-1:0][IDX_W-1:0]   k;
     logic [3:0]                    layer;
@@ -354,11 +324,12 @@ module azr_ldpc_ctrl
 
   rtag_t             r0;
   rtag_t [RSTAGES:1] r;
+  logic  [RSTAGES:1] r_own;
 
   always_comb begin
-    r0.valid = iss;
-    r0.led   = iss & led;
-    r0.shift = cand_shift;
+    r0.valid  = iss;
+    r0.memory = memory;
+    r0.shift  = cand_shift;
     for (int s = 0; s < NSLOT; s++) begin
       r0.k[s] = IDX_W'(unsigned'(NSLOT * int'(cand_beat) + s));
     end
@@ -382,10 +353,16 @@ module azr_ldpc_ctrl
     end
   end
 
-  assign r2_led      = r[2].led;
+  always_comb begin
+    for (int n = 1; n <= RSTAGES; n++) begin
+      r_own[n] = (|r[n].valid) && (r[n].memory == memory) && (state != ST_IDLE);
+    end
+  end
+
+  assign r1_memory   = r[1].memory;
   assign r2_shift    = r[2].shift;
 
-  assign sg_rd_valid = (r[3].iter == IT_W'(1'b1)) ? '0 : r[3].valid;
+  assign sg_rd_valid = (!r_own[3] || (r[3].iter == IT_W'(1'b1))) ? '0 : r[3].valid;
   assign sg_rd_ipar  = !r[3].iter[0];
   assign sg_rd_lpar  = r[3].layer[0];
   assign sg_rd_addr  = r[3].saddr;
@@ -394,9 +371,9 @@ module azr_ldpc_ctrl
   assign rold_zero   = (r[4].iter == IT_W'(1'b1));
   assign rold_lpar   = r[4].layer[0];
 
-  assign r5_valid    = r[5].valid;
-  assign r5_first    = r[5].first;
-  assign r5_last     = r[5].last;
+  assign r5_valid    = r_own[5] ? r[5].valid : '0;
+  assign r5_first    = r_own[5] && r[5].first;
+  assign r5_last     = r_own[5] && r[5].last;
   assign r5_lpar     = r[5].layer[0];
   assign r5_k        = r[5].k;
   assign r5_qbuf     = r[5].qbuf;
@@ -414,8 +391,10 @@ module azr_ldpc_ctrl
   logic       ld_req;
   logic       ld_ipar;
   logic [3:0] ld_layer;
+  logic       layer_own;
 
-  assign rec_wr_valid = fin_valid && r[RSTAGES].last;
+  assign layer_own = fin_valid && r_own[RSTAGES];
+  assign rec_wr_valid = layer_own && r[RSTAGES].last;
   assign rec_wr_ipar = r[RSTAGES].iter[0];
   assign rec_wr_layer = r[RSTAGES].layer;
 
@@ -434,11 +413,11 @@ module azr_ldpc_ctrl
       logic [IT_W-1:0] next_iter;
       next_layer = r[4].layer + 1'b1;
       next_iter  = (int'(r[4].layer) == NUM_LAYERS - 1) ? r[4].iter + 1'b1 : r[4].iter;
-      if (r[4].first && (next_iter > IT_W'(1'b1))) begin
+      if (r_own[4] && r[4].first && (next_iter > IT_W'(1'b1))) begin
         ld_req   <= 1'b1;
         ld_ipar  <= !next_iter[0];
         ld_layer <= next_layer;
-      end else if (rec_ld_valid) begin
+      end else if (rec_ld_valid || begin_valid) begin
         ld_req <= 1'b0;
       end
     end
@@ -469,6 +448,7 @@ module azr_ldpc_ctrl
 
   typedef struct packed {
     logic                          valid;
+    logic                          memory;
     logic [3:0]                    layer;
     logic [BEAT_W-1:0]             beat;
     logic [IT_W-1:0]               iter;
@@ -507,7 +487,7 @@ module azr_ldpc_ctrl
       wbq_count <= '0;
       wb_beat   <= '0;
       wb_done   <= '0;
-    end else if (run_take || (state == ST_DRAIN && drained)) begin
+    end else if (begin_valid) begin
       wbq_head  <= '0;
       wbq_tail  <= '0;
       wbq_count <= '0;
@@ -538,6 +518,7 @@ module azr_ldpc_ctrl
       w <= '0;
     end else begin
       w[1].valid    <= w0_go;
+      w[1].memory   <= memory;
       w[1].layer    <= head.layer;
       w[1].beat     <= wb_beat;
       w[1].iter     <= head.iter;
@@ -547,22 +528,32 @@ module azr_ldpc_ctrl
       w[1].shift    <= '0;
       w[2]          <= w[1];
       for (int s = 0; s < NSLOT; s++) begin
-        w[2].col[s]   <= col_of(w[1].g + G_W'(unsigned'(s)));
-        w[2].shift[s] <= SHIFT_W'(unsigned'(-int'(shift_of(w[1].g + G_W'(unsigned'(s))))));
+        w[2].col[s]   <= CIRC_COL[w[1].g+G_W'(unsigned'(s))];
+        w[2].shift[s] <= SHIFT_W'(unsigned'(-int'(CIRC_SHIFT[w[1].g+G_W'(unsigned'(s))])));
       end
       w[3] <= w[2];
       w[4] <= w[3];
     end
   end
 
-  assign w1_valid = w[1].valid;
-  assign w1_lpar  = w[1].layer[0];
+  assign w1_valid  = w[1].valid;
+  assign w1_lpar   = w[1].layer[0];
+  assign w4_memory = w[4].memory;
   always_comb begin
     for (int s = 0; s < NSLOT; s++) begin
       w1_k[s]     = IDX_W'(unsigned'(NSLOT * int'(w[1].beat) + s));
       w2_shift[s] = w[2].shift[s];
       w4_valid[s] = w[4].valid;
       w4_col[s]   = w[4].col[s];
+    end
+  end
+
+  always_comb begin
+    write_busy = '0;
+    for (int n = 1; n <= 4; n++) begin
+      if (w[n].valid) begin
+        write_busy[w[n].memory] = 1'b1;
+      end
     end
   end
 
@@ -573,7 +564,7 @@ module azr_ldpc_ctrl
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pend <= '0;
-    end else if (state == ST_DRAIN && drained) begin
+    end else if (begin_valid) begin
       pend <= '0;
     end else begin
       logic [BLOCK_COLS-1:0] set;
@@ -584,7 +575,7 @@ module azr_ldpc_ctrl
         if (iss[s]) begin
           set[cand_col[s]] = 1'b1;
         end
-        if (w4_valid[s]) begin
+        if (w4_valid[s] && (w[4].memory == memory)) begin
           clr[w4_col[s]] = 1'b1;
         end
       end
@@ -606,46 +597,53 @@ module azr_ldpc_ctrl
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unsat_f     <= '0;
-      chg_f       <= '0;
-      dec_iter    <= '0;
-      dec_stop    <= 1'b0;
-      converged_q <= 1'b0;
-      iters_q     <= '0;
-    end else if (run_take) begin
-      unsat_f     <= '0;
-      chg_f       <= '0;
-      dec_iter    <= '0;
-      dec_stop    <= 1'b0;
-      converged_q <= 1'b0;
-      iters_q     <= '0;
+      unsat_f      <= '0;
+      chg_f        <= '0;
+      dec_iter     <= '0;
+      dec_stop     <= 1'b0;
+      converged_q  <= 1'b0;
+      stopped_q    <= 1'b0;
+      stop_pending <= 1'b0;
+      iters_q      <= '0;
+    end else if (begin_valid) begin
+      unsat_f      <= '0;
+      chg_f        <= '0;
+      dec_iter     <= '0;
+      dec_stop     <= 1'b0;
+      converged_q  <= 1'b0;
+      stopped_q    <= 1'b0;
+      stop_pending <= begin_stop;
+      iters_q      <= '0;
     end else begin
       logic [1:0] unsat_n;
       logic [1:0] chg_n;
+      logic       stop_now;
       unsat_n = unsat_f;
       chg_n   = chg_f;
       if (start_iter) begin
         unsat_n[cand_iter[0]] = 1'b0;
         chg_n[cand_iter[0]]   = 1'b0;
       end
-      if (fin_valid && fin_unsat) begin
+      if (layer_own && fin_unsat) begin
         unsat_n[r[RSTAGES].iter[0]] = 1'b1;
       end
       if (w[2].valid && (|w2_change)) begin
         chg_n[w[2].iter[0]] = 1'b1;
       end
-      unsat_f <= unsat_n;
-      chg_f   <= chg_n;
+      unsat_f  <= unsat_n;
+      chg_f    <= chg_n;
+      stop_now = stop_pending || stop_request;
+      if (stop_request && !dec_stop) begin
+        stop_pending <= 1'b1;
+      end
       if (decide && !dec_stop) begin
         dec_iter <= w[2].iter;
-        if ((clean_now && !no_early_stop_q) || (w[2].iter >= cap_q)) begin
+        if ((clean_now && !no_early_stop_q) || (w[2].iter >= cap_q) || stop_now) begin
           dec_stop    <= 1'b1;
           converged_q <= clean_now;
+          stopped_q   <= stop_now;
           iters_q     <= ITER_W'(w[2].iter);
         end
-      end
-      if (abort_take) begin
-        dec_stop <= 1'b1;
       end
     end
   end
@@ -654,91 +652,30 @@ module azr_ldpc_ctrl
   // Run control
   // ==========================================================================
 
-  always_comb begin
-    logic busy;
-    busy = ld_req || (wb_used != '0);
-    for (int n = 1; n <= RSTAGES; n++) begin
-      busy = busy || (|r[n].valid);
-    end
-    for (int n = 1; n <= 4; n++) begin
-      busy = busy || w[n].valid;
-    end
-    drained = !busy;
-  end
-
-  assign end_start = (state == ST_DRAIN) && drained && !aborted_q && !abort_take;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state           <= ST_IDLE;
       cap_q           <= '0;
       no_early_stop_q <= 1'b0;
-      aborted_q       <= 1'b0;
-      norm            <= '0;
-      tag             <= '0;
-      clocks          <= '0;
-      syn_seen        <= 1'b0;
-      end_seen        <= 1'b0;
-      run_done_valid  <= 1'b0;
-      run_done        <= '0;
+      memory          <= 1'b0;
     end else begin
-      run_done_valid <= 1'b0;
-      if (state != ST_IDLE && clocks != '1) begin
-        clocks <= clocks + 1'b1;
-      end
       case (state)
         ST_IDLE: begin
-          if (run_take) begin
+          if (begin_valid) begin
             state           <= ST_DECODE;
-            tag             <= run.tag;
-            cap_q           <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
-            no_early_stop_q <= cfg_no_early_stop;
-            aborted_q       <= 1'b0;
-            norm            <= cfg_norm;
-            clocks          <= 16'd1;
-            syn_seen        <= 1'b0;
-            end_seen        <= 1'b0;
+            cap_q           <= begin_cap;
+            no_early_stop_q <= begin_no_early_stop;
+            memory          <= begin_memory;
           end
         end
         ST_DECODE: begin
-          if (abort_take) begin
-            aborted_q <= 1'b1;
-          end
-          if (dec_stop || abort_take) begin
-            state <= ST_DRAIN;
+          if (dec_stop) begin
+            state <= ST_FINISH;
           end
         end
-        ST_DRAIN: begin
-          if (abort_take) begin
-            aborted_q <= 1'b1;
-          end
-          if (drained && (aborted_q || abort_take)) begin
-            state              <= ST_IDLE;
-            run_done_valid     <= 1'b1;
-            run_done.tag       <= tag;
-            run_done.iters     <= dec_iter[ITER_W-1:0];
-            run_done.converged <= 1'b0;
-            run_done.aborted   <= 1'b1;
-            run_done.clocks    <= clocks;
-          end else if (drained) begin
-            state <= ST_END;
-          end
-        end
-        ST_END: begin
-          if (syn_done) begin
-            syn_seen <= 1'b1;
-          end
-          if (end_done) begin
-            end_seen <= 1'b1;
-          end
-          if ((syn_seen || syn_done) && (end_seen || end_done)) begin
-            state              <= ST_IDLE;
-            run_done_valid     <= 1'b1;
-            run_done.tag       <= tag;
-            run_done.iters     <= iters_q;
-            run_done.converged <= converged_q;
-            run_done.aborted   <= 1'b0;
-            run_done.clocks    <= clocks;
+        ST_FINISH: begin
+          if (release_run) begin
+            state <= ST_IDLE;
           end
         end
         default: begin
@@ -753,48 +690,32 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [BLOCK_COLS-1:0] touched;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      touched <= '0;
-    end else if (run_take) begin
-      touched <= '0;
-    end else begin
-      for (int s = 0; s < NSLOT; s++) begin
-        if (iss[s]) begin
-          touched[cand_col[s]] <= 1'b1;
-        end
-      end
-    end
-  end
-
   for (genvar s = 0; s < NSLOT; s++) begin : g_slot_checks
     a_pending_interlock :
     assert property (@(posedge clk) disable iff (!rst_n) iss[s] |-> !pend[cand_col[s]])
     else $error("azr_ldpc_ctrl: read of column %0d with a write pending", cand_col[s]);
 
     a_write_was_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) w4_valid[s] |-> pend[w4_col[s]])
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (w4_valid[s] && (w[4].memory == memory) && (state != ST_IDLE)) |-> pend[w4_col[s]])
     else $error("azr_ldpc_ctrl: write of column %0d that was not pending", w4_col[s]);
 
-    a_first_touch_once :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (iss[s] && led[s]) |-> ((cand_iter == IT_W'(1'b1)) && !touched[cand_col[s]]))
-    else $error("azr_ldpc_ctrl: first touch of column %0d not in its first read", cand_col[s]);
-
-    a_touched_before_memory :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        (iss[s] && !led[s]) |-> touched[cand_col[s]])
-    else $error("azr_ldpc_ctrl: posterior read of untouched column %0d", cand_col[s]);
+    a_read_col_range :
+    assert property (@(posedge clk) disable iff (!rst_n) iss[s] |-> (int'(cand_col[s]) < BLOCK_COLS))
+    else $error("azr_ldpc_ctrl: read column %0d out of range", cand_col[s]);
   end
 
-  a_led_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (led_rd_valid && !led_rd_ready) |=> (led_rd_valid && $stable(
-      led_rd
-  )))
-  else $error("azr_ldpc_ctrl: Le_det request changed before it was taken");
+  a_circ_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (int'(a_g) <= NUM_CIRC - NSLOT))
+  else $error("azr_ldpc_ctrl: circulant index %0d out of range", a_g);
+
+  a_write_circ_range :
+  assert property (@(posedge clk) disable iff (!rst_n) w[1].valid |-> (int'(w[1].g) <= NUM_CIRC - NSLOT))
+  else $error("azr_ldpc_ctrl: write-back circulant index %0d out of range", w[1].g);
+
+  a_sign_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (|iss) |-> (int'(cand_saddr) < SIGN_DEPTH))
+  else $error("azr_ldpc_ctrl: sign address %0d out of range", cand_saddr);
 
   a_wbq_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) wbq_push |-> ((int'(wbq_count) < WBQ_DEPTH) || wbq_pop))
@@ -805,7 +726,7 @@ module azr_ldpc_ctrl
   else $error("azr_ldpc_ctrl: write-back queue underflow");
 
   a_fin_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) fin_valid == (|r[RSTAGES].valid && r[RSTAGES].last))
+  assert property (@(posedge clk) disable iff (!rst_n) fin_valid |-> (|r[RSTAGES].valid && r[RSTAGES].last))
   else $error("azr_ldpc_ctrl: finished layer out of step with the read pipeline");
 
   a_old_iteration_decided :
@@ -818,24 +739,23 @@ module azr_ldpc_ctrl
         cand_iter - 2
     );
 
-  a_run_stable :
+  a_begin_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> (state == ST_IDLE))
+  else $error("azr_ldpc_ctrl: run begun while another is at the lanes");
+
+  a_begin_other_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (run_valid && !run_ready) |=> (run_valid && $stable(
-      run
-  )))
-  else $error("azr_ldpc_ctrl: run request changed before it was taken");
-  a_stopped_no_end_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) end_start |-> !aborted_q)
-  else $error("azr_ldpc_ctrl: end pass of a stopped run");
+      begin_valid |-> !(write_busy[begin_memory]))
+  else $error("azr_ldpc_ctrl: run begun on a memory with write-backs in flight");
+
+  a_at_least_one_iteration :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state == ST_FINISH) |-> (iters_q != '0))
+  else $error("azr_ldpc_ctrl: run finished without an iteration");
 
   a_stopped_report :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_done_valid && run_done.aborted |-> !run_done.converged)
-  else $error("azr_ldpc_ctrl: stopped run reported as converged");
-
-  a_full_cap_without_early_stop :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_done_valid && !run_done.aborted && no_early_stop_q |-> IT_W'(run_done.iters) == cap_q)
+      (state == ST_FINISH) && !stopped_q && no_early_stop_q |-> IT_W'(iters_q) == cap_q)
   else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
 `endif
 

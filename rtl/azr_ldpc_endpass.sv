@@ -5,6 +5,9 @@
 module azr_ldpc_endpass
   import azr_pkg::*;
 #(
+    parameter  type led_rd_t = azr_set_wide_addr_t,
+    parameter  type lel_wr_t = azr_lel_wrw_t,
+    parameter  type dat_wr_t = azr_dat_wrw_t,
     localparam int WORD_W = Z * POST_W,
     localparam int DEPTH  = 4,
     localparam int CNT_W  = 3
@@ -22,16 +25,16 @@ module azr_ldpc_endpass
     // Le_det wide read
     output logic                                led_rd_valid,
     input  logic                                led_rd_ready,
-    output azr_set_wide_addr_t                  led_rd,
+    output led_rd_t                             led_rd,
     input  logic                                led_rsp_valid,
     input  logic               [LED_WIDE_W-1:0] led_rsp_data,
     // Le_ldpc and data area writes
     output logic                                lel_wr_valid,
     input  logic                                lel_wr_ready,
-    output azr_lel_wrw_t                        lel_wr,
+    output lel_wr_t                             lel_wr,
     output logic                                dat_wr_valid,
     input  logic                                dat_wr_ready,
-    output azr_dat_wrw_t                        dat_wr,
+    output dat_wr_t                             dat_wr,
     // Syndrome unit
     output logic                                hd_valid,
     output logic               [         Z-1:0] hd_bits

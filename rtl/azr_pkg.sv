@@ -287,7 +287,7 @@ package azr_pkg;
     logic [SET_SEL_W-1:0] tag;
     logic [ITER_W-1:0]    iters;
     logic                 converged;
-    logic                 aborted;  // stopped before its end pass
+    logic                 stopped;  // ended on a stop request
     logic [15:0]          clocks;   // decoder clocks charged to the run
   } azr_run_done_t;
 

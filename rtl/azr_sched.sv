@@ -487,7 +487,7 @@ module azr_sched
         sect_d[i].state = SECT_RUN;
       end
       if (run_done_take && (run_q.tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_RUN)) begin
-        if (run_done.aborted) begin
+        if (run_done.stopped) begin
           sect_d[i].state   = SECT_RETIRED;
           sect_d[i].reason  = RSN_BUF_FULL;
           sect_d[i].has_smp = 1'b0;
@@ -692,7 +692,7 @@ module azr_sched
       end
     end else begin
       decide_pipe_q <= {
-        decide_pipe_q[GUARD_LAT-2:0], run_done_take && !run_done.aborted && !run_done.converged
+        decide_pipe_q[GUARD_LAT-2:0], run_done_take && !run_done.stopped && !run_done.converged
       };
       decide_tag_q[0] <= run_q.tag;
       for (int k = 1; k < GUARD_LAT; k++) begin

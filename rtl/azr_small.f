@@ -30,7 +30,9 @@ rtl/azr_ldpc_cnu.sv
 rtl/azr_ldpc_ctrl.sv
 rtl/azr_ldpc_endpass.sv
 rtl/azr_ldpc_pmem.sv
+rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_qstore.sv
+rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_shift.sv
 rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv

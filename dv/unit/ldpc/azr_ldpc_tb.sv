@@ -29,7 +29,18 @@ module azr_ldpc_tb;
   import "DPI-C" function int azr_u_bch_s1();
   import "DPI-C" function int azr_u_bch_s3();
 
-  localparam int TIMEOUT = 200000;
+  localparam int TIMEOUT = 400000;
+
+  // The model does not remove the BCH coset yet, so its syndromes differ from
+  // the decoder's by those of the coset word. Define AZR_MODEL_COSET once the
+  // model removes it.
+`ifdef AZR_MODEL_COSET
+  localparam logic [GF_M-1:0] COSET_S1 = '0;
+  localparam logic [GF_M-1:0] COSET_S3 = '0;
+`else
+  localparam logic [GF_M-1:0] COSET_S1 = azr_gf_pkg::BCH_COSET_S1;
+  localparam logic [GF_M-1:0] COSET_S3 = azr_gf_pkg::BCH_COSET_S3;
+`endif
 
   // ==========================================================================
   // Stimulus generator
@@ -57,6 +68,8 @@ module azr_ldpc_tb;
   azr_run_t                            run;
   logic                                run_done_valid;
   azr_run_done_t                       run_done;
+  logic                                stop_valid;
+  logic               [ SET_SEL_W-1:0] stop_tag;
   logic                                syn_valid;
   azr_syndrome_t                       syn;
   logic                                led_rd_valid;
@@ -83,8 +96,8 @@ module azr_ldpc_tb;
       .run_valid     (run_valid),
       .run_ready     (run_ready),
       .run           (run),
-      .abort_valid   (1'b0),
-      .abort_tag     ('0),
+      .stop_valid    (stop_valid),
+      .stop_tag      (stop_tag),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
       .syn_valid     (syn_valid),
@@ -103,22 +116,29 @@ module azr_ldpc_tb;
   );
 
   // ==========================================================================
-  // Result set model
+  // Result sets
   // ==========================================================================
 
-  logic          [LED_WIDE_W-1:0] led_mem      [BLOCK_COLS];
-  logic          [LEL_WIDE_W-1:0] lel_mem      [BLOCK_COLS];
-  logic          [DAT_WIDE_W-1:0] dat_mem      [ INFO_COLS];
-  int                             lel_writes   [BLOCK_COLS];
-  int                             dat_writes   [ INFO_COLS];
-  logic          [ SET_SEL_W-1:0] cur_tag;
+  logic          [LED_WIDE_W-1:0] led_mem       [RESULT_SETS][BLOCK_COLS];
+  logic          [LEL_WIDE_W-1:0] lel_mem       [RESULT_SETS][BLOCK_COLS];
+  logic          [DAT_WIDE_W-1:0] dat_mem       [RESULT_SETS][ INFO_COLS];
+  int                             lel_writes    [RESULT_SETS][BLOCK_COLS];
+  int                             dat_writes    [RESULT_SETS][ INFO_COLS];
+  logic                           tag_busy      [RESULT_SETS];
+  int                             tag_cap       [RESULT_SETS];
+  int                             tag_norm      [RESULT_SETS];
+  logic                           tag_stop_sent [RESULT_SETS];
+  logic                           tag_stop_early[RESULT_SETS];
+  logic                           tag_syn_seen  [RESULT_SETS];
+  azr_syndrome_t                  tag_syn       [RESULT_SETS];
+  string                          tag_name      [RESULT_SETS];
   int                             stall_pct;
   int                             errors;
   int                             port_errors;
-  logic                           rsp_p1_valid;
-  logic          [     COL_W-1:0] rsp_p1_col;
-  logic                           syn_seen;
-  azr_syndrome_t                  syn_q;
+  int                             runs_checked;
+  logic          [ SET_SEL_W-1:0] rsp_tag       [1:BUF_RD_LAT];
+  logic          [     COL_W-1:0] rsp_col       [1:BUF_RD_LAT];
+  logic                           rsp_valid     [1:BUF_RD_LAT];
 
   // Ready stalls and the Le_det response two clocks after the transfer
   always @(posedge clk or negedge rst_n) begin
@@ -126,51 +146,64 @@ module azr_ldpc_tb;
       led_rd_ready  <= 1'b0;
       lel_wr_ready  <= 1'b0;
       dat_wr_ready  <= 1'b0;
-      rsp_p1_valid  <= 1'b0;
-      rsp_p1_col    <= '0;
       led_rsp_valid <= 1'b0;
       led_rsp_data  <= '0;
       port_errors   <= 0;
+      for (int n = 1; n <= BUF_RD_LAT; n++) begin
+        rsp_valid[n] <= 1'b0;
+      end
     end else begin
       led_rd_ready <= (rnd(100) >= 32'(stall_pct));
       lel_wr_ready <= (rnd(100) >= 32'(stall_pct));
       dat_wr_ready <= (rnd(100) >= 32'(stall_pct));
-      rsp_p1_valid <= led_rd_valid && led_rd_ready;
-      rsp_p1_col <= led_rd.col;
-      led_rsp_valid <= rsp_p1_valid;
-      led_rsp_data <= rsp_p1_valid ? led_mem[rsp_p1_col] : 'x;
+      rsp_valid[1] <= led_rd_valid && led_rd_ready;
+      rsp_tag[1]   <= led_rd.sel;
+      rsp_col[1]   <= led_rd.col;
+      for (int n = 2; n <= BUF_RD_LAT; n++) begin
+        rsp_valid[n] <= rsp_valid[n-1];
+        rsp_tag[n]   <= rsp_tag[n-1];
+        rsp_col[n]   <= rsp_col[n-1];
+      end
+      led_rsp_valid <= rsp_valid[BUF_RD_LAT-1];
+      led_rsp_data <= rsp_valid[BUF_RD_LAT-1] ?
+          led_mem[rsp_tag[BUF_RD_LAT-1]][rsp_col[BUF_RD_LAT-1]] : 'x;
       if (led_rd_valid && led_rd_ready) begin
-        if (led_rd.sel != cur_tag || int'(led_rd.col) >= BLOCK_COLS) begin
-          $error("Le_det read of set %0d column %0d, expected set %0d", led_rd.sel, led_rd.col,
-                 cur_tag);
+        if (int'(led_rd.sel) >= RESULT_SETS || !tag_busy[led_rd.sel] ||
+            int'(led_rd.col) >= BLOCK_COLS) begin
+          $error("Le_det read of set %0d column %0d with no run of that set", led_rd.sel,
+                 led_rd.col);
           port_errors <= port_errors + 1;
         end
       end
       if (lel_wr_valid && lel_wr_ready) begin
-        if (lel_wr.addr.sel != cur_tag || int'(lel_wr.addr.col) >= BLOCK_COLS) begin
+        if (int'(lel_wr.addr.sel) >= RESULT_SETS || !tag_busy[lel_wr.addr.sel] ||
+            int'(lel_wr.addr.col) >= BLOCK_COLS) begin
           $error("Le_ldpc write to set %0d column %0d", lel_wr.addr.sel, lel_wr.addr.col);
           port_errors <= port_errors + 1;
         end else begin
-          lel_mem[lel_wr.addr.col]    <= lel_wr.data;
-          lel_writes[lel_wr.addr.col] <= lel_writes[lel_wr.addr.col] + 1;
+          lel_mem[lel_wr.addr.sel][lel_wr.addr.col] <= lel_wr.data;
+          lel_writes[lel_wr.addr.sel][lel_wr.addr.col] <=
+              lel_writes[lel_wr.addr.sel][lel_wr.addr.col] + 1;
         end
       end
       if (dat_wr_valid && dat_wr_ready) begin
-        if (dat_wr.addr.sel != cur_tag || int'(dat_wr.addr.col) >= INFO_COLS) begin
+        if (int'(dat_wr.addr.sel) >= RESULT_SETS || !tag_busy[dat_wr.addr.sel] ||
+            int'(dat_wr.addr.col) >= INFO_COLS) begin
           $error("Data write to set %0d column %0d", dat_wr.addr.sel, dat_wr.addr.col);
           port_errors <= port_errors + 1;
         end else begin
-          dat_mem[dat_wr.addr.col]    <= dat_wr.data;
-          dat_writes[dat_wr.addr.col] <= dat_writes[dat_wr.addr.col] + 1;
+          dat_mem[dat_wr.addr.sel][dat_wr.addr.col] <= dat_wr.data;
+          dat_writes[dat_wr.addr.sel][dat_wr.addr.col] <=
+              dat_writes[dat_wr.addr.sel][dat_wr.addr.col] + 1;
         end
       end
     end
   end
 
   always @(posedge clk) begin
-    if (syn_valid) begin
-      syn_seen <= 1'b1;
-      syn_q    <= syn;
+    if (syn_valid && int'(syn.tag) < RESULT_SETS) begin
+      tag_syn_seen[syn.tag] <= 1'b1;
+      tag_syn[syn.tag]      <= syn;
     end
   end
 
@@ -181,9 +214,11 @@ module azr_ldpc_tb;
   byte unsigned info    [DATA_BITS + META_BITS];
   byte unsigned codeword[               N_BITS];
 
-  // Codeword bits to LLRs of magnitude lo..63, with flips per 10,000 positions.
-  // A random word instead of a codeword leaves most runs unconverged.
-  task automatic make_channel(input int flips, input int lo, input bit random_word);
+  // Codeword bits to Le_det values of magnitude lo..63 in one result set, with
+  // flips per 10,000 positions. A random word instead of a codeword leaves
+  // most runs unconverged.
+  task automatic make_channel(input logic [SET_SEL_W-1:0] tag, input int flips, input int lo,
+                              input bit random_word);
     for (int j = 0; j < DATA_BITS + META_BITS; j++) begin
       info[j] = 8'(rnd(2));
     end
@@ -198,47 +233,33 @@ module azr_ldpc_tb;
       if (int'(rnd(10000)) < flips) begin
         le = -le;
       end
-      azr_u_ldpc_set_lambda(v, le);
-      led_mem[v/Z][(v%Z)*LE_DET_W+:LE_DET_W] = LE_DET_W'(le);
+      led_mem[tag][v/Z][(v%Z)*LE_DET_W+:LE_DET_W] = LE_DET_W'(le);
     end
   endtask
 
   // ==========================================================================
-  // One run against the model
+  // Runs
   // ==========================================================================
 
-  int clocks_of_run;
-  int iters_of_run;
-
-  task automatic do_run(input string name, input int cap, input int norm, input int stalls,
-                        input logic [SET_SEL_W-1:0] tag);
-    int exp_iters;
-    int exp_conv;
-    int exp_s1;
-    int exp_s3;
-    int run_errors;
-    int waited;
-    string verdict;
-
-    azr_u_ldpc_run(cap, norm);
-    exp_iters = azr_u_ldpc_iters();
-    exp_conv  = azr_u_ldpc_converged();
-    exp_s1    = azr_u_bch_s1();
-    exp_s3    = azr_u_bch_s3();
-
-    run_errors = errors;
-    stall_pct  = stalls;
-    cur_tag    = tag;
+  // Hands a run over once the decoder takes it. The set's Le_det must be in
+  // place and the set free.
+  task automatic submit(input string name, input logic [SET_SEL_W-1:0] tag, input int cap,
+                        input int norm);
+    tag_busy[tag]       = 1'b1;
+    tag_cap[tag]        = cap;
+    tag_norm[tag]       = norm;
+    tag_name[tag]       = name;
+    tag_stop_sent[tag]  = 1'b0;
+    tag_stop_early[tag] = 1'b0;
+    tag_syn_seen[tag]   = 1'b0;
     for (int c = 0; c < BLOCK_COLS; c++) begin
-      lel_writes[c] = 0;
-      lel_mem[c]    = 'x;
+      lel_writes[tag][c] = 0;
+      lel_mem[tag][c]    = 'x;
     end
     for (int c = 0; c < INFO_COLS; c++) begin
-      dat_writes[c] = 0;
-      dat_mem[c]    = 'x;
+      dat_writes[tag][c] = 0;
+      dat_mem[tag][c]    = 'x;
     end
-    syn_seen = 1'b0;
-
     @(negedge clk);
     cfg.ldpc_norm = 4'(norm);
     run_valid     = 1'b1;
@@ -251,62 +272,141 @@ module azr_ldpc_tb;
     @(negedge clk);
     run_valid = 1'b0;
     run       = 'x;
+  endtask
 
-    waited    = 0;
-    while (!run_done_valid && waited < TIMEOUT) begin
+  // A stop while the run still waits for the lanes must end it after its
+  // first iteration.
+  task automatic send_stop(input logic [SET_SEL_W-1:0] tag, input bit early);
+    @(negedge clk);
+    stop_valid = 1'b1;
+    stop_tag   = tag;
+    if (tag_busy[tag]) begin
+      tag_stop_sent[tag]  = 1'b1;
+      tag_stop_early[tag] = early;
+    end
+    @(negedge clk);
+    stop_valid = 1'b0;
+    stop_tag   = 'x;
+  endtask
+
+  task automatic wait_idle(input string name);
+    int waited;
+    waited = 0;
+    while (waited < TIMEOUT) begin
+      logic any;
+      any = 1'b0;
+      for (int t = 0; t < RESULT_SETS; t++) begin
+        any = any || tag_busy[t];
+      end
+      if (!any) begin
+        break;
+      end
       @(posedge clk);
       waited++;
     end
-    if (!run_done_valid) begin
-      $fatal(1, "%s: no run_done within %0d clocks", name, TIMEOUT);
+    if (waited >= TIMEOUT) begin
+      $fatal(1, "%s: runs still open after %0d clocks", name, TIMEOUT);
+    end
+  endtask
+
+  task automatic wait_tag(input logic [SET_SEL_W-1:0] tag);
+    int waited;
+    waited = 0;
+    while (tag_busy[tag] && waited < TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (tag_busy[tag]) begin
+      $fatal(1, "set %0d: no run_done within %0d clocks", tag, TIMEOUT);
+    end
+  endtask
+
+  // ==========================================================================
+  // Completion against the model
+  // ==========================================================================
+
+  // A stopped run is replayed in the model with its reported iterations as the
+  // cap, the way the scheduler's status lets the model replay it.
+  task automatic check_run(input azr_run_done_t done);
+    logic [SET_SEL_W-1:0] tag;
+    int                   cap;
+    int                   exp_iters;
+    int                   exp_conv;
+    logic      [GF_M-1:0] exp_s1;
+    logic      [GF_M-1:0] exp_s3;
+    int                   run_errors;
+    string                name;
+
+    tag        = done.tag;
+    run_errors = errors;
+    if (int'(tag) >= RESULT_SETS || !tag_busy[tag]) begin
+      $error("run_done for set %0d with no run open", tag);
+      errors++;
+      return;
+    end
+    name = tag_name[tag];
+
+    if (done.stopped && !tag_stop_sent[tag]) begin
+      $error("%s: reported stopped with no stop request", name);
+      errors++;
+    end
+    if (tag_stop_early[tag] && !(done.stopped && int'(done.iters) == 1)) begin
+      $error("%s: stopped before its first iteration, reported %0d iterations stopped %0d", name,
+             done.iters, done.stopped);
+      errors++;
+    end
+    cap = done.stopped ? int'(done.iters) : tag_cap[tag];
+    if (done.stopped && (int'(done.iters) < 1 || int'(done.iters) > tag_cap[tag])) begin
+      $error("%s: stopped after %0d iterations, cap %0d", name, done.iters, tag_cap[tag]);
+      errors++;
     end
 
-    // Run outcome
-    clocks_of_run = int'(run_done.clocks);
-    iters_of_run  = int'(run_done.iters);
-    if (run_done.tag != tag) begin
-      $error("%s: run_done tag %0d, expected %0d", name, run_done.tag, tag);
+    for (int v = 0; v < N_BITS; v++) begin
+      azr_u_ldpc_set_lambda(v, int'($signed(led_mem[tag][v/Z][(v%Z)*LE_DET_W+:LE_DET_W])));
+    end
+    azr_u_ldpc_run(cap, tag_norm[tag]);
+    exp_iters = azr_u_ldpc_iters();
+    exp_conv  = azr_u_ldpc_converged();
+    exp_s1    = GF_M'(azr_u_bch_s1()) ^ COSET_S1;
+    exp_s3    = GF_M'(azr_u_bch_s3()) ^ COSET_S3;
+
+    if (int'(done.iters) != exp_iters || int'(done.converged) != exp_conv) begin
+      $error("%s: iterations %0d converged %0d, expected %0d and %0d", name, done.iters,
+             done.converged, exp_iters, exp_conv);
       errors++;
     end
-    if (int'(run_done.iters) != exp_iters || int'(run_done.converged) != exp_conv) begin
-      $error("%s: iterations %0d converged %0d, expected %0d and %0d", name, run_done.iters,
-             run_done.converged, exp_iters, exp_conv);
-      errors++;
-    end
-    if (!syn_seen) begin
+    if (!tag_syn_seen[tag]) begin
       $error("%s: no syndrome event before run_done", name);
       errors++;
-    end else if (syn_q.tag != tag || int'(syn_q.s1) != exp_s1 || int'(syn_q.s3) != exp_s3) begin
-      $error("%s: syndromes s1 %04h s3 %04h tag %0d, expected %04h %04h tag %0d", name, syn_q.s1,
-             syn_q.s3, syn_q.tag, exp_s1[15:0], exp_s3[15:0], tag);
+    end else if (tag_syn[tag].s1 != exp_s1 || tag_syn[tag].s3 != exp_s3) begin
+      $error("%s: syndromes s1 %04h s3 %04h, expected %04h %04h", name, tag_syn[tag].s1,
+             tag_syn[tag].s3, exp_s1, exp_s3);
       errors++;
     end
 
-    // Every Le_ldpc value and every hard decision
-    @(posedge clk);
     for (int c = 0; c < BLOCK_COLS; c++) begin
-      if (lel_writes[c] != 1) begin
-        $error("%s: column %0d written %0d times to Le_ldpc", name, c, lel_writes[c]);
+      if (lel_writes[tag][c] != 1) begin
+        $error("%s: column %0d written %0d times to Le_ldpc", name, c, lel_writes[tag][c]);
         errors++;
       end
     end
     for (int c = 0; c < INFO_COLS; c++) begin
-      if (dat_writes[c] != 1) begin
-        $error("%s: column %0d written %0d times to the data area", name, c, dat_writes[c]);
+      if (dat_writes[tag][c] != 1) begin
+        $error("%s: column %0d written %0d times to the data area", name, c, dat_writes[tag][c]);
         errors++;
       end
     end
     for (int v = 0; v < N_BITS && errors - run_errors < 20; v++) begin
       int got;
       int exp;
-      got = int'($signed(lel_mem[v/Z][(v%Z)*LE_LDPC_W+:LE_LDPC_W]));
+      got = int'($signed(lel_mem[tag][v/Z][(v%Z)*LE_LDPC_W+:LE_LDPC_W]));
       exp = azr_u_ldpc_le_ldpc(v);
       if (got != exp) begin
         $error("%s: Le_ldpc of position %0d is %0d, expected %0d", name, v, got, exp);
         errors++;
       end
       if (v < K_BITS) begin
-        got = int'(dat_mem[v/Z][v%Z]);
+        got = int'(dat_mem[tag][v/Z][v%Z]);
         exp = azr_u_ldpc_hd(v);
         if (got != exp) begin
           $error("%s: hard decision of position %0d is %0d, expected %0d", name, v, got, exp);
@@ -315,10 +415,85 @@ module azr_ldpc_tb;
       end
     end
 
-    verdict = (errors == run_errors) ? "ok" : "MISMATCH";
-    $display("%s: cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d clocks %0d %s", name,
-             cap, norm, stalls, run_done.iters, run_done.converged, run_done.clocks, verdict);
+    runs_checked++;
+    $display("%s: set %0d cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d stopped %0d clocks %0d %s",
+             name, tag, tag_cap[tag], tag_norm[tag], stall_pct, done.iters, done.converged,
+             done.stopped, done.clocks, (errors == run_errors) ? "ok" : "MISMATCH");
+    tag_busy[tag] = 1'b0;
   endtask
+
+  always @(posedge clk) begin
+    if (rst_n && run_done_valid) begin
+      azr_run_done_t done;
+      done = run_done;
+      @(negedge clk);
+      check_run(done);
+    end
+  end
+
+  // ==========================================================================
+  // Lane measurements
+  // ==========================================================================
+
+  // Clocks from a run's last read to the next run's first read, and from the
+  // start of one iteration to the start of the next within a run
+  int  last_read_clock;
+  int  clock_count;
+  int  gap_sum;
+  int  gap_count;
+  int  gap_max;
+  int  iter_clock;
+  int  iter_sum;
+  int  iter_count;
+  int  stray_reads;
+  int  end_overlap;
+  logic measuring;
+  logic previous_measured;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      clock_count     <= 0;
+      last_read_clock   <= -1;
+      iter_clock        <= -1;
+      previous_measured <= 1'b0;
+      stray_reads       <= 0;
+      end_overlap       <= 0;
+    end else begin
+      if ((|u_dut.u_ctrl.r[5].valid) && !u_dut.u_ctrl.r_own[5] && !u_dut.lanes_idle) begin
+        stray_reads <= stray_reads + 1;
+      end
+      if (u_dut.ep_resv_valid && !u_dut.lanes_idle) begin
+        end_overlap <= end_overlap + 1;
+      end
+      if (!measuring) begin
+        previous_measured <= 1'b0;
+      end
+      clock_count <= clock_count + 1;
+      if (u_dut.begin_valid) begin
+        iter_clock <= -1;
+      end
+      if (|u_dut.u_ctrl.iss) begin
+        if (u_dut.u_ctrl.start_iter && u_dut.u_ctrl.cand_iter == 5'd1 && measuring) begin
+          if (previous_measured) begin
+            gap_sum   <= gap_sum + clock_count - last_read_clock;
+            gap_count <= gap_count + 1;
+            if (clock_count - last_read_clock > gap_max) begin
+              gap_max <= clock_count - last_read_clock;
+            end
+          end
+          previous_measured <= 1'b1;
+        end
+        last_read_clock <= clock_count;
+      end
+      if (u_dut.u_ctrl.start_iter) begin
+        if (iter_clock >= 0 && u_dut.u_ctrl.cand_iter != 5'd1 && measuring) begin
+          iter_sum   <= iter_sum + clock_count - iter_clock;
+          iter_count <= iter_count + 1;
+        end
+        iter_clock <= clock_count;
+      end
+    end
+  end
 
   // ==========================================================================
   // Cases
@@ -326,9 +501,6 @@ module azr_ldpc_tb;
 
   initial begin
     int seed;
-    int clocks_cap1;
-    int clocks_capn;
-    int iters_n;
 
     // The same seed plusarg gives the same stimulus in every simulator
     if (!$value$plusargs("seed=%d", seed)) begin
@@ -338,48 +510,124 @@ module azr_ldpc_tb;
     void'(rnd(2));
     $display("azr_ldpc_tb: seed %0d, %0d circulants per clock", seed, CIRC_PER_CLK);
 
-    errors    = 0;
-    stall_pct = 0;
-    cur_tag   = '0;
-    cfg       = '0;
-    run_valid = 1'b0;
-    run       = '0;
-    rst_n     = 1'b0;
+    errors       = 0;
+    runs_checked = 0;
+    stall_pct    = 0;
+    measuring    = 1'b0;
+    gap_sum      = 0;
+    gap_count    = 0;
+    gap_max      = 0;
+    iter_sum     = 0;
+    iter_count   = 0;
+    cfg          = '0;
+    run_valid    = 1'b0;
+    run          = '0;
+    stop_valid   = 1'b0;
+    stop_tag     = '0;
+    for (int t = 0; t < RESULT_SETS; t++) begin
+      tag_busy[t]      = 1'b0;
+      tag_syn_seen[t]  = 1'b0;
+      tag_stop_sent[t] = 1'b0;
+    end
+    rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
 
-    // Converging, default NORM
-    make_channel(30, 8, 1'b0);
-    do_run("converging", 8, 6, 20, 3'd1);
+    // One run at a time
+    make_channel(3'd1, 30, 8, 1'b0);
+    submit("converging", 3'd1, 8, 6);
+    wait_tag(3'd1);
+    stall_pct = 20;
+    make_channel(3'd2, 1400, 1, 1'b0);
+    submit("cap reached", 3'd2, 4, 6);
+    wait_tag(3'd2);
+    make_channel(3'd4, 100, 4, 1'b0);
+    stall_pct = 30;
+    submit("norm 5", 3'd4, 15, 5);
+    wait_tag(3'd4);
+    make_channel(3'd0, 0, 1, 1'b1);
+    stall_pct = 25;
+    submit("random word", 3'd0, 2, 7);
+    wait_tag(3'd0);
+    submit("cap zero", 3'd0, 0, 6);
+    wait_tag(3'd0);
 
-    // Unconverged at the cap, then the same input for one iteration
-    make_channel(1400, 1, 1'b0);
-    do_run("cap reached", 4, 6, 0, 3'd2);
-    clocks_capn = clocks_of_run;
-    iters_n     = iters_of_run;
-    do_run("cap one", 1, 6, 0, 3'd2);
-    clocks_cap1 = clocks_of_run;
-
-    // Other NORM values and stalls
-    make_channel(100, 4, 1'b0);
-    do_run("norm 5", 15, 5, 30, 3'd4);
-    make_channel(20, 1, 1'b0);
-    do_run("norm 8", 10, 8, 10, 3'd0);
-    make_channel(150, 2, 1'b0);
-    do_run("norm 15", 6, 15, 40, 3'd3);
-
-    // Not a codeword, and a cap of zero that acts as one
-    make_channel(0, 1, 1'b1);
-    do_run("random word", 2, 7, 25, 3'd4);
-    do_run("cap zero", 0, 6, 10, 3'd1);
-
-    if (iters_n > 1) begin
-      $display("azr_ldpc_tb: %0d clocks per iteration beyond the first (cap %0d vs cap 1)",
-               (clocks_capn - clocks_cap1) / (iters_n - 1), iters_n);
+    // Back to back without stalls, unconverged runs at cap 8
+    stall_pct = 0;
+    measuring = 1'b1;
+    for (int t = 0; t < RESULT_SETS; t++) begin
+      make_channel(3'(t), 1400, 1, 1'b0);
     end
+    for (int n = 0; n < 8; n++) begin
+      logic [SET_SEL_W-1:0] tag;
+      tag = 3'(n % RESULT_SETS);
+      wait_tag(tag);
+      if (n >= RESULT_SETS) begin
+        make_channel(tag, 1400, 1, 1'b0);
+      end
+      submit($sformatf("back to back %0d", n), tag, 8, 6);
+    end
+    wait_idle("back to back");
+    measuring = 1'b0;
+
+    // Back to back with stalls, a mix of converging and capped runs
+    stall_pct = 15;
+    for (int n = 0; n < 10; n++) begin
+      logic [SET_SEL_W-1:0] tag;
+      int                   kind;
+      tag  = 3'(n % RESULT_SETS);
+      kind = int'(rnd(3));
+      wait_tag(tag);
+      make_channel(tag, (kind == 0) ? 30 : ((kind == 1) ? 60 : 1400), (kind == 2) ? 1 : 8, 1'b0);
+      submit($sformatf("mixed %0d", n), tag, 1 + int'(rnd(12)), 5 + int'(rnd(4)));
+    end
+    wait_idle("mixed");
+
+    // Stop requests: at the lanes, waiting for the lanes, and for no open run
+    stall_pct = 10;
+    make_channel(3'd0, 1400, 1, 1'b0);
+    make_channel(3'd1, 1400, 1, 1'b0);
+    make_channel(3'd2, 1400, 1, 1'b0);
+    submit("stop at the lanes", 3'd0, 12, 6);
+    submit("stop while waiting", 3'd1, 12, 6);
+    send_stop(3'd1, 1'b1);
+    repeat (700 + int'(rnd(600))) @(posedge clk);
+    send_stop(3'd0, 1'b0);
+    send_stop(3'd3, 1'b0);
+    submit("after stops", 3'd2, 3, 6);
+    wait_idle("stops");
+
+    // Drain and pipeline overlap measured on the unconverged back-to-back runs
+    if (gap_count > 0) begin
+      $display("azr_ldpc_tb: %0d clocks from a run's last read to the next run's first read (mean of %0d, max %0d)",
+               gap_sum / gap_count, gap_count, gap_max);
+    end else begin
+      $error("azr_ldpc_tb: no back-to-back run boundary measured");
+      errors++;
+    end
+    if (iter_count > 0) begin
+      $display("azr_ldpc_tb: %0d clocks per iteration (mean of %0d)", iter_sum / iter_count,
+               iter_count);
+    end else begin
+      $error("azr_ldpc_tb: no iteration measured");
+      errors++;
+    end
+
+    // The cases must reach the run hand-over paths
+    $display("azr_ldpc_tb: %0d reads of a finished run dropped under the next, %0d end-pass clocks under the next run",
+             stray_reads, end_overlap);
+    if (stray_reads == 0 || end_overlap == 0) begin
+      $error("azr_ldpc_tb: run hand-over not exercised");
+      errors++;
+    end
+
     errors += port_errors;
+    if (runs_checked != 26) begin
+      $error("azr_ldpc_tb: %0d runs checked, 26 expected", runs_checked);
+      errors++;
+    end
     if (errors != 0) begin
       $fatal(1, "azr_ldpc_tb: FAILED with %0d errors", errors);
     end
