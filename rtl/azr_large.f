@@ -1,5 +1,6 @@
 rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
+rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
 rtl/azr_outer_pkg.sv
@@ -33,6 +34,7 @@ rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_writeback.sv
 rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv
 rtl/azr_gf_log.sv

@@ -5,41 +5,41 @@
 module azr_ldpc_cmem
   import azr_pkg::*;
 #(
-    parameter  int NSLOT       = 2,
-    parameter  int SIGN_DEPTH  = 152,
-    localparam int SIGN_ADDR_W = $clog2(SIGN_DEPTH),
-    localparam int IDX_W       = 6,
-    localparam int RMAG_W      = 5,
-    localparam int REC_W       = 1 + IDX_W + 2 * RMAG_W,
-    localparam int REC_DEPTH   = 8
+    parameter  int SLOTS        = 2,
+    parameter  int SIGN_DEPTH   = 152,
+    localparam int SIGN_ADDR_W  = $clog2(SIGN_DEPTH),
+    localparam int INDEX_W      = 6,
+    localparam int RECORD_MAG_W = 5,
+    localparam int RECORD_W     = 1 + INDEX_W + 2 * RECORD_MAG_W,
+    localparam int REC_DEPTH    = 8
 ) (
-    input  logic                                          clk,
-    input  logic                                          rst_n,
+    input  logic                                                   clk,
+    input  logic                                                   rst_n,
     // Old signs, read two clocks before use
-    input  logic [      NSLOT-1:0]                        sg_rd_valid,
-    input  logic                                          sg_rd_ipar,
-    input  logic                                          sg_rd_lpar,
-    input  logic [SIGN_ADDR_W-1:0]                        sg_rd_addr,
+    input  logic [      SLOTS-1:0]                                 sign_rd_valid,
+    input  logic                                                   sign_rd_iteration_parity,
+    input  logic                                                   sign_rd_layer_parity,
+    input  logic [SIGN_ADDR_W-1:0]                                 sign_rd_addr,
     // Old messages of the layer being read
-    input  logic [      NSLOT-1:0][IDX_W-1:0]             rold_k,
-    input  logic                                          rold_zero,
-    input  logic                                          rold_lpar,
-    output logic [      NSLOT-1:0][    Z-1:0]             rold_sgn,
-    output logic [      NSLOT-1:0][    Z-1:0][RMAG_W-1:0] rold_mag,
+    input  logic [      SLOTS-1:0][ INDEX_W-1:0]                   old_index,
+    input  logic                                                   old_zero,
+    input  logic                                                   old_layer_parity,
+    output logic [      SLOTS-1:0][       Z-1:0]                   old_sign,
+    output logic [      SLOTS-1:0][       Z-1:0][RECORD_MAG_W-1:0] old_magnitude,
     // New signs
-    input  logic [      NSLOT-1:0]                        sg_wr_valid,
-    input  logic                                          sg_wr_ipar,
-    input  logic                                          sg_wr_lpar,
-    input  logic [SIGN_ADDR_W-1:0]                        sg_wr_addr,
-    input  logic [      NSLOT-1:0][    Z-1:0]             sg_wr_data,
+    input  logic [      SLOTS-1:0]                                 sign_wr_valid,
+    input  logic                                                   sign_wr_iteration_parity,
+    input  logic                                                   sign_wr_layer_parity,
+    input  logic [SIGN_ADDR_W-1:0]                                 sign_wr_addr,
+    input  logic [      SLOTS-1:0][       Z-1:0]                   sign_wr_data,
     // Layer records
-    input  logic                                          rec_wr_valid,
-    input  logic                                          rec_wr_ipar,
-    input  logic [            3:0]                        rec_wr_layer,
-    input  logic [          Z-1:0][REC_W-1:0]             rec_wr_data,
-    input  logic                                          rec_ld_valid,
-    input  logic                                          rec_ld_ipar,
-    input  logic [            3:0]                        rec_ld_layer
+    input  logic                                                   record_wr_valid,
+    input  logic                                                   record_wr_iteration_parity,
+    input  logic [            3:0]                                 record_wr_layer,
+    input  logic [          Z-1:0][RECORD_W-1:0]                   record_wr_data,
+    input  logic                                                   record_load_valid,
+    input  logic                                                   record_load_iteration_parity,
+    input  logic [            3:0]                                 record_load_layer
 );
 
   // Every RAM is split by iteration parity and by layer parity. Reads take
@@ -51,18 +51,18 @@ module azr_ldpc_cmem
   // Sign RAMs
   // ==========================================================================
 
-  logic [1:0][1:0][NSLOT-1:0][Z-1:0] sg_rdata;
-  logic                              sg_sel_ipar;
-  logic                              sg_sel_lpar;
+  logic [1:0][1:0][SLOTS-1:0][Z-1:0] sign_rdata;
+  logic                              sign_sel_iteration_parity;
+  logic                              sign_sel_layer_parity;
 
-  for (genvar ip = 0; ip < 2; ip++) begin : g_sg_iter
-    for (genvar lp = 0; lp < 2; lp++) begin : g_sg_layer
-      for (genvar s = 0; s < NSLOT; s++) begin : g_sg_slot
+  for (genvar ip = 0; ip < 2; ip++) begin : g_sign_iteration
+    for (genvar lp = 0; lp < 2; lp++) begin : g_sign_layer
+      for (genvar s = 0; s < SLOTS; s++) begin : g_sign_slot
         logic ram_we;
         logic ram_re;
 
-        assign ram_we = sg_wr_valid[s] && (int'(sg_wr_ipar) == ip) && (int'(sg_wr_lpar) == lp);
-        assign ram_re = sg_rd_valid[s] && (int'(sg_rd_ipar) == ip) && (int'(sg_rd_lpar) == lp);
+        assign ram_we = sign_wr_valid[s] && (int'(sign_wr_iteration_parity) == ip) && (int'(sign_wr_layer_parity) == lp);
+        assign ram_re = sign_rd_valid[s] && (int'(sign_rd_iteration_parity) == ip) && (int'(sign_rd_layer_parity) == lp);
 
         azr_ram_sp #(
             .DEPTH(SIGN_DEPTH),
@@ -71,9 +71,9 @@ module azr_ldpc_cmem
             .clk  (clk),
             .en   (ram_we || ram_re),
             .we   (ram_we),
-            .addr (ram_we ? sg_wr_addr : sg_rd_addr),
-            .wdata(sg_wr_data[s]),
-            .rdata(sg_rdata[ip][lp][s])
+            .addr (ram_we ? sign_wr_addr : sign_rd_addr),
+            .wdata(sign_wr_data[s]),
+            .rdata(sign_rdata[ip][lp][s])
         );
       end
     end
@@ -81,11 +81,11 @@ module azr_ldpc_cmem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sg_sel_ipar <= 1'b0;
-      sg_sel_lpar <= 1'b0;
-    end else if (|sg_rd_valid) begin
-      sg_sel_ipar <= sg_rd_ipar;
-      sg_sel_lpar <= sg_rd_lpar;
+      sign_sel_iteration_parity <= 1'b0;
+      sign_sel_layer_parity <= 1'b0;
+    end else if (|sign_rd_valid) begin
+      sign_sel_iteration_parity <= sign_rd_iteration_parity;
+      sign_sel_layer_parity <= sign_rd_layer_parity;
     end
   end
 
@@ -93,31 +93,31 @@ module azr_ldpc_cmem
   // Record RAMs
   // ==========================================================================
 
-  typedef logic [Z*REC_W-1:0] rec_word_t;
-  typedef logic [Z-1:0][REC_W-1:0] rec_lanes_t;
+  typedef logic [Z*RECORD_W-1:0] rec_word_t;
+  typedef logic [Z-1:0][RECORD_W-1:0] rec_lanes_t;
 
-  logic [1:0][1:0][Z*REC_W-1:0] rec_rdata;
-  logic                         ld_pending;
-  logic                         ld_ipar;
-  logic                         ld_lpar;
+  logic [1:0][1:0][Z*RECORD_W-1:0] rec_rdata;
+  logic                            load_pending;
+  logic                            load_iteration_parity;
+  logic                            load_layer_parity;
 
   for (genvar ip = 0; ip < 2; ip++) begin : g_rec_iter
     for (genvar lp = 0; lp < 2; lp++) begin : g_rec_layer
       logic ram_we;
       logic ram_re;
 
-      assign ram_we = rec_wr_valid && (int'(rec_wr_ipar) == ip) && (int'(rec_wr_layer[0]) == lp);
-      assign ram_re = rec_ld_valid && (int'(rec_ld_ipar) == ip) && (int'(rec_ld_layer[0]) == lp);
+      assign ram_we = record_wr_valid && (int'(record_wr_iteration_parity) == ip) && (int'(record_wr_layer[0]) == lp);
+      assign ram_re = record_load_valid && (int'(record_load_iteration_parity) == ip) && (int'(record_load_layer[0]) == lp);
 
       azr_ram_sp #(
           .DEPTH(REC_DEPTH),
-          .WIDTH(Z * REC_W)
+          .WIDTH(Z * RECORD_W)
       ) u_ram (
           .clk  (clk),
           .en   (ram_we || ram_re),
           .we   (ram_we),
-          .addr (ram_we ? rec_wr_layer[3:1] : rec_ld_layer[3:1]),
-          .wdata(rec_word_t'(rec_wr_data)),
+          .addr (ram_we ? record_wr_layer[3:1] : record_load_layer[3:1]),
+          .wdata(rec_word_t'(record_wr_data)),
           .rdata(rec_rdata[ip][lp])
       );
     end
@@ -125,14 +125,14 @@ module azr_ldpc_cmem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ld_pending <= 1'b0;
-      ld_ipar    <= 1'b0;
-      ld_lpar    <= 1'b0;
+      load_pending <= 1'b0;
+      load_iteration_parity    <= 1'b0;
+      load_layer_parity    <= 1'b0;
     end else begin
-      ld_pending <= rec_ld_valid;
-      if (rec_ld_valid) begin
-        ld_ipar <= rec_ld_ipar;
-        ld_lpar <= rec_ld_layer[0];
+      load_pending <= record_load_valid;
+      if (record_load_valid) begin
+        load_iteration_parity <= record_load_iteration_parity;
+        load_layer_parity <= record_load_layer[0];
       end
     end
   end
@@ -141,11 +141,11 @@ module azr_ldpc_cmem
   // Old records, one bank per layer parity
   // ==========================================================================
 
-  logic [1:0][Z-1:0][REC_W-1:0] old_rec;
+  logic [1:0][Z-1:0][RECORD_W-1:0] old_rec;
 
   always_ff @(posedge clk) begin
-    if (ld_pending) begin
-      old_rec[ld_lpar] <= rec_lanes_t'(rec_rdata[ld_ipar][ld_lpar]);
+    if (load_pending) begin
+      old_rec[load_layer_parity] <= rec_lanes_t'(rec_rdata[load_iteration_parity][load_layer_parity]);
     end
   end
 
@@ -154,15 +154,15 @@ module azr_ldpc_cmem
   // ==========================================================================
 
   always_comb begin
-    for (int s = 0; s < NSLOT; s++) begin
+    for (int s = 0; s < SLOTS; s++) begin
       for (int i = 0; i < Z; i++) begin
-        logic              p;
-        logic [ IDX_W-1:0] i1;
-        logic [RMAG_W-1:0] mag1;
-        logic [RMAG_W-1:0] mag2;
-        {p, i1, mag1, mag2} = old_rec[rold_lpar][i];
-        rold_sgn[s][i] = !rold_zero && (p ^ sg_rdata[sg_sel_ipar][sg_sel_lpar][s][i]);
-        rold_mag[s][i] = rold_zero ? '0 : ((rold_k[s] == i1) ? mag2 : mag1);
+        logic                    p;
+        logic [     INDEX_W-1:0] i1;
+        logic [RECORD_MAG_W-1:0] mag1;
+        logic [RECORD_MAG_W-1:0] mag2;
+        {p, i1, mag1, mag2} = old_rec[old_layer_parity][i];
+        old_sign[s][i] = !old_zero && (p ^ sign_rdata[sign_sel_iteration_parity][sign_sel_layer_parity][s][i]);
+        old_magnitude[s][i] = old_zero ? '0 : ((old_index[s] == i1) ? mag2 : mag1);
       end
     end
   end
@@ -174,21 +174,21 @@ module azr_ldpc_cmem
 `ifndef SYNTHESIS
   a_sign_port_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ((|sg_rd_valid) && (|sg_wr_valid)) |-> ((sg_rd_ipar != sg_wr_ipar) || (sg_rd_lpar != sg_wr_lpar)))
+      ((|sign_rd_valid) && (|sign_wr_valid)) |-> ((sign_rd_iteration_parity != sign_wr_iteration_parity) || (sign_rd_layer_parity != sign_wr_layer_parity)))
   else $error("azr_ldpc_cmem: sign RAM read and written in one clock");
 
   a_rec_port_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (rec_wr_valid && rec_ld_valid) |-> ((rec_wr_ipar != rec_ld_ipar) ||
-                                          (rec_wr_layer[0] != rec_ld_layer[0])))
+      (record_wr_valid && record_load_valid) |-> ((record_wr_iteration_parity != record_load_iteration_parity) ||
+                                          (record_wr_layer[0] != record_load_layer[0])))
   else $error("azr_ldpc_cmem: record RAM read and written in one clock");
 
   a_sign_rd_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (|sg_rd_valid) |-> (int'(sg_rd_addr) < SIGN_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) (|sign_rd_valid) |-> (int'(sign_rd_addr) < SIGN_DEPTH))
   else $error("azr_ldpc_cmem: sign read address out of range");
 
   a_sign_wr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (|sg_wr_valid) |-> (int'(sg_wr_addr) < SIGN_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n) (|sign_wr_valid) |-> (int'(sign_wr_addr) < SIGN_DEPTH))
   else $error("azr_ldpc_cmem: sign write address out of range");
 `endif
 

@@ -5,32 +5,32 @@
 module azr_ldpc_cnu
   import azr_pkg::*;
 #(
-    parameter  int NSLOT  = 2,
-    localparam int MAG_W  = 5,
-    localparam int ACC_W  = MAG_W + 1,
-    localparam int IDX_W  = 6,
-    localparam int RMAG_W = 5,
-    localparam int REC_W  = 1 + IDX_W + 2 * RMAG_W
+    parameter int SLOTS = 2,
+    localparam int MAG_W = 5,
+    localparam int ACC_W = MAG_W + 1,
+    localparam int INDEX_W = 6,
+    localparam int RECORD_MAG_W = 5,
+    localparam int RECORD_W = 1 + INDEX_W + 2 * RECORD_MAG_W
 ) (
-    input  logic                                   clk,
-    input  logic                                   rst_n,
-    input  logic [      3:0]                       norm,
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    input  logic [      3:0]                          norm,
     // Messages of the layer being read
-    input  logic [NSLOT-1:0]                       in_valid,
-    input  logic                                   in_first,
-    input  logic                                   in_last,
-    input  logic                                   in_lpar,
-    input  logic [NSLOT-1:0][IDX_W-1:0]            in_k,
-    input  logic [NSLOT-1:0][    Z-1:0][MAG_W-1:0] in_mag,
-    input  logic [NSLOT-1:0][    Z-1:0]            in_sgn,
-    input  logic [NSLOT-1:0][    Z-1:0]            in_hd,
+    input  logic [SLOTS-1:0]                          in_valid,
+    input  logic                                      in_first,
+    input  logic                                      in_last,
+    input  logic                                      in_lpar,
+    input  logic [SLOTS-1:0][ INDEX_W-1:0]            in_k,
+    input  logic [SLOTS-1:0][       Z-1:0][MAG_W-1:0] in_mag,
+    input  logic [SLOTS-1:0][       Z-1:0]            in_sgn,
+    input  logic [SLOTS-1:0][       Z-1:0]            in_hd,
     // Finished layer
-    output logic                                   fin_valid,
-    output logic                                   fin_unsat,
-    output logic [    Z-1:0][REC_W-1:0]            fin_rec,
+    output logic                                      layer_done,
+    output logic                                      layer_unsatisfied,
+    output logic [    Z-1:0][RECORD_W-1:0]            layer_record,
     // Record for the write-back
-    input  logic                                   wb_lpar,
-    output logic [    Z-1:0][REC_W-1:0]            wb_rec
+    input  logic                                      wb_lpar,
+    output logic [    Z-1:0][RECORD_W-1:0]            wb_rec
 );
 
   localparam logic [ACC_W-1:0] EMPTY = '1;
@@ -39,24 +39,24 @@ module azr_ldpc_cnu
   // Accumulation over the layer's reads
   // ==========================================================================
 
-  logic [Z-1:0][ACC_W-1:0] acc_m1;
-  logic [Z-1:0][ACC_W-1:0] acc_m2;
-  logic [Z-1:0][IDX_W-1:0] acc_i1;
-  logic [Z-1:0]            acc_p;
-  logic [Z-1:0]            acc_par;
-  logic                    last_q;
-  logic                    lpar_q;
+  logic [Z-1:0][  ACC_W-1:0] acc_m1;
+  logic [Z-1:0][  ACC_W-1:0] acc_m2;
+  logic [Z-1:0][INDEX_W-1:0] acc_i1;
+  logic [Z-1:0]              acc_p;
+  logic [Z-1:0]              acc_par;
+  logic                      last_q;
+  logic                      lpar_q;
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < Z; i++) begin
-      logic [ACC_W-1:0] new1;
-      logic [ACC_W-1:0] new2;
-      logic [IDX_W-1:0] new_i;
-      logic [ACC_W-1:0] old1;
-      logic [ACC_W-1:0] old2;
-      logic [IDX_W-1:0] old_i;
-      logic             sign_x;
-      logic             par_x;
+      logic [  ACC_W-1:0] new1;
+      logic [  ACC_W-1:0] new2;
+      logic [INDEX_W-1:0] new_i;
+      logic [  ACC_W-1:0] old1;
+      logic [  ACC_W-1:0] old2;
+      logic [INDEX_W-1:0] old_i;
+      logic               sign_x;
+      logic               par_x;
 
       // Incoming pair, ties to the earlier slot
       new1   = EMPTY;
@@ -64,7 +64,7 @@ module azr_ldpc_cnu
       new_i  = '0;
       sign_x = 1'b0;
       par_x  = 1'b0;
-      for (int s = 0; s < NSLOT; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (in_valid[s]) begin
           logic [ACC_W-1:0] x;
           x      = {1'b0, in_mag[s][i]};
@@ -116,16 +116,16 @@ module azr_ldpc_cnu
   // Finished records, one bank per layer parity
   // ==========================================================================
 
-  function automatic logic [RMAG_W-1:0] scale(logic [MAG_W-1:0] m, logic [3:0] factor);
+  function automatic logic [RECORD_MAG_W-1:0] scale(logic [MAG_W-1:0] m, logic [3:0] factor);
     logic [MAG_W+3:0] product;
     logic [MAG_W+3:0] scaled;
     product = (MAG_W + 4)'(m) * (MAG_W + 4)'(factor);
     scaled  = product >> 3;
-    return (scaled > (MAG_W + 4)'(unsigned'(MSG_MAX))) ? RMAG_W'(unsigned'(MSG_MAX)) : RMAG_W'(scaled);
+    return (scaled > (MAG_W + 4)'(unsigned'(MSG_MAX))) ? RECORD_MAG_W'(unsigned'(MSG_MAX)) : RECORD_MAG_W'(scaled);
   endfunction
 
-  logic [1:0][Z-1:0][REC_W-1:0] bank;
-  logic                         fin_lpar;
+  logic [1:0][Z-1:0][RECORD_W-1:0] bank;
+  logic                            layer_done_parity;
 
   always_ff @(posedge clk) begin
     if (last_q) begin
@@ -139,20 +139,20 @@ module azr_ldpc_cnu
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fin_valid <= 1'b0;
-      fin_unsat <= 1'b0;
-      fin_lpar  <= 1'b0;
+      layer_done <= 1'b0;
+      layer_unsatisfied <= 1'b0;
+      layer_done_parity <= 1'b0;
     end else begin
-      fin_valid <= last_q;
+      layer_done <= last_q;
       if (last_q) begin
-        fin_unsat <= |acc_par;
-        fin_lpar  <= lpar_q;
+        layer_unsatisfied <= |acc_par;
+        layer_done_parity <= lpar_q;
       end
     end
   end
 
-  assign fin_rec = bank[fin_lpar];
-  assign wb_rec  = bank[wb_lpar];
+  assign layer_record = bank[layer_done_parity];
+  assign wb_rec = bank[wb_lpar];
 
   // ==========================================================================
   // Assertions

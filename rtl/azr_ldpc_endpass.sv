@@ -5,39 +5,39 @@
 module azr_ldpc_endpass
   import azr_pkg::*;
 #(
-    parameter  type led_rd_t = azr_set_wide_addr_t,
-    parameter  type lel_wr_t = azr_lel_wrw_t,
-    parameter  type dat_wr_t = azr_dat_wrw_t,
+    parameter type led_rd_t = azr_set_wide_addr_t,
+    parameter type lel_wr_t = azr_lel_wrw_t,
+    parameter type dat_wr_t = azr_dat_wrw_t,
     localparam int WORD_W = Z * POST_W,
-    localparam int DEPTH  = 4,
-    localparam int CNT_W  = 3
+    localparam int DEPTH = 4,
+    localparam int CNT_W = 3
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                start,
-    input  logic               [ SET_SEL_W-1:0] tag,
-    output logic                                done,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     start,
+    input  logic    [ SET_SEL_W-1:0] tag,
+    output logic                     done,
     // Posterior memory
-    output logic                                resv_valid,
-    output logic                                rd_valid,
-    output logic               [     COL_W-1:0] rd_col,
-    input  logic               [    WORD_W-1:0] rd_data,
+    output logic                     reserve_valid,
+    output logic                     rd_valid,
+    output logic    [     COL_W-1:0] rd_col,
+    input  logic    [    WORD_W-1:0] rd_data,
     // Le_det wide read
-    output logic                                led_rd_valid,
-    input  logic                                led_rd_ready,
-    output led_rd_t                             led_rd,
-    input  logic                                led_rsp_valid,
-    input  logic               [LED_WIDE_W-1:0] led_rsp_data,
+    output logic                     led_rd_valid,
+    input  logic                     led_rd_ready,
+    output led_rd_t                  led_rd,
+    input  logic                     led_rsp_valid,
+    input  logic    [LED_WIDE_W-1:0] led_rsp_data,
     // Le_ldpc and data area writes
-    output logic                                lel_wr_valid,
-    input  logic                                lel_wr_ready,
-    output lel_wr_t                             lel_wr,
-    output logic                                dat_wr_valid,
-    input  logic                                dat_wr_ready,
-    output dat_wr_t                             dat_wr,
+    output logic                     lel_wr_valid,
+    input  logic                     lel_wr_ready,
+    output lel_wr_t                  lel_wr,
+    output logic                     dat_wr_valid,
+    input  logic                     dat_wr_ready,
+    output dat_wr_t                  dat_wr,
     // Syndrome unit
-    output logic                                hd_valid,
-    output logic               [         Z-1:0] hd_bits
+    output logic                     decision_valid,
+    output logic    [         Z-1:0] decision_bits
 );
 
   // ==========================================================================
@@ -56,13 +56,13 @@ module azr_ldpc_endpass
   logic                 issue;
   logic                 pop;
 
-  assign resv_valid   = active && (int'(issue_col) < BLOCK_COLS);
-  assign led_rd_valid = resv_valid && ((int'(count) + int'(v1) + int'(v2)) < DEPTH);
-  assign led_rd.sel   = tag_q;
-  assign led_rd.col   = issue_col;
-  assign issue        = led_rd_valid && led_rd_ready;
-  assign rd_valid     = issue;
-  assign rd_col       = issue_col;
+  assign reserve_valid = active && (int'(issue_col) < BLOCK_COLS);
+  assign led_rd_valid  = reserve_valid && ((int'(count) + int'(v1) + int'(v2)) < DEPTH);
+  assign led_rd.sel    = tag_q;
+  assign led_rd.col    = issue_col;
+  assign issue         = led_rd_valid && led_rd_ready;
+  assign rd_valid      = issue;
+  assign rd_col        = issue_col;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,7 +107,7 @@ module azr_ldpc_endpass
 
   logic [    WORD_W-1:0] post_q;
   logic [LEL_WIDE_W-1:0] lel_word;
-  logic [         Z-1:0] hd_word;
+  logic [         Z-1:0] decision_word;
 
   always_ff @(posedge clk) begin
     if (v1) begin
@@ -130,12 +130,12 @@ module azr_ldpc_endpass
       end else begin
         lel_word[i*LE_LDPC_W+:LE_LDPC_W] = $unsigned(LE_LDPC_W'(diff));
       end
-      hd_word[i] = post[POST_W-1];
+      decision_word[i] = post[POST_W-1];
     end
   end
 
-  assign hd_valid = v2 && (int'(col2) < INFO_COLS);
-  assign hd_bits  = hd_word;
+  assign decision_valid = v2 && (int'(col2) < INFO_COLS);
+  assign decision_bits  = decision_word;
 
   // ==========================================================================
   // Write queue
@@ -143,7 +143,7 @@ module azr_ldpc_endpass
 
   logic [DEPTH-1:0][     COL_W-1:0] q_col;
   logic [DEPTH-1:0][LEL_WIDE_W-1:0] q_lel;
-  logic [DEPTH-1:0][         Z-1:0] q_hd;
+  logic [DEPTH-1:0][         Z-1:0] queue_decision;
   logic [      1:0]                 q_head;
   logic [      1:0]                 q_tail;
   logic                             lel_sent;
@@ -160,7 +160,7 @@ module azr_ldpc_endpass
   assign lel_wr.data     = q_lel[q_head];
   assign dat_wr.addr.sel = tag_q;
   assign dat_wr.addr.col = q_col[q_head];
-  assign dat_wr.data     = q_hd[q_head];
+  assign dat_wr.data     = queue_decision[q_head];
   assign lel_fin         = lel_sent || (lel_wr_valid && lel_wr_ready);
   assign dat_fin         = !head_info || dat_sent || (dat_wr_valid && dat_wr_ready);
   assign pop             = (count != '0) && lel_fin && dat_fin;
@@ -200,7 +200,7 @@ module azr_ldpc_endpass
     if (v2) begin
       q_col[q_tail] <= col2;
       q_lel[q_tail] <= lel_word;
-      q_hd[q_tail]  <= hd_word;
+      queue_decision[q_tail] <= decision_word;
     end
   end
 

@@ -5,30 +5,31 @@
 module azr_ldpc_pmem
   import azr_pkg::*;
 #(
-    parameter  int NSLOT  = 2,
-    parameter  int NWB    = 8,
-    localparam int NBANK  = 4 * NSLOT,
-    localparam int BANK_W = $clog2(NBANK),
+    parameter  int SLOTS  = 2,
+    parameter  int BUFFER_ENTRIES    = 8,
+    localparam int BANKS  = 4 * SLOTS,
+    localparam int BANK_W = $clog2(BANKS),
     localparam int WORD_W = Z * POST_W,
-    localparam int WB_W   = $clog2(NWB + 1)
+    localparam int FILL_W   = $clog2(BUFFER_ENTRIES + 1)
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
+    input  logic                          clk,
+    input  logic                          rst_n,
     // Columns that may be read this clock, banks kept free of writes
-    input  logic [NSLOT-1:0]             resv_valid,
-    input  logic [NSLOT-1:0][ COL_W-1:0] resv_col,
+    input  logic [ SLOTS-1:0]             reserve_valid,
+    input  logic [ SLOTS-1:0][ COL_W-1:0] reserve_col,
     // Reads, data one clock later
-    input  logic [NSLOT-1:0]             rd_valid,
-    input  logic [NSLOT-1:0][ COL_W-1:0] rd_col,
-    output logic [NSLOT-1:0][WORD_W-1:0] rd_data,
+    input  logic [ SLOTS-1:0]             rd_valid,
+    input  logic [ SLOTS-1:0][ COL_W-1:0] rd_col,
+    output logic [ SLOTS-1:0][WORD_W-1:0] rd_data,
     // Updates
-    input  logic [NSLOT-1:0]             wr_valid,
-    input  logic [NSLOT-1:0][ COL_W-1:0] wr_col,
-    input  logic [NSLOT-1:0][WORD_W-1:0] wr_data,
-    output logic [ WB_W-1:0]             wb_used
+    input  logic [ SLOTS-1:0]             wr_valid,
+    input  logic [ SLOTS-1:0][ COL_W-1:0] wr_col,
+    input  logic [ SLOTS-1:0][WORD_W-1:0] wr_data,
+    output logic [FILL_W-1:0]             buffer_used
 );
 
   localparam int NUM_COLS = BLOCK_COLS;
+  localparam int COL_RANGE = 1 << COL_W;
   localparam int NUM_CIRC = azr_ldpc_code_pkg::NUM_CIRC;
 
   // ==========================================================================
@@ -37,24 +38,26 @@ module azr_ldpc_pmem
 
   // The columns read together in one clock are coloured into different banks,
   // greedily, with the least loaded allowed bank taken. Every column meets at
-  // most four partners, so NBANK >= 5 always succeeds and four banks suffice
+  // most four partners, so BANKS >= 5 always succeeds and four banks suffice
   // for one read per clock.
 
-  typedef logic [NUM_COLS-1:0][BANK_W-1:0] bank_map_t;
-  typedef logic [NUM_COLS-1:0][7:0] addr_map_t;
+  // The maps cover every value of a column index, zero past the last column,
+  // so a lookup with an idle or stale column stays inside the table.
+  typedef logic [COL_RANGE-1:0][BANK_W-1:0] bank_map_t;
+  typedef logic [COL_RANGE-1:0][7:0] addr_map_t;
 
   function automatic bank_map_t build_bank_map();
     bank_map_t map;
     int        partner [NUM_COLS*4];
     int        partners[  NUM_COLS];
-    int        count   [     NBANK];
+    int        count   [     BANKS];
     for (int c = 0; c < NUM_COLS; c++) begin
       partners[c] = 0;
     end
-    for (int b = 0; b < NBANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       count[b] = 0;
     end
-    if (NSLOT > 1) begin
+    if (SLOTS > 1) begin
       for (int g = 0; g < NUM_CIRC; g += 2) begin
         int c0;
         int c1;
@@ -68,7 +71,7 @@ module azr_ldpc_pmem
     end
     map = '0;
     for (int c = 0; c < NUM_COLS; c++) begin
-      logic [NBANK-1:0] forbid;
+      logic [BANKS-1:0] forbid;
       int               best;
       forbid = '0;
       for (int n = 0; n < partners[c]; n++) begin
@@ -77,7 +80,7 @@ module azr_ldpc_pmem
         end
       end
       best = -1;
-      for (int b = 0; b < NBANK; b++) begin
+      for (int b = 0; b < BANKS; b++) begin
         if (!forbid[b] && ((best < 0) || (count[b] < count[best]))) begin
           best = b;
         end
@@ -90,8 +93,9 @@ module azr_ldpc_pmem
 
   function automatic addr_map_t build_addr_map(bank_map_t map);
     addr_map_t addr;
-    int        count[NBANK];
-    for (int b = 0; b < NBANK; b++) begin
+    int        count[BANKS];
+    addr = '0;
+    for (int b = 0; b < BANKS; b++) begin
       count[b] = 0;
     end
     for (int c = 0; c < NUM_COLS; c++) begin
@@ -102,10 +106,10 @@ module azr_ldpc_pmem
   endfunction
 
   function automatic int map_depth(bank_map_t map);
-    int count [NBANK];
+    int count [BANKS];
     int depth;
     depth = 0;
-    for (int b = 0; b < NBANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       count[b] = 0;
     end
     for (int c = 0; c < NUM_COLS; c++) begin
@@ -126,19 +130,19 @@ module azr_ldpc_pmem
   // Write buffer
   // ==========================================================================
 
-  logic [  NWB-1:0]             ent_valid;
-  logic [  NWB-1:0][ COL_W-1:0] ent_col;
-  logic [  NWB-1:0][BANK_W-1:0] ent_bank;
-  logic [  NWB-1:0][WORD_W-1:0] ent_data;
-  logic [NBANK-1:0]             resv;
-  logic [NBANK-1:0][   NWB-1:0] retire_sel;
-  logic [  NWB-1:0]             retire;
+  logic [BUFFER_ENTRIES-1:0]                     entry_valid;
+  logic [BUFFER_ENTRIES-1:0][         COL_W-1:0] entry_col;
+  logic [BUFFER_ENTRIES-1:0][        BANK_W-1:0] entry_bank;
+  logic [BUFFER_ENTRIES-1:0][        WORD_W-1:0] entry_data;
+  logic [         BANKS-1:0]                     reserved;
+  logic [         BANKS-1:0][BUFFER_ENTRIES-1:0] retire_sel;
+  logic [BUFFER_ENTRIES-1:0]                     retire;
 
   always_comb begin
-    resv = '0;
-    for (int s = 0; s < NSLOT; s++) begin
-      if (resv_valid[s]) begin
-        resv[BANK_MAP[resv_col[s]]] = 1'b1;
+    reserved = '0;
+    for (int s = 0; s < SLOTS; s++) begin
+      if (reserve_valid[s]) begin
+        reserved[BANK_MAP[reserve_col[s]]] = 1'b1;
       end
     end
   end
@@ -146,12 +150,12 @@ module azr_ldpc_pmem
   // Retire, oldest-index first per free bank
   always_comb begin
     retire = '0;
-    for (int b = 0; b < NBANK; b++) begin
+    for (int b = 0; b < BANKS; b++) begin
       logic taken;
-      taken = resv[b];
+      taken = reserved[b];
       retire_sel[b] = '0;
-      for (int e = 0; e < NWB; e++) begin
-        if (!taken && ent_valid[e] && (int'(ent_bank[e]) == b)) begin
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        if (!taken && entry_valid[e] && (int'(entry_bank[e]) == b)) begin
           retire_sel[b][e] = 1'b1;
           taken = 1'b1;
         end
@@ -161,28 +165,28 @@ module azr_ldpc_pmem
   end
 
   // Insert, merging into an entry of the same column
-  logic [NSLOT-1:0][NWB-1:0] ins_sel;
+  logic [SLOTS-1:0][BUFFER_ENTRIES-1:0] insert_select;
 
   always_comb begin
-    logic [NWB-1:0] free;
-    free = ~ent_valid;
-    for (int s = 0; s < NSLOT; s++) begin
-      logic [NWB-1:0] same;
-      ins_sel[s] = '0;
+    logic [BUFFER_ENTRIES-1:0] free;
+    free = ~entry_valid;
+    for (int s = 0; s < SLOTS; s++) begin
+      logic [BUFFER_ENTRIES-1:0] same;
+      insert_select[s] = '0;
       same = '0;
-      for (int e = 0; e < NWB; e++) begin
-        same[e] = ent_valid[e] && (ent_col[e] == wr_col[s]);
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        same[e] = entry_valid[e] && (entry_col[e] == wr_col[s]);
       end
       if (wr_valid[s]) begin
         if (|same) begin
-          ins_sel[s] = same;
+          insert_select[s] = same;
         end else begin
-          for (int e = 0; e < NWB; e++) begin
-            if (free[e] && (ins_sel[s] == '0)) begin
-              ins_sel[s][e] = 1'b1;
+          for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+            if (free[e] && (insert_select[s] == '0)) begin
+              insert_select[s][e] = 1'b1;
             end
           end
-          free = free & ~ins_sel[s];
+          free = free & ~insert_select[s];
         end
       end
     end
@@ -190,33 +194,33 @@ module azr_ldpc_pmem
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ent_valid <= '0;
+      entry_valid <= '0;
     end else begin
-      logic [NWB-1:0] inserted;
+      logic [BUFFER_ENTRIES-1:0] inserted;
       inserted = '0;
-      for (int s = 0; s < NSLOT; s++) begin
-        inserted = inserted | ins_sel[s];
+      for (int s = 0; s < SLOTS; s++) begin
+        inserted = inserted | insert_select[s];
       end
-      ent_valid <= (ent_valid & ~retire) | inserted;
+      entry_valid <= (entry_valid & ~retire) | inserted;
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < NSLOT; s++) begin
-      for (int e = 0; e < NWB; e++) begin
-        if (ins_sel[s][e]) begin
-          ent_col[e]  <= wr_col[s];
-          ent_bank[e] <= BANK_MAP[wr_col[s]];
-          ent_data[e] <= wr_data[s];
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        if (insert_select[s][e]) begin
+          entry_col[e]  <= wr_col[s];
+          entry_bank[e] <= BANK_MAP[wr_col[s]];
+          entry_data[e] <= wr_data[s];
         end
       end
     end
   end
 
   always_comb begin
-    wb_used = '0;
-    for (int e = 0; e < NWB; e++) begin
-      wb_used = wb_used + WB_W'(ent_valid[e]);
+    buffer_used = '0;
+    for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+      buffer_used = buffer_used + FILL_W'(entry_valid[e]);
     end
   end
 
@@ -224,9 +228,9 @@ module azr_ldpc_pmem
   // Banks
   // ==========================================================================
 
-  logic [NBANK-1:0][WORD_W-1:0] bank_rdata;
+  logic [BANKS-1:0][WORD_W-1:0] bank_rdata;
 
-  for (genvar b = 0; b < NBANK; b++) begin : g_bank
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
     logic              ram_re;
     logic              ram_we;
     logic [ADDR_W-1:0] ram_addr;
@@ -237,14 +241,14 @@ module azr_ldpc_pmem
       ram_we    = 1'b0;
       ram_addr  = '0;
       ram_wdata = '0;
-      for (int e = 0; e < NWB; e++) begin
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
         if (retire_sel[b][e]) begin
           ram_we    = 1'b1;
-          ram_addr  = ADDR_W'(ADDR_MAP[ent_col[e]]);
-          ram_wdata = ent_data[e];
+          ram_addr  = ADDR_W'(ADDR_MAP[entry_col[e]]);
+          ram_wdata = entry_data[e];
         end
       end
-      for (int s = 0; s < NSLOT; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         if (rd_valid[s] && (int'(BANK_MAP[rd_col[s]]) == b)) begin
           ram_re   = 1'b1;
           ram_addr = ADDR_W'(ADDR_MAP[rd_col[s]]);
@@ -269,42 +273,42 @@ module azr_ldpc_pmem
   // Read data and bypass
   // ==========================================================================
 
-  logic [NSLOT-1:0][BANK_W-1:0] rd_bank_q;
-  logic [NSLOT-1:0]             byp_q;
-  logic [NSLOT-1:0][WORD_W-1:0] byp_data_q;
+  logic [SLOTS-1:0][BANK_W-1:0] rd_bank_q;
+  logic [SLOTS-1:0]             bypass_q;
+  logic [SLOTS-1:0][WORD_W-1:0] bypass_data_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rd_bank_q <= '0;
-      byp_q     <= '0;
+      bypass_q  <= '0;
     end else begin
-      for (int s = 0; s < NSLOT; s++) begin
+      for (int s = 0; s < SLOTS; s++) begin
         logic hit;
         hit = 1'b0;
-        for (int e = 0; e < NWB; e++) begin
-          hit = hit || (ent_valid[e] && (ent_col[e] == rd_col[s]));
+        for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+          hit = hit || (entry_valid[e] && (entry_col[e] == rd_col[s]));
         end
         if (rd_valid[s]) begin
           rd_bank_q[s] <= BANK_MAP[rd_col[s]];
-          byp_q[s]     <= hit;
+          bypass_q[s]  <= hit;
         end
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int s = 0; s < NSLOT; s++) begin
-      for (int e = 0; e < NWB; e++) begin
-        if (rd_valid[s] && ent_valid[e] && (ent_col[e] == rd_col[s])) begin
-          byp_data_q[s] <= ent_data[e];
+    for (int s = 0; s < SLOTS; s++) begin
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        if (rd_valid[s] && entry_valid[e] && (entry_col[e] == rd_col[s])) begin
+          bypass_data_q[s] <= entry_data[e];
         end
       end
     end
   end
 
   always_comb begin
-    for (int s = 0; s < NSLOT; s++) begin
-      rd_data[s] = byp_q[s] ? byp_data_q[s] : bank_rdata[rd_bank_q[s]];
+    for (int s = 0; s < SLOTS; s++) begin
+      rd_data[s] = bypass_q[s] ? bypass_data_q[s] : bank_rdata[rd_bank_q[s]];
     end
   end
 
@@ -313,13 +317,13 @@ module azr_ldpc_pmem
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  for (genvar s = 0; s < NSLOT; s++) begin : g_slot_checks
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_read_reserved :
-    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> resv[BANK_MAP[rd_col[s]]])
+    assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> reserved[BANK_MAP[rd_col[s]]])
     else $error("azr_ldpc_pmem: read of column %0d on a bank not reserved", rd_col[s]);
 
     a_insert_room :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[s] |-> (|ins_sel[s]))
+    assert property (@(posedge clk) disable iff (!rst_n) wr_valid[s] |-> (|insert_select[s]))
     else $error("azr_ldpc_pmem: write buffer overflow, column %0d", wr_col[s]);
 
     a_rd_col_range :
@@ -331,7 +335,7 @@ module azr_ldpc_pmem
     else $error("azr_ldpc_pmem: write column out of range");
   end
 
-  if (NSLOT > 1) begin : g_pair_checks
+  if (SLOTS > 1) begin : g_pair_checks
     a_read_banks_differ :
     assert property (@(posedge clk) disable iff (!rst_n)
         (&rd_valid) |-> (BANK_MAP[rd_col[0]] != BANK_MAP[rd_col[1]]))
@@ -342,7 +346,7 @@ module azr_ldpc_pmem
     else $error("azr_ldpc_pmem: one column written twice in one clock");
   end
 
-  for (genvar b = 0; b < NBANK; b++) begin : g_bank_checks
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank_checks
     a_one_access_per_bank :
     assert property (@(posedge clk) disable iff (!rst_n) !(g_bank[b].ram_re && g_bank[b].ram_we))
     else $error("azr_ldpc_pmem: bank %0d read and written in one clock", b);

@@ -8,37 +8,37 @@ module azr_ldpc_preload
     parameter  type led_rd_t = azr_set_wide_addr_t,
     localparam int  WORD_W   = Z * POST_W
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  start,
-    input  logic [ SET_SEL_W-1:0] tag,
-    input  logic                  memory,
-    output logic                  done,
+    input  logic                     clk,
+    input  logic                     rst_n,
+    input  logic                     start,
+    input  logic    [ SET_SEL_W-1:0] tag,
+    input  logic                     memory,
+    output logic                     done,
     // Le_det wide read
-    output logic                  led_rd_valid,
-    input  logic                  led_rd_ready,
-    output led_rd_t               led_rd,
-    input  logic                  led_rsp_valid,
-    input  logic [LED_WIDE_W-1:0] led_rsp_data,
+    output logic                     led_rd_valid,
+    input  logic                     led_rd_ready,
+    output led_rd_t                  led_rd,
+    input  logic                     led_rsp_valid,
+    input  logic    [LED_WIDE_W-1:0] led_rsp_data,
     // Posterior write
-    output logic                  wr_valid,
-    output logic                  wr_memory,
-    output logic [     COL_W-1:0] wr_col,
-    output logic [    WORD_W-1:0] wr_data
+    output logic                     wr_valid,
+    output logic                     wr_memory,
+    output logic    [     COL_W-1:0] wr_col,
+    output logic    [    WORD_W-1:0] wr_data
 );
 
   // ==========================================================================
   // Requests
   // ==========================================================================
 
-  logic                           active;
-  logic [    COL_W-1:0]           issue_col;
-  logic [    COL_W-1:0]           loaded_cols;
-  logic [SET_SEL_W-1:0]           tag_q;
-  logic                           memory_q;
-  logic [BUF_RD_LAT:1]            in_flight;
-  logic [BUF_RD_LAT:1][COL_W-1:0] flight_col;
-  logic                           issue;
+  logic                            active;
+  logic [    COL_W-1:0]            issue_col;
+  logic [    COL_W-1:0]            loaded_cols;
+  logic [SET_SEL_W-1:0]            tag_q;
+  logic                            memory_q;
+  logic [ BUF_RD_LAT:1]            in_flight;
+  logic [ BUF_RD_LAT:1][COL_W-1:0] flight_col;
+  logic                            issue;
 
   assign led_rd_valid = active && (int'(issue_col) < BLOCK_COLS);
   assign led_rd.sel   = tag_q;

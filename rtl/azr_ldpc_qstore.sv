@@ -3,23 +3,23 @@
 // ============================================================================
 
 module azr_ldpc_qstore #(
-    parameter  int NSLOT  = 2,
-    parameter  int DEPTH  = 19,
-    parameter  int WIDTH  = 3072,
-    localparam int NBUF   = 3,
-    localparam int BUF_W  = 2,
-    localparam int ADDR_W = $clog2(DEPTH)
+    parameter  int SLOTS   = 2,
+    parameter  int DEPTH   = 19,
+    parameter  int WIDTH   = 3072,
+    localparam int BUFFERS = 3,
+    localparam int BUF_W   = 2,
+    localparam int ADDR_W  = $clog2(DEPTH)
 ) (
     input  logic                         clk,
     input  logic                         rst_n,
-    input  logic [ NSLOT-1:0]            wr_valid,
+    input  logic [ SLOTS-1:0]            wr_valid,
     input  logic [ BUF_W-1:0]            wr_buf,
     input  logic [ADDR_W-1:0]            wr_addr,
-    input  logic [ NSLOT-1:0][WIDTH-1:0] wr_data,
+    input  logic [ SLOTS-1:0][WIDTH-1:0] wr_data,
     input  logic                         rd_valid,
     input  logic [ BUF_W-1:0]            rd_buf,
     input  logic [ADDR_W-1:0]            rd_addr,
-    output logic [ NSLOT-1:0][WIDTH-1:0] rd_data
+    output logic [ SLOTS-1:0][WIDTH-1:0] rd_data
 );
 
   // One buffer per layer in flight, three layers deep, so the write of one
@@ -29,11 +29,11 @@ module azr_ldpc_qstore #(
   // Buffers
   // ==========================================================================
 
-  logic [ NBUF-1:0][NSLOT-1:0][WIDTH-1:0] ram_rdata;
-  logic [BUF_W-1:0]                       rd_buf_q;
+  logic [BUFFERS-1:0][SLOTS-1:0][WIDTH-1:0] ram_rdata;
+  logic [  BUF_W-1:0]                       rd_buf_q;
 
-  for (genvar b = 0; b < NBUF; b++) begin : g_buf
-    for (genvar s = 0; s < NSLOT; s++) begin : g_slot
+  for (genvar b = 0; b < BUFFERS; b++) begin : g_buf
+    for (genvar s = 0; s < SLOTS; s++) begin : g_slot
       logic              ram_we;
       logic              ram_re;
       logic [ADDR_W-1:0] ram_addr;
@@ -66,7 +66,7 @@ module azr_ldpc_qstore #(
 
   always_comb begin
     rd_data = ram_rdata[0];
-    for (int b = 1; b < NBUF; b++) begin
+    for (int b = 1; b < BUFFERS; b++) begin
       if (int'(rd_buf_q) == b) begin
         rd_data = ram_rdata[b];
       end
@@ -83,12 +83,20 @@ module azr_ldpc_qstore #(
   else $error("azr_ldpc_qstore: read and write of buffer %0d in one clock", rd_buf);
 
   a_wr_buf_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (|wr_valid) |-> (int'(wr_buf) < NBUF))
+  assert property (@(posedge clk) disable iff (!rst_n) (|wr_valid) |-> (int'(wr_buf) < BUFFERS))
   else $error("azr_ldpc_qstore: write buffer index out of range");
 
   a_rd_buf_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (int'(rd_buf) < NBUF))
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (int'(rd_buf) < BUFFERS))
   else $error("azr_ldpc_qstore: read buffer index out of range");
+
+  a_wr_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (|wr_valid) |-> (int'(wr_addr) < DEPTH))
+  else $error("azr_ldpc_qstore: write address %0d out of range", wr_addr);
+
+  a_rd_addr_range :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (int'(rd_addr) < DEPTH))
+  else $error("azr_ldpc_qstore: read address %0d out of range", rd_addr);
 `endif
 
 endmodule

@@ -5,51 +5,51 @@
 module azr_ldpc_runs
   import azr_pkg::*;
 #(
-    parameter  type run_t      = azr_run_t,
-    parameter  type run_done_t = azr_run_done_t,
-    localparam int  IT_W       = ITER_W + 1,
-    localparam int  CLOCKS_W   = 16
+    parameter  type run_t       = azr_run_t,
+    parameter  type run_done_t  = azr_run_done_t,
+    localparam int  ITERATION_W = ITER_W + 1,
+    localparam int  CLOCKS_W    = 16
 ) (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    input  logic [          3:0] cfg_norm,
-    input  logic                 cfg_no_early_stop,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  logic      [            3:0] cfg_norm,
+    input  logic                        cfg_no_early_stop,
     // Scheduler
-    input  logic                 run_valid,
-    output logic                 run_ready,
-    input  run_t                 run,
-    output logic                 run_done_valid,
-    output run_done_t            run_done,
-    input  logic                 stop_valid,
-    input  logic [SET_SEL_W-1:0] stop_tag,
+    input  logic                        run_valid,
+    output logic                        run_ready,
+    input  run_t                        run,
+    output logic                        run_done_valid,
+    output run_done_t                   run_done,
+    input  logic                        stop_valid,
+    input  logic      [  SET_SEL_W-1:0] stop_tag,
     // Preload
-    output logic                 preload_start,
-    output logic [SET_SEL_W-1:0] preload_tag,
-    output logic                 preload_memory,
-    input  logic                 preload_done,
+    output logic                        preload_start,
+    output logic      [  SET_SEL_W-1:0] preload_tag,
+    output logic                        preload_memory,
+    input  logic                        preload_done,
     // Run at the lanes
-    output logic                 begin_valid,
-    output logic [     IT_W-1:0] begin_cap,
-    output logic                 begin_no_early_stop,
-    output logic                 begin_memory,
-    output logic                 begin_stop,
-    output logic                 stop_request,
-    input  logic                 lanes_idle,
-    input  logic                 finish_valid,
-    input  logic [   ITER_W-1:0] finish_iters,
-    input  logic                 finish_converged,
-    input  logic                 finish_stopped,
-    output logic                 release_run,
-    output logic [          3:0] norm,
+    output logic                        begin_valid,
+    output logic      [ITERATION_W-1:0] begin_cap,
+    output logic                        begin_no_early_stop,
+    output logic                        begin_memory,
+    output logic                        begin_stop,
+    output logic                        stop_request,
+    input  logic                        lanes_idle,
+    input  logic                        finish_valid,
+    input  logic      [     ITER_W-1:0] finish_iters,
+    input  logic                        finish_converged,
+    input  logic                        finish_stopped,
+    output logic                        release_run,
+    output logic      [            3:0] norm,
     // Posterior memories
-    input  logic [          1:0] write_busy,
-    input  logic [          1:0] buffer_empty,
+    input  logic      [            1:0] write_busy,
+    input  logic      [            1:0] buffer_empty,
     // End pass
-    output logic                 end_start,
-    output logic [SET_SEL_W-1:0] end_tag,
-    output logic                 end_memory,
-    input  logic                 end_done,
-    input  logic                 syn_done
+    output logic                        end_start,
+    output logic      [  SET_SEL_W-1:0] end_tag,
+    output logic                        end_memory,
+    input  logic                        end_done,
+    input  logic                        syn_done
 );
 
   // ==========================================================================
@@ -57,15 +57,15 @@ module azr_ldpc_runs
   // ==========================================================================
 
   typedef struct packed {
-    logic                 valid;
-    logic [SET_SEL_W-1:0] tag;
-    logic [IT_W-1:0]      cap;
-    logic                 memory;
-    logic                 no_early_stop;
-    logic [3:0]           norm;
-    logic                 stop;
-    logic                 loaded;
-    logic [CLOCKS_W-1:0]  clocks;
+    logic                   valid;
+    logic [SET_SEL_W-1:0]   tag;
+    logic [ITERATION_W-1:0] cap;
+    logic                   memory;
+    logic                   no_early_stop;
+    logic [3:0]             norm;
+    logic                   stop;
+    logic                   loaded;
+    logic [CLOCKS_W-1:0]    clocks;
   } pending_t;
 
   typedef struct packed {
@@ -119,12 +119,12 @@ module azr_ldpc_runs
     run_ready = !pending.valid && free;
   end
 
-  assign run_take          = run_valid && run_ready;
-  assign preload_start     = run_take;
-  assign preload_tag       = run.tag;
-  assign preload_memory    = next_memory;
+  assign run_take = run_valid && run_ready;
+  assign preload_start = run_take;
+  assign preload_tag = run.tag;
+  assign preload_memory = next_memory;
 
-  assign stop_pending_hit  = stop_valid && pending.valid && (stop_tag == pending.tag);
+  assign stop_pending_hit = stop_valid && pending.valid && (stop_tag == pending.tag);
   assign stop_decoding_hit = stop_valid && decoding.valid && (stop_tag == decoding.tag);
 
   assign begin_valid = pending.valid && pending.loaded && lanes_idle && !decoding.valid;
@@ -155,7 +155,7 @@ module azr_ldpc_runs
       if (run_take) begin
         pending.valid         <= 1'b1;
         pending.tag           <= run.tag;
-        pending.cap           <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
+        pending.cap           <= (run.cap == '0) ? ITERATION_W'(1'b1) : ITERATION_W'(run.cap);
         pending.memory        <= next_memory;
         pending.no_early_stop <= cfg_no_early_stop;
         pending.norm          <= cfg_norm;
@@ -273,8 +273,7 @@ module azr_ldpc_runs
   else $error("azr_ldpc_runs: end pass event without an end pass");
 
   a_stopped_is_not_early :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_done_valid |-> (run_done.iters != '0))
+  assert property (@(posedge clk) disable iff (!rst_n) run_done_valid |-> (run_done.iters != '0))
   else $error("azr_ldpc_runs: run reported without an iteration");
 `endif
 

@@ -1,6 +1,7 @@
 +define+AZR_SMALL
 rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
+rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
 rtl/azr_outer_pkg.sv
@@ -34,6 +35,7 @@ rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_writeback.sv
 rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv
 rtl/azr_gf_log.sv

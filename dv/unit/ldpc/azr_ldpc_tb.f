@@ -1,8 +1,10 @@
 rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
+rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_ram_sp.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_writeback.sv
 rtl/azr_ldpc_bch.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_runs.sv

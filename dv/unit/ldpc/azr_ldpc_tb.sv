@@ -119,19 +119,19 @@ module azr_ldpc_tb;
   // Result sets
   // ==========================================================================
 
-  logic          [LED_WIDE_W-1:0] led_mem       [RESULT_SETS][BLOCK_COLS];
-  logic          [LEL_WIDE_W-1:0] lel_mem       [RESULT_SETS][BLOCK_COLS];
-  logic          [DAT_WIDE_W-1:0] dat_mem       [RESULT_SETS][ INFO_COLS];
-  int                             lel_writes    [RESULT_SETS][BLOCK_COLS];
-  int                             dat_writes    [RESULT_SETS][ INFO_COLS];
-  logic                           tag_busy      [RESULT_SETS];
-  int                             tag_cap       [RESULT_SETS];
-  int                             tag_norm      [RESULT_SETS];
-  logic                           tag_stop_sent [RESULT_SETS];
-  logic                           tag_stop_early[RESULT_SETS];
-  logic                           tag_syn_seen  [RESULT_SETS];
-  azr_syndrome_t                  tag_syn       [RESULT_SETS];
-  string                          tag_name      [RESULT_SETS];
+  logic          [LED_WIDE_W-1:0] led_mem       [ RESULT_SETS] [BLOCK_COLS];
+  logic          [LEL_WIDE_W-1:0] lel_mem       [ RESULT_SETS] [BLOCK_COLS];
+  logic          [DAT_WIDE_W-1:0] dat_mem       [ RESULT_SETS] [ INFO_COLS];
+  int                             lel_writes    [ RESULT_SETS] [BLOCK_COLS];
+  int                             dat_writes    [ RESULT_SETS] [ INFO_COLS];
+  logic                           tag_busy      [ RESULT_SETS];
+  int                             tag_cap       [ RESULT_SETS];
+  int                             tag_norm      [ RESULT_SETS];
+  logic                           tag_stop_sent [ RESULT_SETS];
+  logic                           tag_stop_early[ RESULT_SETS];
+  logic                           tag_syn_seen  [ RESULT_SETS];
+  azr_syndrome_t                  tag_syn       [ RESULT_SETS];
+  string                          tag_name      [ RESULT_SETS];
   int                             stall_pct;
   int                             errors;
   int                             port_errors;
@@ -328,14 +328,14 @@ module azr_ldpc_tb;
   // A stopped run is replayed in the model with its reported iterations as the
   // cap, the way the scheduler's status lets the model replay it.
   task automatic check_run(input azr_run_done_t done);
-    logic [SET_SEL_W-1:0] tag;
-    int                   cap;
-    int                   exp_iters;
-    int                   exp_conv;
-    logic      [GF_M-1:0] exp_s1;
-    logic      [GF_M-1:0] exp_s3;
-    int                   run_errors;
-    string                name;
+    logic  [SET_SEL_W-1:0] tag;
+    int                    cap;
+    int                    exp_iters;
+    int                    exp_conv;
+    logic  [     GF_M-1:0] exp_s1;
+    logic  [     GF_M-1:0] exp_s3;
+    int                    run_errors;
+    string                 name;
 
     tag        = done.tag;
     run_errors = errors;
@@ -416,9 +416,10 @@ module azr_ldpc_tb;
     end
 
     runs_checked++;
-    $display("%s: set %0d cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d stopped %0d clocks %0d %s",
-             name, tag, tag_cap[tag], tag_norm[tag], stall_pct, done.iters, done.converged,
-             done.stopped, done.clocks, (errors == run_errors) ? "ok" : "MISMATCH");
+    $display(
+        "%s: set %0d cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d stopped %0d clocks %0d %s",
+        name, tag, tag_cap[tag], tag_norm[tag], stall_pct, done.iters, done.converged,
+        done.stopped, done.clocks, (errors == run_errors) ? "ok" : "MISMATCH");
     tag_busy[tag] = 1'b0;
   endtask
 
@@ -437,32 +438,32 @@ module azr_ldpc_tb;
 
   // Clocks from a run's last read to the next run's first read, and from the
   // start of one iteration to the start of the next within a run
-  int  last_read_clock;
-  int  clock_count;
-  int  gap_sum;
-  int  gap_count;
-  int  gap_max;
-  int  iter_clock;
-  int  iter_sum;
-  int  iter_count;
-  int  stray_reads;
-  int  end_overlap;
+  int   last_read_clock;
+  int   clock_count;
+  int   gap_sum;
+  int   gap_count;
+  int   gap_max;
+  int   iter_clock;
+  int   iter_sum;
+  int   iter_count;
+  int   stray_reads;
+  int   end_overlap;
   logic measuring;
   logic previous_measured;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      clock_count     <= 0;
+      clock_count       <= 0;
       last_read_clock   <= -1;
       iter_clock        <= -1;
       previous_measured <= 1'b0;
       stray_reads       <= 0;
       end_overlap       <= 0;
     end else begin
-      if ((|u_dut.u_ctrl.r[5].valid) && !u_dut.u_ctrl.r_own[5] && !u_dut.lanes_idle) begin
+      if ((|u_dut.u_ctrl.read_stage[5].valid) && !u_dut.u_ctrl.stage_owned[5] && !u_dut.lanes_idle) begin
         stray_reads <= stray_reads + 1;
       end
-      if (u_dut.ep_resv_valid && !u_dut.lanes_idle) begin
+      if (u_dut.end_reserve_valid && !u_dut.lanes_idle) begin
         end_overlap <= end_overlap + 1;
       end
       if (!measuring) begin
@@ -472,8 +473,8 @@ module azr_ldpc_tb;
       if (u_dut.begin_valid) begin
         iter_clock <= -1;
       end
-      if (|u_dut.u_ctrl.iss) begin
-        if (u_dut.u_ctrl.start_iter && u_dut.u_ctrl.cand_iter == 5'd1 && measuring) begin
+      if (|u_dut.u_ctrl.issue) begin
+        if (u_dut.u_ctrl.start_iter && u_dut.u_ctrl.candidate_iter == 5'd1 && measuring) begin
           if (previous_measured) begin
             gap_sum   <= gap_sum + clock_count - last_read_clock;
             gap_count <= gap_count + 1;
@@ -486,7 +487,7 @@ module azr_ldpc_tb;
         last_read_clock <= clock_count;
       end
       if (u_dut.u_ctrl.start_iter) begin
-        if (iter_clock >= 0 && u_dut.u_ctrl.cand_iter != 5'd1 && measuring) begin
+        if (iter_clock >= 0 && u_dut.u_ctrl.candidate_iter != 5'd1 && measuring) begin
           iter_sum   <= iter_sum + clock_count - iter_clock;
           iter_count <= iter_count + 1;
         end
@@ -601,8 +602,9 @@ module azr_ldpc_tb;
 
     // Drain and pipeline overlap measured on the unconverged back-to-back runs
     if (gap_count > 0) begin
-      $display("azr_ldpc_tb: %0d clocks from a run's last read to the next run's first read (mean of %0d, max %0d)",
-               gap_sum / gap_count, gap_count, gap_max);
+      $display(
+          "azr_ldpc_tb: %0d clocks from a run's last read to the next run's first read (mean of %0d, max %0d)",
+          gap_sum / gap_count, gap_count, gap_max);
     end else begin
       $error("azr_ldpc_tb: no back-to-back run boundary measured");
       errors++;
@@ -616,8 +618,9 @@ module azr_ldpc_tb;
     end
 
     // The cases must reach the run hand-over paths
-    $display("azr_ldpc_tb: %0d reads of a finished run dropped under the next, %0d end-pass clocks under the next run",
-             stray_reads, end_overlap);
+    $display(
+        "azr_ldpc_tb: %0d reads of a finished run dropped under the next, %0d end-pass clocks under the next run",
+        stray_reads, end_overlap);
     if (stray_reads == 0 || end_overlap == 0) begin
       $error("azr_ldpc_tb: run hand-over not exercised");
       errors++;
