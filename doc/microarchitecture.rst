@@ -119,15 +119,19 @@ segment end + 32 positions (or the sector end) are written.
 4.3 Scheduler and LDPC
 ----------------------
 
-``run`` (``azr_run_t``, valid and ready) starts a run on the result set
-``tag``. ``run_done`` (``azr_run_done_t``, event) follows the end pass.
-``syndrome`` (``azr_syndrome_t``, event) carries s1 and s3 of the end pass
-to the outer decoder no later than ``run_done``. The LDPC decodes one sector
-at a time. ``abort`` with ``abort_tag`` (event) stops the run of that tag
-when its end pass has not begun. Issue stops at once, the pipeline drains,
-and ``run_done`` follows with ``aborted`` set, the iterations decided so far
-and no end pass. An abort that arrives after the end pass has begun is
-ignored, and the run reports normally.
+``run`` (``azr_run_t``, valid and ready) commits a run on the result set
+``tag``. The decoder takes a run while the previous one still iterates and
+loads its Le_det into the idle posterior memory, so from the scheduler's
+view the run has started once it is taken. ``run_done``
+(``azr_run_done_t``, event) follows the run's end pass. ``syndrome``
+(``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
+decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
+the run of that tag, whether it iterates or waits for the lanes, to end
+after its current iteration. At least one iteration is made, the end pass
+follows as usual, and ``run_done`` reports the iterations made with
+``stopped`` set and ``converged`` set when that iteration was clean. A stop
+for a run whose outcome is already decided, or for a tag with no run, is
+ignored.
 
 The scheduler is ``azr_sched`` with two submodules. ``azr_sched_dispatch``
 orders detector jobs and issues cancels, and ``azr_sched_guard`` keeps the
@@ -233,15 +237,18 @@ lel_rsp                   in    logic [LEL_WORD_W-1:0]
 ========================= ===== ==================================
 Port                      Dir   Type
 ========================= ===== ==================================
-run (request)             in    azr_run_t
-run_done (event)          out   azr_run_done_t
-abort (event)             in    abort_valid, abort_tag
-syn (event)               out   azr_syndrome_t
-led_rd (request)          out   azr_set_wide_addr_t
+run (request)             in    run_t, default azr_run_t
+run_done (event)          out   run_done_t, default azr_run_done_t
+stop (event)              in    stop_valid, stop_tag
+syn (event)               out   syndrome_t, default azr_syndrome_t
+led_rd (request)          out   led_rd_t, default azr_set_wide_addr_t
 led_rsp                   in    logic [LED_WIDE_W-1:0]
-lel_wr (request)          out   azr_lel_wrw_t
-dat_wr (request)          out   azr_dat_wrw_t
+lel_wr (request)          out   lel_wr_t, default azr_lel_wrw_t
+dat_wr (request)          out   dat_wr_t, default azr_dat_wrw_t
 ========================= ===== ==================================
+
+The request and response types are type parameters of ``azr_ldpc``, with
+the package structs as defaults.
 
 5.5 azr_sched
 -------------
@@ -358,3 +365,116 @@ entry is 0 for the closed form and 1 + t for trial t.
 The read pass takes about 600 clocks and the rest about 150, well inside
 one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
+
+7. LDPC decoder
+===============
+
+``azr_ldpc`` decodes with two posterior memories and one set of lanes. A
+run is taken into a waiting slot, its Le_det is loaded into the posterior
+memory that no run holds, and it goes to the lanes when the run before it
+has reached its outcome. That run's end pass then reads its own memory
+while the new run iterates in the other. The modules are listed in the
+following table.
+
+================== ======================= ==================================================
+Module             Role                    Work
+================== ======================= ==================================================
+azr_ldpc_runs      Run slots               Waiting, iterating and end-pass slots, memory
+                                           choice, stop requests, ``run_done``
+azr_ldpc_preload   Preload                 145 wide Le_det reads into the idle memory,
+                                           one block column per clock
+azr_ldpc_ctrl      Read schedule           Layer schedule, write-pending marks, read
+                                           pipeline tags, layer records, outcome
+azr_ldpc_writeback Write-back              Queue of finished layers, update pipeline
+                                           tags, write-buffer credit
+azr_ldpc_pmem      Posterior memory        Banked RAM, write buffer with read bypass,
+                                           two instances
+azr_ldpc_cnu,      Check nodes             min1, min2, index and signs of each check,
+azr_ldpc_cmem                              compressed check memory
+azr_ldpc_endpass,  End pass                Le_ldpc = L - Le_det, hard decisions and
+azr_ldpc_bch                               syndromes of the word less the BCH coset
+================== ======================= ==================================================
+
+7.1 Runs and memories
+---------------------
+
+A run is taken when the waiting slot is empty and the memory after the
+last one used is free, which means no run iterates in it, no end pass
+reads it and its write buffer is empty. The preload then reads the run's
+Le_det one block column per clock and writes it into that memory, sign
+extended to the posterior width. The Le_det port is shared with the end
+pass, which goes first. A request that is not taken keeps the port.
+
+The run goes to the lanes once its preload has ended and the lanes are
+free. Its first iteration takes old check messages as zero and reads L
+from its memory like any other. The run's outcome is decided after the
+write-back of each iteration's last layer, as before. When the run ends,
+it leaves the lanes at once if the end-pass slot is free and waits
+otherwise. The end pass starts when no write-back of the run is left in
+the update pipeline, and it reads through the write buffer's bypass.
+
+Reads that the next iteration issued before the outcome was decided still
+travel through the read pipeline after the next run has started. Every
+pipeline tag carries its memory, and such reads update no check node,
+record, sign or write-back queue. The check memory is shared, because the
+new run's first iteration writes every sign and record that its second
+iteration reads.
+
+7.2 Stop requests
+-----------------
+
+A stop for the waiting run is kept in its slot and passed to the lanes
+with it, so the run ends after its first iteration. A stop for the
+iterating run is held until the next outcome decision, which then ends the
+run whatever its state. The reported iterations are those whose updates
+are in the posterior memory, so the model replays a stopped run with that
+count as its cap.
+
+7.3 Run charge
+--------------
+
+``run_done.clocks`` counts the clocks from the later of the run's take and
+the previous run's release of the lanes to its own release of the lanes.
+Time spent waiting for the preload is therefore charged, and the end pass,
+which runs under the next run, is not. Summed over back-to-back runs the
+charges equal the clocks of the lanes.
+
+7.4 Measured run boundary
+-------------------------
+
+``make test-ldpc`` runs back-to-back runs against the model and prints the
+figures in the following table (seed 1, unconverged runs at a cap of 8, no
+stalls), both measured by the simulator.
+
+=============================================== ============ ============
+Quantity                                        Large        Small
+=============================================== ============ ============
+Iteration, start to start                       291 clocks   580 clocks
+Last read of a run to first read of the next    36 clocks    66 clocks
+=============================================== ============ ============
+
+These clocks are the read pipeline and the write-back of the last layer
+before the outcome is known. The next run does not start until then, so
+the drain of one run does not yet overlap the next run's first iteration.
+The end pass and the preload do overlap it.
+
+7.5 Write buffer
+----------------
+
+The write buffer merges a second write to a column into the entry that
+still holds the first. The decoder's schedule has not been seen to do
+this, and the preload waits for an empty buffer. The merge is kept and is
+reached by the posterior-memory testbench, which writes recently written
+columns again while their banks are held by reads and compares every read
+with a plain array (``make test-ldpc``).
+
+7.6 Index ranges
+----------------
+
+The lookups of the layer schedule (column and shift per circulant) and of
+the bank and address maps of the posterior memory cover the full range of
+their index, with zeros past the last circulant or column. The circulant
+counters, the sign-memory addresses, the Q store addresses and every
+posterior column carry assertions that they stay in range, and the unit
+tests exercise them.
+

@@ -192,10 +192,21 @@ Forward-metric arrays built from flip-flops     14,336 bits per engine, 229,376 
                                                 build (Section 1.2).
 Reads that can pass the end of an array         Synthesis warns of indexes that can exceed arrays
                                                 whose depth is no power of two (window buffer
-                                                ring, LDPC schedule and posterior tables,
-                                                scheduler sector table). The netlist may return
-                                                any value there. Whether every such index stays
-                                                in range has not been checked here.
+                                                ring, scheduler sector table). The netlist may
+                                                return any value there. Whether every such index
+                                                stays in range has not been checked here.
+LDPC schedule and posterior tables              The circulant column and shift tables and the
+                                                bank and address maps now cover the whole range
+                                                of their index. Counters and addresses that reach
+                                                tables of other depths (sign memory, Q store,
+                                                posterior columns) carry range assertions that
+                                                ``make test-ldpc`` exercises. Synthesis has not
+                                                been rerun to confirm that the warnings are gone.
+LDPC figures predate the second posterior       The LDPC cells, macros and slack above were taken
+memory                                          before the decoder gained a second posterior
+                                                memory, the preload and the run slots. The macro
+                                                count of the posterior memory doubles. Synthesis
+                                                has not been rerun since.
 Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
                                                 drives 2,560 multiplexers and sets the latest
                                                 path of the large build (+4.1 ps estimated).

@@ -42,8 +42,24 @@ $(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb: $(MODEL_DPI) $(MODEL_HDR) $(shell cat dv/unit/
 	  -f dv/unit/ldpc/azr_ldpc_tb.f --top-module azr_ldpc_tb --Mdir $(dir $@) \
 	  $(abspath $(MODEL_DPI)) > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
 
-test-ldpc-vlt-%: $(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb
-	for seed in $(LDPC_SEEDS); do $< +seed=$$seed | grep -E "PASS|FAIL|Error" | tail -n 3; done
+$(BUILD)/ldpc-%/vlt-pmem/Vazr_ldpc_pmem_tb: $(shell cat dv/unit/ldpc/azr_ldpc_pmem_tb.f)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$*),+define+AZR_SMALL) \
+	  -f dv/unit/ldpc/azr_ldpc_pmem_tb.f --top-module azr_ldpc_pmem_tb --Mdir $(dir $@) \
+	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+# Each run prints its measured run boundary and iteration clocks
+LDPC_REPORT := PASS|FAIL|Error|clocks|merged
+
+test-ldpc-vlt-%: $(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb $(BUILD)/ldpc-%/vlt-pmem/Vazr_ldpc_pmem_tb
+	for seed in $(LDPC_SEEDS); do \
+	  $< +seed=$$seed > $(BUILD)/ldpc-$*/vlt/seed$$seed.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/ldpc-$*/vlt/seed$$seed.log; exit 1; }; \
+	  grep -E "azr_ldpc_tb: .*($(LDPC_REPORT))" $(BUILD)/ldpc-$*/vlt/seed$$seed.log; \
+	  $(word 2,$^) +seed=$$seed > $(BUILD)/ldpc-$*/vlt-pmem/seed$$seed.log 2>&1 \
+	    || { tail -n 40 $(BUILD)/ldpc-$*/vlt-pmem/seed$$seed.log; exit 1; }; \
+	  grep -E "$(LDPC_REPORT)" $(BUILD)/ldpc-$*/vlt-pmem/seed$$seed.log; \
+	done
 
 test-ldpc-sim-%:
 	mkdir -p $(BUILD)/ldpc-$*/sim
@@ -51,7 +67,11 @@ test-ldpc-sim-%:
 	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f dv/unit/ldpc/azr_ldpc_tb.f \
 	    $(MODEL_DPI) $(SIM_TOP) azr_ldpc_tb $(SIM_SEED) $$seed +seed=$$seed \
 	    > $(BUILD)/ldpc-$*/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/ldpc-$*/sim/seed$$seed.log; exit 1; }; \
-	  grep -E "PASS|FAIL" $(BUILD)/ldpc-$*/sim/seed$$seed.log | tail -n 2; \
+	  grep -E "azr_ldpc_tb: .*($(LDPC_REPORT))" $(BUILD)/ldpc-$*/sim/seed$$seed.log; \
+	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f dv/unit/ldpc/azr_ldpc_pmem_tb.f \
+	    $(SIM_TOP) azr_ldpc_pmem_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(BUILD)/ldpc-$*/sim/pmem-seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/ldpc-$*/sim/pmem-seed$$seed.log; exit 1; }; \
+	  grep -E "$(LDPC_REPORT)" $(BUILD)/ldpc-$*/sim/pmem-seed$$seed.log; \
 	done
 
 test-ldpc: $(foreach b,$(BUILDS),test-ldpc-vlt-$(b) test-ldpc-sim-$(b))
