@@ -371,22 +371,24 @@ which keeps the hand-off order.
 
 ``azr_ldpc`` decodes with two posterior memories and one set of lanes. A
 run is taken into a waiting slot, its Le_det is loaded into the posterior
-memory that no run holds, and it goes to the lanes when the run before it
-has reached its outcome. That run's end pass then reads its own memory
-while the new run iterates in the other. The modules are listed in the
-following table.
+memory that no run holds, and it goes to the lanes as soon as the run
+before it has issued its last read. The earlier run drains and reaches its
+outcome under the new run's first iteration, and its end pass then reads
+its own memory while the new run iterates in the other. The modules are
+listed in the following table.
 
 ================== ======================= ==================================================
 Module             Role                    Work
 ================== ======================= ==================================================
-azr_ldpc_runs      Run slots               Waiting, iterating and end-pass slots, memory
-                                           choice, stop requests, ``run_done``
+azr_ldpc_runs      Run slots               Waiting slot, one lane slot per memory, end-pass
+                                           slot, memory choice, stop requests, ``run_done``
 azr_ldpc_preload   Preload                 145 wide Le_det reads into the idle memory,
                                            one block column per clock
 azr_ldpc_ctrl      Read schedule           Layer schedule, write-pending marks, read
-                                           pipeline tags, layer records, outcome
+                                           pipeline tags, layer records, one run context
+                                           per memory with its outcome
 azr_ldpc_writeback Write-back              Queue of finished layers, update pipeline
-                                           tags, write-buffer credit
+                                           tags, write-buffer credit per memory
 azr_ldpc_pmem      Posterior memory        Banked RAM, write buffer with read bypass,
                                            two instances
 azr_ldpc_cnu,      Check nodes             min1, min2, index and signs of each check,
@@ -399,45 +401,61 @@ azr_ldpc_bch                               syndromes of the word less the BCH co
 ---------------------
 
 A run is taken when the waiting slot is empty and the memory after the
-last one used is free, which means no run iterates in it, no end pass
-reads it and its write buffer is empty. The preload then reads the run's
-Le_det one block column per clock and writes it into that memory, sign
-extended to the posterior width. The Le_det port is shared with the end
-pass, which goes first. A request that is not taken keeps the port.
+last one used is free, which means no run iterates or drains in it, no end
+pass reads it and its write buffer is empty. The preload then reads the
+run's Le_det one block column per clock and writes it into that memory,
+sign extended to the posterior width. The Le_det port is shared with the
+end pass, which goes first. A request that is not taken keeps the port.
 
-The run goes to the lanes once its preload has ended and the lanes are
-free. Its first iteration takes old check messages as zero and reads L
-from its memory like any other. The run's outcome is decided after the
-write-back of each iteration's last layer, as before. When the run ends,
-it leaves the lanes at once if the end-pass slot is free and waits
-otherwise. The end pass starts when no write-back of the run is left in
-the update pipeline, and it reads through the write buffer's bypass.
+Each memory has a run context in ``azr_ldpc_ctrl`` with the states in the
+following table.
 
-Reads that the next iteration issued before the outcome was decided still
-travel through the read pipeline after the next run has started. Every
-pipeline tag carries its memory, and such reads update no check node,
-record, sign or write-back queue. The check memory is shared, because the
-new run's first iteration writes every sign and record that its second
+=========== ==========================================================================
+State       Meaning
+=========== ==========================================================================
+IDLE        No run holds the memory
+ISSUE       The run issues reads. Only one context issues at a time
+DRAIN       The run has issued every read up to its cap, and the lanes are free
+FINISH      The outcome is decided. The context leaves for the end pass once no read,
+            queued layer or write of the run is left in the pipelines
+=========== ==========================================================================
+
+The waiting run goes to the lanes when its preload has ended, no context
+issues and its own context is idle. Its first iteration takes old check
+messages as zero and reads L from its memory like any other. Every read
+and write-back tag carries its memory, so the layers of the draining run
+update its own context, memory and outcome while the new run issues.
+
+Layer sequence numbers, the Q store buffers and the write-back queue run
+on from one run to the next, so the rule that a layer starts only after
+the write-back of the layer two before it has ended holds across runs and
+keeps the check-node and Q store buffers of the two runs apart. The
+sequence numbers wrap, and distances are taken modulo their width. When an
+outcome ends a run while reads of its next iteration are in flight, those
+layers still pass the check nodes, and the write-back drops them whole,
+one a clock, without writing. A layer left part-read gives its sequence
+number to the next run's first layer. The check memory is shared, because
+the new run's first iteration writes every sign and record that its second
 iteration reads.
 
 7.2 Stop requests
 -----------------
 
 A stop for the waiting run is kept in its slot and passed to the lanes
-with it, so the run ends after its first iteration. A stop for the
-iterating run is held until the next outcome decision, which then ends the
-run whatever its state. The reported iterations are those whose updates
-are in the posterior memory, so the model replays a stopped run with that
-count as its cap.
+with it, so the run ends after its first iteration. A stop for a run at
+the lanes is held in its context until the next outcome decision, which
+then ends the run whatever its state. The reported iterations are those
+whose updates are in the posterior memory, so the model replays a stopped
+run with that count as its cap.
 
 7.3 Run charge
 --------------
 
-``run_done.clocks`` counts the clocks from the later of the run's take and
-the previous run's release of the lanes to its own release of the lanes.
-Time spent waiting for the preload is therefore charged, and the end pass,
-which runs under the next run, is not. Summed over back-to-back runs the
-charges equal the clocks of the lanes.
+``run_done.clocks`` counts the clocks in which the run waits for the lanes
+with no run issuing, from its take on, and the clocks in which it issues.
+The drain, the outcome and the end pass run under the next run and are
+not charged. Summed over back-to-back runs the charges equal the clocks in
+which the lanes issue or wait for a preload.
 
 7.4 Measured run boundary
 -------------------------
@@ -449,14 +467,14 @@ stalls), both measured by the simulator.
 =============================================== ============ ============
 Quantity                                        Large        Small
 =============================================== ============ ============
-Iteration, start to start                       291 clocks   580 clocks
-Last read of a run to first read of the next    36 clocks    66 clocks
+Iteration, start to start                       291 clocks   581 clocks
+Last read of a run to first read of the next    4 clocks     4 clocks
 =============================================== ============ ============
 
-These clocks are the read pipeline and the write-back of the last layer
-before the outcome is known. The next run does not start until then, so
-the drain of one run does not yet overlap the next run's first iteration.
-The end pass and the preload do overlap it.
+The 4 clocks are the detection that the cap is reached, the context
+change and the first read of the next run. A run that ends early on a
+zero syndrome hands over at its outcome, and the reads of its next
+iteration issued until then are dropped.
 
 7.5 Write buffer
 ----------------

@@ -64,30 +64,34 @@ module azr_ldpc
   // Run slots
   // ==========================================================================
 
-  logic                 preload_start;
-  logic [SET_SEL_W-1:0] preload_tag;
-  logic                 preload_memory;
-  logic                 preload_done;
-  logic                 begin_valid;
-  logic [     ITER_W:0] begin_cap;
-  logic                 begin_no_early_stop;
-  logic                 begin_memory;
-  logic                 begin_stop;
-  logic                 stop_request;
-  logic                 lanes_idle;
-  logic                 finish_valid;
-  logic [   ITER_W-1:0] finish_iters;
-  logic                 finish_converged;
-  logic                 finish_stopped;
-  logic                 release_run;
-  logic [          3:0] norm;
-  logic [          1:0] write_busy;
-  logic [          1:0] buffer_empty;
-  logic                 end_start;
-  logic [SET_SEL_W-1:0] end_tag;
-  logic                 end_memory;
-  logic                 end_done;
-  logic                 syn_done;
+  logic                             preload_start;
+  logic [SET_SEL_W-1:0]             preload_tag;
+  logic                             preload_memory;
+  logic                             preload_done;
+  logic                             begin_valid;
+  logic [     ITER_W:0]             begin_cap;
+  logic                             begin_no_early_stop;
+  logic [          3:0]             begin_norm;
+  logic                             begin_memory;
+  logic                             begin_stop;
+  logic [          1:0]             stop_request;
+  logic                             lanes_free;
+  logic [          1:0]             context_idle;
+  logic [          1:0]             context_issuing;
+  logic [          1:0]             finish_valid;
+  logic [          1:0][ITER_W-1:0] finish_iters;
+  logic [          1:0]             finish_converged;
+  logic [          1:0]             finish_stopped;
+  logic [          1:0]             release_run;
+  logic [          3:0]             norm;
+  logic [          1:0][FILL_W-1:0] post_buffer_used;
+  logic [          1:0]             write_busy;
+  logic [          1:0]             buffer_empty;
+  logic                             end_start;
+  logic [SET_SEL_W-1:0]             end_tag;
+  logic                             end_memory;
+  logic                             end_done;
+  logic                             syn_done;
 
   azr_ldpc_runs #(
       .run_t     (run_t),
@@ -111,16 +115,18 @@ module azr_ldpc
       .begin_valid        (begin_valid),
       .begin_cap          (begin_cap),
       .begin_no_early_stop(begin_no_early_stop),
+      .begin_norm         (begin_norm),
       .begin_memory       (begin_memory),
       .begin_stop         (begin_stop),
       .stop_request       (stop_request),
-      .lanes_idle         (lanes_idle),
+      .lanes_free         (lanes_free),
+      .context_idle       (context_idle),
+      .context_issuing    (context_issuing),
       .finish_valid       (finish_valid),
       .finish_iters       (finish_iters),
       .finish_converged   (finish_converged),
       .finish_stopped     (finish_stopped),
       .release_run        (release_run),
-      .norm               (norm),
       .write_busy         (write_busy),
       .buffer_empty       (buffer_empty),
       .end_start          (end_start),
@@ -177,7 +183,6 @@ module azr_ldpc
   logic [      SLOTS-1:0]               post_wr_valid;
   logic                                 post_wr_memory;
   logic [      SLOTS-1:0][   COL_W-1:0] post_wr_col;
-  logic [     FILL_W-1:0]               buffer_used;
 
   azr_ldpc_ctrl #(
       .SLOTS (SLOTS),
@@ -189,15 +194,19 @@ module azr_ldpc
       .begin_valid                 (begin_valid),
       .begin_cap                   (begin_cap),
       .begin_no_early_stop         (begin_no_early_stop),
+      .begin_norm                  (begin_norm),
       .begin_memory                (begin_memory),
       .begin_stop                  (begin_stop),
       .stop_request                (stop_request),
-      .idle                        (lanes_idle),
+      .lanes_free                  (lanes_free),
+      .context_idle                (context_idle),
+      .context_issuing             (context_issuing),
       .finish_valid                (finish_valid),
       .finish_iters                (finish_iters),
       .finish_converged            (finish_converged),
       .finish_stopped              (finish_stopped),
       .release_run                 (release_run),
+      .norm                        (norm),
       .memory                      (memory),
       .reserve_valid               (schedule_reserve_valid),
       .reserve_col                 (schedule_reserve_col),
@@ -240,7 +249,7 @@ module azr_ldpc
       .post_wr_valid               (post_wr_valid),
       .post_wr_memory              (post_wr_memory),
       .post_wr_col                 (post_wr_col),
-      .buffer_used                 (buffer_used),
+      .buffer_used                 (post_buffer_used),
       .write_busy                  (write_busy)
   );
 
@@ -311,7 +320,6 @@ module azr_ldpc
   logic [COL_W-1:0]                         end_rd_col;
   logic [      1:0][ SLOTS-1:0][WORD_W-1:0] post_rd_data;
   logic [SLOTS-1:0][WORD_W-1:0]             post_wr_data;
-  logic [      1:0][FILL_W-1:0]             post_buffer_used;
 
   for (genvar m = 0; m < 2; m++) begin : g_post
     logic [SLOTS-1:0]             reserve_valid;
@@ -329,7 +337,7 @@ module azr_ldpc
       reserve_col   = schedule_reserve_col;
       rd_valid      = '0;
       rd_col        = schedule_rd_col;
-      if (int'(memory) == m && !lanes_idle) begin
+      if (int'(memory) == m) begin
         reserve_valid = schedule_reserve_valid;
         rd_valid = schedule_rd_valid;
       end
@@ -369,7 +377,6 @@ module azr_ldpc
     assign buffer_empty[m] = (post_buffer_used[m] == '0);
   end
 
-  assign buffer_used = post_buffer_used[memory];
 
   // ==========================================================================
   // Read path: select, shift, Q
@@ -637,13 +644,13 @@ module azr_ldpc
 
   a_end_pass_own_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (end_reserve_valid && !lanes_idle) |-> (end_memory != memory))
+      (end_reserve_valid && !lanes_free) |-> (end_memory != memory))
   else $error("azr_ldpc: end pass on the memory of the run at the lanes");
 
   a_preload_own_memory :
   assert property (@(posedge clk) disable iff (!rst_n)
       preload_wr_valid |-> !(end_reserve_valid && (end_memory == preload_wr_memory)) &&
-                      !(!lanes_idle && (memory == preload_wr_memory)) &&
+                      !(!lanes_free && (memory == preload_wr_memory)) &&
                       !((|post_wr_valid) && (post_wr_memory == preload_wr_memory)))
   else $error("azr_ldpc: preload into a memory in use");
 

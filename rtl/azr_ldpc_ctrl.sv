@@ -21,20 +21,24 @@ module azr_ldpc_ctrl
 ) (
     input  logic                                clk,
     input  logic                                rst_n,
-    // Run at the lanes
+    // Runs at the lanes, one context per posterior memory
     input  logic                                begin_valid,
     input  logic [ITERATION_W-1:0]              begin_cap,
     input  logic                                begin_no_early_stop,
+    input  logic [            3:0]              begin_norm,
     input  logic                                begin_memory,
     input  logic                                begin_stop,
-    input  logic                                stop_request,
-    output logic                                idle,
-    output logic                                finish_valid,
-    output logic [     ITER_W-1:0]              finish_iters,
-    output logic                                finish_converged,
-    output logic                                finish_stopped,
-    input  logic                                release_run,
+    input  logic [            1:0]              stop_request,
+    output logic                                lanes_free,
+    output logic [            1:0]              context_idle,
+    output logic [            1:0]              context_issuing,
+    output logic [            1:0]              finish_valid,
+    output logic [            1:0][ ITER_W-1:0] finish_iters,
+    output logic [            1:0]              finish_converged,
+    output logic [            1:0]              finish_stopped,
+    input  logic [            1:0]              release_run,
     output logic                                memory,
+    output logic [            3:0]              norm,
     // Posterior reads, issue clock
     output logic [      SLOTS-1:0]              reserve_valid,
     output logic [      SLOTS-1:0][  COL_W-1:0] reserve_col,
@@ -84,7 +88,7 @@ module azr_ldpc_ctrl
     output logic [      SLOTS-1:0]              post_wr_valid,
     output logic                                post_wr_memory,
     output logic [      SLOTS-1:0][  COL_W-1:0] post_wr_col,
-    input  logic [     FILL_W-1:0]              buffer_used,
+    input  logic [            1:0][ FILL_W-1:0] buffer_used,
     output logic [            1:0]              write_busy
 );
 
@@ -120,32 +124,49 @@ module azr_ldpc_ctrl
   localparam layer_beats_t LAST_BEAT = build_last_beat();
 
   // ==========================================================================
-  // Run state
+  // Run contexts
   // ==========================================================================
 
+  // A context per posterior memory. A run issues in ISSUE, has issued all
+  // reads of its cap in DRAIN while the next run may issue, and waits in
+  // FINISH for its last reads and writes to leave the pipelines.
   typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_DECODE = 2'd1,
-    ST_FINISH = 2'd2
-  } state_e;
+    CTX_IDLE   = 2'd0,
+    CTX_ISSUE  = 2'd1,
+    CTX_DRAIN  = 2'd2,
+    CTX_FINISH = 2'd3
+  } context_e;
 
-  state_e                   state;
-  logic   [ITERATION_W-1:0] cap_q;
-  logic   [ITERATION_W-1:0] decided_iter;
-  logic                     run_ended;
-  logic                     converged_q;
-  logic                     stopped_q;
-  logic                     stop_pending;
-  logic   [     ITER_W-1:0] iters_q;
-  logic                     no_early_stop_q;
-  logic   [            1:0] unsatisfied_flags;
-  logic   [            1:0] changed_flags;
+  context_e [1:0]                  context_state;
+  logic     [1:0][ITERATION_W-1:0] cap_q;
+  logic     [1:0]                  no_early_stop_q;
+  logic     [1:0][            3:0] norm_q;
+  logic     [1:0][ITERATION_W-1:0] decided_iter;
+  logic     [1:0]                  run_ended;
+  logic     [1:0]                  converged_q;
+  logic     [1:0]                  stopped_q;
+  logic     [1:0]                  stop_pending;
+  logic     [1:0][     ITER_W-1:0] iters_q;
+  logic     [1:0][            1:0] unsatisfied_flags;
+  logic     [1:0][            1:0] changed_flags;
+  logic     [1:0]                  read_busy;
+  logic     [1:0]                  writeback_busy;
+  logic                            issuing;
+  logic                            exhausted;
 
-  assign idle             = (state == ST_IDLE);
-  assign finish_valid     = (state == ST_FINISH);
-  assign finish_iters     = iters_q;
-  assign finish_converged = converged_q;
-  assign finish_stopped   = stopped_q;
+  assign issuing = (context_state[memory] == CTX_ISSUE);
+  assign lanes_free = (context_state[0] != CTX_ISSUE) && (context_state[1] != CTX_ISSUE);
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      context_idle[m]     = (context_state[m] == CTX_IDLE);
+      context_issuing[m]  = (context_state[m] == CTX_ISSUE);
+      finish_valid[m]     = (context_state[m] == CTX_FINISH) && !read_busy[m] && !writeback_busy[m];
+      finish_iters[m]     = iters_q[m];
+      finish_converged[m] = converged_q[m];
+      finish_stopped[m]   = stopped_q[m];
+    end
+  end
 
   // ==========================================================================
   // Read candidate and the beat after it
@@ -169,6 +190,10 @@ module azr_ldpc_ctrl
   logic [LAYER_SEQ_W-1:0]              ahead_seq;
   logic [            1:0]              ahead_buffer;
 
+  logic [LAYER_SEQ_W-1:0]              last_seq;
+  logic [            1:0]              last_buffer;
+  logic                                last_complete;
+
   logic [ BLOCK_COLS-1:0]              pending;
   logic [LAYER_SEQ_W-1:0]              writeback_done;
   logic [      SLOTS-1:0]              issue;
@@ -176,13 +201,19 @@ module azr_ldpc_ctrl
   logic                                gate;
   logic                                advance;
 
+  // Layer sequence numbers run on across runs and wrap, so the distance to
+  // the written-back count is taken modulo the counter width.
   always_comb begin
-    logic first_ok;
-    logic last_ok;
-    first_ok = (candidate_beat != '0) || ((writeback_done + LAYER_SEQ_W'(2'd2)) >= candidate_seq);
-    last_ok = (candidate_beat != LAST_BEAT[candidate_layer]) || ((writeback_done + LAYER_SEQ_W'(1'b1)) >= candidate_seq);
-    gate = (state == ST_DECODE) && !run_ended && candidate_valid && (candidate_iter <= cap_q) && first_ok &&
-           last_ok;
+    logic [LAYER_SEQ_W-1:0] ahead_of_writeback;
+    logic                   first_ok;
+    logic                   last_ok;
+    ahead_of_writeback = candidate_seq - writeback_done;
+    first_ok = (candidate_beat != '0) || (ahead_of_writeback <= LAYER_SEQ_W'(2'd2));
+    last_ok = (candidate_beat != LAST_BEAT[candidate_layer]) ||
+        (ahead_of_writeback <= LAYER_SEQ_W'(1'b1));
+    gate = issuing && !run_ended[memory] && candidate_valid &&
+        (candidate_iter <= cap_q[memory]) && first_ok && last_ok;
+    exhausted = issuing && candidate_valid && (candidate_iter > cap_q[memory]);
   end
 
   // Slots go in table order
@@ -197,7 +228,7 @@ module azr_ldpc_ctrl
       end
     end
     issue   = allowed;
-    advance = (state == ST_DECODE) && (!candidate_valid || ((candidate_remaining & ~issue) == '0));
+    advance = issuing && (!candidate_valid || ((candidate_remaining & ~issue) == '0));
   end
 
   // Only a slot that can go this clock holds its bank, so a stalled read never
@@ -211,6 +242,9 @@ module azr_ldpc_ctrl
     end
   end
 
+  // A new run's first layer takes the sequence number after the last layer
+  // read, or the number of a layer left part-read by a finished run, whose
+  // reads never reach the write-back.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       candidate_valid     <= 1'b0;
@@ -236,14 +270,21 @@ module azr_ldpc_ctrl
       ahead_layer         <= '0;
       ahead_beat          <= '0;
       ahead_iter          <= ITERATION_W'(1'b1);
-      ahead_seq           <= '0;
-      ahead_buffer        <= '0;
+      if (last_complete) begin
+        ahead_seq    <= last_seq + 1'b1;
+        ahead_buffer <= (last_buffer == 2'd2) ? 2'd0 : last_buffer + 1'b1;
+      end else begin
+        ahead_seq    <= last_seq;
+        ahead_buffer <= last_buffer;
+      end
     end else if (advance) begin
       candidate_valid <= 1'b1;
       candidate_remaining <= '1;
       for (int s = 0; s < SLOTS; s++) begin
-        candidate_col[s]   <= azr_ldpc_table_pkg::CIRC_COL[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
-        candidate_shift[s] <= azr_ldpc_table_pkg::CIRC_SHIFT[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
+        candidate_col[s] <=
+            azr_ldpc_table_pkg::CIRC_COL[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
+        candidate_shift[s] <=
+            azr_ldpc_table_pkg::CIRC_SHIFT[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
       end
       candidate_layer <= ahead_layer;
       candidate_beat <= ahead_beat;
@@ -251,7 +292,8 @@ module azr_ldpc_ctrl
       candidate_seq <= ahead_seq;
       candidate_buffer <= ahead_buffer;
       candidate_sign_addr <= SIGN_BASE[ahead_layer] + SIGN_ADDR_W'(ahead_beat);
-      ahead_circulant        <= (int'(ahead_circulant) == NUM_CIRC - SLOTS) ? '0 : ahead_circulant + CIRCULANT_W'(unsigned'(SLOTS));
+      ahead_circulant <= (int'(ahead_circulant) == NUM_CIRC - SLOTS) ? '0 :
+          ahead_circulant + CIRCULANT_W'(unsigned'(SLOTS));
       if (ahead_beat == LAST_BEAT[ahead_layer]) begin
         ahead_beat <= '0;
         ahead_layer <= ahead_layer + 1'b1;
@@ -268,14 +310,24 @@ module azr_ldpc_ctrl
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_seq      <= '0;
+      last_buffer   <= '0;
+      last_complete <= 1'b0;
+    end else if (|issue) begin
+      last_seq      <= candidate_seq;
+      last_buffer   <= candidate_buffer;
+      last_complete <= issue[SLOTS-1] && (candidate_beat == LAST_BEAT[candidate_layer]);
+    end
+  end
+
   // ==========================================================================
   // Read pipeline tags
   // ==========================================================================
 
-  // Every tag carries the posterior memory of its run. Reads that the last
-  // iteration of a run issued past its outcome reach the check nodes after the
-  // next run has started, and the memory tells them apart so they update
-  // nothing.
+  // Every tag carries the posterior memory of its run, which selects the
+  // memory's read data and the context that the layer reports to.
   typedef struct packed {
     logic [SLOTS-1:0]              valid;
     logic                          memory;
@@ -294,7 +346,6 @@ module azr_ldpc_ctrl
 
   read_tag_t                 read_issue;
   read_tag_t [READ_STAGES:1] read_stage;
-  logic      [READ_STAGES:1] stage_owned;
 
   always_comb begin
     read_issue.valid  = issue;
@@ -324,15 +375,18 @@ module azr_ldpc_ctrl
   end
 
   always_comb begin
+    read_busy = '0;
     for (int n = 1; n <= READ_STAGES; n++) begin
-      stage_owned[n] = (|read_stage[n].valid) && (read_stage[n].memory == memory) && (state != ST_IDLE);
+      if (|read_stage[n].valid) begin
+        read_busy[read_stage[n].memory] = 1'b1;
+      end
     end
   end
 
   assign read_memory = read_stage[1].memory;
   assign read_shift = read_stage[2].shift;
 
-  assign sign_rd_valid = (!stage_owned[3] || (read_stage[3].iter == ITERATION_W'(1'b1))) ? '0 : read_stage[3].valid;
+  assign sign_rd_valid = (read_stage[3].iter == ITERATION_W'(1'b1)) ? '0 : read_stage[3].valid;
   assign sign_rd_iteration_parity = !read_stage[3].iter[0];
   assign sign_rd_layer_parity = read_stage[3].layer[0];
   assign sign_rd_addr = read_stage[3].sign_addr;
@@ -341,15 +395,18 @@ module azr_ldpc_ctrl
   assign old_zero = (read_stage[4].iter == ITERATION_W'(1'b1));
   assign old_layer_parity = read_stage[4].layer[0];
 
-  assign check_valid = stage_owned[5] ? read_stage[5].valid : '0;
-  assign check_first = stage_owned[5] && read_stage[5].first;
-  assign check_last = stage_owned[5] && read_stage[5].last;
+  assign check_valid = read_stage[5].valid;
+  assign check_first = read_stage[5].first;
+  assign check_last = read_stage[5].last;
   assign check_layer_parity = read_stage[5].layer[0];
   assign check_index = read_stage[5].index;
   assign check_buffer = read_stage[5].buffer;
   assign check_beat = read_stage[5].beat;
   assign check_iteration_parity = read_stage[5].iter[0];
   assign check_sign_addr = read_stage[5].sign_addr;
+
+  // The check nodes scale a layer's minima one clock after its last read
+  assign norm = norm_q[read_stage[6].memory];
 
   // ==========================================================================
   // Layer records
@@ -361,15 +418,14 @@ module azr_ldpc_ctrl
   logic       load_request;
   logic       load_iteration_parity;
   logic [3:0] load_layer;
-  logic       layer_own;
 
-  assign layer_own = layer_done && stage_owned[READ_STAGES];
-  assign record_wr_valid = layer_own && read_stage[READ_STAGES].last;
+  assign record_wr_valid = layer_done && read_stage[READ_STAGES].last;
   assign record_wr_iteration_parity = read_stage[READ_STAGES].iter[0];
   assign record_wr_layer = read_stage[READ_STAGES].layer;
 
-  assign record_load_valid = load_request && !(record_wr_valid && (record_wr_iteration_parity == load_iteration_parity) &&
-                                    (record_wr_layer[0] == load_layer[0]));
+  assign record_load_valid = load_request && !(record_wr_valid &&
+      (record_wr_iteration_parity == load_iteration_parity) &&
+      (record_wr_layer[0] == load_layer[0]));
   assign record_load_iteration_parity = load_iteration_parity;
   assign record_load_layer = load_layer;
 
@@ -382,12 +438,13 @@ module azr_ldpc_ctrl
       logic [            3:0] next_layer;
       logic [ITERATION_W-1:0] next_iter;
       next_layer = read_stage[4].layer + 1'b1;
-      next_iter  = (int'(read_stage[4].layer) == NUM_LAYERS - 1) ? read_stage[4].iter + 1'b1 : read_stage[4].iter;
-      if (stage_owned[4] && read_stage[4].first && (next_iter > ITERATION_W'(1'b1))) begin
+      next_iter = (int'(read_stage[4].layer) == NUM_LAYERS - 1) ?
+          read_stage[4].iter + 1'b1 : read_stage[4].iter;
+      if ((|read_stage[4].valid) && read_stage[4].first && (next_iter > ITERATION_W'(1'b1))) begin
         load_request <= 1'b1;
         load_iteration_parity <= !next_iter[0];
         load_layer <= next_layer;
-      end else if (record_load_valid || begin_valid) begin
+      end else if (record_load_valid) begin
         load_request <= 1'b0;
       end
     end
@@ -398,6 +455,7 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
   logic                   stage2_valid;
+  logic                   stage2_memory;
   logic                   stage2_iter_end;
   logic [ITERATION_W-1:0] stage2_iter;
 
@@ -408,11 +466,10 @@ module azr_ldpc_ctrl
   ) u_writeback (
       .clk                (clk),
       .rst_n              (rst_n),
-      .begin_valid        (begin_valid),
-      .active             ((state == ST_DECODE) && !run_ended),
-      .memory             (memory),
+      .ended              (run_ended),
       .decided_iter       (decided_iter),
-      .push               (record_wr_valid && (state == ST_DECODE)),
+      .push               (record_wr_valid),
+      .push_memory        (read_stage[READ_STAGES].memory),
       .push_layer         (read_stage[READ_STAGES].layer),
       .push_iter          (read_stage[READ_STAGES].iter),
       .push_buffer        (read_stage[READ_STAGES].buffer),
@@ -426,18 +483,23 @@ module azr_ldpc_ctrl
       .update_layer_parity(update_layer_parity),
       .update_shift       (update_shift),
       .stage2_valid       (stage2_valid),
+      .stage2_memory      (stage2_memory),
       .stage2_iter_end    (stage2_iter_end),
       .stage2_iter        (stage2_iter),
       .post_wr_valid      (post_wr_valid),
       .post_wr_memory     (post_wr_memory),
       .post_wr_col        (post_wr_col),
-      .write_busy         (write_busy)
+      .busy               (writeback_busy)
   );
+
+  assign write_busy = read_busy | writeback_busy;
 
   // ==========================================================================
   // Write-pending marks
   // ==========================================================================
 
+  // The marks belong to the issuing run. Writes of a run still draining go to
+  // the other memory and clear nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending <= '0;
@@ -445,18 +507,18 @@ module azr_ldpc_ctrl
       pending <= '0;
     end else begin
       logic [BLOCK_COLS-1:0] set;
-      logic [BLOCK_COLS-1:0] clr;
-      set = '0;
-      clr = '0;
+      logic [BLOCK_COLS-1:0] clear;
+      set   = '0;
+      clear = '0;
       for (int s = 0; s < SLOTS; s++) begin
         if (issue[s]) begin
           set[candidate_col[s]] = 1'b1;
         end
         if (post_wr_valid[s] && (post_wr_memory == memory)) begin
-          clr[post_wr_col[s]] = 1'b1;
+          clear[post_wr_col[s]] = 1'b1;
         end
       end
-      pending <= (pending | set) & ~clr;
+      pending <= (pending | set) & ~clear;
     end
   end
 
@@ -467,98 +529,121 @@ module azr_ldpc_ctrl
   logic decide;
   logic clean_now;
   logic start_iter;
+  logic layer_memory;
 
   assign start_iter = issue[0] && (candidate_beat == '0) && (candidate_layer == '0);
-  assign decide = stage2_valid && stage2_iter_end && (state == ST_DECODE);
-  assign clean_now  = !unsatisfied_flags[stage2_iter[0]] && !changed_flags[stage2_iter[0]] && !(|update_change);
+  assign decide = stage2_valid && stage2_iter_end && !run_ended[stage2_memory];
+  assign clean_now = !unsatisfied_flags[stage2_memory][stage2_iter[0]] &&
+      !changed_flags[stage2_memory][stage2_iter[0]] && !(|update_change);
+  assign layer_memory = read_stage[READ_STAGES].memory;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unsatisfied_flags <= '0;
       changed_flags     <= '0;
       decided_iter      <= '0;
-      run_ended         <= 1'b0;
-      converged_q       <= 1'b0;
-      stopped_q         <= 1'b0;
-      stop_pending      <= 1'b0;
-      iters_q           <= '0;
-    end else if (begin_valid) begin
-      unsatisfied_flags <= '0;
-      changed_flags     <= '0;
-      decided_iter      <= '0;
-      run_ended         <= 1'b0;
-      converged_q       <= 1'b0;
-      stopped_q         <= 1'b0;
-      stop_pending      <= begin_stop;
+      run_ended         <= '0;
+      converged_q       <= '0;
+      stopped_q         <= '0;
+      stop_pending      <= '0;
       iters_q           <= '0;
     end else begin
-      logic [1:0] unsatisfied_next;
-      logic [1:0] changed_next;
-      logic       stop_now;
+      logic [1:0][1:0] unsatisfied_next;
+      logic [1:0][1:0] changed_next;
       unsatisfied_next = unsatisfied_flags;
-      changed_next = changed_flags;
+      changed_next     = changed_flags;
       if (start_iter) begin
-        unsatisfied_next[candidate_iter[0]] = 1'b0;
-        changed_next[candidate_iter[0]] = 1'b0;
+        unsatisfied_next[memory][candidate_iter[0]] = 1'b0;
+        changed_next[memory][candidate_iter[0]]     = 1'b0;
       end
-      if (layer_own && layer_unsatisfied) begin
-        unsatisfied_next[read_stage[READ_STAGES].iter[0]] = 1'b1;
+      if (layer_done && layer_unsatisfied) begin
+        unsatisfied_next[layer_memory][read_stage[READ_STAGES].iter[0]] = 1'b1;
       end
       if (stage2_valid && (|update_change)) begin
-        changed_next[stage2_iter[0]] = 1'b1;
+        changed_next[stage2_memory][stage2_iter[0]] = 1'b1;
       end
-      unsatisfied_flags  <= unsatisfied_next;
-      changed_flags    <= changed_next;
-      stop_now = stop_pending || stop_request;
-      if (stop_request && !run_ended) begin
-        stop_pending <= 1'b1;
-      end
-      if (decide && !run_ended) begin
-        decided_iter <= stage2_iter;
-        if ((clean_now && !no_early_stop_q) || (stage2_iter >= cap_q) || stop_now) begin
-          run_ended   <= 1'b1;
-          converged_q <= clean_now;
-          stopped_q   <= stop_now;
-          iters_q     <= ITER_W'(stage2_iter);
+      unsatisfied_flags <= unsatisfied_next;
+      changed_flags     <= changed_next;
+
+      for (int m = 0; m < 2; m++) begin
+        if (stop_request[m] && !run_ended[m]) begin
+          stop_pending[m] <= 1'b1;
         end
+      end
+
+      if (decide) begin
+        logic stop_now;
+        stop_now = stop_pending[stage2_memory] || stop_request[stage2_memory];
+        decided_iter[stage2_memory] <= stage2_iter;
+        if ((clean_now && !no_early_stop_q[stage2_memory]) ||
+            (stage2_iter >= cap_q[stage2_memory]) || stop_now) begin
+          run_ended[stage2_memory]   <= 1'b1;
+          converged_q[stage2_memory] <= clean_now;
+          stopped_q[stage2_memory]   <= stop_now;
+          iters_q[stage2_memory]     <= ITER_W'(stage2_iter);
+        end
+      end
+
+      if (begin_valid) begin
+        unsatisfied_flags[begin_memory] <= '0;
+        changed_flags[begin_memory]     <= '0;
+        decided_iter[begin_memory]      <= '0;
+        run_ended[begin_memory]         <= 1'b0;
+        converged_q[begin_memory]       <= 1'b0;
+        stopped_q[begin_memory]         <= 1'b0;
+        stop_pending[begin_memory]      <= begin_stop;
+        iters_q[begin_memory]           <= '0;
       end
     end
   end
 
   // ==========================================================================
-  // Run control
+  // Context states
   // ==========================================================================
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= ST_IDLE;
+      context_state   <= {CTX_IDLE, CTX_IDLE};
       cap_q           <= '0;
-      no_early_stop_q <= 1'b0;
+      no_early_stop_q <= '0;
+      norm_q          <= '0;
       memory          <= 1'b0;
     end else begin
-      case (state)
-        ST_IDLE: begin
-          if (begin_valid) begin
-            state           <= ST_DECODE;
-            cap_q           <= begin_cap;
-            no_early_stop_q <= begin_no_early_stop;
-            memory          <= begin_memory;
+      for (int m = 0; m < 2; m++) begin
+        case (context_state[m])
+          CTX_IDLE: begin
+            if (begin_valid && (int'(begin_memory) == m)) begin
+              context_state[m]   <= CTX_ISSUE;
+              cap_q[m]           <= begin_cap;
+              no_early_stop_q[m] <= begin_no_early_stop;
+              norm_q[m]          <= begin_norm;
+            end
           end
-        end
-        ST_DECODE: begin
-          if (run_ended) begin
-            state <= ST_FINISH;
+          CTX_ISSUE: begin
+            if (run_ended[m]) begin
+              context_state[m] <= CTX_FINISH;
+            end else if (exhausted && (int'(memory) == m)) begin
+              context_state[m] <= CTX_DRAIN;
+            end
           end
-        end
-        ST_FINISH: begin
-          if (release_run) begin
-            state <= ST_IDLE;
+          CTX_DRAIN: begin
+            if (run_ended[m]) begin
+              context_state[m] <= CTX_FINISH;
+            end
           end
-        end
-        default: begin
-          state <= ST_IDLE;
-        end
-      endcase
+          CTX_FINISH: begin
+            if (release_run[m]) begin
+              context_state[m] <= CTX_IDLE;
+            end
+          end
+          default: begin
+            context_state[m] <= CTX_IDLE;
+          end
+        endcase
+      end
+      if (begin_valid) begin
+        memory <= begin_memory;
+      end
     end
   end
 
@@ -574,32 +659,49 @@ module azr_ldpc_ctrl
 
     a_write_was_pending :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (post_wr_valid[s] && (post_wr_memory == memory) && (state != ST_IDLE)) |-> pending[post_wr_col[s]])
+        (post_wr_valid[s] && (post_wr_memory == memory) && issuing) |-> pending[post_wr_col[s]])
     else $error("azr_ldpc_ctrl: write of column %0d that was not pending", post_wr_col[s]);
 
     a_read_col_range :
-    assert property (@(posedge clk) disable iff (!rst_n) issue[s] |-> (int'(candidate_col[s]) < BLOCK_COLS))
+    assert property (@(posedge clk) disable iff (!rst_n)
+        issue[s] |-> (int'(candidate_col[s]) < BLOCK_COLS))
     else $error("azr_ldpc_ctrl: read column %0d out of range", candidate_col[s]);
+  end
+
+  for (genvar m = 0; m < 2; m++) begin : g_context_checks
+    a_release_finished :
+    assert property (@(posedge clk) disable iff (!rst_n) release_run[m] |-> finish_valid[m])
+    else $error("azr_ldpc_ctrl: context %0d released before it finished", m);
+
+    a_at_least_one_iteration :
+    assert property (@(posedge clk) disable iff (!rst_n) finish_valid[m] |-> (iters_q[m] != '0))
+    else $error("azr_ldpc_ctrl: run finished without an iteration");
+
+    a_cap_without_early_stop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish_valid[m] && !stopped_q[m] && no_early_stop_q[m] |->
+        ITERATION_W'(iters_q[m]) == cap_q[m])
+    else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
   end
 
   a_circ_range :
   assert property (@(posedge clk) disable iff (!rst_n) (int'(ahead_circulant) <= NUM_CIRC - SLOTS))
   else $error("azr_ldpc_ctrl: circulant index %0d out of range", ahead_circulant);
 
-
   a_sign_addr_range :
-  assert property (@(posedge clk) disable iff (!rst_n) (|issue) |-> (int'(candidate_sign_addr) < SIGN_DEPTH))
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (|issue) |-> (int'(candidate_sign_addr) < SIGN_DEPTH))
   else $error("azr_ldpc_ctrl: sign address %0d out of range", candidate_sign_addr);
 
-
-
-  a_fin_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) layer_done |-> (|read_stage[READ_STAGES].valid && read_stage[READ_STAGES].last))
+  a_layer_matches_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      layer_done |-> (|read_stage[READ_STAGES].valid && read_stage[READ_STAGES].last))
   else $error("azr_ldpc_ctrl: finished layer out of step with the read pipeline");
 
   a_old_iteration_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_iter |-> ((candidate_iter <= ITERATION_W'(2'd2)) || (decided_iter + ITERATION_W'(2'd2) >= candidate_iter)))
+      start_iter |-> ((candidate_iter <= ITERATION_W'(2'd2)) ||
+                      (decided_iter[memory] + ITERATION_W'(2'd2) >= candidate_iter)))
   else
     $error(
         "azr_ldpc_ctrl: iteration %0d started before iteration %0d was decided",
@@ -607,22 +709,19 @@ module azr_ldpc_ctrl
         candidate_iter - 2
     );
 
-  a_begin_when_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> (state == ST_IDLE))
-  else $error("azr_ldpc_ctrl: run begun while another is at the lanes");
+  a_begin_when_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      begin_valid |-> lanes_free && (context_state[begin_memory] == CTX_IDLE))
+  else $error("azr_ldpc_ctrl: run begun while the lanes or its context were busy");
 
   a_begin_other_memory :
-  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> !(write_busy[begin_memory]))
-  else $error("azr_ldpc_ctrl: run begun on a memory with write-backs in flight");
+  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> !write_busy[begin_memory])
+  else $error("azr_ldpc_ctrl: run begun on a memory with reads or writes in flight");
 
-  a_at_least_one_iteration :
-  assert property (@(posedge clk) disable iff (!rst_n) (state == ST_FINISH) |-> (iters_q != '0))
-  else $error("azr_ldpc_ctrl: run finished without an iteration");
-
-  a_stopped_report :
+  a_one_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (state == ST_FINISH) && !stopped_q && no_early_stop_q |-> ITERATION_W'(iters_q) == cap_q)
-  else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
+      !((context_state[0] == CTX_ISSUE) && (context_state[1] == CTX_ISSUE)))
+  else $error("azr_ldpc_ctrl: two runs issue at once");
 `endif
 
 endmodule

@@ -10,46 +10,48 @@ module azr_ldpc_runs
     localparam int  ITERATION_W = ITER_W + 1,
     localparam int  CLOCKS_W    = 16
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic      [            3:0] cfg_norm,
-    input  logic                        cfg_no_early_stop,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic      [            3:0]             cfg_norm,
+    input  logic                                    cfg_no_early_stop,
     // Scheduler
-    input  logic                        run_valid,
-    output logic                        run_ready,
-    input  run_t                        run,
-    output logic                        run_done_valid,
-    output run_done_t                   run_done,
-    input  logic                        stop_valid,
-    input  logic      [  SET_SEL_W-1:0] stop_tag,
+    input  logic                                    run_valid,
+    output logic                                    run_ready,
+    input  run_t                                    run,
+    output logic                                    run_done_valid,
+    output run_done_t                               run_done,
+    input  logic                                    stop_valid,
+    input  logic      [  SET_SEL_W-1:0]             stop_tag,
     // Preload
-    output logic                        preload_start,
-    output logic      [  SET_SEL_W-1:0] preload_tag,
-    output logic                        preload_memory,
-    input  logic                        preload_done,
-    // Run at the lanes
-    output logic                        begin_valid,
-    output logic      [ITERATION_W-1:0] begin_cap,
-    output logic                        begin_no_early_stop,
-    output logic                        begin_memory,
-    output logic                        begin_stop,
-    output logic                        stop_request,
-    input  logic                        lanes_idle,
-    input  logic                        finish_valid,
-    input  logic      [     ITER_W-1:0] finish_iters,
-    input  logic                        finish_converged,
-    input  logic                        finish_stopped,
-    output logic                        release_run,
-    output logic      [            3:0] norm,
+    output logic                                    preload_start,
+    output logic      [  SET_SEL_W-1:0]             preload_tag,
+    output logic                                    preload_memory,
+    input  logic                                    preload_done,
+    // Runs at the lanes
+    output logic                                    begin_valid,
+    output logic      [ITERATION_W-1:0]             begin_cap,
+    output logic                                    begin_no_early_stop,
+    output logic      [            3:0]             begin_norm,
+    output logic                                    begin_memory,
+    output logic                                    begin_stop,
+    output logic      [            1:0]             stop_request,
+    input  logic                                    lanes_free,
+    input  logic      [            1:0]             context_idle,
+    input  logic      [            1:0]             context_issuing,
+    input  logic      [            1:0]             finish_valid,
+    input  logic      [            1:0][ITER_W-1:0] finish_iters,
+    input  logic      [            1:0]             finish_converged,
+    input  logic      [            1:0]             finish_stopped,
+    output logic      [            1:0]             release_run,
     // Posterior memories
-    input  logic      [            1:0] write_busy,
-    input  logic      [            1:0] buffer_empty,
+    input  logic      [            1:0]             write_busy,
+    input  logic      [            1:0]             buffer_empty,
     // End pass
-    output logic                        end_start,
-    output logic      [  SET_SEL_W-1:0] end_tag,
-    output logic                        end_memory,
-    input  logic                        end_done,
-    input  logic                        syn_done
+    output logic                                    end_start,
+    output logic      [  SET_SEL_W-1:0]             end_tag,
+    output logic                                    end_memory,
+    input  logic                                    end_done,
+    input  logic                                    syn_done
 );
 
   // ==========================================================================
@@ -71,9 +73,8 @@ module azr_ldpc_runs
   typedef struct packed {
     logic                 valid;
     logic [SET_SEL_W-1:0] tag;
-    logic                 memory;
     logic [CLOCKS_W-1:0]  clocks;
-  } decoding_t;
+  } lane_t;
 
   typedef struct packed {
     logic                 valid;
@@ -88,14 +89,15 @@ module azr_ldpc_runs
     logic                 end_seen;
   } ending_t;
 
-  pending_t  pending;
-  decoding_t decoding;
-  ending_t   ending;
-  logic      next_memory;
-  logic      run_take;
-  logic      stop_pending_hit;
-  logic      stop_decoding_hit;
-  logic      end_finish;
+  pending_t       pending;
+  lane_t    [1:0] lane;
+  ending_t        ending;
+  logic           next_memory;
+  logic           older;
+  logic           run_take;
+  logic           stop_pending_hit;
+  logic           release_memory;
+  logic           end_finish;
 
   function automatic logic [CLOCKS_W-1:0] count_up(logic [CLOCKS_W-1:0] value);
     return (value == '1) ? value : value + 1'b1;
@@ -109,10 +111,8 @@ module azr_ldpc_runs
   // run, so its preload can start at once.
   always_comb begin
     logic free;
-    free = buffer_empty[next_memory] && !write_busy[next_memory];
-    if (decoding.valid && (decoding.memory == next_memory)) begin
-      free = 1'b0;
-    end
+    free = buffer_empty[next_memory] && !write_busy[next_memory] && context_idle[next_memory] &&
+        !lane[next_memory].valid;
     if (ending.valid && (ending.memory == next_memory)) begin
       free = 1'b0;
     end
@@ -125,30 +125,48 @@ module azr_ldpc_runs
   assign preload_memory = next_memory;
 
   assign stop_pending_hit = stop_valid && pending.valid && (stop_tag == pending.tag);
-  assign stop_decoding_hit = stop_valid && decoding.valid && (stop_tag == decoding.tag);
 
-  assign begin_valid = pending.valid && pending.loaded && lanes_idle && !decoding.valid;
+  assign begin_valid = pending.valid && pending.loaded && lanes_free &&
+      context_idle[pending.memory] && !lane[pending.memory].valid;
   assign begin_cap = pending.cap;
   assign begin_no_early_stop = pending.no_early_stop;
+  assign begin_norm = pending.norm;
   assign begin_memory = pending.memory;
   assign begin_stop = pending.stop || stop_pending_hit;
-  assign stop_request = stop_decoding_hit;
 
-  assign release_run = finish_valid && decoding.valid && !ending.valid;
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      stop_request[m] = stop_valid && lane[m].valid && (stop_tag == lane[m].tag);
+    end
+  end
 
-  assign end_start = ending.valid && !ending.started && !write_busy[ending.memory];
+  // The older run leaves the lanes first when both have finished
+  always_comb begin
+    release_run    = '0;
+    release_memory = older;
+    if (!ending.valid) begin
+      if (finish_valid[older] && lane[older].valid) begin
+        release_run[older] = 1'b1;
+      end else if (finish_valid[!older] && lane[!older].valid) begin
+        release_run[!older] = 1'b1;
+        release_memory      = !older;
+      end
+    end
+  end
+
+  assign end_start = ending.valid && !ending.started;
   assign end_tag = ending.tag;
   assign end_memory = ending.memory;
   assign end_finish = ending.valid && ending.started && (ending.syn_seen || syn_done) &&
-                      (ending.end_seen || end_done);
+      (ending.end_seen || end_done);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending     <= '0;
-      decoding    <= '0;
+      lane        <= '0;
       ending      <= '0;
       next_memory <= 1'b0;
-      norm        <= '0;
+      older       <= 1'b0;
     end else begin
 
       // Waiting for the lanes
@@ -161,7 +179,7 @@ module azr_ldpc_runs
         pending.norm          <= cfg_norm;
         pending.stop          <= stop_valid && (stop_tag == run.tag);
         pending.loaded        <= 1'b0;
-        pending.clocks        <= decoding.valid ? '0 : CLOCKS_W'(1'b1);
+        pending.clocks        <= lanes_free ? CLOCKS_W'(1'b1) : '0;
         next_memory           <= !next_memory;
       end else if (begin_valid) begin
         pending.valid <= 1'b0;
@@ -172,33 +190,38 @@ module azr_ldpc_runs
         if (preload_done) begin
           pending.loaded <= 1'b1;
         end
-        if (!decoding.valid) begin
+        if (lanes_free) begin
           pending.clocks <= count_up(pending.clocks);
         end
       end
 
       // At the lanes
+      for (int m = 0; m < 2; m++) begin
+        if (begin_valid && (int'(pending.memory) == m)) begin
+          lane[m].valid  <= 1'b1;
+          lane[m].tag    <= pending.tag;
+          lane[m].clocks <= count_up(pending.clocks);
+        end else if (release_run[m]) begin
+          lane[m].valid <= 1'b0;
+        end else if (lane[m].valid && context_issuing[m]) begin
+          lane[m].clocks <= count_up(lane[m].clocks);
+        end
+      end
       if (begin_valid) begin
-        decoding.valid  <= 1'b1;
-        decoding.tag    <= pending.tag;
-        decoding.memory <= pending.memory;
-        decoding.clocks <= count_up(pending.clocks);
-        norm            <= pending.norm;
-      end else if (release_run) begin
-        decoding.valid <= 1'b0;
-      end else if (decoding.valid) begin
-        decoding.clocks <= count_up(decoding.clocks);
+        older <= lane[!pending.memory].valid ? !pending.memory : pending.memory;
+      end else if (|release_run) begin
+        older <= !release_memory;
       end
 
       // End pass
-      if (release_run) begin
+      if (|release_run) begin
         ending.valid     <= 1'b1;
-        ending.tag       <= decoding.tag;
-        ending.memory    <= decoding.memory;
-        ending.iters     <= finish_iters;
-        ending.converged <= finish_converged;
-        ending.stopped   <= finish_stopped;
-        ending.clocks    <= decoding.clocks;
+        ending.tag       <= lane[release_memory].tag;
+        ending.memory    <= release_memory;
+        ending.iters     <= finish_iters[release_memory];
+        ending.converged <= finish_converged[release_memory];
+        ending.stopped   <= finish_stopped[release_memory];
+        ending.clocks    <= lane[release_memory].clocks;
         ending.started   <= 1'b0;
         ending.syn_seen  <= 1'b0;
         ending.end_seen  <= 1'b0;
@@ -250,20 +273,16 @@ module azr_ldpc_runs
   )))
   else $error("azr_ldpc_runs: run request changed before it was taken");
 
-  a_memories_differ :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      (decoding.valid && ending.valid) |-> (decoding.memory != ending.memory))
-  else $error("azr_ldpc_runs: two runs on one posterior memory");
-
   a_pending_memory_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      pending.valid |-> !(decoding.valid && (decoding.memory == pending.memory)) &&
+      pending.valid |-> !lane[pending.memory].valid &&
                         !(ending.valid && (ending.memory == pending.memory)))
   else $error("azr_ldpc_runs: preload into a memory in use");
 
   a_tags_differ :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_take |-> !(decoding.valid && (decoding.tag == run.tag)) &&
+      run_take |-> !(lane[0].valid && (lane[0].tag == run.tag)) &&
+                   !(lane[1].valid && (lane[1].tag == run.tag)) &&
                    !(ending.valid && (ending.tag == run.tag)))
   else $error("azr_ldpc_runs: second run of sector %0d accepted", run.tag);
 

@@ -17,36 +17,36 @@ module azr_ldpc_writeback
     localparam int NUM_LAYERS     = azr_ldpc_code_pkg::NUM_LAYERS,
     localparam int NUM_CIRC       = azr_ldpc_code_pkg::NUM_CIRC
 ) (
-    input  logic                                clk,
-    input  logic                                rst_n,
-    input  logic                                begin_valid,
-    input  logic                                active,
-    input  logic                                memory,
-    input  logic [ITERATION_W-1:0]              decided_iter,
+    input  logic                                    clk,
+    input  logic                                    rst_n,
+    input  logic [            1:0]                  ended,
+    input  logic [            1:0][ITERATION_W-1:0] decided_iter,
     // Finished layers
-    input  logic                                push,
-    input  logic [            3:0]              push_layer,
-    input  logic [ITERATION_W-1:0]              push_iter,
-    input  logic [            1:0]              push_buffer,
-    input  logic [     FILL_W-1:0]              buffer_used,
-    output logic [LAYER_SEQ_W-1:0]              writeback_done,
+    input  logic                                    push,
+    input  logic                                    push_memory,
+    input  logic [            3:0]                  push_layer,
+    input  logic [ITERATION_W-1:0]                  push_iter,
+    input  logic [            1:0]                  push_buffer,
+    input  logic [            1:0][     FILL_W-1:0] buffer_used,
+    output logic [LAYER_SEQ_W-1:0]                  writeback_done,
     // Q store read
-    output logic                                store_rd_valid,
-    output logic [            1:0]              store_rd_buffer,
-    output logic [     BEAT_W-1:0]              store_rd_beat,
+    output logic                                    store_rd_valid,
+    output logic [            1:0]                  store_rd_buffer,
+    output logic [     BEAT_W-1:0]                  store_rd_beat,
     // New posterior, one clock after the Q store read
-    output logic                                update_valid,
-    output logic [      SLOTS-1:0][INDEX_W-1:0] update_index,
-    output logic                                update_layer_parity,
-    output logic [      SLOTS-1:0][SHIFT_W-1:0] update_shift,
-    output logic                                stage2_valid,
-    output logic                                stage2_iter_end,
-    output logic [ITERATION_W-1:0]              stage2_iter,
+    output logic                                    update_valid,
+    output logic [      SLOTS-1:0][    INDEX_W-1:0] update_index,
+    output logic                                    update_layer_parity,
+    output logic [      SLOTS-1:0][    SHIFT_W-1:0] update_shift,
+    output logic                                    stage2_valid,
+    output logic                                    stage2_memory,
+    output logic                                    stage2_iter_end,
+    output logic [ITERATION_W-1:0]                  stage2_iter,
     // Posterior write, four clocks after the Q store read
-    output logic [      SLOTS-1:0]              post_wr_valid,
-    output logic                                post_wr_memory,
-    output logic [      SLOTS-1:0][  COL_W-1:0] post_wr_col,
-    output logic [            1:0]              write_busy
+    output logic [      SLOTS-1:0]                  post_wr_valid,
+    output logic                                    post_wr_memory,
+    output logic [      SLOTS-1:0][      COL_W-1:0] post_wr_col,
+    output logic [            1:0]                  busy
 );
 
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
@@ -68,6 +68,7 @@ module azr_ldpc_writeback
   localparam int QUEUE_DEPTH = 4;
 
   typedef struct packed {
+    logic                   memory;
     logic [3:0]             layer;
     logic [ITERATION_W-1:0] iter;
     logic [1:0]             buffer;
@@ -83,6 +84,7 @@ module azr_ldpc_writeback
   queue_entry_t                   head;
   logic                           credit_ok;
   logic                           writeback_go;
+  logic                           skip;
 
   typedef struct packed {
     logic                          valid;
@@ -101,18 +103,22 @@ module azr_ldpc_writeback
   assign queue_push = push;
   assign head       = queue[queue_head];
 
+  // Credit is counted in the write buffer of the head layer's memory
   always_comb begin
     int inflight;
     inflight = 0;
     for (int n = 1; n <= 4; n++) begin
-      inflight += write_stage[n].valid ? SLOTS : 0;
+      inflight += (write_stage[n].valid && (write_stage[n].memory == head.memory)) ? SLOTS : 0;
     end
-    credit_ok = (BUFFER_ENTRIES - int'(buffer_used) - inflight) >= SLOTS;
+    credit_ok = (BUFFER_ENTRIES - int'(buffer_used[head.memory]) - inflight) >= SLOTS;
   end
 
-  assign writeback_go    = active && (queue_count != '0) && credit_ok &&
-                    (head.iter <= decided_iter + ITERATION_W'(1'b1));
-  assign queue_pop = writeback_go && (writeback_beat == LAST_BEAT[head.layer]);
+  // Layers of a run that has reached its outcome are dropped whole, one a
+  // clock, and still count as written back so the layer sequence moves on.
+  assign skip = (queue_count != '0) && ended[head.memory];
+  assign writeback_go = (queue_count != '0) && !ended[head.memory] && credit_ok &&
+      (head.iter <= decided_iter[head.memory] + ITERATION_W'(1'b1));
+  assign queue_pop = skip || (writeback_go && (writeback_beat == LAST_BEAT[head.layer]));
   assign store_rd_valid = writeback_go;
   assign store_rd_buffer = head.buffer;
   assign store_rd_beat = writeback_beat;
@@ -125,16 +131,15 @@ module azr_ldpc_writeback
       queue_count    <= '0;
       writeback_beat <= '0;
       writeback_done <= '0;
-    end else if (begin_valid) begin
-      queue_head <= '0;
-      queue_tail <= '0;
-      queue_count <= '0;
-      writeback_beat <= '0;
-      writeback_done <= '0;
     end else begin
       if (queue_push) begin
-        queue[queue_tail] <= '{layer: push_layer, iter: push_iter, buffer: push_buffer};
-        queue_tail        <= queue_tail + 1'b1;
+        queue[queue_tail] <= '{
+            memory: push_memory,
+            layer: push_layer,
+            iter: push_iter,
+            buffer: push_buffer
+        };
+        queue_tail <= queue_tail + 1'b1;
       end
       if (writeback_go) begin
         writeback_beat <= queue_pop ? '0 : writeback_beat + 1'b1;
@@ -156,7 +161,7 @@ module azr_ldpc_writeback
       write_stage <= '0;
     end else begin
       write_stage[1].valid <= writeback_go;
-      write_stage[1].memory <= memory;
+      write_stage[1].memory <= head.memory;
       write_stage[1].layer <= head.layer;
       write_stage[1].beat <= writeback_beat;
       write_stage[1].iter <= head.iter;
@@ -189,15 +194,21 @@ module azr_ldpc_writeback
   end
 
   always_comb begin
-    write_busy = '0;
+    busy = '0;
     for (int n = 1; n <= 4; n++) begin
       if (write_stage[n].valid) begin
-        write_busy[write_stage[n].memory] = 1'b1;
+        busy[write_stage[n].memory] = 1'b1;
+      end
+    end
+    for (int e = 0; e < QUEUE_DEPTH; e++) begin
+      if (3'(e) < queue_count) begin
+        busy[queue[queue_head+2'(e)].memory] = 1'b1;
       end
     end
   end
 
   assign stage2_valid    = write_stage[2].valid;
+  assign stage2_memory   = write_stage[2].memory;
   assign stage2_iter_end = write_stage[2].iter_end;
   assign stage2_iter     = write_stage[2].iter;
 
@@ -219,6 +230,10 @@ module azr_ldpc_writeback
   a_queue_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) queue_pop |-> (queue_count != '0))
   else $error("azr_ldpc_writeback: write-back queue underflow");
+
+  a_skip_whole_layer :
+  assert property (@(posedge clk) disable iff (!rst_n) skip |-> (writeback_beat == '0))
+  else $error("azr_ldpc_writeback: layer of a finished run dropped after part of it was written");
 `endif
 
 endmodule

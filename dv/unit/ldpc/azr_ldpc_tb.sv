@@ -447,6 +447,7 @@ module azr_ldpc_tb;
   int   iter_sum;
   int   iter_count;
   int   stray_reads;
+  int   drain_overlap;
   int   end_overlap;
   logic measuring;
   logic previous_measured;
@@ -458,12 +459,17 @@ module azr_ldpc_tb;
       iter_clock        <= -1;
       previous_measured <= 1'b0;
       stray_reads       <= 0;
+      drain_overlap     <= 0;
       end_overlap       <= 0;
     end else begin
-      if ((|u_dut.u_ctrl.read_stage[5].valid) && !u_dut.u_ctrl.stage_owned[5] && !u_dut.lanes_idle) begin
+      if (u_dut.u_ctrl.u_writeback.skip) begin
         stray_reads <= stray_reads + 1;
       end
-      if (u_dut.end_reserve_valid && !u_dut.lanes_idle) begin
+      if ((u_dut.context_issuing[0] && u_dut.u_ctrl.context_state[1] != 2'd0) ||
+          (u_dut.context_issuing[1] && u_dut.u_ctrl.context_state[0] != 2'd0)) begin
+        drain_overlap <= drain_overlap + 1;
+      end
+      if (u_dut.end_reserve_valid && !u_dut.lanes_free) begin
         end_overlap <= end_overlap + 1;
       end
       if (!measuring) begin
@@ -619,9 +625,9 @@ module azr_ldpc_tb;
 
     // The cases must reach the run hand-over paths
     $display(
-        "azr_ldpc_tb: %0d reads of a finished run dropped under the next, %0d end-pass clocks under the next run",
-        stray_reads, end_overlap);
-    if (stray_reads == 0 || end_overlap == 0) begin
+        "azr_ldpc_tb: %0d layers of finished runs dropped, %0d clocks of a run draining under the next, %0d end-pass clocks under the next run",
+        stray_reads, drain_overlap, end_overlap);
+    if (stray_reads == 0 || drain_overlap == 0 || end_overlap == 0) begin
       $error("azr_ldpc_tb: run hand-over not exercised");
       errors++;
     end
