@@ -382,18 +382,18 @@ module azr_ldpc
   // Read path: select, shift, Q
   // ==========================================================================
 
-  logic [SLOTS-1:0][WORD_W-1:0]                   post_r2;
-  logic [SLOTS-1:0][WORD_W-1:0]                   post_r4;
+  logic [SLOTS-1:0][WORD_W-1:0]                   post_read;
+  logic [SLOTS-1:0][WORD_W-1:0]                   post_shifted;
   logic [SLOTS-1:0][     Z-1:0]                   old_sign;
   logic [SLOTS-1:0][     Z-1:0][RECORD_MAG_W-1:0] old_magnitude;
-  logic [SLOTS-1:0][     Z-1:0][         Q_W-1:0] q_r5;
-  logic [SLOTS-1:0][     Z-1:0]                   decision_r5;
-  logic [SLOTS-1:0][     Z-1:0]                   sgn_r5;
-  logic [SLOTS-1:0][     Z-1:0][       MAG_W-1:0] mag_r5;
-  logic [SLOTS-1:0][Z*QE_W-1:0]                   qs_wr_data;
+  logic [SLOTS-1:0][     Z-1:0][         Q_W-1:0] q_check;
+  logic [SLOTS-1:0][     Z-1:0]                   decision_check;
+  logic [SLOTS-1:0][     Z-1:0]                   sign_check;
+  logic [SLOTS-1:0][     Z-1:0][       MAG_W-1:0] magnitude_check;
+  logic [SLOTS-1:0][Z*QE_W-1:0]                   store_wr_data;
 
   always_ff @(posedge clk) begin
-    post_r2 <= post_rd_data[read_memory];
+    post_read <= post_rd_data[read_memory];
   end
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_read_shift
@@ -402,9 +402,9 @@ module azr_ldpc
         .LANES (Z)
     ) u_shift (
         .clk     (clk),
-        .in_data (post_r2[s]),
+        .in_data (post_read[s]),
         .in_shift(read_shift[s]),
-        .out_data(post_r4[s])
+        .out_data(post_shifted[s])
     );
   end
 
@@ -414,21 +414,21 @@ module azr_ldpc
         logic signed [POST_W-1:0] l_read;
         logic signed [   Q_W-1:0] r_old;
         logic signed [   Q_W-1:0] q;
-        l_read = $signed(post_r4[s][i*POST_W+:POST_W]);
+        l_read = $signed(post_shifted[s][i*POST_W+:POST_W]);
         r_old  = $signed(Q_W'(old_magnitude[s][i]));
         if (old_sign[s][i]) begin
           r_old = -r_old;
         end
         q = Q_W'(l_read) - r_old;
-        q_r5[s][i] <= $unsigned(q);
-        decision_r5[s][i] <= l_read[POST_W-1];
-        sgn_r5[s][i] <= q[Q_W-1];
+        q_check[s][i] <= $unsigned(q);
+        decision_check[s][i] <= l_read[POST_W-1];
+        sign_check[s][i] <= q[Q_W-1];
         if (q > Q_W'(MSG_MAX)) begin
-          mag_r5[s][i] <= MAG_W'(MSG_MAX);
+          magnitude_check[s][i] <= MAG_W'(MSG_MAX);
         end else if (q < -Q_W'(MSG_MAX)) begin
-          mag_r5[s][i] <= MAG_W'(MSG_MAX);
+          magnitude_check[s][i] <= MAG_W'(MSG_MAX);
         end else begin
-          mag_r5[s][i] <= $unsigned(q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q));
+          magnitude_check[s][i] <= $unsigned(q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q));
         end
       end
     end
@@ -437,7 +437,7 @@ module azr_ldpc
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int i = 0; i < Z; i++) begin
-        qs_wr_data[s][i*QE_W+:QE_W] = {decision_r5[s][i], q_r5[s][i]};
+        store_wr_data[s][i*QE_W+:QE_W] = {decision_check[s][i], q_check[s][i]};
       end
     end
   end
@@ -467,7 +467,7 @@ module azr_ldpc
       .sign_wr_iteration_parity    (check_iteration_parity),
       .sign_wr_layer_parity        (check_layer_parity),
       .sign_wr_addr                (check_sign_addr),
-      .sign_wr_data                (sgn_r5),
+      .sign_wr_data                (sign_check),
       .record_wr_valid             (record_wr_valid),
       .record_wr_iteration_parity  (record_wr_iteration_parity),
       .record_wr_layer             (record_wr_layer),
@@ -488,9 +488,9 @@ module azr_ldpc
       .in_last          (check_last),
       .in_lpar          (check_layer_parity),
       .in_k             (check_index),
-      .in_mag           (mag_r5),
-      .in_sgn           (sgn_r5),
-      .in_hd            (decision_r5),
+      .in_mag           (magnitude_check),
+      .in_sgn           (sign_check),
+      .in_hd            (decision_check),
       .layer_done       (layer_done),
       .layer_unsatisfied(layer_unsatisfied),
       .layer_record     (layer_record),
@@ -502,7 +502,7 @@ module azr_ldpc
   // Q store
   // ==========================================================================
 
-  logic [SLOTS-1:0][Z*QE_W-1:0] qs_rd_data;
+  logic [SLOTS-1:0][Z*QE_W-1:0] store_rd_data;
 
   azr_ldpc_qstore #(
       .SLOTS(SLOTS),
@@ -514,19 +514,19 @@ module azr_ldpc
       .wr_valid(check_valid),
       .wr_buf  (check_buffer),
       .wr_addr (check_beat),
-      .wr_data (qs_wr_data),
+      .wr_data (store_wr_data),
       .rd_valid(store_rd_valid),
       .rd_buf  (store_rd_buffer),
       .rd_addr (store_rd_beat),
-      .rd_data (qs_rd_data)
+      .rd_data (store_rd_data)
   );
 
   // ==========================================================================
   // Write-back path: new posterior, inverse shift
   // ==========================================================================
 
-  logic [SLOTS-1:0][WORD_W-1:0] post_w2;
-  logic [SLOTS-1:0]             change_w2;
+  logic [SLOTS-1:0][WORD_W-1:0] post_update;
+  logic [SLOTS-1:0]             change_update;
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -542,7 +542,7 @@ module azr_ldpc
         logic        [RECORD_MAG_W-1:0] mag;
         logic signed [           Q_W:0] sum;
         logic signed [      POST_W-1:0] l_new;
-        {decision_read, q} = qs_rd_data[s][i*QE_W+:QE_W];
+        {decision_read, q} = store_rd_data[s][i*QE_W+:QE_W];
         {p, i1, mag1, mag2} = wb_rec[i];
         mag = (update_index[s] == i1) ? mag2 : mag1;
         if (p ^ q[Q_W-1]) begin
@@ -557,14 +557,14 @@ module azr_ldpc
         end else begin
           l_new = POST_W'(sum);
         end
-        post_w2[s][i*POST_W+:POST_W] <= $unsigned(l_new);
+        post_update[s][i*POST_W+:POST_W] <= $unsigned(l_new);
         change = change || (l_new[POST_W-1] != decision_read);
       end
-      change_w2[s] <= change && update_valid;
+      change_update[s] <= change && update_valid;
     end
   end
 
-  assign update_change = change_w2;
+  assign update_change = change_update;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_write_shift
     azr_ldpc_shift #(
@@ -572,7 +572,7 @@ module azr_ldpc
         .LANES (Z)
     ) u_shift (
         .clk     (clk),
-        .in_data (post_w2[s]),
+        .in_data (post_update[s]),
         .in_shift(update_shift[s]),
         .out_data(post_wr_data[s])
     );
