@@ -592,6 +592,17 @@ module azr_ldpc_tb;
     end
     wait_idle("mixed");
 
+    // Short runs under heavy stalls, so end passes outlast the runs behind them
+    stall_pct = 40;
+    for (int n = 0; n < 10; n++) begin
+      logic [SET_SEL_W-1:0] tag;
+      tag = 3'(n % RESULT_SETS);
+      wait_tag(tag);
+      make_channel(tag, (n % 3 == 0) ? 30 : 1400, (n % 3 == 0) ? 8 : 1, 1'b0);
+      submit($sformatf("short %0d", n), tag, 1 + int'(rnd(2)), 6);
+    end
+    wait_idle("short");
+
     // Stop requests: at the lanes, waiting for the lanes, and for no open run
     stall_pct = 10;
     make_channel(3'd0, 1400, 1, 1'b0);
@@ -633,8 +644,8 @@ module azr_ldpc_tb;
     end
 
     errors += port_errors;
-    if (runs_checked != 26) begin
-      $error("azr_ldpc_tb: %0d runs checked, 26 expected", runs_checked);
+    if (runs_checked != 36) begin
+      $error("azr_ldpc_tb: %0d runs checked, 36 expected", runs_checked);
       errors++;
     end
     if (errors != 0) begin
