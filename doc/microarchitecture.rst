@@ -489,10 +489,11 @@ with a plain array (``make test-ldpc``).
 7.6 Index ranges
 ----------------
 
-The lookups of the layer schedule (column and shift per circulant) and of
-the bank and address maps of the posterior memory cover the full range of
-their index, with zeros past the last circulant or column. The circulant
-counters, the sign-memory addresses, the Q store addresses and every
-posterior column carry assertions that they stay in range, and the unit
-tests exercise them.
-
+The lookups of the layer schedule (column and shift per circulant), the
+bank and address maps of the posterior memory and the write-pending marks
+cover the full range of their index, with zeros past the last circulant or
+column. The sign memories, the Q store and the posterior banks span the
+whole range of their address, of which the schedule uses the first words.
+The circulant counters, the sign-memory and Q store addresses and every
+posterior column also carry assertions that they stay in the range the
+schedule uses, and the unit tests exercise them.

@@ -195,13 +195,14 @@ Reads that can pass the end of an array         Synthesis warns of indexes that 
                                                 ring, scheduler sector table). The netlist may
                                                 return any value there. Whether every such index
                                                 stays in range has not been checked here.
-LDPC schedule and posterior tables              The circulant column and shift tables and the
-                                                bank and address maps now cover the whole range
-                                                of their index. Counters and addresses that reach
-                                                tables of other depths (sign memory, Q store,
-                                                posterior columns) carry range assertions that
-                                                ``make test-ldpc`` exercises. Synthesis has not
-                                                been rerun to confirm that the warnings are gone.
+LDPC schedule and posterior tables              The circulant tables, the bank and address maps
+                                                and the write-pending marks now cover the whole
+                                                range of their index, and the LDPC's sign, Q store
+                                                and posterior RAMs span their whole address range
+                                                (microarchitecture, Section 7.6). ``make elab`` on
+                                                the large build reports no such read in an LDPC
+                                                file. Counters and addresses keep range assertions
+                                                that ``make test-ldpc`` exercises.
 LDPC figures predate the second posterior       The LDPC cells, macros and slack above were taken
 memory                                          before the decoder gained a second posterior
                                                 memory, the preload and the run slots. The macro

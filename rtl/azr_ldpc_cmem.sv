@@ -51,6 +51,9 @@ module azr_ldpc_cmem
   // Sign RAMs
   // ==========================================================================
 
+  // Each RAM spans the whole address range so that no read passes its end.
+  // The schedule uses the first SIGN_DEPTH words, which the assertions check.
+
   logic [1:0][1:0][SLOTS-1:0][Z-1:0] sign_rdata;
   logic                              sign_sel_iteration_parity;
   logic                              sign_sel_layer_parity;
@@ -65,7 +68,7 @@ module azr_ldpc_cmem
         assign ram_re = sign_rd_valid[s] && (int'(sign_rd_iteration_parity) == ip) && (int'(sign_rd_layer_parity) == lp);
 
         azr_ram_sp #(
-            .DEPTH(SIGN_DEPTH),
+            .DEPTH(1 << SIGN_ADDR_W),
             .WIDTH(Z)
         ) u_ram (
             .clk  (clk),

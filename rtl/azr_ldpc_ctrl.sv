@@ -97,6 +97,10 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
 
+  // The marks cover every value of a column index, so no lookup can pass
+  // their end. Marks past the last column are never set.
+  localparam int COL_RANGE = 1 << COL_W;
+
   typedef logic [NUM_LAYERS-1:0][SIGN_ADDR_W-1:0] layer_addr_t;
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
 
@@ -194,7 +198,7 @@ module azr_ldpc_ctrl
   logic [            1:0]              last_buffer;
   logic                                last_complete;
 
-  logic [ BLOCK_COLS-1:0]              pending;
+  logic [  COL_RANGE-1:0]              pending;
   logic [LAYER_SEQ_W-1:0]              writeback_done;
   logic [      SLOTS-1:0]              issue;
   logic [      SLOTS-1:0]              allowed;
@@ -506,8 +510,8 @@ module azr_ldpc_ctrl
     end else if (begin_valid) begin
       pending <= '0;
     end else begin
-      logic [BLOCK_COLS-1:0] set;
-      logic [BLOCK_COLS-1:0] clear;
+      logic [COL_RANGE-1:0] set;
+      logic [COL_RANGE-1:0] clear;
       set   = '0;
       clear = '0;
       for (int s = 0; s < SLOTS; s++) begin

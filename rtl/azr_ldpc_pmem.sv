@@ -123,6 +123,8 @@ module azr_ldpc_pmem
 
   localparam bank_map_t BANK_MAP = build_bank_map();
   localparam addr_map_t ADDR_MAP = build_addr_map(BANK_MAP);
+  // The bank RAMs span the whole address range, of which the map uses the
+  // first DEPTH words, so no read passes their end.
   localparam int DEPTH = map_depth(BANK_MAP);
   localparam int ADDR_W = $clog2(DEPTH);
 
@@ -257,7 +259,7 @@ module azr_ldpc_pmem
     end
 
     azr_ram_sp #(
-        .DEPTH(DEPTH),
+        .DEPTH(1 << ADDR_W),
         .WIDTH(WORD_W)
     ) u_ram (
         .clk  (clk),

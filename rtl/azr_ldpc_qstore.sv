@@ -23,7 +23,8 @@ module azr_ldpc_qstore #(
 );
 
   // One buffer per layer in flight, three layers deep, so the write of one
-  // layer and the read of an older one never meet in a RAM.
+  // layer and the read of an older one never meet in a RAM. Each RAM spans
+  // the whole address range so that no read passes its end.
 
   // ==========================================================================
   // Buffers
@@ -43,7 +44,7 @@ module azr_ldpc_qstore #(
       assign ram_addr = ram_we ? wr_addr : rd_addr;
 
       azr_ram_sp #(
-          .DEPTH(DEPTH),
+          .DEPTH(1 << ADDR_W),
           .WIDTH(WIDTH)
       ) u_ram (
           .clk  (clk),
