@@ -199,10 +199,11 @@ LDPC schedule and posterior tables              The circulant tables, the bank a
                                                 and the write-pending marks now cover the whole
                                                 range of their index, and the LDPC's sign, Q store
                                                 and posterior RAMs span their whole address range
-                                                (microarchitecture, Section 7.6). ``make elab`` on
-                                                the large build reports no such read in an LDPC
-                                                file. Counters and addresses keep range assertions
-                                                that ``make test-ldpc`` exercises.
+                                                (microarchitecture, Section 7.6). The elaboration
+                                                check of ``make elab``, run on ``azr_ldpc`` alone
+                                                in both builds, reports no such read. Counters and
+                                                addresses keep range assertions that
+                                                ``make test-ldpc`` exercises.
 LDPC figures predate the second posterior       The LDPC cells, macros and slack above were taken
 memory                                          before the decoder gained a second posterior
                                                 memory, the preload and the run slots. The macro
