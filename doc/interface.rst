@@ -110,9 +110,10 @@ Every accepted sector produces exactly one sector frame on TDEST 0, unless
 a reset discards it. Sector frames leave in sequence order without gaps.
 A sector frame is one of the following.
 
-* A full frame of 259 beats. Beat 0 is the status beat (TUSER 1). Beats 1 to
-  258 carry the 33,024 information bits (TUSER 0). Information bit j is in
-  beat 1 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 258.
+* A full frame of 260 beats. Beat 0 is the status beat (TUSER 1) of
+  Section 4.2. Beat 1 is the schedule beat (TUSER 1) of Section 4.3. Beats
+  2 to 259 carry the 33,024 information bits (TUSER 0). Information bit j
+  is in beat 2 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 259.
 * A status-only frame of one beat, the status beat, with TUSER and TLAST
   set. Truncated and overrun sectors leave this way.
 
@@ -146,13 +147,15 @@ Bits        Name   Meaning
                    then one more per accepted marker, modulo 4,096
 [13:12]     OUT    0 clean, 1 corrected by BCH, 2 failed, 3 status only
 [16:14]     RSN    0 none, 1 global iteration limit, 2 credit,
-                   3 latency guard, 4 buffer full, 5 truncated,
+                   3 latency, 4 buffer full, 5 truncated,
                    6 overrun, 7 wrong codeword
 [18:17]     BCH    0 not run, 1 syndrome zero, 2 corrected,
                    3 uncorrectable
-[22:19]     GI     Global iterations done, 0 to 8
+[22:19]     GI     Detector passes begun, 0 to 8, a pass cut by a stop
+                   time included
 [54:23]     ITERS  LDPC iterations of global iteration g in bits
-                   [23+4g+3:23+4g], 0 for iterations not done
+                   [23+4g+3:23+4g], 0 when that global iteration had no
+                   LDPC run
 [102:55]    CORR   Three corrected positions, 16 bits each from bit 55,
                    0xFFFF where unused
 [114:103]   ERASED Erased samples of the sector, saturating at 4,095
@@ -168,7 +171,19 @@ carries the reason it stopped iterating (RSN 1 to 4) and the outer decoder's
 result (OUT 1 with BCH 1 or 2, or OUT 2 with BCH 3, Section 5.7). A
 status-only frame has OUT 3 and RSN 5 or 6.
 
-4.3 Information word
+4.3 Schedule beat
+-----------------
+
+The schedule beat carries SEGMASK in TDATA[31:0], and TDATA[127:32] is zero.
+Bit j of SEGMASK is set when segment j (Section 5.2) of the sector's last
+detector pass completed. It is 0xFFFFFFFF unless that pass was cut by a stop
+time (Section 6). The status and schedule beats together let the sector's
+values be replayed. For g from 0 to GI - 1 the detector pass g runs, the last
+one only over the segments in SEGMASK while every other segment keeps the
+Le_det of the pass before, and then, when ITERS[g] is nonzero, an LDPC run
+with ITERS[g] as its cap.
+
+4.4 Information word
 --------------------
 
 The 33,024 information bits are 32,768 user data bits (positions 0 to
@@ -321,41 +336,57 @@ hard decision of L_v.
 
 GF(2^16) is built on the primitive polynomial x^16 + x^12 + x^3 + x + 1
 with alpha = x. Information position j corresponds to alpha^(33,023 - j).
-The syndromes of a word with hard decisions d_j are
-
-``s1 = sum of alpha^(33,023 - j) over d_j = 1``, and
-``s3 = sum of alpha^(3 (33,023 - j)) over d_j = 1``.
-
 The generator polynomial is m1(x) m3(x), the product of the minimal
-polynomials of alpha and alpha^3, of degree 32. The encoder takes the
-32,992 user and metadata bits as the coefficients of x^33,023 down to
-x^32 and places the remainder of that polynomial modulo the generator at
-positions 32,992 to 33,023 (x^31 down to x^0).
+polynomials of alpha and alpha^3, of degree 32.
+
+The stored word is a fixed coset of the code. The encoder takes the 32,992
+user and metadata bits as the coefficients of x^33,023 down to x^32, places
+the remainder of that polynomial modulo the generator at positions 32,992 to
+33,023 (x^31 down to x^0), and then inverts the parity bits where the coset
+constant 0x9E3779B9 has a one. Bit i of the constant applies to x^i, which is
+information position 33,023 - i.
+
+The syndromes of a word with hard decisions d_j are those of the word minus
+the coset constant:
+
+``s1 = C1 + sum of alpha^(33,023 - j) over d_j = 1``, and
+``s3 = C3 + sum of alpha^(3 (33,023 - j)) over d_j = 1``,
+
+where C1 = 0x1A43 and C3 = 0x2E4B are the syndromes of the coset constant
+(the sums of alpha^i and alpha^(3i) over the ones of bit i). Field elements
+are written as polynomials in alpha, bit k holding the coefficient of
+alpha^k. A correctly encoded word therefore has s1 = s3 = 0, and the all-zero
+word has s1 = C1 and s3 = C3. Every syndrome that the block uses or reports
+is defined this way, at the end pass and in the outer decoder alike.
 
 5.6 Reported LLR
 ----------------
 
-The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127), where
-Le_ldpc_v is 0 before the sector's first end pass. The hard decisions of a
-converged sector's frame are those of its last end pass. Those of an
-unconverged sector are the hard decisions of its reported LLRs, with the
-outer decoder's corrections applied.
+The reported LLR of position v is sat(Le_det_v + Le_ldpc_v, 127). Le_ldpc_v
+is that of the sector's last completed end pass, and it is 0 when no end pass
+of the sector has completed. Such a sector's data beats are therefore the
+hard decisions of Le_det, and its LLR frame carries Le_det alone. The hard
+decisions of a converged sector's frame are those of its last end pass.
+Those of an unconverged sector are the hard decisions of its reported LLRs,
+with the outer decoder's corrections applied.
 
 5.7 Outer decoding
 ------------------
 
 A converged sector is not decoded further. Its syndromes come from its last
-end pass, and a nonzero syndrome fails it as a wrong codeword.
+end pass, and a nonzero syndrome fails it as a wrong codeword (OUT 2, RSN 7,
+BCH 0). A fully erased or signal-free sector converges to the all-zero word
+and fails in this way.
 
 For an unconverged sector the outer decoder reads the reported LLRs r_v of
-all 37,120 positions and forms the hard decisions d_v. It computes s1 and s3
-over the information positions (Section 5.5) and the set U of LDPC checks
-that d does not satisfy. The reliability of an information position is
-\|r_v\|. The list holds the 16 information positions of least reliability,
-ordered by reliability and then by position, so ties go to the lower
-position. Positions and field elements correspond as in Section 5.5, so the
-position of a nonzero element x is 33,023 - log(x), which is in range when
-log(x) is at most 33,023. Tr is the absolute trace of GF(2^16).
+all 37,120 positions (Section 5.6) and forms the hard decisions d_v. It
+computes s1 and s3 over the information positions (Section 5.5) and the set
+U of LDPC checks that d does not satisfy. The reliability of an information
+position is \|r_v\|. The list holds the 16 information positions of least
+reliability, ordered by reliability and then by position, so ties go to the
+lower position. Positions and field elements correspond as in Section 5.5,
+so the position of a nonzero element x is 33,023 - log(x), which is in
+range when log(x) is at most 33,023. Tr is the absolute trace of GF(2^16).
 
 Candidates are sets of one to three information positions, collected as
 follows.
@@ -376,14 +407,20 @@ A candidate is dropped when a position is out of range, two of its
 positions are equal, or a root is zero. The score of a candidate is the
 sum of \|r_v\| over its positions, plus ``BCH_BIAS`` for a candidate of three
 positions. Candidates are ranked by score, then the pair (and the empty or
-single candidate) ahead of trials, then trials in list order. In that order,
-the first candidate whose positions, when flipped in d, zero both BCH
-syndromes and leave no LDPC check unsatisfied is applied. The last condition
-holds exactly when the checks of the flipped positions, each counted once per
-position and cancelled in pairs, are the set U. The sector then leaves with
-OUT 1 and BCH 2 (BCH 1 for the empty candidate), and its corrected positions
-in CORR in ascending order. When no candidate is confirmed, it leaves as
-failed with OUT 2 and BCH 3, uncorrected.
+single candidate) ahead of trials, then trials in list order.
+
+The unsatisfied count of a candidate is the number of LDPC checks that d
+with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
+plus a term for every check that an odd number of the candidate's positions
+touch, counted with multiplicity, which is +1 when the check is not in U and
+-1 when it is. In rank order, the first candidate that zeroes both BCH
+syndromes and has an unsatisfied count of at most ``CHECK_LIMIT`` is
+applied. The sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty
+candidate), and its corrected positions in CORR in ascending order. When no
+candidate is accepted, it leaves as failed with OUT 2 and BCH 3,
+uncorrected. The empty candidate is accepted only under the same count, so
+an unconverged sector whose syndromes are zero but whose decisions leave
+more than ``CHECK_LIMIT`` checks unsatisfied fails with BCH 3.
 
 5.8 Erasure detection
 ---------------------
@@ -459,12 +496,21 @@ whatever the decoding and output timing.
 An accepted marker takes a sample array and a result set and assigns the
 next sequence number. The first detector pass streams as the sector arrives.
 A global iteration is one detector pass followed by one LDPC run, whose cap
-is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` (or less,
-Section 6.4) afterwards. A later pass takes Le_ldpc of the sector's last end
-pass as its a priori input. A sector that has not converged starts another
-global iteration when the rules of Section 6.4 allow it and is retired
-otherwise. A retired sector gives back its sample array at once and is
-handed to the outer decoder and output in sequence order.
+is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` afterwards
+(0 acts as 1 for both). A later pass takes Le_ldpc of the sector's last end
+pass as its a priori input. A sector whose run ends unconverged starts
+another global iteration when rules 1 and 2 of Section 6.4 hold, and is
+retired otherwise. A retired sector gives back its sample array at once and
+is handed to the outer decoder and output in sequence order.
+
+A detector job is started when the detector accepts it (``job_valid`` and
+``job_ready`` in one clock), and a pass has begun when its first job has
+started. A run is started when the LDPC accepts it, which can happen while
+another run is still iterating. GI counts the passes begun, and ITERS of a
+global iteration whose run did not start is 0. SEGMASK (beat 1 of the sector
+frame) is 0xFFFFFFFF unless the sector's last pass begun was cut by a stop
+time (Section 6.5), in which case bit j is set when the job of segment j
+completed.
 
 6.2 Error outcomes
 ------------------
@@ -476,9 +522,13 @@ Event                                          Outcome
 ============================================== =================================================
 Marker before 37,120 samples of the current    That sector leaves as status only, RSN 5, with
 sector                                         the iterations done so far
-Marker while every sample array is taken       Oldest sector in the loop retired, RSN 4
+Marker while every sample array is taken       Oldest holder of a sample array retired, RSN 4,
+                                               after its run in progress (Section 6.6)
 Marker while no result set is free             Oldest sector whose frame has not started leaves
                                                as status only, RSN 6
+Stop time of a younger sector reached          Started jobs finish, the run in progress ends
+                                               after its current iteration with its end pass,
+                                               and the sector is retired, RSN 3
 LDPC converged, BCH syndrome nonzero           OUT 2, RSN 7, no correction
 Status queue full when a status-only frame     Sector counted in ``CNT_LOST``, ``ERROR.LOST``
 is due                                         set, interrupt source LOST raised
@@ -489,19 +539,26 @@ address
 6.3 Dispatch and retirement
 ---------------------------
 
-Detector jobs are dispatched in the following order, one job per clock at
-most. Within a pass, segments go in increasing order.
+Detector jobs are dispatched one per clock at most, in the following order.
+Within a pass, segments go in increasing order.
 
-#. Jobs of the later pass of the oldest sector in the loop.
-#. First-pass jobs. The job of segment j is ready when the sector's words up
-   to the end of segment j plus 32 positions (the whole sector for segment
-   31) are stored.
+#. Jobs of an urgent later pass (Section 6.6).
+#. First-pass jobs, oldest sector first. The job of segment j is ready when
+   the sector's words up to the end of segment j plus 32 positions (the
+   whole sector for segment 31) are stored.
 #. Jobs of other later passes, oldest sector first.
 
-LDPC runs start oldest sector first, once the sector's pass has reported its
-32nd ``job_done``. A sector is retired for the reasons in the following
-table. RSN 1 to 3 are decided when an unconverged run ends, in that order of
-precedence, and take effect at once, because the run has already ended.
+A sector's run is ready once its pass has reported its 32nd ``job_done``.
+Runs start in the following order, and a run that has started is never
+preempted.
+
+#. First runs, oldest sector first.
+#. Later runs, oldest sector first.
+
+A sector is retired for the reasons in the following table. RSN 1 and 2 are
+decided when an unconverged run ends, in that order of precedence, and take
+effect at once, because the run has already ended. A run that converges is
+RSN 0 even when it was stopped.
 
 ==== ======================================================================
 RSN  Retirement
@@ -509,58 +566,58 @@ RSN  Retirement
 0    The run converged
 1    GI after the run has reached ``GI_LIMIT`` (0 acts as 1, above 8 as 8)
 2    The credit pool fails rule 2 of Section 6.4
-3    The latency guard fails (rule 3)
-4    A marker found every sample array taken and the sector was the oldest
-     holder, or the sector could not start its later pass under rule 4
+3    Latency, the sector was stopped by a younger sector's stop time
+     (Section 6.5)
+4    Buffer full, a marker found every sample array taken and the sector
+     was the oldest holder (Section 6.6)
 5    Truncated (Section 3.2)
 6    Overrun, no free result set at a marker
 ==== ======================================================================
 
-A sector retired for RSN 4 at a marker hands its sample array to the new
-sector in that clock, and its queued or running jobs are cancelled. When its
-LDPC run is in progress and the run's end pass has not begun, the run is
-stopped at once without an end pass. The values already stored in the result
-set are reported, so its Le_ldpc array and data area stay those of its last
-completed end pass. GI counts the detector passes completed, and ITERS of a
-global iteration whose run was stopped or never started is 0. A sector that
-has no completed end pass has no defined data beats, and a sector whose
-later pass was cancelled part way has no defined LLR frame. Rule 4 keeps the
-oldest sector from being in either state when such a marker arrives, and
-only a later pass that began while the sector was not the oldest can still
-be cancelled part way.
+A sector that has no completed end pass when it is retired reports Le_ldpc
+as 0 at every position, so its data beats are the signs of Le_det and its
+LLRs are Le_det alone. A retired sector's jobs are never cut part way,
+except those of a truncated sector and of an overrun victim, both of which
+leave as status only.
 
 The status of a status-only frame (RSN 5 and 6) waits in a queue of 16
 entries. When the queue is full, the sector is lost as described in Section
 6.2. The input never stalls.
 
-6.4 Credit pool, latency guard and buffer rule
-----------------------------------------------
+6.4 Credit pool and global iteration limit
+------------------------------------------
 
 A sector whose run ends unconverged starts another global iteration only if
-rules 1 to 3 hold at the clock of ``run_done``. Rule 4 is applied when the
-later pass would start. The constants are listed in the following table,
-clocks of ``clk``.
+rules 1 and 2 hold at the clock of ``run_done``, and it has not been stopped
+(Section 6.5). The constants of Sections 6.4 to 6.6 are listed in the
+following table, in clocks of ``clk``.
 
 ================ ======= ======= =========================================================
 Constant         Large   Small   Meaning
 ================ ======= ======= =========================================================
+WORD_CLOCKS      8       16      One word of 64 samples at line rate
 ITER_CLOCKS      290     580     One LDPC iteration
-RUN_OVERHEAD     300     450     First-touch stalls, drain and end pass of one run
+RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
+RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
+LDPC_DRAIN       1,180   2,060   2 * RUN_DRAIN, a stopped iterating run and the run
+                                 started behind it
+JOB_CLOCKS       1,400   1,400   Longest segment job, from its start to ``job_done``
+FIRST_TAIL       2,800   2,800   2 * JOB_CLOCKS, last word to the end of a first pass
+STOP_DRAIN       1,400   2,060   The larger of JOB_CLOCKS and LDPC_DRAIN
+OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged sector
+FRAME_CLOCKS     260     260     Sector frame at full rate
+SECTOR_OUT       1,060   1,060   OUTER_CLOCKS + FRAME_CLOCKS
+LLR_CLOCKS       2,065   2,065   One LLR frame, charged when ``LLR_MODE`` is not 0
+STOP_LAT         4       4       Longest delay from a stop time to the stop
+PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
+                                 ``job_done``
 ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
 DECODER_CREDIT   4,640   9,280   16 * ITER_CLOCKS
 PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
-PASS_TIME        4,100   6,850   Longest time from a later pass's first job to its last
-                                 ``job_done``
-OUT_CLOCKS       600     600     Outer decoding and the sector frames of two sectors
-LATER_PASS       3,800   6,200   Time from ``run_done`` to the end of the later pass that
-                                 follows it, while a younger sector's first pass shares
-                                 the engines
-FIRST_TAIL       1,400   1,400   Time from a sector's last word to the end of its first
-                                 pass
-JOB_CLOCKS       1,400   1,400   Time of one segment job
 ================ ======= ======= =========================================================
 
-RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
+RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c, and
+RF = RUN(``CAP_FIRST``).
 
 **Rule 1, limit.** GI after the run is below ``GI_LIMIT``.
 
@@ -574,46 +631,99 @@ rule holds when the engine part is at least PASS_COST and the decoder part
 is at least RUN(``CAP_LATER``). Because the charges include every overhead,
 the pool never promises more than the engines and the decoder deliver.
 
-**Rule 3, latency guard.** Let t be the clock of ``run_done`` of the older
-sector S. Every younger sector Y that has not been handed off and is either
-retired or still in its first global iteration has a deadline
-D_Y = L_Y + ``LATENCY_ALLOW``, where L_Y is the clock at which its last word
-was stored. For the sector being received, L_Y is
-t + (580 - w) * 64 / P, with w its words stored at t. The guard follows the
-timeline in which S's later pass goes first and the younger sectors' first
-passes and runs overlap it.
+6.5 Stop time
+-------------
 
-* S's later pass ends at t + LATER_PASS, and its run at cap c ends at
-  R_S(c) = t + LATER_PASS + RUN(c).
-* A younger sector's first pass ends at P_Y = L_Y + FIRST_TAIL when all its
-  jobs have been issued at t. Otherwise, with k_Y rounds of its jobs left,
-  k_Y = ceil(j_Y / E) for j_Y jobs not yet issued, P_Y is the later of
-  L_Y + FIRST_TAIL and t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS.
-* The first runs of the younger sectors follow S's run in age order. With
-  RF = RUN(``CAP_FIRST``) and n_Y the number of younger sectors in their
-  first global iteration up to and including Y, Y's run ends at
-  max(P_Y + RF, R_S(c) + n_Y * RF).
-* A retired Y is done OUT_CLOCKS after R_S(c), and any other Y is done
-  OUT_CLOCKS after its run.
+Latency is kept by stopping older sectors at a deadline. Work is never
+refused in advance. A younger sector Y sets a stop time for every older
+sector O that is still decoding (not retired) while Y is a candidate. Y is a
+candidate from its marker until it is handed off, as long as it can still
+leave converged in its first global iteration. It leaves the candidates when
+its first run ends unconverged, and it never becomes a candidate again. A
+truncated or overrun sector is never a candidate.
 
-Every Y must be done by D_Y. For a Y in its first global iteration this
-requires LATENCY_ALLOW >= FIRST_TAIL + RF + OUT_CLOCKS and, when it has jobs
-left, t + LATER_PASS + (k_Y - 1) * JOB_CLOCKS + RF + OUT_CLOCKS <= D_Y,
-whatever the cap. The remaining condition of every Y is
-c * ITER_CLOCKS <= D_Y - t - LATER_PASS - RUN_OVERHEAD - OUT_CLOCKS - m_Y,
-where m_Y is n_Y * RF for a Y in its first global iteration and 0 for a
-retired Y. The next run's cap is the largest c from 1
-to ``CAP_LATER`` for which every condition holds, and the guard fails when
-c = 1 does not fit. Without a younger sector the cap is ``CAP_LATER``, and a
-``CAP_LATER`` of 0 acts as 1. The cap itself is not reported. A run replayed
-with its ITERS as the cap gives the same result.
+L_Y is the clock in which Y's 580th word is stored. It follows Y's last beat
+on ``adc_data`` by the fixed delay of the equalizer and of the erasure
+detector's delay line. While Y is being received, L_Y is taken as the
+earliest clock it can have at line rate, t + (580 - w) * WORD_CLOCKS at
+clock t with w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
 
-**Rule 4, buffer.** When every sample array is taken, a later pass starts
-only if its sector is the oldest in the loop and at least PASS_TIME clocks
-remain before the sector being received can end, (580 - w) * 64 / P with w
-its words stored. When no sector is being received, no time remains. The
-oldest sector that fails this is retired at once with RSN 4. A younger
-sector waits, because the next marker retires an older one first.
+The bound X_Y covers what remains of Y's own path after a stop time, and
+the drain of the stopped sectors. Let k_Y be the number of sectors older
+than Y that are in their first global iteration and whose first run has not
+ended. Then X_Y is as follows.
+
+* Before Y's first run has started, X_Y = LDPC_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has started and before it has ended,
+  X_Y = RUN_DRAIN + (k_Y + 1) * RF.
+* After Y's first run has converged, X_Y = STOP_DRAIN.
+
+Let d be the number of sequence numbers from O up to Y, O included and Y
+excluded (seq(Y) - seq(O) modulo 4,096, at most 31), and let C = LLR_CLOCKS when
+``LLR_MODE`` is not 0 and C = 0 otherwise. The stop time that Y sets for O
+is the latest value, over every clock since Y became a candidate, of
+
+T(O, Y) = A_Y - X_Y - FRAME_CLOCKS - d * SECTOR_OUT - (d + 1) * C.
+
+C is charged once per sector frame from O to Y, because an LLR frame can
+start whenever the next sector frame is not yet ready.
+
+Because the bounds only shrink and the latest value is kept, a stop time
+never moves earlier once set. A new candidate can bring a sector's earliest
+stop time forward, and a candidate that leaves can take it back. O is
+stopped at the earliest stop time that any candidate sets for it, no earlier
+than that clock and at most STOP_LAT clocks after it. The stop is final.
+
+At the stop, the following happens to O, and it is then retired with RSN 3.
+
+* Jobs of O that have not started are dropped, and started jobs run to their
+  ``job_done``. If O's current pass has begun and not completed, SEGMASK
+  holds the segments whose jobs completed and GI includes that pass. A pass
+  granted but not begun does not count.
+* A run of O that is ready but has not started is dropped, and its ITERS is
+  0.
+* A run of O that has started ends after its current iteration, with at
+  least one iteration, and still performs its end pass. ITERS reports the
+  iterations done. When that run converges, O is retired with RSN 0.
+
+The bound assumes that the sink keeps TREADY high. First-pass jobs and
+first runs go ahead of later work (Section 6.3), so Y's own first pass ends
+by L_Y + FIRST_TAIL whatever the older sectors do. A stopped sector ends its
+jobs within JOB_CLOCKS and its run within RUN_DRAIN, and after the stop time
+no later run starts ahead of Y's first run. With the register defaults of
+Section 7, a candidate whose first pass and run fit within the allowance
+leaves within ``LATENCY_ALLOW`` clocks of its last word.
+
+6.6 Buffer rule
+---------------
+
+The holders of sample arrays are ranked by age, rank 0 the oldest. With f
+sample arrays free, a holder of rank r can lose its array no earlier than
+the (f + r + 1)th marker that finds no free array, and such markers are at
+least one sector time apart. The earliest clock at which it can lose its
+array is therefore B + (f + r) * SECTOR_CLOCKS, where B is the earliest
+clock at which the sector being received can end (t + (580 - w) *
+WORD_CLOCKS), or the present clock when no sector is being received.
+SECTOR_CLOCKS is 4,640 (large) or 9,280 (small).
+
+A later pass begins only if it ends before the earliest clock at which its
+sector can lose its array. Only the oldest holder with every array taken
+(f + r = 0) can lose it within PASS_TIME, so the rule holds back only that
+sector's later pass. That pass begins only while a sector is being received
+and at least PASS_TIME clocks remain before that sector can end, and it is
+urgent from then on. A later pass in progress also becomes urgent when its
+sector becomes the oldest holder with every array taken, which happens only
+at a marker and leaves at least one sector time. An urgent pass's jobs go
+ahead of first-pass jobs, so it ends within PASS_TIME and a marker never
+cuts a pass. A sector held back waits, and it is retired by the next marker
+(RSN 4) unless an array is freed first or it is stopped.
+
+A marker that finds every sample array taken retires the oldest holder with
+RSN 4 and gives its array to the new sector in the same clock. No job of
+that sector is then in flight. Its run, if started, ends after its current
+iteration with its end pass and is reported, and a run that is ready but
+not started is dropped. When that run converges, the sector is retired with
+RSN 0.
 
 7. Registers
 ============
@@ -625,6 +735,12 @@ The APB slave has no wait states. PREADY is high except in reset. PSTRB and
 PPROT are ignored. A read returns PRDATA in the access phase. A read of an
 unmapped address returns zero with PSLVERR. A write to a read-only or
 unmapped address returns PSLVERR and changes nothing.
+
+Accesses may follow one another with no idle clock between them, a setup
+phase directly after an access phase. A write takes effect at the end of its
+access phase, so a read of the same register in the next access returns the
+written value. A write that returns PSLVERR leaves no trace, and a write
+that follows it at once completes normally.
 
 The configuration is locked while ``CTRL.ENABLE`` is set or the block is not
 idle (``STATUS.IDLE`` clear). A write to a configuration register while
@@ -660,7 +776,8 @@ Offset  Name           Access Reset         Fields
                               0x36600004    (small build)
 0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
                                             [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
-0x06C   ADAPT          RW     0x0000C000    [3:0] LMS_STEP, [15:8] BCH_BIAS
+0x06C   ADAPT          RW     0x0018C000    [3:0] LMS_STEP, [15:8] BCH_BIAS,
+                                            [23:16] CHECK_LIMIT
 0x080   CNT_IN         RO     0             Accepted markers
 0x084   CNT_OUT        RO     0             Sector frames sent
 0x088   CNT_CLEAN      RO     0             Frames with OUT 0
