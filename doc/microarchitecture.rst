@@ -451,11 +451,12 @@ run with that count as its cap.
 7.3 Run charge
 --------------
 
-``run_done.clocks`` counts the clocks in which the run waits for the lanes
-with no run issuing, from its take on, and the clocks in which it issues.
-The drain, the outcome and the end pass run under the next run and are
-not charged. Summed over back-to-back runs the charges equal the clocks in
-which the lanes issue or wait for a preload.
+``run_done.clocks`` counts the clocks in which no run issues while the run
+is offered and not yet taken, or taken and waiting for the lanes, and the
+clocks in which it issues. The drain, the outcome and the end pass run
+under the next run and are not charged. Summed over back-to-back runs the
+charges equal the clocks in which the lanes issue or stand idle with a run
+offered.
 
 7.4 Measured run boundary
 -------------------------

@@ -89,15 +89,16 @@ module azr_ldpc_runs
     logic                 end_seen;
   } ending_t;
 
-  pending_t       pending;
-  lane_t    [1:0] lane;
-  ending_t        ending;
-  logic           next_memory;
-  logic           older;
-  logic           run_take;
-  logic           stop_pending_hit;
-  logic           release_memory;
-  logic           end_finish;
+  pending_t                pending;
+  lane_t    [         1:0] lane;
+  ending_t                 ending;
+  logic                    next_memory;
+  logic                    older;
+  logic                    run_take;
+  logic                    stop_pending_hit;
+  logic                    release_memory;
+  logic                    end_finish;
+  logic     [CLOCKS_W-1:0] refused_clocks;
 
   function automatic logic [CLOCKS_W-1:0] count_up(logic [CLOCKS_W-1:0] value);
     return (value == '1) ? value : value + 1'b1;
@@ -160,6 +161,18 @@ module azr_ldpc_runs
   assign end_finish = ending.valid && ending.started && (ending.syn_seen || syn_done) &&
       (ending.end_seen || end_done);
 
+  // Clocks in which a run is offered but cannot be taken while the lanes are
+  // free are charged to it, so every clock the lanes lose is charged.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_clocks <= '0;
+    end else if (run_take) begin
+      refused_clocks <= '0;
+    end else if (run_valid && lanes_free) begin
+      refused_clocks <= count_up(refused_clocks);
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pending     <= '0;
@@ -179,7 +192,7 @@ module azr_ldpc_runs
         pending.norm          <= cfg_norm;
         pending.stop          <= stop_valid && (stop_tag == run.tag);
         pending.loaded        <= 1'b0;
-        pending.clocks        <= lanes_free ? CLOCKS_W'(1'b1) : '0;
+        pending.clocks        <= lanes_free ? count_up(refused_clocks) : refused_clocks;
         next_memory           <= !next_memory;
       end else if (begin_valid) begin
         pending.valid <= 1'b0;
