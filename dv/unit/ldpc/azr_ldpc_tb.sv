@@ -617,6 +617,18 @@ module azr_ldpc_tb;
     submit("after stops", 3'd2, 3, 6);
     wait_idle("stops");
 
+    // Stop for a run that has read all of its cap and drains under the next
+    make_channel(3'd3, 1400, 1, 1'b0);
+    make_channel(3'd4, 1400, 1, 1'b0);
+    submit("stop while draining", 3'd3, 2, 6);
+    submit("behind the drain", 3'd4, 3, 6);
+    while (u_dut.u_ctrl.context_state[u_dut.u_runs.lane[1].valid &&
+                                      u_dut.u_runs.lane[1].tag == 3'd3] != 2'd2) begin
+      @(posedge clk);
+    end
+    send_stop(3'd3, 1'b0);
+    wait_idle("stop while draining");
+
     // Drain and pipeline overlap measured on the unconverged back-to-back runs
     if (gap_count > 0) begin
       $display(
@@ -644,8 +656,8 @@ module azr_ldpc_tb;
     end
 
     errors += port_errors;
-    if (runs_checked != 36) begin
-      $error("azr_ldpc_tb: %0d runs checked, 36 expected", runs_checked);
+    if (runs_checked != 38) begin
+      $error("azr_ldpc_tb: %0d runs checked, 38 expected", runs_checked);
       errors++;
     end
     if (errors != 0) begin
