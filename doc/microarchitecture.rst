@@ -413,11 +413,11 @@ following table.
 =========== ==========================================================================
 State       Meaning
 =========== ==========================================================================
-IDLE        No run holds the memory
-ISSUE       The run issues reads. Only one context issues at a time
-DRAIN       The run has issued every read up to its cap, and the lanes are free
+IDLE        No run holds the memory.
+ISSUE       The run issues reads. Only one context issues at a time.
+DRAIN       The run has issued every read up to its cap, and the lanes are free.
 FINISH      The outcome is decided. The context leaves for the end pass once no read,
-            queued layer or write of the run is left in the pipelines
+            queued layer or write of the run is left in the pipelines.
 =========== ==========================================================================
 
 The waiting run goes to the lanes when its preload has ended, no context
@@ -444,9 +444,11 @@ iteration reads.
 A stop for the waiting run is kept in its slot and passed to the lanes
 with it, so the run ends after its first iteration. A stop for a run at
 the lanes is held in its context until the next outcome decision, which
-then ends the run whatever its state. The reported iterations are those
-whose updates are in the posterior memory, so the model replays a stopped
-run with that count as its cap.
+then ends the run whether or not the iteration was clean. ``stopped`` is
+set whenever a stop was held at the deciding outcome, also when the cap
+was reached in the same iteration. The reported iterations are those whose
+updates are in the posterior memory, so the model replays a stopped run
+with that count as its cap.
 
 7.3 Run charge
 --------------
@@ -462,8 +464,8 @@ offered.
 -------------------------
 
 ``make test-ldpc`` runs back-to-back runs against the model and prints the
-figures in the following table (seed 1, unconverged runs at a cap of 8, no
-stalls), both measured by the simulator.
+figures in the following table as means over its unconverged runs at a cap
+of 8 without stalls (seed 1, measured by the simulator).
 
 =============================================== ============ ============
 Quantity                                        Large        Small
