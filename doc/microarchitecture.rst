@@ -125,17 +125,19 @@ segment end + 32 positions (or the sector end) are written.
 4.3 Scheduler and LDPC
 ----------------------
 
-``run`` (``azr_run_t``, valid and ready) starts a run on the result set
-``tag``. The decoder may take the next run while one is iterating, and
-preloads its Le_det into the idle posterior memory, so up to two runs are
-outstanding (``RUN_SLOTS``). ``run_done`` (``azr_run_done_t``, event)
-follows each run's end pass and carries the run's tag. ``syndrome``
+``run`` (``azr_run_t``, valid and ready) commits a run on the result set
+``tag``. The decoder takes a run while the previous one still iterates and
+loads its Le_det into the idle posterior memory, so from the scheduler's
+view the run has started once it is taken. ``run_done``
+(``azr_run_done_t``, event) follows the run's end pass. ``syndrome``
 (``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
 decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
-the run of that tag to end after its current iteration, with at least one
-iteration. The end pass is still performed, and ``run_done`` reports the
-iterations done with ``stopped`` set. A stop for a run whose end pass has
-begun changes nothing.
+the run of that tag, whether it iterates or waits for the lanes, to end
+after its current iteration. At least one iteration is made, the end pass
+follows as usual, and ``run_done`` reports the iterations made with
+``stopped`` set and ``converged`` set when that iteration was clean. A stop
+for a run whose outcome is already decided, or for a tag with no run, is
+ignored.
 
 The scheduler withdraws an offered run (``run_valid`` falls without a
 transfer) when its sector is stopped or loses its sample array before the
@@ -279,15 +281,18 @@ lel_rsp                   in    logic [LEL_WORD_W-1:0]
 ========================= ===== ==================================
 Port                      Dir   Type
 ========================= ===== ==================================
-run (request)             in    azr_run_t
-run_done (event)          out   azr_run_done_t
-abort (event)             in    abort_valid, abort_tag
-syn (event)               out   azr_syndrome_t
-led_rd (request)          out   azr_set_wide_addr_t
+run (request)             in    run_t, default azr_run_t
+run_done (event)          out   run_done_t, default azr_run_done_t
+stop (event)              in    stop_valid, stop_tag
+syn (event)               out   syndrome_t, default azr_syndrome_t
+led_rd (request)          out   led_rd_t, default azr_set_wide_addr_t
 led_rsp                   in    logic [LED_WIDE_W-1:0]
-lel_wr (request)          out   azr_lel_wrw_t
-dat_wr (request)          out   azr_dat_wrw_t
+lel_wr (request)          out   lel_wr_t, default azr_lel_wrw_t
+dat_wr (request)          out   dat_wr_t, default azr_dat_wrw_t
 ========================= ===== ==================================
+
+The request and response types are type parameters of ``azr_ldpc``, with
+the package structs as defaults.
 
 5.5 azr_sched
 -------------
@@ -497,3 +502,138 @@ allocation. A response whose parity differs from the entry's, or that
 arrives while its entry is allocated again, is ignored, so a response to a
 dropped or flushed job never reaches a new job's words, and no drop or
 flush waits for outstanding reads.
+
+8. LDPC decoder
+===============
+
+``azr_ldpc`` decodes with two posterior memories and one set of lanes. A
+run is taken into a waiting slot, its Le_det is loaded into the posterior
+memory that no run holds, and it goes to the lanes as soon as the run
+before it has issued its last read. The earlier run drains and reaches its
+outcome under the new run's first iteration, and its end pass then reads
+its own memory while the new run iterates in the other. The modules are
+listed in the following table.
+
+================== ======================= ==================================================
+Module             Role                    Work
+================== ======================= ==================================================
+azr_ldpc_runs      Run slots               Waiting slot, one lane slot per memory, end-pass
+                                           slot, memory choice, stop requests, ``run_done``
+azr_ldpc_preload   Preload                 145 wide Le_det reads into the idle memory,
+                                           one block column per clock
+azr_ldpc_ctrl      Read schedule           Layer schedule, write-pending marks, read
+                                           pipeline tags, layer records, one run context
+                                           per memory with its outcome
+azr_ldpc_writeback Write-back              Queue of finished layers, update pipeline
+                                           tags, write-buffer credit per memory
+azr_ldpc_pmem      Posterior memory        Banked RAM, write buffer with read bypass,
+                                           two instances
+azr_ldpc_cnu,      Check nodes             min1, min2, index and signs of each check,
+azr_ldpc_cmem                              compressed check memory
+azr_ldpc_endpass,  End pass                Le_ldpc = L - Le_det, hard decisions and
+azr_ldpc_bch                               syndromes of the word less the BCH coset
+================== ======================= ==================================================
+
+8.1 Runs and memories
+---------------------
+
+A run is taken when the waiting slot is empty and the memory after the
+last one used is free, which means no run iterates or drains in it, no end
+pass reads it and its write buffer is empty. The preload then reads the
+run's Le_det one block column per clock and writes it into that memory,
+sign extended to the posterior width. The Le_det port is shared with the
+end pass, which goes first. A request that is not taken keeps the port.
+
+Each memory has a run context in ``azr_ldpc_ctrl`` with the states in the
+following table.
+
+=========== ==========================================================================
+State       Meaning
+=========== ==========================================================================
+IDLE        No run holds the memory.
+ISSUE       The run issues reads. Only one context issues at a time.
+DRAIN       The run has issued every read up to its cap, and the lanes are free.
+FINISH      The outcome is decided. The context leaves for the end pass once no read,
+            queued layer or write of the run is left in the pipelines.
+=========== ==========================================================================
+
+The waiting run goes to the lanes when its preload has ended, no context
+issues and its own context is idle. Its first iteration takes old check
+messages as zero and reads L from its memory like any other. Every read
+and write-back tag carries its memory, so the layers of the draining run
+update its own context, memory and outcome while the new run issues.
+
+Layer sequence numbers, the Q store buffers and the write-back queue run
+on from one run to the next, so the rule that a layer starts only after
+the write-back of the layer two before it has ended holds across runs and
+keeps the check-node and Q store buffers of the two runs apart. The
+sequence numbers wrap, and distances are taken modulo their width. When an
+outcome ends a run while reads of its next iteration are in flight, those
+layers still pass the check nodes, and the write-back drops them whole,
+one a clock, without writing. A layer left part-read gives its sequence
+number to the next run's first layer. The check memory is shared, because
+the new run's first iteration writes every sign and record that its second
+iteration reads.
+
+8.2 Stop requests
+-----------------
+
+A stop for the waiting run is kept in its slot and passed to the lanes
+with it, so the run ends after its first iteration. A stop for a run at
+the lanes is held in its context until the next outcome decision, which
+then ends the run whether or not the iteration was clean. ``stopped`` is
+set whenever a stop was held at the deciding outcome, also when the cap
+was reached in the same iteration. The reported iterations are those whose
+updates are in the posterior memory, so the model replays a stopped run
+with that count as its cap.
+
+8.3 Run charge
+--------------
+
+``run_done.clocks`` counts the clocks in which no run issues while the run
+is offered and not yet taken, or taken and waiting for the lanes, and the
+clocks in which it issues. The drain, the outcome and the end pass run
+under the next run and are not charged. Summed over back-to-back runs the
+charges equal the clocks in which the lanes issue or stand idle with a run
+offered.
+
+8.4 Measured run boundary
+-------------------------
+
+``make test-ldpc`` runs back-to-back runs against the model and prints the
+figures in the following table as means over its unconverged runs at a cap
+of 8 without stalls (seed 1, measured by the simulator).
+
+=============================================== ============ ============
+Quantity                                        Large        Small
+=============================================== ============ ============
+Iteration, start to start                       291 clocks   581 clocks
+Last read of a run to first read of the next    4 clocks     4 clocks
+=============================================== ============ ============
+
+The 4 clocks are the detection that the cap is reached, the context
+change and the first read of the next run. A run that ends early on a
+zero syndrome hands over at its outcome, and the reads of its next
+iteration issued until then are dropped.
+
+8.5 Write buffer
+----------------
+
+The write buffer merges a second write to a column into the entry that
+still holds the first. The decoder's schedule has not been seen to do
+this, and the preload waits for an empty buffer. The merge is kept and is
+reached by the posterior-memory testbench, which writes recently written
+columns again while their banks are held by reads and compares every read
+with a plain array (``make test-ldpc``).
+
+8.6 Index ranges
+----------------
+
+The lookups of the layer schedule (column and shift per circulant), the
+bank and address maps of the posterior memory and the write-pending marks
+cover the full range of their index, with zeros past the last circulant or
+column. The sign memories, the Q store and the posterior banks span the
+whole range of their address, of which the schedule uses the first words.
+The circulant counters, the sign-memory and Q store addresses and every
+posterior column also carry assertions that they stay in the range the
+schedule uses, and the unit tests exercise them.

@@ -208,6 +208,20 @@ Reads that can pass the end of an array         Synthesis warns of indexes that 
                                                 ring is handled in Section 4.1. The LDPC schedule
                                                 and posterior tables and the scheduler sector
                                                 table have not been checked here.
+LDPC schedule and posterior tables              The circulant tables, the bank and address maps
+                                                and the write-pending marks now cover the whole
+                                                range of their index, and the LDPC's sign, Q store
+                                                and posterior RAMs span their whole address range
+                                                (microarchitecture, Section 8.6). The elaboration
+                                                check of ``make elab``, run on ``azr_ldpc`` alone
+                                                in both builds, reports no such read. Counters and
+                                                addresses keep range assertions that
+                                                ``make test-ldpc`` exercises.
+LDPC figures predate the second posterior       The LDPC cells, macros and slack above were taken
+memory                                          before the decoder gained a second posterior
+                                                memory, the preload and the run slots. The macro
+                                                count of the posterior memory doubles. Synthesis
+                                                has not been rerun since.
 Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
                                                 drives 2,560 multiplexers and sets the latest
                                                 path of the large build (+4.1 ps estimated).

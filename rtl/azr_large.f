@@ -1,5 +1,6 @@
 rtl/azr_pkg.sv
 rtl/azr_ldpc_code_pkg.sv
+rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
 rtl/azr_outer_pkg.sv
@@ -30,8 +31,11 @@ rtl/azr_ldpc_cnu.sv
 rtl/azr_ldpc_ctrl.sv
 rtl/azr_ldpc_endpass.sv
 rtl/azr_ldpc_pmem.sv
+rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_qstore.sv
+rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_writeback.sv
 rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv
 rtl/azr_gf_log.sv

@@ -5,112 +5,104 @@
 module azr_ldpc_ctrl
   import azr_pkg::*;
 #(
-    parameter  int NSLOT       = 2,
-    parameter  int NWB         = 8,
-    parameter  int BEAT_W      = 5,
-    localparam int IDX_W       = 6,
-    localparam int SHIFT_W     = 8,
-    localparam int G_W         = 10,
-    localparam int LSEQ_W      = 10,
-    localparam int IT_W        = ITER_W + 1,
-    localparam int WB_W        = $clog2(NWB + 1),
-    localparam int NUM_LAYERS  = azr_ldpc_code_pkg::NUM_LAYERS,
-    localparam int NUM_CIRC    = azr_ldpc_code_pkg::NUM_CIRC,
-    localparam int SIGN_DEPTH  = (NUM_CIRC / 2 + azr_ldpc_code_pkg::MAX_LAYER_SIZE) / NSLOT,
-    localparam int SIGN_ADDR_W = $clog2(SIGN_DEPTH)
+    parameter  int SLOTS          = 2,
+    parameter  int BUFFER_ENTRIES = 8,
+    parameter  int BEAT_W         = 5,
+    localparam int INDEX_W        = 6,
+    localparam int SHIFT_W        = azr_ldpc_table_pkg::SHIFT_W,
+    localparam int CIRCULANT_W    = azr_ldpc_table_pkg::CIRCULANT_W,
+    localparam int LAYER_SEQ_W    = 10,
+    localparam int ITERATION_W    = ITER_W + 1,
+    localparam int FILL_W         = $clog2(BUFFER_ENTRIES + 1),
+    localparam int NUM_LAYERS     = azr_ldpc_code_pkg::NUM_LAYERS,
+    localparam int NUM_CIRC       = azr_ldpc_code_pkg::NUM_CIRC,
+    localparam int SIGN_DEPTH     = (NUM_CIRC / 2 + azr_ldpc_code_pkg::MAX_LAYER_SIZE) / SLOTS,
+    localparam int SIGN_ADDR_W    = $clog2(SIGN_DEPTH)
 ) (
-    input  logic                                              clk,
-    input  logic                                              rst_n,
-    input  logic               [            3:0]              cfg_norm,
-    input  logic                                              cfg_no_early_stop,
-    // Run
-    input  logic                                              run_valid,
-    output logic                                              run_ready,
-    input  azr_run_t                                          run,
-    output logic                                              run_done_valid,
-    output azr_run_done_t                                     run_done,
-    input  logic                                              abort_valid,
-    input  logic               [  SET_SEL_W-1:0]              abort_tag,
-    output logic               [            3:0]              norm,
-    output logic               [  SET_SEL_W-1:0]              tag,
-    // Le_det reads of first touches
-    output logic                                              led_rd_valid,
-    input  logic                                              led_rd_ready,
-    output azr_set_wide_addr_t                                led_rd,
+    input  logic                                clk,
+    input  logic                                rst_n,
+    // Runs at the lanes, one context per posterior memory
+    input  logic                                begin_valid,
+    input  logic [ITERATION_W-1:0]              begin_cap,
+    input  logic                                begin_no_early_stop,
+    input  logic [            3:0]              begin_norm,
+    input  logic                                begin_memory,
+    input  logic                                begin_stop,
+    input  logic [            1:0]              stop_request,
+    output logic                                lanes_free,
+    output logic [            1:0]              context_idle,
+    output logic [            1:0]              context_issuing,
+    output logic [            1:0]              finish_valid,
+    output logic [            1:0][ ITER_W-1:0] finish_iters,
+    output logic [            1:0]              finish_converged,
+    output logic [            1:0]              finish_stopped,
+    input  logic [            1:0]              release_run,
+    output logic                                memory,
+    output logic [            3:0]              norm,
     // Posterior reads, issue clock
-    output logic               [      NSLOT-1:0]              resv_valid,
-    output logic               [      NSLOT-1:0][  COL_W-1:0] resv_col,
-    output logic               [      NSLOT-1:0]              rd_valid,
-    output logic               [      NSLOT-1:0][  COL_W-1:0] rd_col,
+    output logic [      SLOTS-1:0]              reserve_valid,
+    output logic [      SLOTS-1:0][  COL_W-1:0] reserve_col,
+    output logic [      SLOTS-1:0]              rd_valid,
+    output logic [      SLOTS-1:0][  COL_W-1:0] rd_col,
+    // Read data, one clock after issue
+    output logic                                read_memory,
     // Shifter input, two clocks after issue
-    output logic               [      NSLOT-1:0]              r2_led,
-    output logic               [      NSLOT-1:0][SHIFT_W-1:0] r2_shift,
+    output logic [      SLOTS-1:0][SHIFT_W-1:0] read_shift,
     // Old signs, three clocks after issue
-    output logic               [      NSLOT-1:0]              sg_rd_valid,
-    output logic                                              sg_rd_ipar,
-    output logic                                              sg_rd_lpar,
-    output logic               [SIGN_ADDR_W-1:0]              sg_rd_addr,
+    output logic [      SLOTS-1:0]              sign_rd_valid,
+    output logic                                sign_rd_iteration_parity,
+    output logic                                sign_rd_layer_parity,
+    output logic [SIGN_ADDR_W-1:0]              sign_rd_addr,
     // Old messages, four clocks after issue
-    output logic               [      NSLOT-1:0][  IDX_W-1:0] rold_k,
-    output logic                                              rold_zero,
-    output logic                                              rold_lpar,
+    output logic [      SLOTS-1:0][INDEX_W-1:0] old_index,
+    output logic                                old_zero,
+    output logic                                old_layer_parity,
     // Check nodes, Q store and new signs, five clocks after issue
-    output logic               [      NSLOT-1:0]              r5_valid,
-    output logic                                              r5_first,
-    output logic                                              r5_last,
-    output logic                                              r5_lpar,
-    output logic               [      NSLOT-1:0][  IDX_W-1:0] r5_k,
-    output logic               [            1:0]              r5_qbuf,
-    output logic               [     BEAT_W-1:0]              r5_beat,
-    output logic                                              r5_ipar,
-    output logic               [SIGN_ADDR_W-1:0]              r5_saddr,
+    output logic [      SLOTS-1:0]              check_valid,
+    output logic                                check_first,
+    output logic                                check_last,
+    output logic                                check_layer_parity,
+    output logic [      SLOTS-1:0][INDEX_W-1:0] check_index,
+    output logic [            1:0]              check_buffer,
+    output logic [     BEAT_W-1:0]              check_beat,
+    output logic                                check_iteration_parity,
+    output logic [SIGN_ADDR_W-1:0]              check_sign_addr,
     // Finished layer
-    input  logic                                              fin_valid,
-    input  logic                                              fin_unsat,
-    output logic                                              rec_wr_valid,
-    output logic                                              rec_wr_ipar,
-    output logic               [            3:0]              rec_wr_layer,
-    output logic                                              rec_ld_valid,
-    output logic                                              rec_ld_ipar,
-    output logic               [            3:0]              rec_ld_layer,
+    input  logic                                layer_done,
+    input  logic                                layer_unsatisfied,
+    output logic                                record_wr_valid,
+    output logic                                record_wr_iteration_parity,
+    output logic [            3:0]              record_wr_layer,
+    output logic                                record_load_valid,
+    output logic                                record_load_iteration_parity,
+    output logic [            3:0]              record_load_layer,
     // Write-back
-    output logic                                              w0_valid,
-    output logic               [            1:0]              w0_qbuf,
-    output logic               [     BEAT_W-1:0]              w0_beat,
-    output logic                                              w1_valid,
-    output logic               [      NSLOT-1:0][  IDX_W-1:0] w1_k,
-    output logic                                              w1_lpar,
-    input  logic               [      NSLOT-1:0]              w2_change,
-    output logic               [      NSLOT-1:0][SHIFT_W-1:0] w2_shift,
-    output logic               [      NSLOT-1:0]              w4_valid,
-    output logic               [      NSLOT-1:0][  COL_W-1:0] w4_col,
-    input  logic               [       WB_W-1:0]              wb_used,
-    // End pass
-    output logic                                              end_start,
-    input  logic                                              end_done,
-    input  logic                                              syn_done
+    output logic                                store_rd_valid,
+    output logic [            1:0]              store_rd_buffer,
+    output logic [     BEAT_W-1:0]              store_rd_beat,
+    output logic                                update_valid,
+    output logic [      SLOTS-1:0][INDEX_W-1:0] update_index,
+    output logic                                update_layer_parity,
+    input  logic [      SLOTS-1:0]              update_change,
+    output logic [      SLOTS-1:0][SHIFT_W-1:0] update_shift,
+    output logic [      SLOTS-1:0]              post_wr_valid,
+    output logic                                post_wr_memory,
+    output logic [      SLOTS-1:0][  COL_W-1:0] post_wr_col,
+    input  logic [            1:0][ FILL_W-1:0] buffer_used,
+    output logic [            1:0]              write_busy
 );
 
   // ==========================================================================
   // Schedule tables
   // ==========================================================================
 
-  typedef logic [NUM_CIRC-1:0] circ_bits_t;
+
+  // The marks cover every value of a column index, so no lookup can pass
+  // their end. Marks past the last column are never set.
+  localparam int COL_RANGE = 1 << COL_W;
+
   typedef logic [NUM_LAYERS-1:0][SIGN_ADDR_W-1:0] layer_addr_t;
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
-
-  // A circulant is a first read when no earlier one in the table has its
-  // column, which holds for the first iteration only.
-  function automatic circ_bits_t build_first_read();
-    circ_bits_t                  first;
-    logic       [BLOCK_COLS-1:0] seen;
-    seen = '0;
-    for (int g = 0; g < NUM_CIRC; g++) begin
-      first[g] = !seen[azr_ldpc_code_pkg::CIRC_COL[g]];
-      seen[azr_ldpc_code_pkg::CIRC_COL[g]] = 1'b1;
-    end
-    return first;
-  endfunction
 
   function automatic layer_addr_t build_sign_base();
     layer_addr_t base;
@@ -119,7 +111,7 @@ module azr_ldpc_ctrl
     sum[1] = 0;
     for (int l = 0; l < NUM_LAYERS; l++) begin
       base[l] = SIGN_ADDR_W'(unsigned'(sum[l%2]));
-      sum[l%2] += azr_ldpc_code_pkg::LAYER_SIZE[l] / NSLOT;
+      sum[l%2] += azr_ldpc_code_pkg::LAYER_SIZE[l] / SLOTS;
     end
     return base;
   endfunction
@@ -127,208 +119,210 @@ module azr_ldpc_ctrl
   function automatic layer_beats_t build_last_beat();
     layer_beats_t last;
     for (int l = 0; l < NUM_LAYERS; l++) begin
-      last[l] = BEAT_W'(unsigned'(azr_ldpc_code_pkg::LAYER_SIZE[l] / NSLOT - 1));
+      last[l] = BEAT_W'(unsigned'(azr_ldpc_table_pkg::last_beat(4'(l), SLOTS)));
     end
     return last;
   endfunction
 
-  localparam circ_bits_t FIRST_READ = build_first_read();
   localparam layer_addr_t SIGN_BASE = build_sign_base();
   localparam layer_beats_t LAST_BEAT = build_last_beat();
 
-  function automatic logic [COL_W-1:0] col_of(logic [G_W-1:0] g);
-    return COL_W'(unsigned'(azr_ldpc_code_pkg::CIRC_COL[g]));
-  endfunction
-
-  function automatic logic [SHIFT_W-1:0] shift_of(logic [G_W-1:0] g);
-    return SHIFT_W'(unsigned'(azr_ldpc_code_pkg::CIRC_SHIFT[g]));
-  endfunction
-
-  function automatic logic [G_W-1:0] start_of(logic [3:0] layer);
-    return G_W'(unsigned'(azr_ldpc_code_pkg::LAYER_START[layer]));
-  endfunction
-
   // ==========================================================================
-  // Run state
+  // Run contexts
   // ==========================================================================
 
+  // A context per posterior memory. A run issues in ISSUE, has issued all
+  // reads of its cap in DRAIN while the next run may issue, and waits in
+  // FINISH for its last reads and writes to leave the pipelines.
   typedef enum logic [1:0] {
-    ST_IDLE   = 2'd0,
-    ST_DECODE = 2'd1,
-    ST_DRAIN  = 2'd2,
-    ST_END    = 2'd3
-  } state_e;
+    CTX_IDLE   = 2'd0,
+    CTX_ISSUE  = 2'd1,
+    CTX_DRAIN  = 2'd2,
+    CTX_FINISH = 2'd3
+  } context_e;
 
-  state_e              state;
-  logic   [  IT_W-1:0] cap_q;
-  logic   [      15:0] clocks;
-  logic                syn_seen;
-  logic                end_seen;
-  logic   [  IT_W-1:0] dec_iter;
-  logic                dec_stop;
-  logic                converged_q;
-  logic   [ITER_W-1:0] iters_q;
-  logic                no_early_stop_q;
-  logic                aborted_q;
-  logic                abort_take;
-  logic   [       1:0] unsat_f;
-  logic   [       1:0] chg_f;
-  logic                drained;
-  logic                run_take;
+  context_e [1:0]                  context_state;
+  logic     [1:0][ITERATION_W-1:0] cap_q;
+  logic     [1:0]                  no_early_stop_q;
+  logic     [1:0][            3:0] norm_q;
+  logic     [1:0][ITERATION_W-1:0] decided_iter;
+  logic     [1:0]                  run_ended;
+  logic     [1:0]                  converged_q;
+  logic     [1:0]                  stopped_q;
+  logic     [1:0]                  stop_pending;
+  logic     [1:0][     ITER_W-1:0] iters_q;
+  logic     [1:0][            1:0] unsatisfied_flags;
+  logic     [1:0][            1:0] changed_flags;
+  logic     [1:0]                  read_busy;
+  logic     [1:0]                  writeback_busy;
+  logic                            issuing;
+  logic                            exhausted;
 
-  assign run_ready = (state == ST_IDLE);
-  assign run_take = run_valid && run_ready;
+  assign issuing = (context_state[memory] == CTX_ISSUE);
+  assign lanes_free = (context_state[0] != CTX_ISSUE) && (context_state[1] != CTX_ISSUE);
 
-  // An abort before the end pass stops issue at once and skips the end pass
-  assign abort_take = abort_valid && (abort_tag == tag) && !aborted_q &&
-                      ((state == ST_DECODE) || (state == ST_DRAIN));
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      context_idle[m]     = (context_state[m] == CTX_IDLE);
+      context_issuing[m]  = (context_state[m] == CTX_ISSUE);
+      finish_valid[m]     = (context_state[m] == CTX_FINISH) && !read_busy[m] && !writeback_busy[m];
+      finish_iters[m]     = iters_q[m];
+      finish_converged[m] = converged_q[m];
+      finish_stopped[m]   = stopped_q[m];
+    end
+  end
 
   // ==========================================================================
   // Read candidate and the beat after it
   // ==========================================================================
 
-  logic                                    cand_valid;
-  logic [          NSLOT-1:0]              cand_rem;
-  logic [          NSLOT-1:0][  COL_W-1:0] cand_col;
-  logic [          NSLOT-1:0][SHIFT_W-1:0] cand_shift;
-  logic [          NSLOT-1:0]              cand_fr;
-  logic [                3:0]              cand_layer;
-  logic [         BEAT_W-1:0]              cand_beat;
-  logic [           IT_W-1:0]              cand_iter;
-  logic [         LSEQ_W-1:0]              cand_seq;
-  logic [                1:0]              cand_qbuf;
-  logic [    SIGN_ADDR_W-1:0]              cand_saddr;
+  logic                                candidate_valid;
+  logic [      SLOTS-1:0]              candidate_remaining;
+  logic [      SLOTS-1:0][  COL_W-1:0] candidate_col;
+  logic [      SLOTS-1:0][SHIFT_W-1:0] candidate_shift;
+  logic [            3:0]              candidate_layer;
+  logic [     BEAT_W-1:0]              candidate_beat;
+  logic [ITERATION_W-1:0]              candidate_iter;
+  logic [LAYER_SEQ_W-1:0]              candidate_seq;
+  logic [            1:0]              candidate_buffer;
+  logic [SIGN_ADDR_W-1:0]              candidate_sign_addr;
 
-  logic [            G_W-1:0]              a_g;
-  logic [                3:0]              a_layer;
-  logic [         BEAT_W-1:0]              a_beat;
-  logic [           IT_W-1:0]              a_iter;
-  logic [         LSEQ_W-1:0]              a_seq;
-  logic [                1:0]              a_qbuf;
+  logic [CIRCULANT_W-1:0]              ahead_circulant;
+  logic [            3:0]              ahead_layer;
+  logic [     BEAT_W-1:0]              ahead_beat;
+  logic [ITERATION_W-1:0]              ahead_iter;
+  logic [LAYER_SEQ_W-1:0]              ahead_seq;
+  logic [            1:0]              ahead_buffer;
 
-  logic [     BLOCK_COLS-1:0]              pend;
-  logic [         LSEQ_W-1:0]              wb_done;
-  logic [          NSLOT-1:0]              iss;
-  logic [          NSLOT-1:0]              can;
-  logic [          NSLOT-1:0]              led;
-  logic                                    gate;
-  logic                                    advance;
-  logic [$clog2(NSLOT+1)-1:0]              led_slot;
+  logic [LAYER_SEQ_W-1:0]              last_seq;
+  logic [            1:0]              last_buffer;
+  logic                                last_complete;
 
+  logic [  COL_RANGE-1:0]              pending;
+  logic [LAYER_SEQ_W-1:0]              writeback_done;
+  logic [      SLOTS-1:0]              issue;
+  logic [      SLOTS-1:0]              allowed;
+  logic                                gate;
+  logic                                advance;
+
+  // Layer sequence numbers run on across runs and wrap, so the distance to
+  // the written-back count is taken modulo the counter width.
   always_comb begin
-    logic first_ok;
-    logic last_ok;
-    first_ok = (cand_beat != '0) || ((wb_done + LSEQ_W'(2'd2)) >= cand_seq);
-    last_ok = (cand_beat != LAST_BEAT[cand_layer]) || ((wb_done + LSEQ_W'(1'b1)) >= cand_seq);
-    gate = (state == ST_DECODE) && !dec_stop && cand_valid && (cand_iter <= cap_q) && first_ok &&
-           last_ok;
+    logic [LAYER_SEQ_W-1:0] ahead_of_writeback;
+    logic                   first_ok;
+    logic                   last_ok;
+    ahead_of_writeback = candidate_seq - writeback_done;
+    first_ok = (candidate_beat != '0) || (ahead_of_writeback <= LAYER_SEQ_W'(2'd2));
+    last_ok = (candidate_beat != LAST_BEAT[candidate_layer]) ||
+        (ahead_of_writeback <= LAYER_SEQ_W'(1'b1));
+    gate = issuing && !run_ended[memory] && candidate_valid &&
+        (candidate_iter <= cap_q[memory]) && first_ok && last_ok;
+    exhausted = issuing && candidate_valid && (candidate_iter > cap_q[memory]);
   end
 
-  // Slots go in table order, and at most one first touch per clock
-  always_comb begin
-    logic prior;
-    logic led_taken;
-    prior     = 1'b1;
-    led_taken = 1'b0;
-    led_slot  = '0;
-    for (int s = 0; s < NSLOT; s++) begin
-      led[s] = (cand_iter == IT_W'(1'b1)) && cand_fr[s];
-      can[s] = 1'b0;
-      if (cand_rem[s]) begin
-        can[s] = gate && prior && !pend[cand_col[s]] && !(led[s] && led_taken);
-        if (led[s] && can[s]) begin
-          led_taken = 1'b1;
-          led_slot  = ($clog2(NSLOT + 1))'(unsigned'(s));
-        end
-        prior = can[s];
-      end
-    end
-    led_rd_valid = led_taken;
-  end
-
-  assign led_rd.sel = tag;
-  assign led_rd.col = cand_col[led_slot];
-
+  // Slots go in table order
   always_comb begin
     logic prior;
     prior = 1'b1;
-    for (int s = 0; s < NSLOT; s++) begin
-      iss[s] = 1'b0;
-      if (cand_rem[s]) begin
-        iss[s] = can[s] && prior && (!led[s] || led_rd_ready);
-        prior  = iss[s];
+    for (int s = 0; s < SLOTS; s++) begin
+      allowed[s] = 1'b0;
+      if (candidate_remaining[s]) begin
+        allowed[s] = gate && prior && !pending[candidate_col[s]];
+        prior = allowed[s];
       end
     end
-    advance = (state == ST_DECODE) && (!cand_valid || ((cand_rem & ~iss) == '0));
+    issue   = allowed;
+    advance = issuing && (!candidate_valid || ((candidate_remaining & ~issue) == '0));
   end
 
   // Only a slot that can go this clock holds its bank, so a stalled read never
   // keeps the write that it waits for out of the memory.
   always_comb begin
-    for (int s = 0; s < NSLOT; s++) begin
-      resv_valid[s] = can[s] && !led[s];
-      resv_col[s]   = cand_col[s];
-      rd_valid[s]   = iss[s] && !led[s];
-      rd_col[s]     = cand_col[s];
+    for (int s = 0; s < SLOTS; s++) begin
+      reserve_valid[s] = allowed[s];
+      reserve_col[s]   = candidate_col[s];
+      rd_valid[s]      = issue[s];
+      rd_col[s]        = candidate_col[s];
+    end
+  end
+
+  // A new run's first layer takes the sequence number after the last layer
+  // read, or the number of a layer left part-read by a finished run, whose
+  // reads never reach the write-back.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      candidate_valid     <= 1'b0;
+      candidate_remaining <= '0;
+      candidate_col       <= '0;
+      candidate_shift     <= '0;
+      candidate_layer     <= '0;
+      candidate_beat      <= '0;
+      candidate_iter      <= '0;
+      candidate_seq       <= '0;
+      candidate_buffer    <= '0;
+      candidate_sign_addr <= '0;
+      ahead_circulant     <= '0;
+      ahead_layer         <= '0;
+      ahead_beat          <= '0;
+      ahead_iter          <= '0;
+      ahead_seq           <= '0;
+      ahead_buffer        <= '0;
+    end else if (begin_valid) begin
+      candidate_valid     <= 1'b0;
+      candidate_remaining <= '0;
+      ahead_circulant     <= '0;
+      ahead_layer         <= '0;
+      ahead_beat          <= '0;
+      ahead_iter          <= ITERATION_W'(1'b1);
+      if (last_complete) begin
+        ahead_seq    <= last_seq + 1'b1;
+        ahead_buffer <= (last_buffer == 2'd2) ? 2'd0 : last_buffer + 1'b1;
+      end else begin
+        ahead_seq    <= last_seq;
+        ahead_buffer <= last_buffer;
+      end
+    end else if (advance) begin
+      candidate_valid <= 1'b1;
+      candidate_remaining <= '1;
+      for (int s = 0; s < SLOTS; s++) begin
+        candidate_col[s] <=
+            azr_ldpc_table_pkg::CIRC_COL[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
+        candidate_shift[s] <=
+            azr_ldpc_table_pkg::CIRC_SHIFT[ahead_circulant+CIRCULANT_W'(unsigned'(s))];
+      end
+      candidate_layer <= ahead_layer;
+      candidate_beat <= ahead_beat;
+      candidate_iter <= ahead_iter;
+      candidate_seq <= ahead_seq;
+      candidate_buffer <= ahead_buffer;
+      candidate_sign_addr <= SIGN_BASE[ahead_layer] + SIGN_ADDR_W'(ahead_beat);
+      ahead_circulant <= (int'(ahead_circulant) == NUM_CIRC - SLOTS) ? '0 :
+          ahead_circulant + CIRCULANT_W'(unsigned'(SLOTS));
+      if (ahead_beat == LAST_BEAT[ahead_layer]) begin
+        ahead_beat <= '0;
+        ahead_layer <= ahead_layer + 1'b1;
+        ahead_seq <= ahead_seq + 1'b1;
+        ahead_buffer <= (ahead_buffer == 2'd2) ? 2'd0 : ahead_buffer + 1'b1;
+        if (int'(ahead_layer) == NUM_LAYERS - 1) begin
+          ahead_iter <= (ahead_iter == '1) ? ahead_iter : ahead_iter + 1'b1;
+        end
+      end else begin
+        ahead_beat <= ahead_beat + 1'b1;
+      end
+    end else begin
+      candidate_remaining <= candidate_remaining & ~issue;
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cand_valid <= 1'b0;
-      cand_rem   <= '0;
-      cand_col   <= '0;
-      cand_shift <= '0;
-      cand_fr    <= '0;
-      cand_layer <= '0;
-      cand_beat  <= '0;
-      cand_iter  <= '0;
-      cand_seq   <= '0;
-      cand_qbuf  <= '0;
-      cand_saddr <= '0;
-      a_g        <= '0;
-      a_layer    <= '0;
-      a_beat     <= '0;
-      a_iter     <= '0;
-      a_seq      <= '0;
-      a_qbuf     <= '0;
-    end else if (run_take) begin
-      cand_valid <= 1'b0;
-      cand_rem   <= '0;
-      a_g        <= '0;
-      a_layer    <= '0;
-      a_beat     <= '0;
-      a_iter     <= IT_W'(1'b1);
-      a_seq      <= '0;
-      a_qbuf     <= '0;
-    end else if (advance) begin
-      cand_valid <= 1'b1;
-      cand_rem   <= '1;
-      for (int s = 0; s < NSLOT; s++) begin
-        cand_col[s]   <= col_of(a_g + G_W'(unsigned'(s)));
-        cand_shift[s] <= shift_of(a_g + G_W'(unsigned'(s)));
-        cand_fr[s]    <= FIRST_READ[a_g+G_W'(unsigned'(s))];
-      end
-      cand_layer <= a_layer;
-      cand_beat  <= a_beat;
-      cand_iter  <= a_iter;
-      cand_seq   <= a_seq;
-      cand_qbuf  <= a_qbuf;
-      cand_saddr <= SIGN_BASE[a_layer] + SIGN_ADDR_W'(a_beat);
-      a_g        <= (int'(a_g) == NUM_CIRC - NSLOT) ? '0 : a_g + G_W'(unsigned'(NSLOT));
-      if (a_beat == LAST_BEAT[a_layer]) begin
-        a_beat  <= '0;
-        a_layer <= a_layer + 1'b1;
-        a_seq   <= a_seq + 1'b1;
-        a_qbuf  <= (a_qbuf == 2'd2) ? 2'd0 : a_qbuf + 1'b1;
-        if (int'(a_layer) == NUM_LAYERS - 1) begin
-          a_iter <= (a_iter == '1) ? a_iter : a_iter + 1'b1;
-        end
-      end else begin
-        a_beat <= a_beat + 1'b1;
-      end
-    end else begin
-      cand_rem <= cand_rem & ~iss;
+      last_seq      <= '0;
+      last_buffer   <= '0;
+      last_complete <= 1'b0;
+    end else if (|issue) begin
+      last_seq      <= candidate_seq;
+      last_buffer   <= candidate_buffer;
+      last_complete <= issue[SLOTS-1] && (candidate_beat == LAST_BEAT[candidate_layer]);
     end
   end
 
@@ -336,73 +330,87 @@ module azr_ldpc_ctrl
   // Read pipeline tags
   // ==========================================================================
 
+  // Every tag carries the posterior memory of its run, which selects the
+  // memory's read data and the context that the layer reports to.
   typedef struct packed {
-    logic [NSLOT-1:0]              valid;
-    logic [NSLOT-1:0]              led;
-    logic [NSLOT-1:0][SHIFT_W-1:0] shift;
-    logic [NSLOT-1:0][IDX_W-1:0]   k;
+    logic [SLOTS-1:0]              valid;
+    logic                          memory;
+    logic [SLOTS-1:0][SHIFT_W-1:0] shift;
+    logic [SLOTS-1:0][INDEX_W-1:0] index;
     logic [3:0]                    layer;
     logic [BEAT_W-1:0]             beat;
-    logic [SIGN_ADDR_W-1:0]        saddr;
-    logic [IT_W-1:0]               iter;
+    logic [SIGN_ADDR_W-1:0]        sign_addr;
+    logic [ITERATION_W-1:0]        iter;
     logic                          first;
     logic                          last;
-    logic [1:0]                    qbuf;
-  } rtag_t;
+    logic [1:0]                    buffer;
+  } read_tag_t;
 
-  localparam int RSTAGES = 7;
+  localparam int READ_STAGES = 7;
 
-  rtag_t             r0;
-  rtag_t [RSTAGES:1] r;
+  read_tag_t                 read_issue;
+  read_tag_t [READ_STAGES:1] read_stage;
 
   always_comb begin
-    r0.valid = iss;
-    r0.led   = iss & led;
-    r0.shift = cand_shift;
-    for (int s = 0; s < NSLOT; s++) begin
-      r0.k[s] = IDX_W'(unsigned'(NSLOT * int'(cand_beat) + s));
+    read_issue.valid  = issue;
+    read_issue.memory = memory;
+    read_issue.shift  = candidate_shift;
+    for (int s = 0; s < SLOTS; s++) begin
+      read_issue.index[s] = INDEX_W'(unsigned'(SLOTS * int'(candidate_beat) + s));
     end
-    r0.layer = cand_layer;
-    r0.beat  = cand_beat;
-    r0.saddr = cand_saddr;
-    r0.iter  = cand_iter;
-    r0.first = iss[0] && (cand_beat == '0);
-    r0.last  = iss[NSLOT-1] && (cand_beat == LAST_BEAT[cand_layer]);
-    r0.qbuf  = cand_qbuf;
+    read_issue.layer = candidate_layer;
+    read_issue.beat = candidate_beat;
+    read_issue.sign_addr = candidate_sign_addr;
+    read_issue.iter = candidate_iter;
+    read_issue.first = issue[0] && (candidate_beat == '0);
+    read_issue.last = issue[SLOTS-1] && (candidate_beat == LAST_BEAT[candidate_layer]);
+    read_issue.buffer = candidate_buffer;
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      r <= '0;
+      read_stage <= '0;
     end else begin
-      r[1] <= r0;
-      for (int n = 2; n <= RSTAGES; n++) begin
-        r[n] <= r[n-1];
+      read_stage[1] <= read_issue;
+      for (int n = 2; n <= READ_STAGES; n++) begin
+        read_stage[n] <= read_stage[n-1];
       end
     end
   end
 
-  assign r2_led      = r[2].led;
-  assign r2_shift    = r[2].shift;
+  always_comb begin
+    read_busy = '0;
+    for (int n = 1; n <= READ_STAGES; n++) begin
+      if (|read_stage[n].valid) begin
+        read_busy[read_stage[n].memory] = 1'b1;
+      end
+    end
+  end
 
-  assign sg_rd_valid = (r[3].iter == IT_W'(1'b1)) ? '0 : r[3].valid;
-  assign sg_rd_ipar  = !r[3].iter[0];
-  assign sg_rd_lpar  = r[3].layer[0];
-  assign sg_rd_addr  = r[3].saddr;
+  assign read_memory = read_stage[1].memory;
+  assign read_shift = read_stage[2].shift;
 
-  assign rold_k      = r[4].k;
-  assign rold_zero   = (r[4].iter == IT_W'(1'b1));
-  assign rold_lpar   = r[4].layer[0];
+  assign sign_rd_valid = (read_stage[3].iter == ITERATION_W'(1'b1)) ? '0 : read_stage[3].valid;
+  assign sign_rd_iteration_parity = !read_stage[3].iter[0];
+  assign sign_rd_layer_parity = read_stage[3].layer[0];
+  assign sign_rd_addr = read_stage[3].sign_addr;
 
-  assign r5_valid    = r[5].valid;
-  assign r5_first    = r[5].first;
-  assign r5_last     = r[5].last;
-  assign r5_lpar     = r[5].layer[0];
-  assign r5_k        = r[5].k;
-  assign r5_qbuf     = r[5].qbuf;
-  assign r5_beat     = r[5].beat;
-  assign r5_ipar     = r[5].iter[0];
-  assign r5_saddr    = r[5].saddr;
+  assign old_index = read_stage[4].index;
+  assign old_zero = (read_stage[4].iter == ITERATION_W'(1'b1));
+  assign old_layer_parity = read_stage[4].layer[0];
+
+  assign check_valid = read_stage[5].valid;
+  assign check_first = read_stage[5].first;
+  assign check_last = read_stage[5].last;
+  assign check_layer_parity = read_stage[5].layer[0];
+  assign check_index = read_stage[5].index;
+  assign check_buffer = read_stage[5].buffer;
+  assign check_beat = read_stage[5].beat;
+  assign check_iteration_parity = read_stage[5].iter[0];
+  assign check_sign_addr = read_stage[5].sign_addr;
+
+  // The check nodes scale a layer's minima one clock after its last read
+  assign norm = norm_q[read_stage[6].memory];
 
   // ==========================================================================
   // Layer records
@@ -411,184 +419,110 @@ module azr_ldpc_ctrl
   // The next layer's old record is loaded once the current layer's first
   // read has passed the old-message stage, and waits a clock for a record
   // write to the same RAM.
-  logic       ld_req;
-  logic       ld_ipar;
-  logic [3:0] ld_layer;
+  logic       load_request;
+  logic       load_iteration_parity;
+  logic [3:0] load_layer;
 
-  assign rec_wr_valid = fin_valid && r[RSTAGES].last;
-  assign rec_wr_ipar = r[RSTAGES].iter[0];
-  assign rec_wr_layer = r[RSTAGES].layer;
+  assign record_wr_valid = layer_done && read_stage[READ_STAGES].last;
+  assign record_wr_iteration_parity = read_stage[READ_STAGES].iter[0];
+  assign record_wr_layer = read_stage[READ_STAGES].layer;
 
-  assign rec_ld_valid = ld_req && !(rec_wr_valid && (rec_wr_ipar == ld_ipar) &&
-                                    (rec_wr_layer[0] == ld_layer[0]));
-  assign rec_ld_ipar = ld_ipar;
-  assign rec_ld_layer = ld_layer;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ld_req   <= 1'b0;
-      ld_ipar  <= 1'b0;
-      ld_layer <= '0;
-    end else begin
-      logic [     3:0] next_layer;
-      logic [IT_W-1:0] next_iter;
-      next_layer = r[4].layer + 1'b1;
-      next_iter  = (int'(r[4].layer) == NUM_LAYERS - 1) ? r[4].iter + 1'b1 : r[4].iter;
-      if (r[4].first && (next_iter > IT_W'(1'b1))) begin
-        ld_req   <= 1'b1;
-        ld_ipar  <= !next_iter[0];
-        ld_layer <= next_layer;
-      end else if (rec_ld_valid) begin
-        ld_req <= 1'b0;
-      end
-    end
-  end
-
-  // ==========================================================================
-  // Write-back queue
-  // ==========================================================================
-
-  localparam int WBQ_DEPTH = 4;
-
-  typedef struct packed {
-    logic [3:0]      layer;
-    logic [IT_W-1:0] iter;
-    logic [1:0]      qbuf;
-  } wbq_t;
-
-  wbq_t [WBQ_DEPTH-1:0] wbq;
-  logic [          1:0] wbq_head;
-  logic [          1:0] wbq_tail;
-  logic [          2:0] wbq_count;
-  logic                 wbq_push;
-  logic                 wbq_pop;
-  logic [   BEAT_W-1:0] wb_beat;
-  wbq_t                 head;
-  logic                 credit_ok;
-  logic                 w0_go;
-
-  typedef struct packed {
-    logic                          valid;
-    logic [3:0]                    layer;
-    logic [BEAT_W-1:0]             beat;
-    logic [IT_W-1:0]               iter;
-    logic                          iter_end;
-    logic [G_W-1:0]                g;
-    logic [NSLOT-1:0][COL_W-1:0]   col;
-    logic [NSLOT-1:0][SHIFT_W-1:0] shift;
-  } wtag_t;
-
-  wtag_t [4:1] w;
-
-  assign wbq_push = rec_wr_valid && (state == ST_DECODE);
-  assign head     = wbq[wbq_head];
-
-  always_comb begin
-    int inflight;
-    inflight = 0;
-    for (int n = 1; n <= 4; n++) begin
-      inflight += w[n].valid ? NSLOT : 0;
-    end
-    credit_ok = (NWB - int'(wb_used) - inflight) >= NSLOT;
-  end
-
-  assign w0_go    = (state == ST_DECODE) && !dec_stop && (wbq_count != '0) && credit_ok &&
-                    (head.iter <= dec_iter + IT_W'(1'b1));
-  assign wbq_pop = w0_go && (wb_beat == LAST_BEAT[head.layer]);
-  assign w0_valid = w0_go;
-  assign w0_qbuf = head.qbuf;
-  assign w0_beat = wb_beat;
+  assign record_load_valid = load_request && !(record_wr_valid &&
+      (record_wr_iteration_parity == load_iteration_parity) &&
+      (record_wr_layer[0] == load_layer[0]));
+  assign record_load_iteration_parity = load_iteration_parity;
+  assign record_load_layer = load_layer;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wbq       <= '0;
-      wbq_head  <= '0;
-      wbq_tail  <= '0;
-      wbq_count <= '0;
-      wb_beat   <= '0;
-      wb_done   <= '0;
-    end else if (run_take || (state == ST_DRAIN && drained)) begin
-      wbq_head  <= '0;
-      wbq_tail  <= '0;
-      wbq_count <= '0;
-      wb_beat   <= '0;
-      wb_done   <= '0;
+      load_request <= 1'b0;
+      load_iteration_parity <= 1'b0;
+      load_layer <= '0;
     end else begin
-      if (wbq_push) begin
-        wbq[wbq_tail] <= '{layer: r[RSTAGES].layer, iter: r[RSTAGES].iter, qbuf: r[RSTAGES].qbuf};
-        wbq_tail      <= wbq_tail + 1'b1;
+      logic [            3:0] next_layer;
+      logic [ITERATION_W-1:0] next_iter;
+      next_layer = read_stage[4].layer + 1'b1;
+      next_iter = (int'(read_stage[4].layer) == NUM_LAYERS - 1) ?
+          read_stage[4].iter + 1'b1 : read_stage[4].iter;
+      if ((|read_stage[4].valid) && read_stage[4].first && (next_iter > ITERATION_W'(1'b1))) begin
+        load_request <= 1'b1;
+        load_iteration_parity <= !next_iter[0];
+        load_layer <= next_layer;
+      end else if (record_load_valid) begin
+        load_request <= 1'b0;
       end
-      if (w0_go) begin
-        wb_beat <= wbq_pop ? '0 : wb_beat + 1'b1;
-      end
-      if (wbq_pop) begin
-        wbq_head <= wbq_head + 1'b1;
-        wb_done  <= wb_done + 1'b1;
-      end
-      wbq_count <= wbq_count + 3'(wbq_push) - 3'(wbq_pop);
     end
   end
 
   // ==========================================================================
-  // Write-back pipeline tags
+  // Write-back
   // ==========================================================================
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      w <= '0;
-    end else begin
-      w[1].valid    <= w0_go;
-      w[1].layer    <= head.layer;
-      w[1].beat     <= wb_beat;
-      w[1].iter     <= head.iter;
-      w[1].iter_end <= wbq_pop && (int'(head.layer) == NUM_LAYERS - 1);
-      w[1].g        <= start_of(head.layer) + G_W'(unsigned'(NSLOT * int'(wb_beat)));
-      w[1].col      <= '0;
-      w[1].shift    <= '0;
-      w[2]          <= w[1];
-      for (int s = 0; s < NSLOT; s++) begin
-        w[2].col[s]   <= col_of(w[1].g + G_W'(unsigned'(s)));
-        w[2].shift[s] <= SHIFT_W'(unsigned'(-int'(shift_of(w[1].g + G_W'(unsigned'(s))))));
-      end
-      w[3] <= w[2];
-      w[4] <= w[3];
-    end
-  end
+  logic                   stage2_valid;
+  logic                   stage2_memory;
+  logic                   stage2_iter_end;
+  logic [ITERATION_W-1:0] stage2_iter;
 
-  assign w1_valid = w[1].valid;
-  assign w1_lpar  = w[1].layer[0];
-  always_comb begin
-    for (int s = 0; s < NSLOT; s++) begin
-      w1_k[s]     = IDX_W'(unsigned'(NSLOT * int'(w[1].beat) + s));
-      w2_shift[s] = w[2].shift[s];
-      w4_valid[s] = w[4].valid;
-      w4_col[s]   = w[4].col[s];
-    end
-  end
+  azr_ldpc_writeback #(
+      .SLOTS         (SLOTS),
+      .BUFFER_ENTRIES(BUFFER_ENTRIES),
+      .BEAT_W        (BEAT_W)
+  ) u_writeback (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .ended              (run_ended),
+      .decided_iter       (decided_iter),
+      .push               (record_wr_valid),
+      .push_memory        (read_stage[READ_STAGES].memory),
+      .push_layer         (read_stage[READ_STAGES].layer),
+      .push_iter          (read_stage[READ_STAGES].iter),
+      .push_buffer        (read_stage[READ_STAGES].buffer),
+      .buffer_used        (buffer_used),
+      .writeback_done     (writeback_done),
+      .store_rd_valid     (store_rd_valid),
+      .store_rd_buffer    (store_rd_buffer),
+      .store_rd_beat      (store_rd_beat),
+      .update_valid       (update_valid),
+      .update_index       (update_index),
+      .update_layer_parity(update_layer_parity),
+      .update_shift       (update_shift),
+      .stage2_valid       (stage2_valid),
+      .stage2_memory      (stage2_memory),
+      .stage2_iter_end    (stage2_iter_end),
+      .stage2_iter        (stage2_iter),
+      .post_wr_valid      (post_wr_valid),
+      .post_wr_memory     (post_wr_memory),
+      .post_wr_col        (post_wr_col),
+      .busy               (writeback_busy)
+  );
+
+  assign write_busy = read_busy | writeback_busy;
 
   // ==========================================================================
   // Write-pending marks
   // ==========================================================================
 
+  // The marks belong to the issuing run. Writes of a run still draining go to
+  // the other memory and clear nothing.
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend <= '0;
-    end else if (state == ST_DRAIN && drained) begin
-      pend <= '0;
+      pending <= '0;
+    end else if (begin_valid) begin
+      pending <= '0;
     end else begin
-      logic [BLOCK_COLS-1:0] set;
-      logic [BLOCK_COLS-1:0] clr;
-      set = '0;
-      clr = '0;
-      for (int s = 0; s < NSLOT; s++) begin
-        if (iss[s]) begin
-          set[cand_col[s]] = 1'b1;
+      logic [COL_RANGE-1:0] set;
+      logic [COL_RANGE-1:0] clear;
+      set   = '0;
+      clear = '0;
+      for (int s = 0; s < SLOTS; s++) begin
+        if (issue[s]) begin
+          set[candidate_col[s]] = 1'b1;
         end
-        if (w4_valid[s]) begin
-          clr[w4_col[s]] = 1'b1;
+        if (post_wr_valid[s] && (post_wr_memory == memory)) begin
+          clear[post_wr_col[s]] = 1'b1;
         end
       end
-      pend <= (pend | set) & ~clr;
+      pending <= (pending | set) & ~clear;
     end
   end
 
@@ -599,152 +533,121 @@ module azr_ldpc_ctrl
   logic decide;
   logic clean_now;
   logic start_iter;
+  logic layer_memory;
 
-  assign start_iter = iss[0] && (cand_beat == '0) && (cand_layer == '0);
-  assign decide     = w[2].valid && w[2].iter_end && (state == ST_DECODE);
-  assign clean_now  = !unsat_f[w[2].iter[0]] && !chg_f[w[2].iter[0]] && !(|w2_change);
+  assign start_iter = issue[0] && (candidate_beat == '0) && (candidate_layer == '0);
+  assign decide = stage2_valid && stage2_iter_end && !run_ended[stage2_memory];
+  assign clean_now = !unsatisfied_flags[stage2_memory][stage2_iter[0]] &&
+      !changed_flags[stage2_memory][stage2_iter[0]] && !(|update_change);
+  assign layer_memory = read_stage[READ_STAGES].memory;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      unsat_f     <= '0;
-      chg_f       <= '0;
-      dec_iter    <= '0;
-      dec_stop    <= 1'b0;
-      converged_q <= 1'b0;
-      iters_q     <= '0;
-    end else if (run_take) begin
-      unsat_f     <= '0;
-      chg_f       <= '0;
-      dec_iter    <= '0;
-      dec_stop    <= 1'b0;
-      converged_q <= 1'b0;
-      iters_q     <= '0;
+      unsatisfied_flags <= '0;
+      changed_flags     <= '0;
+      decided_iter      <= '0;
+      run_ended         <= '0;
+      converged_q       <= '0;
+      stopped_q         <= '0;
+      stop_pending      <= '0;
+      iters_q           <= '0;
     end else begin
-      logic [1:0] unsat_n;
-      logic [1:0] chg_n;
-      unsat_n = unsat_f;
-      chg_n   = chg_f;
+      logic [1:0][1:0] unsatisfied_next;
+      logic [1:0][1:0] changed_next;
+      unsatisfied_next = unsatisfied_flags;
+      changed_next     = changed_flags;
       if (start_iter) begin
-        unsat_n[cand_iter[0]] = 1'b0;
-        chg_n[cand_iter[0]]   = 1'b0;
+        unsatisfied_next[memory][candidate_iter[0]] = 1'b0;
+        changed_next[memory][candidate_iter[0]]     = 1'b0;
       end
-      if (fin_valid && fin_unsat) begin
-        unsat_n[r[RSTAGES].iter[0]] = 1'b1;
+      if (layer_done && layer_unsatisfied) begin
+        unsatisfied_next[layer_memory][read_stage[READ_STAGES].iter[0]] = 1'b1;
       end
-      if (w[2].valid && (|w2_change)) begin
-        chg_n[w[2].iter[0]] = 1'b1;
+      if (stage2_valid && (|update_change)) begin
+        changed_next[stage2_memory][stage2_iter[0]] = 1'b1;
       end
-      unsat_f <= unsat_n;
-      chg_f   <= chg_n;
-      if (decide && !dec_stop) begin
-        dec_iter <= w[2].iter;
-        if ((clean_now && !no_early_stop_q) || (w[2].iter >= cap_q)) begin
-          dec_stop    <= 1'b1;
-          converged_q <= clean_now;
-          iters_q     <= ITER_W'(w[2].iter);
+      unsatisfied_flags <= unsatisfied_next;
+      changed_flags     <= changed_next;
+
+      for (int m = 0; m < 2; m++) begin
+        if (stop_request[m] && !run_ended[m]) begin
+          stop_pending[m] <= 1'b1;
         end
       end
-      if (abort_take) begin
-        dec_stop <= 1'b1;
+
+      if (decide) begin
+        logic stop_now;
+        stop_now = stop_pending[stage2_memory] || stop_request[stage2_memory];
+        decided_iter[stage2_memory] <= stage2_iter;
+        if ((clean_now && !no_early_stop_q[stage2_memory]) ||
+            (stage2_iter >= cap_q[stage2_memory]) || stop_now) begin
+          run_ended[stage2_memory]   <= 1'b1;
+          converged_q[stage2_memory] <= clean_now;
+          stopped_q[stage2_memory]   <= stop_now;
+          iters_q[stage2_memory]     <= ITER_W'(stage2_iter);
+        end
+      end
+
+      if (begin_valid) begin
+        unsatisfied_flags[begin_memory] <= '0;
+        changed_flags[begin_memory]     <= '0;
+        decided_iter[begin_memory]      <= '0;
+        run_ended[begin_memory]         <= 1'b0;
+        converged_q[begin_memory]       <= 1'b0;
+        stopped_q[begin_memory]         <= 1'b0;
+        stop_pending[begin_memory]      <= begin_stop;
+        iters_q[begin_memory]           <= '0;
       end
     end
   end
 
   // ==========================================================================
-  // Run control
+  // Context states
   // ==========================================================================
-
-  always_comb begin
-    logic busy;
-    busy = ld_req || (wb_used != '0);
-    for (int n = 1; n <= RSTAGES; n++) begin
-      busy = busy || (|r[n].valid);
-    end
-    for (int n = 1; n <= 4; n++) begin
-      busy = busy || w[n].valid;
-    end
-    drained = !busy;
-  end
-
-  assign end_start = (state == ST_DRAIN) && drained && !aborted_q && !abort_take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state           <= ST_IDLE;
+      context_state   <= {CTX_IDLE, CTX_IDLE};
       cap_q           <= '0;
-      no_early_stop_q <= 1'b0;
-      aborted_q       <= 1'b0;
-      norm            <= '0;
-      tag             <= '0;
-      clocks          <= '0;
-      syn_seen        <= 1'b0;
-      end_seen        <= 1'b0;
-      run_done_valid  <= 1'b0;
-      run_done        <= '0;
+      no_early_stop_q <= '0;
+      norm_q          <= '0;
+      memory          <= 1'b0;
     end else begin
-      run_done_valid <= 1'b0;
-      if (state != ST_IDLE && clocks != '1) begin
-        clocks <= clocks + 1'b1;
+      for (int m = 0; m < 2; m++) begin
+        case (context_state[m])
+          CTX_IDLE: begin
+            if (begin_valid && (int'(begin_memory) == m)) begin
+              context_state[m]   <= CTX_ISSUE;
+              cap_q[m]           <= begin_cap;
+              no_early_stop_q[m] <= begin_no_early_stop;
+              norm_q[m]          <= begin_norm;
+            end
+          end
+          CTX_ISSUE: begin
+            if (run_ended[m]) begin
+              context_state[m] <= CTX_FINISH;
+            end else if (exhausted && (int'(memory) == m)) begin
+              context_state[m] <= CTX_DRAIN;
+            end
+          end
+          CTX_DRAIN: begin
+            if (run_ended[m]) begin
+              context_state[m] <= CTX_FINISH;
+            end
+          end
+          CTX_FINISH: begin
+            if (release_run[m]) begin
+              context_state[m] <= CTX_IDLE;
+            end
+          end
+          default: begin
+            context_state[m] <= CTX_IDLE;
+          end
+        endcase
       end
-      case (state)
-        ST_IDLE: begin
-          if (run_take) begin
-            state           <= ST_DECODE;
-            tag             <= run.tag;
-            cap_q           <= (run.cap == '0) ? IT_W'(1'b1) : IT_W'(run.cap);
-            no_early_stop_q <= cfg_no_early_stop;
-            aborted_q       <= 1'b0;
-            norm            <= cfg_norm;
-            clocks          <= 16'd1;
-            syn_seen        <= 1'b0;
-            end_seen        <= 1'b0;
-          end
-        end
-        ST_DECODE: begin
-          if (abort_take) begin
-            aborted_q <= 1'b1;
-          end
-          if (dec_stop || abort_take) begin
-            state <= ST_DRAIN;
-          end
-        end
-        ST_DRAIN: begin
-          if (abort_take) begin
-            aborted_q <= 1'b1;
-          end
-          if (drained && (aborted_q || abort_take)) begin
-            state              <= ST_IDLE;
-            run_done_valid     <= 1'b1;
-            run_done.tag       <= tag;
-            run_done.iters     <= dec_iter[ITER_W-1:0];
-            run_done.converged <= 1'b0;
-            run_done.aborted   <= 1'b1;
-            run_done.clocks    <= clocks;
-          end else if (drained) begin
-            state <= ST_END;
-          end
-        end
-        ST_END: begin
-          if (syn_done) begin
-            syn_seen <= 1'b1;
-          end
-          if (end_done) begin
-            end_seen <= 1'b1;
-          end
-          if ((syn_seen || syn_done) && (end_seen || end_done)) begin
-            state              <= ST_IDLE;
-            run_done_valid     <= 1'b1;
-            run_done.tag       <= tag;
-            run_done.iters     <= iters_q;
-            run_done.converged <= converged_q;
-            run_done.aborted   <= 1'b0;
-            run_done.clocks    <= clocks;
-          end
-        end
-        default: begin
-          state <= ST_IDLE;
-        end
-      endcase
+      if (begin_valid) begin
+        memory <= begin_memory;
+      end
     end
   end
 
@@ -753,90 +656,76 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic [BLOCK_COLS-1:0] touched;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      touched <= '0;
-    end else if (run_take) begin
-      touched <= '0;
-    end else begin
-      for (int s = 0; s < NSLOT; s++) begin
-        if (iss[s]) begin
-          touched[cand_col[s]] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  for (genvar s = 0; s < NSLOT; s++) begin : g_slot_checks
+  for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_pending_interlock :
-    assert property (@(posedge clk) disable iff (!rst_n) iss[s] |-> !pend[cand_col[s]])
-    else $error("azr_ldpc_ctrl: read of column %0d with a write pending", cand_col[s]);
+    assert property (@(posedge clk) disable iff (!rst_n) issue[s] |-> !pending[candidate_col[s]])
+    else $error("azr_ldpc_ctrl: read of column %0d with a write pending", candidate_col[s]);
 
     a_write_was_pending :
-    assert property (@(posedge clk) disable iff (!rst_n) w4_valid[s] |-> pend[w4_col[s]])
-    else $error("azr_ldpc_ctrl: write of column %0d that was not pending", w4_col[s]);
-
-    a_first_touch_once :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (iss[s] && led[s]) |-> ((cand_iter == IT_W'(1'b1)) && !touched[cand_col[s]]))
-    else $error("azr_ldpc_ctrl: first touch of column %0d not in its first read", cand_col[s]);
+        (post_wr_valid[s] && (post_wr_memory == memory) && issuing) |-> pending[post_wr_col[s]])
+    else $error("azr_ldpc_ctrl: write of column %0d that was not pending", post_wr_col[s]);
 
-    a_touched_before_memory :
+    a_read_col_range :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (iss[s] && !led[s]) |-> touched[cand_col[s]])
-    else $error("azr_ldpc_ctrl: posterior read of untouched column %0d", cand_col[s]);
+        issue[s] |-> (int'(candidate_col[s]) < BLOCK_COLS))
+    else $error("azr_ldpc_ctrl: read column %0d out of range", candidate_col[s]);
   end
 
-  a_led_stable :
+  for (genvar m = 0; m < 2; m++) begin : g_context_checks
+    a_release_finished :
+    assert property (@(posedge clk) disable iff (!rst_n) release_run[m] |-> finish_valid[m])
+    else $error("azr_ldpc_ctrl: context %0d released before it finished", m);
+
+    a_at_least_one_iteration :
+    assert property (@(posedge clk) disable iff (!rst_n) finish_valid[m] |-> (iters_q[m] != '0))
+    else $error("azr_ldpc_ctrl: run finished without an iteration");
+
+    a_cap_without_early_stop :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish_valid[m] && !stopped_q[m] && no_early_stop_q[m] |->
+        ITERATION_W'(iters_q[m]) == cap_q[m])
+    else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
+  end
+
+  a_circ_range :
+  assert property (@(posedge clk) disable iff (!rst_n) (int'(ahead_circulant) <= NUM_CIRC - SLOTS))
+  else $error("azr_ldpc_ctrl: circulant index %0d out of range", ahead_circulant);
+
+  a_sign_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (led_rd_valid && !led_rd_ready) |=> (led_rd_valid && $stable(
-      led_rd
-  )))
-  else $error("azr_ldpc_ctrl: Le_det request changed before it was taken");
+      (|issue) |-> (int'(candidate_sign_addr) < SIGN_DEPTH))
+  else $error("azr_ldpc_ctrl: sign address %0d out of range", candidate_sign_addr);
 
-  a_wbq_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wbq_push |-> ((int'(wbq_count) < WBQ_DEPTH) || wbq_pop))
-  else $error("azr_ldpc_ctrl: write-back queue overflow");
-
-  a_wbq_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) wbq_pop |-> (wbq_count != '0))
-  else $error("azr_ldpc_ctrl: write-back queue underflow");
-
-  a_fin_matches_tag :
-  assert property (@(posedge clk) disable iff (!rst_n) fin_valid == (|r[RSTAGES].valid && r[RSTAGES].last))
+  a_layer_matches_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      layer_done |-> (|read_stage[READ_STAGES].valid && read_stage[READ_STAGES].last))
   else $error("azr_ldpc_ctrl: finished layer out of step with the read pipeline");
 
   a_old_iteration_decided :
   assert property (@(posedge clk) disable iff (!rst_n)
-      start_iter |-> ((cand_iter <= IT_W'(2'd2)) || (dec_iter + IT_W'(2'd2) >= cand_iter)))
+      start_iter |-> ((candidate_iter <= ITERATION_W'(2'd2)) ||
+                      (decided_iter[memory] + ITERATION_W'(2'd2) >= candidate_iter)))
   else
     $error(
         "azr_ldpc_ctrl: iteration %0d started before iteration %0d was decided",
-        cand_iter,
-        cand_iter - 2
+        candidate_iter,
+        candidate_iter - 2
     );
 
-  a_run_stable :
+  a_begin_when_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (run_valid && !run_ready) |=> (run_valid && $stable(
-      run
-  )))
-  else $error("azr_ldpc_ctrl: run request changed before it was taken");
-  a_stopped_no_end_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) end_start |-> !aborted_q)
-  else $error("azr_ldpc_ctrl: end pass of a stopped run");
+      begin_valid |-> lanes_free && (context_state[begin_memory] == CTX_IDLE))
+  else $error("azr_ldpc_ctrl: run begun while the lanes or its context were busy");
 
-  a_stopped_report :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      run_done_valid && run_done.aborted |-> !run_done.converged)
-  else $error("azr_ldpc_ctrl: stopped run reported as converged");
+  a_begin_other_memory :
+  assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> !write_busy[begin_memory])
+  else $error("azr_ldpc_ctrl: run begun on a memory with reads or writes in flight");
 
-  a_full_cap_without_early_stop :
+  a_one_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_done_valid && !run_done.aborted && no_early_stop_q |-> IT_W'(run_done.iters) == cap_q)
-  else $error("azr_ldpc_ctrl: run without early stopping ended before its cap");
+      !((context_state[0] == CTX_ISSUE) && (context_state[1] == CTX_ISSUE)))
+  else $error("azr_ldpc_ctrl: two runs issue at once");
 `endif
 
 endmodule
