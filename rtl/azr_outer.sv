@@ -92,7 +92,7 @@ module azr_outer
         OD_IDLE: begin
           if (handoff_valid) begin
             sector_q  <= handoff;
-            no_ldpc_q <= (handoff.status.global_iters == '0);
+            no_ldpc_q <= !handoff.end_pass;
             state_q   <= read_start ? OD_READ : OD_DECIDE;
           end
         end
@@ -228,17 +228,16 @@ module azr_outer
   // Read pass and least-reliable list
   // ==========================================================================
 
-  logic                    word_valid;
-  pos_t                    word_base;
-  mag_t   [  WORD_POS-1:0] word_mag;
-  logic                    word_last;
-  logic   [      GF_M-1:0] s1;
-  logic   [      GF_M-1:0] s3;
-  check_t [U_LIST_LEN-1:0] u_list;
-  logic   [ U_COUNT_W-1:0] u_count;
-  logic                    u_over;
-  pos_t   [  LIST_LEN-1:0] list_pos;
-  mag_t   [  LIST_LEN-1:0] list_mag;
+  logic                       word_valid;
+  pos_t                       word_base;
+  mag_t       [ WORD_POS-1:0] word_mag;
+  logic                       word_last;
+  logic       [     GF_M-1:0] s1;
+  logic       [     GF_M-1:0] s3;
+  check_set_t                 u_set;
+  logic       [U_COUNT_W-1:0] u_count;
+  pos_t       [ LIST_LEN-1:0] list_pos;
+  mag_t       [ LIST_LEN-1:0] list_mag;
 
   azr_outer_read u_read (
       .clk         (clk),
@@ -266,9 +265,8 @@ module azr_outer
       .done        (read_done),
       .s1          (s1),
       .s3          (s3),
-      .u_list      (u_list),
-      .u_count     (u_count),
-      .u_over      (u_over)
+      .u_set       (u_set),
+      .u_count     (u_count)
   );
 
   azr_outer_lrp u_lrp (
@@ -310,11 +308,11 @@ module azr_outer
       .tag        (sector_q.tag),
       .no_ldpc    (no_ldpc_q),
       .bias       (cfg.bch_bias),
+      .check_limit(cfg.check_limit),
       .s1         (s1),
       .s3         (s3),
-      .u_list     (u_list),
+      .u_set      (u_set),
       .u_count    (u_count),
-      .u_over     (u_over),
       .cand_valid (cand_valid),
       .cand       (cand),
       .req_valid  (select_req_valid),

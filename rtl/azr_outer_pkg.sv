@@ -16,8 +16,8 @@ package azr_outer_pkg;
   localparam int CHECK_W = ROW_W + 8;  // check index
   localparam int LIST_LEN = 16;  // least-reliable list
   localparam int LIST_W = $clog2(LIST_LEN);
-  localparam int U_LIST_LEN = 12;  // unsatisfied checks kept
-  localparam int U_COUNT_W = $clog2(U_LIST_LEN + 1);
+  localparam int CHECKS = BLOCK_ROWS * Z;  // 4,096
+  localparam int U_COUNT_W = $clog2(CHECKS + 1);
   localparam int CANDS = LIST_LEN + 1;  // closed form and trials
   localparam int CAND_W = $clog2(CANDS);
   localparam int SCORE_W = 10;
@@ -28,6 +28,7 @@ package azr_outer_pkg;
   typedef logic [CHECK_W-1:0] check_t;
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [SIDE_W-1:0] fetch_side_t;
+  typedef logic [BLOCK_ROWS-1:0][Z-1:0] check_set_t;
 
   // ==========================================================================
   // Candidates

@@ -35,9 +35,8 @@ module azr_outer_read
     output logic                           done,
     output logic          [      GF_M-1:0] s1,
     output logic          [      GF_M-1:0] s3,
-    output check_t        [U_LIST_LEN-1:0] u_list,
-    output logic          [ U_COUNT_W-1:0] u_count,
-    output logic                           u_over
+    output check_set_t                     u_set,
+    output logic          [ U_COUNT_W-1:0] u_count
 );
 
   localparam int LAST_WORD = SECTOR_WORDS - 1;
@@ -171,9 +170,11 @@ module azr_outer_read
   // BCH syndromes
   // ==========================================================================
 
-  logic [Z-1:0] col_bits_q;
-  logic         col_valid_q;
-  logic         bch_done;
+  logic [   Z-1:0] col_bits_q;
+  logic            col_valid_q;
+  logic            bch_done;
+  logic [GF_M-1:0] word_s1;
+  logic [GF_M-1:0] word_s3;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,9 +197,13 @@ module azr_outer_read
       .in_valid(col_valid_q),
       .in_bits (col_bits_q),
       .done    (bch_done),
-      .s1      (s1),
-      .s3      (s3)
+      .s1      (word_s1),
+      .s3      (word_s3)
   );
+
+  // Syndromes of the word minus the coset constant
+  assign s1 = word_s1 ^ azr_gf_pkg::BCH_COSET_S1;
+  assign s3 = word_s3 ^ azr_gf_pkg::BCH_COSET_S3;
 
   // ==========================================================================
   // Unsatisfied checks
@@ -265,86 +270,62 @@ module azr_outer_read
   end
 
   // ==========================================================================
-  // Check list
+  // Unsatisfied count
   // ==========================================================================
 
-  // One 64-bit chunk of the check vector is examined per clock and one set
-  // bit leaves per clock, so the scan takes at most 64 + 13 clocks.
-  typedef enum logic [1:0] {
-    SCAN_IDLE,
-    SCAN_LOAD,
-    SCAN_BITS,
-    SCAN_DONE
-  } scan_e;
+  // The check set is counted one 64-bit chunk per clock once the last word
+  // has been folded in.
+  logic                pass_done;
+  logic                scan_left_q;
+  logic [ CHUNK_W-1:0] chunk_q;
+  logic                chunk_valid_q;
+  logic                chunk_last_q;
+  logic [WORD_POS-1:0] chunk_bits_q;
+  logic                counted_q;
+  logic                bch_seen_q;
 
-  scan_e                scan_q;
-  logic  [ CHUNK_W-1:0] chunk_q;
-  logic  [WORD_POS-1:0] work_q;
-  logic  [WORD_POS-1:0] chunk_bits;
-  logic  [  LANE_W-1:0] low_bit;
-  logic                 pass_done;
-  logic                 bch_seen_q;
-
-  assign pass_done  = (int'(u_words_q) == SECTOR_WORDS);
-  assign chunk_bits = u_q[chunk_q>>2][int'(chunk_q[1:0])*WORD_POS+:WORD_POS];
-
-  always_comb begin
-    low_bit = '0;
-    for (int b = WORD_POS - 1; b >= 0; b--) begin
-      if (work_q[b]) low_bit = LANE_W'(b);
-    end
-  end
+  assign pass_done = (int'(u_words_q) == SECTOR_WORDS);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_q     <= SCAN_IDLE;
-      chunk_q    <= '0;
-      work_q     <= '0;
-      u_list     <= '0;
-      u_count    <= '0;
-      u_over     <= 1'b0;
-      bch_seen_q <= 1'b0;
+      scan_left_q   <= 1'b0;
+      chunk_q       <= '0;
+      chunk_valid_q <= 1'b0;
+      chunk_last_q  <= 1'b0;
+      chunk_bits_q  <= '0;
+      u_count       <= '0;
+      counted_q     <= 1'b0;
+      bch_seen_q    <= 1'b0;
     end else if (start) begin
-      scan_q     <= SCAN_IDLE;
-      chunk_q    <= '0;
-      u_list     <= '0;
-      u_count    <= '0;
-      u_over     <= 1'b0;
-      bch_seen_q <= 1'b0;
+      scan_left_q   <= 1'b1;
+      chunk_q       <= '0;
+      chunk_valid_q <= 1'b0;
+      chunk_last_q  <= 1'b0;
+      u_count       <= '0;
+      counted_q     <= 1'b0;
+      bch_seen_q    <= 1'b0;
     end else begin
       if (bch_done) begin
         bch_seen_q <= 1'b1;
       end
-      case (scan_q)
-        SCAN_IDLE: begin
-          if (pass_done) begin
-            scan_q <= SCAN_LOAD;
-          end
-        end
-        SCAN_LOAD: begin
-          work_q <= chunk_bits;
-          scan_q <= SCAN_BITS;
-        end
-        SCAN_BITS: begin
-          if (work_q == '0) begin
-            chunk_q <= chunk_q + 1'b1;
-            scan_q  <= (int'(chunk_q) == CHUNKS - 1) ? SCAN_DONE : SCAN_LOAD;
-          end else if (int'(u_count) == U_LIST_LEN) begin
-            u_over <= 1'b1;
-            scan_q <= SCAN_DONE;
-          end else begin
-            u_list[u_count] <= check_t'({chunk_q, low_bit});
-            u_count         <= u_count + 1'b1;
-            work_q          <= work_q & (work_q - 1'b1);
-          end
-        end
-        default: begin
-        end
-      endcase
+
+      chunk_valid_q <= scan_left_q && pass_done;
+      chunk_last_q  <= (int'(chunk_q) == CHUNKS - 1);
+      chunk_bits_q  <= u_q[chunk_q>>2][int'(chunk_q[1:0])*WORD_POS+:WORD_POS];
+      if (scan_left_q && pass_done) begin
+        chunk_q     <= chunk_q + 1'b1;
+        scan_left_q <= (int'(chunk_q) != CHUNKS - 1);
+      end
+
+      if (chunk_valid_q) begin
+        u_count   <= u_count + U_COUNT_W'($countones(chunk_bits_q));
+        counted_q <= chunk_last_q;
+      end
     end
   end
 
-  assign done = (scan_q == SCAN_DONE) && bch_seen_q;
+  assign u_set = u_q;
+  assign done  = counted_q && bch_seen_q;
 
   // ==========================================================================
   // Assertions
@@ -368,9 +349,13 @@ module azr_outer_read
   assert property (@(posedge clk) disable iff (!rst_n) int'(u_words_q) <= SECTOR_WORDS)
   else $error("azr_outer_read: more words than a sector holds");
 
-  a_list_fill :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(u_count) <= U_LIST_LEN)
-  else $error("azr_outer_read: check list overflow");
+  a_count_range :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(u_count) <= CHECKS)
+  else $error("azr_outer_read: more unsatisfied checks than the code has");
+
+  a_set_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> $stable(u_set))
+  else $error("azr_outer_read: check set changed after the count");
 
   a_no_start_busy :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !issue_left_q)

@@ -12,11 +12,11 @@ module azr_outer_select
     input  logic          [ SET_SEL_W-1:0] tag,
     input  logic                           no_ldpc,
     input  logic          [           7:0] bias,
+    input  logic          [           7:0] check_limit,
     input  logic          [      GF_M-1:0] s1,
     input  logic          [      GF_M-1:0] s3,
-    input  check_t        [U_LIST_LEN-1:0] u_list,
+    input  check_set_t                     u_set,
     input  logic          [ U_COUNT_W-1:0] u_count,
-    input  logic                           u_over,
     input  logic                           cand_valid,
     input  cand_t                          cand,
     // Paired reads
@@ -38,7 +38,8 @@ module azr_outer_select
 
   localparam int SLOTS = 3;
   localparam int CIRCS = 4;
-  localparam int CHECKS = SLOTS * CIRCS;
+  localparam int CAND_CHECKS = SLOTS * CIRCS;
+  localparam int DELTA_W = $clog2(CAND_CHECKS + 1);
   localparam int LANE_W = $clog2(WORD_POS);
   localparam int ROOT_REQS = 2 * CANDS;
   localparam int REQ_W = $clog2(ROOT_REQS + 1);
@@ -103,7 +104,7 @@ module azr_outer_select
   assign req_fire = req_valid && req_ready;
   assign rsp_ready = 1'b1;
   assign rsp_fire = rsp_valid;
-  assign score_end = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0);
+  assign score_end = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0) && lookup_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -136,6 +137,64 @@ module azr_outer_select
   end
 
   // ==========================================================================
+  // Check set lookups
+  // ==========================================================================
+
+  // Every position of every candidate is looked up in the check set while
+  // the root reads run, one position (four checks) per clock.
+  logic   [CAND_W-1:0] lookup_cand_q;
+  logic   [       1:0] lookup_slot_q;
+  logic                lookup_feed;
+  logic                lookup_end;
+  pos_t                lookup_pos;
+  logic                l1_valid_q;
+  logic   [CAND_W-1:0] l1_cand_q;
+  logic   [       1:0] l1_slot_q;
+  check_t [ CIRCS-1:0] l1_check_q;
+  logic   [ CIRCS-1:0] member_q      [CANDS][SLOTS];
+
+  assign lookup_feed = (state_q == SEL_SCORE) && (int'(lookup_cand_q) < CANDS);
+  assign lookup_end = (int'(lookup_cand_q) == CANDS) && !l1_valid_q;
+  assign lookup_pos  = (lookup_slot_q == 2'd0) ? table_q[lookup_cand_q].entry_pos
+      : table_q[lookup_cand_q].root_pos[lookup_slot_q == 2'd2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_cand_q <= '0;
+      lookup_slot_q <= '0;
+      l1_valid_q    <= 1'b0;
+    end else if (start) begin
+      lookup_cand_q <= '0;
+      lookup_slot_q <= '0;
+      l1_valid_q    <= 1'b0;
+    end else begin
+      if (lookup_feed) begin
+        lookup_slot_q <= (int'(lookup_slot_q) == SLOTS - 1) ? 2'd0 : lookup_slot_q + 1'b1;
+        if (int'(lookup_slot_q) == SLOTS - 1) lookup_cand_q <= lookup_cand_q + 1'b1;
+      end
+      l1_valid_q <= lookup_feed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [COL_W-1:0] col;
+    col = COL_W'(lookup_pos >> 8);
+    l1_cand_q <= lookup_cand_q;
+    l1_slot_q <= lookup_slot_q;
+    for (int t = 0; t < CIRCS; t++) begin
+      l1_check_q[t] <= {circ_row(col, 2'(t)), lookup_pos[7:0] - circ_shift(col, 2'(t))};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_valid_q) begin
+      for (int t = 0; t < CIRCS; t++) begin
+        member_q[l1_cand_q][l1_slot_q][t] <= u_set[l1_check_q[t][CHECK_W-1-:ROW_W]][l1_check_q[t][7:0]];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Confirmation pipeline
   // ==========================================================================
 
@@ -145,15 +204,16 @@ module azr_outer_select
   assign conf_feed = (state_q == SEL_CONFIRM) && (int'(conf_index_q) < CANDS);
 
   // Positions, checks and score
-  logic                k1_valid_q;
-  logic                k1_live_q;
-  logic                k1_syn_ok_q;
-  logic                k1_empty_q;
-  logic   [ KEY_W-1:0] k1_key_q;
-  logic   [ SLOTS-1:0] k1_present_q;
-  pos_t   [ SLOTS-1:0] k1_pos_q;
-  check_t [CHECKS-1:0] k1_check_q;
-  logic   [CHECKS-1:0] k1_check_on_q;
+  logic                     k1_valid_q;
+  logic                     k1_live_q;
+  logic                     k1_syn_ok_q;
+  logic                     k1_empty_q;
+  logic   [      KEY_W-1:0] k1_key_q;
+  logic   [      SLOTS-1:0] k1_present_q;
+  pos_t   [      SLOTS-1:0] k1_pos_q;
+  check_t [CAND_CHECKS-1:0] k1_check_q;
+  logic   [CAND_CHECKS-1:0] k1_check_on_q;
+  logic   [CAND_CHECKS-1:0] k1_member_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -188,6 +248,7 @@ module azr_outer_select
       for (int t = 0; t < CIRCS; t++) begin
         k1_check_q[CIRCS*q+t]    <= {circ_row(col, 2'(t)), pos[q][7:0] - circ_shift(col, 2'(t))};
         k1_check_on_q[CIRCS*q+t] <= present[q];
+        k1_member_q[CIRCS*q+t]   <= member_q[conf_index_q][q][t];
       end
     end
     k1_live_q    <= live[conf_index_q];
@@ -198,16 +259,16 @@ module azr_outer_select
     k1_pos_q     <= pos;
   end
 
-  // Checks left odd after cancelling in pairs, each against the check list
-  logic              k2_valid_q;
-  logic              k2_live_q;
-  logic              k2_syn_ok_q;
-  logic              k2_empty_q;
-  logic [ KEY_W-1:0] k2_key_q;
-  logic [ SLOTS-1:0] k2_present_q;
-  pos_t [ SLOTS-1:0] k2_pos_q;
-  logic [CHECKS-1:0] k2_odd_first_q;
-  logic              k2_stray_q;
+  // Checks left odd after cancelling in pairs, each against the check set
+  logic                   k2_valid_q;
+  logic                   k2_live_q;
+  logic                   k2_syn_ok_q;
+  logic                   k2_empty_q;
+  logic [      KEY_W-1:0] k2_key_q;
+  logic [      SLOTS-1:0] k2_present_q;
+  pos_t [      SLOTS-1:0] k2_pos_q;
+  logic [CAND_CHECKS-1:0] k2_added_q;
+  logic [CAND_CHECKS-1:0] k2_removed_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -218,28 +279,22 @@ module azr_outer_select
   end
 
   always_ff @(posedge clk) begin
-    logic stray;
-    stray = 1'b0;
-    for (int e = 0; e < CHECKS; e++) begin
+    for (int e = 0; e < CAND_CHECKS; e++) begin
       logic others;
       logic earlier;
-      logic listed;
+      logic odd_first;
       others  = 1'b0;
       earlier = 1'b0;
-      listed  = 1'b0;
-      for (int f = 0; f < CHECKS; f++) begin
+      for (int f = 0; f < CAND_CHECKS; f++) begin
         if ((f != e) && k1_check_on_q[f] && (k1_check_q[f] == k1_check_q[e])) begin
           others = !others;
           if (f < e) earlier = 1'b1;
         end
       end
-      for (int u = 0; u < U_LIST_LEN; u++) begin
-        if ((u < int'(u_count)) && (u_list[u] == k1_check_q[e])) listed = 1'b1;
-      end
-      k2_odd_first_q[e] <= k1_check_on_q[e] && !others && !earlier;
-      if (k1_check_on_q[e] && !others && !listed) stray = 1'b1;
+      odd_first = k1_check_on_q[e] && !others && !earlier;
+      k2_added_q[e]   <= odd_first && !k1_member_q[e];
+      k2_removed_q[e] <= odd_first && k1_member_q[e];
     end
-    k2_stray_q   <= stray;
     k2_live_q    <= k1_live_q;
     k2_syn_ok_q  <= k1_syn_ok_q;
     k2_empty_q   <= k1_empty_q;
@@ -248,19 +303,51 @@ module azr_outer_select
     k2_pos_q     <= k1_pos_q;
   end
 
+  // Unsatisfied count of the corrected word against the limit
+  logic               k3_valid_q;
+  logic               k3_live_q;
+  logic               k3_syn_ok_q;
+  logic               k3_empty_q;
+  logic [  KEY_W-1:0] k3_key_q;
+  logic [  SLOTS-1:0] k3_present_q;
+  pos_t [  SLOTS-1:0] k3_pos_q;
+  logic [DELTA_W-1:0] k3_added_q;
+  logic [DELTA_W-1:0] k3_removed_q;
+  logic [U_COUNT_W:0] k3_count;
+  logic [U_COUNT_W:0] k3_allowed;
+  logic               k3_confirmed;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      k3_valid_q <= 1'b0;
+    end else begin
+      k3_valid_q <= k2_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    k3_added_q   <= DELTA_W'($countones(k2_added_q));
+    k3_removed_q <= DELTA_W'($countones(k2_removed_q));
+    k3_live_q    <= k2_live_q;
+    k3_syn_ok_q  <= k2_syn_ok_q;
+    k3_empty_q   <= k2_empty_q;
+    k3_key_q     <= k2_key_q;
+    k3_present_q <= k2_present_q;
+    k3_pos_q     <= k2_pos_q;
+  end
+
+  // Removed checks are members of U, so the count never goes below zero
+  assign k3_count     = (U_COUNT_W + 1)'(u_count) + (U_COUNT_W + 1)'(k3_added_q);
+  assign k3_allowed   = (U_COUNT_W + 1)'(check_limit) + (U_COUNT_W + 1)'(k3_removed_q);
+  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_count <= k3_allowed);
+
   // Least key among the confirmed candidates
-  logic              k3_confirmed;
   logic              best_found_q;
   logic              best_empty_q;
   logic [ KEY_W-1:0] best_key_q;
   logic [ SLOTS-1:0] best_present_q;
   pos_t [ SLOTS-1:0] best_pos_q;
   logic [CAND_W-1:0] retired_q;
-
-  assign k3_confirmed = k2_valid_q && k2_live_q && k2_syn_ok_q && !k2_stray_q && !u_over
-      && (U_COUNT_W'($countones(
-      k2_odd_first_q
-  )) == u_count);
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,14 +361,14 @@ module azr_outer_select
       best_found_q <= 1'b0;
       best_empty_q <= 1'b0;
       retired_q    <= '0;
-    end else if (k2_valid_q) begin
+    end else if (k3_valid_q) begin
       retired_q <= retired_q + 1'b1;
-      if (k3_confirmed && (!best_found_q || (k2_key_q < best_key_q))) begin
+      if (k3_confirmed && (!best_found_q || (k3_key_q < best_key_q))) begin
         best_found_q   <= 1'b1;
-        best_empty_q   <= k2_empty_q;
-        best_key_q     <= k2_key_q;
-        best_present_q <= k2_present_q;
-        best_pos_q     <= k2_pos_q;
+        best_empty_q   <= k3_empty_q;
+        best_key_q     <= k3_key_q;
+        best_present_q <= k3_present_q;
+        best_pos_q     <= k3_pos_q;
       end
     end
   end
@@ -312,7 +399,7 @@ module azr_outer_select
         end
         SEL_CONFIRM: begin
           if (conf_feed) conf_index_q <= conf_index_q + 1'b1;
-          if (k2_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
+          if (k3_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
         end
         SEL_DONE: begin
           state_q <= SEL_IDLE;

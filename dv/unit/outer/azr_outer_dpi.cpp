@@ -2,6 +2,7 @@
 // azr_outer_dpi.cpp : outer decoder sectors and model results
 // ============================================================================
 
+#include <cstdint>
 #include <random>
 #include <vector>
 
@@ -14,6 +15,7 @@ constexpr int kPositions = 37120;
 constexpr int kInfo      = 33024;
 
 std::vector<int> led_of(kPositions), lel_of(kPositions), reported(kPositions);
+std::vector<uint8_t> info(azr::kUserBits), codeword(kPositions);
 azr::OuterResult result;
 int sector_kind = 0;
 
@@ -35,9 +37,13 @@ int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
 extern "C" {
 
-int azr_outer_gen(int seed, int bias, int no_ldpc) {
+int azr_outer_gen(int seed, int bias, int check_limit, int no_ldpc) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  // Stored word of random user bits; r below agrees with it where positive
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
   std::vector<int> r(kPositions);
   for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
 
@@ -95,6 +101,10 @@ int azr_outer_gen(int seed, int bias, int no_ldpc) {
       break;
   }
 
+  for (int v = 0; v < kPositions; ++v) {
+    if (codeword[v]) r[v] = -r[v];
+  }
+
   // Split into detector and LDPC parts, as the sector buffer holds them
   for (int v = 0; v < kPositions; ++v) {
     int led = azr::sat(r[v] / 2, 63);
@@ -108,7 +118,7 @@ int azr_outer_gen(int seed, int bias, int no_ldpc) {
     lel_of[v] = lel;
     reported[v] = no_ldpc ? led : azr::sat(led + lel, 127);
   }
-  azr::outer_decode(reported.data(), bias, result);
+  azr::outer_decode(reported.data(), bias, check_limit, result);
   return sector_kind;
 }
 
@@ -119,5 +129,6 @@ int azr_outer_bch() { return result.bch; }
 int azr_outer_pos(int i) { return result.pos[i] == azr::kNoPos ? 0xFFFF : result.pos[i]; }
 int azr_outer_s1() { return result.s1; }
 int azr_outer_candidates() { return static_cast<int>(result.ranked.size()); }
+int azr_outer_unsatisfied() { return result.unsatisfied; }
 
 }  // extern "C"

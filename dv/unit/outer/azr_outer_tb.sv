@@ -8,6 +8,7 @@ module azr_outer_tb;
   import "DPI-C" function int azr_outer_gen(
     input int seed,
     input int bias,
+    input int check_limit,
     input int no_ldpc
   );
   import "DPI-C" function int azr_outer_led(input int v);
@@ -17,6 +18,7 @@ module azr_outer_tb;
   import "DPI-C" function int azr_outer_pos(input int i);
   import "DPI-C" function int azr_outer_s1();
   import "DPI-C" function int azr_outer_candidates();
+  import "DPI-C" function int azr_outer_unsatisfied();
 
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
@@ -180,6 +182,7 @@ module azr_outer_tb;
 
   task automatic run_sector(int index);
     int bias;
+    int check_limit;
     int no_ldpc;
     int kind;
     int expect_bch;
@@ -191,8 +194,14 @@ module azr_outer_tb;
 
     bias    = (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
     no_ldpc = int'(index % 7 == 6);
+    case (next_random() % 4)
+      0: check_limit = 0;
+      1: check_limit = 24;
+      2: check_limit = 255;
+      default: check_limit = int'(next_random() % 41);
+    endcase
     bad_seen = bad_writes;
-    kind    = azr_outer_gen(int'(seed) * 100003 + index, bias, no_ldpc);
+    kind    = azr_outer_gen(int'(seed) * 100003 + index, bias, check_limit, no_ldpc);
     count_kind[kind]++;
     for (int v = 0; v < N_BITS; v++) begin
       led_mem[v] = LE_DET_W'(azr_outer_led(v));
@@ -208,11 +217,13 @@ module azr_outer_tb;
     @(negedge clk);
     tag_now                     = SET_SEL_W'(next_random() % 5);
     cfg.bch_bias                = 8'(bias);
+    cfg.check_limit             = 8'(check_limit);
     handoff                     = '0;
     handoff.tag                 = tag_now;
     handoff.status.seq          = SEQ_W'(index);
     cfg.llr_mode                = azr_llr_mode_e'(next_random() % 3);
-    handoff.status.global_iters = (no_ldpc != 0) ? 4'd0 : 4'd1 + 4'(index % 5);
+    handoff.status.global_iters = 4'd1 + 4'(index % 5);
+    handoff.end_pass            = (no_ldpc == 0);
     handoff.status.reason       = RSN_LIMIT;
     handoff.status.corr_pos     = {3{NO_POSITION}};
     handoff_valid               = 1'b1;
@@ -234,10 +245,12 @@ module azr_outer_tb;
     expect_bch = azr_outer_bch();
     count_bch[expect_bch]++;
     where = $sformatf(
-        "sector %0d kind %0d bias %0d s1 %h candidates %0d",
+        "sector %0d kind %0d bias %0d limit %0d U %0d s1 %h candidates %0d",
         index,
         kind,
         bias,
+        check_limit,
+        azr_outer_unsatisfied(),
         azr_outer_s1(),
         azr_outer_candidates()
     );
