@@ -46,14 +46,16 @@ module azr_output
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int WORD_W = COL_W + SB_W;
   localparam int INFO_WORDS = INFO_COLS * SUBBANKS;
-  localparam int SECTOR_BEATS = K_BITS / AXIS_W;
+  localparam int DATA_BEATS = K_BITS / AXIS_W;
+  localparam int SECTOR_BEATS = DATA_BEATS + 2;  // status, schedule, data
   localparam int LLR_PER_BEAT = AXIS_W / LLR_W;
   localparam int LLR_BEATS = K_BITS / LLR_PER_BEAT;
   localparam int BEAT_W = $clog2(LLR_BEATS + 1);
 
   localparam logic [COL_W-1:0] COL_LAST = COL_W'(INFO_COLS - 1);
   localparam logic [WORD_W-1:0] WORD_LAST = WORD_W'(INFO_WORDS - 1);
-  localparam logic [BEAT_W-1:0] SECTOR_LAST = BEAT_W'(SECTOR_BEATS);
+  localparam logic [BEAT_W-1:0] SECTOR_LAST = BEAT_W'(SECTOR_BEATS - 1);
+  localparam logic [BEAT_W-1:0] DATA_FIRST = BEAT_W'(2);
   localparam logic [BEAT_W-1:0] LLR_LAST = BEAT_W'(LLR_BEATS);
   localparam logic [RSP_CNT_W-1:0] RSP_FULL = RSP_CNT_W'(RSP_DEPTH);
 
@@ -66,6 +68,7 @@ module azr_output
   typedef struct packed {
     frame_kind_e          kind;
     azr_status_t          status;
+    logic [SEGMENTS-1:0]  seg_mask;
     logic [SET_SEL_W-1:0] tag;
     logic                 free_at_end;
     logic                 no_ldpc;
@@ -164,14 +167,13 @@ module azr_output
   always_comb begin
     llr_push_data.seq     = req_head.status.seq;
     llr_push_data.tag     = req_head.tag;
-    // A first run stopped by a buffer-full retirement left no end pass
-    llr_push_data.no_ldpc = (req_head.status.global_iters == '0)
-        || (req_head.status.ldpc_iters[0] == '0);
+    llr_push_data.no_ldpc = !req_head.end_pass;
 
     desc_push_data        = '0;
     if (!req_empty) begin
       desc_push_data.kind        = req_head.status_only ? FRM_STATUS : FRM_SECTOR;
       desc_push_data.status      = req_head.status;
+      desc_push_data.seg_mask    = req_head.seg_mask;
       desc_push_data.tag         = req_head.tag;
       desc_push_data.free_at_end = !req_head.status_only && !req_head.llr_frame;
     end else begin
@@ -356,18 +358,20 @@ module azr_output
   logic  [BEAT_W-1:0] beat_q;
   logic  [       1:0] part_q;
   logic               header;
+  logic               schedule;
   logic               data_ok;
   logic               last;
   logic               produce;
   logic               out_full;
   beat_t              beat;
 
-  assign header = (beat_q == '0);
+  assign header   = (beat_q == '0);
+  assign schedule = (desc.kind == FRM_SECTOR) && (beat_q == BEAT_W'(1));
 
   always_comb begin
     case (desc.kind)
       FRM_SECTOR: begin
-        data_ok = header || !dat_empty;
+        data_ok = header || schedule || !dat_empty;
         last    = (beat_q == SECTOR_LAST);
       end
       FRM_LLR: begin
@@ -383,7 +387,7 @@ module azr_output
 
   assign produce  = !desc_empty && !out_full && data_ok;
   assign desc_pop = produce && last;
-  assign dat_pop  = produce && (desc.kind == FRM_SECTOR) && !header && part_q[0];
+  assign dat_pop  = produce && (desc.kind == FRM_SECTOR) && !header && !schedule && part_q[0];
   assign led_pop  = produce && (desc.kind == FRM_LLR) && !header && (part_q == 2'd3);
   assign lel_pop  = led_pop;
 
@@ -397,7 +401,7 @@ module azr_output
         part_q <= '0;
       end else begin
         beat_q <= beat_q + 1'b1;
-        part_q <= header ? 2'd0 : part_q + 1'b1;
+        part_q <= (header || schedule) ? 2'd0 : part_q + 1'b1;
       end
     end
   end
@@ -439,7 +443,7 @@ module azr_output
       logic [15:0] pos;
       pos = desc.status.corr_pos[q];
       if ((desc.status.outcome == OUT_CORRECTED) && (pos != NO_POSITION)
-          && (BEAT_W'(pos >> BEAT_BITS_W) == beat_q - 1'b1)) begin
+          && (BEAT_W'(pos >> BEAT_BITS_W) == beat_q - DATA_FIRST)) begin
         flip[pos[BEAT_BITS_W-1:0]] = 1'b1;
       end
     end
@@ -448,7 +452,7 @@ module azr_output
   always_comb begin
     beat          = '0;
     beat.last     = last;
-    beat.user     = header;
+    beat.user     = header || schedule;
     beat.dest     = (desc.kind == FRM_LLR);
     beat.free     = last && desc.free_at_end;
     beat.free_tag = desc.tag;
@@ -462,6 +466,8 @@ module azr_output
       beat.events.failed     = (desc.status.outcome == OUT_FAILED);
       beat.events.truncated  = (desc.status.reason == RSN_TRUNCATED);
       beat.events.overrun    = (desc.status.reason == RSN_OVERRUN);
+    end else if (schedule) begin
+      beat.data[SEGMENTS-1:0] = desc.seg_mask;
     end else if (desc.kind == FRM_LLR) begin
       beat.data = llr_data;
     end else begin
@@ -526,10 +532,22 @@ module azr_output
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic             sector_seen;
-  logic [SEQ_W-1:0] sector_last_seq;
-  logic             llr_seen;
-  logic [SEQ_W-1:0] llr_last_seq;
+  logic              sector_seen;
+  logic [ SEQ_W-1:0] sector_last_seq;
+  logic              llr_seen;
+  logic [ SEQ_W-1:0] llr_last_seq;
+  logic              first_beat_q;
+  logic [BEAT_W-1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_beat_q <= 1'b1;
+      taken_q      <= '0;
+    end else if (out_take) begin
+      first_beat_q <= m_axis_tlast;
+      taken_q      <= m_axis_tlast ? '0 : taken_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,7 +555,7 @@ module azr_output
       sector_last_seq <= '0;
       llr_seen        <= 1'b0;
       llr_last_seq    <= '0;
-    end else if (out_take && m_axis_tuser) begin
+    end else if (out_take && first_beat_q) begin
       if (m_axis_tdest) begin
         llr_seen     <= 1'b1;
         llr_last_seq <= m_axis_tdata[SEQ_W-1:0];
@@ -570,7 +588,7 @@ module azr_output
 
   a_sector_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_take && m_axis_tuser && !m_axis_tdest && sector_seen
+      out_take && first_beat_q && !m_axis_tdest && sector_seen
       |-> seq_after(
       sector_last_seq, m_axis_tdata[SEQ_W-1:0]
   ))
@@ -578,11 +596,38 @@ module azr_output
 
   a_llr_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_take && m_axis_tuser && m_axis_tdest && llr_seen
+      out_take && first_beat_q && m_axis_tdest && llr_seen
       |-> seq_after(
       llr_last_seq, m_axis_tdata[SEQ_W-1:0]
   ))
   else $error("azr_output: LLR frames out of sequence");
+
+  a_first_beat_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && first_beat_q |-> m_axis_tuser)
+  else $error("azr_output: frame begins without TUSER");
+
+  a_sector_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && !first_beat_q
+      |-> m_axis_tuser == (taken_q == BEAT_W'(1)))
+  else $error("azr_output: TUSER of a sector frame beyond the schedule beat");
+
+  a_schedule_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && (taken_q == BEAT_W'(1))
+      |-> m_axis_tdata[AXIS_W-1:SEGMENTS] == '0)
+  else $error("azr_output: schedule beat carries bits above SEGMASK");
+
+  a_sector_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && m_axis_tlast && !first_beat_q |-> taken_q == SECTOR_LAST)
+  else $error("azr_output: sector frame of the wrong length");
+
+  a_llr_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tdest && m_axis_tlast |-> taken_q == LLR_LAST)
+  else $error("azr_output: LLR frame of the wrong length");
 
   a_dat_credit :
   assert property (@(posedge clk) disable iff (!rst_n) dat_used_q <= RSP_FULL)
