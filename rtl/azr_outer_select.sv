@@ -78,6 +78,64 @@ module azr_outer_select
   end
 
   // ==========================================================================
+  // Check set lookups
+  // ==========================================================================
+
+  // Every position of every candidate is looked up in the check set while
+  // the root reads run, one position (four checks) per clock.
+  logic   [CAND_W-1:0] lookup_cand_q;
+  logic   [       1:0] lookup_slot_q;
+  logic                lookup_feed;
+  logic                lookup_end;
+  pos_t                lookup_pos;
+  logic                l1_valid_q;
+  logic   [CAND_W-1:0] l1_cand_q;
+  logic   [       1:0] l1_slot_q;
+  check_t [ CIRCS-1:0] l1_check_q;
+  logic   [ CIRCS-1:0] member_q      [CANDS][SLOTS];
+
+  assign lookup_feed = (state_q == SEL_SCORE) && (int'(lookup_cand_q) < CANDS);
+  assign lookup_end = (int'(lookup_cand_q) == CANDS) && !l1_valid_q;
+  assign lookup_pos  = (lookup_slot_q == 2'd0) ? table_q[lookup_cand_q].entry_pos
+      : table_q[lookup_cand_q].root_pos[lookup_slot_q == 2'd2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_cand_q <= '0;
+      lookup_slot_q <= '0;
+      l1_valid_q    <= 1'b0;
+    end else if (start) begin
+      lookup_cand_q <= '0;
+      lookup_slot_q <= '0;
+      l1_valid_q    <= 1'b0;
+    end else begin
+      if (lookup_feed) begin
+        lookup_slot_q <= (int'(lookup_slot_q) == SLOTS - 1) ? 2'd0 : lookup_slot_q + 1'b1;
+        if (int'(lookup_slot_q) == SLOTS - 1) lookup_cand_q <= lookup_cand_q + 1'b1;
+      end
+      l1_valid_q <= lookup_feed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    logic [COL_W-1:0] col;
+    col = COL_W'(lookup_pos >> 8);
+    l1_cand_q <= lookup_cand_q;
+    l1_slot_q <= lookup_slot_q;
+    for (int t = 0; t < CIRCS; t++) begin
+      l1_check_q[t] <= {circ_row(col, 2'(t)), lookup_pos[7:0] - circ_shift(col, 2'(t))};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (l1_valid_q) begin
+      for (int t = 0; t < CIRCS; t++) begin
+        member_q[l1_cand_q][l1_slot_q][t] <= u_set[l1_check_q[t][CHECK_W-1-:ROW_W]][l1_check_q[t][7:0]];
+      end
+    end
+  end
+
+  // ==========================================================================
   // Reliability reads at the roots
   // ==========================================================================
 
@@ -133,64 +191,6 @@ module azr_outer_select
         sum = sum + (LE_LDPC_W + 1)'($signed(rsp_lel[int'(lane)*LE_LDPC_W+:LE_LDPC_W]));
       end
       root_mag_q[index][root] <= llr_magnitude(sum);
-    end
-  end
-
-  // ==========================================================================
-  // Check set lookups
-  // ==========================================================================
-
-  // Every position of every candidate is looked up in the check set while
-  // the root reads run, one position (four checks) per clock.
-  logic   [CAND_W-1:0] lookup_cand_q;
-  logic   [       1:0] lookup_slot_q;
-  logic                lookup_feed;
-  logic                lookup_end;
-  pos_t                lookup_pos;
-  logic                l1_valid_q;
-  logic   [CAND_W-1:0] l1_cand_q;
-  logic   [       1:0] l1_slot_q;
-  check_t [ CIRCS-1:0] l1_check_q;
-  logic   [ CIRCS-1:0] member_q      [CANDS][SLOTS];
-
-  assign lookup_feed = (state_q == SEL_SCORE) && (int'(lookup_cand_q) < CANDS);
-  assign lookup_end = (int'(lookup_cand_q) == CANDS) && !l1_valid_q;
-  assign lookup_pos  = (lookup_slot_q == 2'd0) ? table_q[lookup_cand_q].entry_pos
-      : table_q[lookup_cand_q].root_pos[lookup_slot_q == 2'd2];
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lookup_cand_q <= '0;
-      lookup_slot_q <= '0;
-      l1_valid_q    <= 1'b0;
-    end else if (start) begin
-      lookup_cand_q <= '0;
-      lookup_slot_q <= '0;
-      l1_valid_q    <= 1'b0;
-    end else begin
-      if (lookup_feed) begin
-        lookup_slot_q <= (int'(lookup_slot_q) == SLOTS - 1) ? 2'd0 : lookup_slot_q + 1'b1;
-        if (int'(lookup_slot_q) == SLOTS - 1) lookup_cand_q <= lookup_cand_q + 1'b1;
-      end
-      l1_valid_q <= lookup_feed;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [COL_W-1:0] col;
-    col = COL_W'(lookup_pos >> 8);
-    l1_cand_q <= lookup_cand_q;
-    l1_slot_q <= lookup_slot_q;
-    for (int t = 0; t < CIRCS; t++) begin
-      l1_check_q[t] <= {circ_row(col, 2'(t)), lookup_pos[7:0] - circ_shift(col, 2'(t))};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (l1_valid_q) begin
-      for (int t = 0; t < CIRCS; t++) begin
-        member_q[l1_cand_q][l1_slot_q][t] <= u_set[l1_check_q[t][CHECK_W-1-:ROW_W]][l1_check_q[t][7:0]];
-      end
     end
   end
 
