@@ -411,7 +411,7 @@ module azr_regs
         };
       end
       REG_ADAPT: begin
-        rd_word[3:0]  = cfg_q.lms_step;
+        rd_word[3:0]   = cfg_q.lms_step;
         rd_word[15:8]  = cfg_q.bch_bias;
         rd_word[23:16] = cfg_q.check_limit;
       end
@@ -470,6 +470,17 @@ module azr_regs
   // A rejected write changes nothing
   a_error_no_change :
   assert property (@(posedge clk) disable iff (!rst_n) rejected |=> $stable({cfg_q, irq_enable_q}));
+
+  // A write is visible to an access in the next clock
+  a_write_visible :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wr_access && (reg_sel == REG_ADAPT) && cfg_write |=> cfg_q.check_limit == $past(
+      pwdata[23:16]
+  ) && cfg_q.bch_bias == $past(
+      pwdata[15:8]
+  ) && cfg_q.lms_step == $past(
+      pwdata[3:0]
+  ));
 
   // Unmapped reads return zero
   a_unmapped_zero :
