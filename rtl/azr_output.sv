@@ -4,6 +4,7 @@
 
 module azr_output
   import azr_pkg::*;
+  import azr_output_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -41,54 +42,20 @@ module azr_output
     output logic                                busy
 );
 
-  localparam int AXIS_W = 128;
   localparam int RSP_DEPTH = 4;
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int WORD_W = COL_W + SB_W;
   localparam int INFO_WORDS = INFO_COLS * SUBBANKS;
-  localparam int DATA_BEATS = K_BITS / AXIS_W;
-  localparam int SECTOR_BEATS = DATA_BEATS + 2;  // status, schedule, data
-  localparam int LLR_PER_BEAT = AXIS_W / LLR_W;
-  localparam int LLR_BEATS = K_BITS / LLR_PER_BEAT;
-  localparam int BEAT_W = $clog2(LLR_BEATS + 1);
 
   localparam logic [COL_W-1:0] COL_LAST = COL_W'(INFO_COLS - 1);
   localparam logic [WORD_W-1:0] WORD_LAST = WORD_W'(INFO_WORDS - 1);
-  localparam logic [BEAT_W-1:0] SECTOR_LAST = BEAT_W'(SECTOR_BEATS - 1);
-  localparam logic [BEAT_W-1:0] DATA_FIRST = BEAT_W'(2);
-  localparam logic [BEAT_W-1:0] LLR_LAST = BEAT_W'(LLR_BEATS);
   localparam logic [RSP_CNT_W-1:0] RSP_FULL = RSP_CNT_W'(RSP_DEPTH);
-
-  typedef enum logic [1:0] {
-    FRM_STATUS,
-    FRM_SECTOR,
-    FRM_LLR
-  } frame_kind_e;
-
-  typedef struct packed {
-    frame_kind_e          kind;
-    azr_status_t          status;
-    logic [SEGMENTS-1:0]  seg_mask;
-    logic [SET_SEL_W-1:0] tag;
-    logic                 free_at_end;
-    logic                 no_ldpc;
-  } frame_desc_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]     seq;
     logic [SET_SEL_W-1:0] tag;
     logic                 no_ldpc;
   } llr_job_t;
-
-  typedef struct packed {
-    logic [AXIS_W-1:0]    data;
-    logic                 last;
-    logic                 user;
-    logic                 dest;
-    logic                 free;
-    logic [SET_SEL_W-1:0] free_tag;
-    azr_events_t          events;
-  } beat_t;
 
   typedef logic [DAT_WIDE_W-1:0] dat_word_t;
   typedef logic [LED_WORD_W-1:0] led_word_t;
@@ -352,128 +319,32 @@ module azr_output
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
-  // Beat engine
+  // Beats
   // ==========================================================================
 
-  logic  [BEAT_W-1:0] beat_q;
-  logic  [       1:0] part_q;
-  logic               header;
-  logic               schedule;
-  logic               data_ok;
-  logic               last;
-  logic               produce;
-  logic               out_full;
-  beat_t              beat;
+  logic  produce;
+  logic  out_full;
+  beat_t beat;
 
-  assign header   = (beat_q == '0);
-  assign schedule = (desc.kind == FRM_SECTOR) && (beat_q == BEAT_W'(1));
+  azr_output_beat u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(!desc_empty),
+      .desc_pop  (desc_pop),
+      .desc      (desc),
+      .dat_valid (!dat_empty),
+      .dat_pop   (dat_pop),
+      .dat_head  (dat_head),
+      .llr_valid (!led_empty && !lel_empty),
+      .llr_pop   (led_pop),
+      .led_head  (led_head),
+      .lel_head  (lel_head),
+      .beat_valid(produce),
+      .beat_ready(!out_full),
+      .beat      (beat)
+  );
 
-  always_comb begin
-    case (desc.kind)
-      FRM_SECTOR: begin
-        data_ok = header || schedule || !dat_empty;
-        last    = (beat_q == SECTOR_LAST);
-      end
-      FRM_LLR: begin
-        data_ok = header || (!led_empty && !lel_empty);
-        last    = (beat_q == LLR_LAST);
-      end
-      default: begin
-        data_ok = 1'b1;
-        last    = 1'b1;
-      end
-    endcase
-  end
-
-  assign produce  = !desc_empty && !out_full && data_ok;
-  assign desc_pop = produce && last;
-  assign dat_pop  = produce && (desc.kind == FRM_SECTOR) && !header && !schedule && part_q[0];
-  assign led_pop  = produce && (desc.kind == FRM_LLR) && !header && (part_q == 2'd3);
-  assign lel_pop  = led_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-      part_q <= '0;
-    end else if (produce) begin
-      if (last) begin
-        beat_q <= '0;
-        part_q <= '0;
-      end else begin
-        beat_q <= beat_q + 1'b1;
-        part_q <= (header || schedule) ? 2'd0 : part_q + 1'b1;
-      end
-    end
-  end
-
-  // Reported LLRs of sixteen positions
-  logic [ LLR_PER_BEAT*LE_DET_W-1:0] led_part;
-  logic [LLR_PER_BEAT*LE_LDPC_W-1:0] lel_part;
-  logic [                AXIS_W-1:0] llr_data;
-
-  assign led_part = led_head[int'(part_q)*LLR_PER_BEAT*LE_DET_W+:LLR_PER_BEAT*LE_DET_W];
-  assign lel_part = lel_head[int'(part_q)*LLR_PER_BEAT*LE_LDPC_W+:LLR_PER_BEAT*LE_LDPC_W];
-
-  always_comb begin
-    for (int i = 0; i < LLR_PER_BEAT; i++) begin
-      logic signed [ LE_DET_W-1:0] det;
-      logic signed [LE_LDPC_W-1:0] ldpc;
-      logic signed [  LE_LDPC_W:0] sum;
-      det  = $signed(led_part[i*LE_DET_W+:LE_DET_W]);
-      ldpc = desc.no_ldpc ? '0 : $signed(lel_part[i*LE_LDPC_W+:LE_LDPC_W]);
-      sum  = (LE_LDPC_W + 1)'(det) + (LE_LDPC_W + 1)'(ldpc);
-      if (sum > (LE_LDPC_W + 1)'(LE_LDPC_MAX)) begin
-        llr_data[i*LLR_W+:LLR_W] = LLR_W'(LE_LDPC_MAX);
-      end else if (sum < -(LE_LDPC_W + 1)'(LE_LDPC_MAX)) begin
-        llr_data[i*LLR_W+:LLR_W] = LLR_W'(-LE_LDPC_MAX);
-      end else begin
-        llr_data[i*LLR_W+:LLR_W] = sum[LLR_W-1:0];
-      end
-    end
-  end
-
-  // Corrected positions of the sector frame, applied as the beats are made
-  localparam int BEAT_BITS_W = $clog2(AXIS_W);
-
-  logic [AXIS_W-1:0] flip;
-
-  always_comb begin
-    flip = '0;
-    for (int q = 0; q < 3; q++) begin
-      logic [15:0] pos;
-      pos = desc.status.corr_pos[q];
-      if ((desc.status.outcome == OUT_CORRECTED) && (pos != NO_POSITION)
-          && (BEAT_W'(pos >> BEAT_BITS_W) == beat_q - DATA_FIRST)) begin
-        flip[pos[BEAT_BITS_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    beat          = '0;
-    beat.last     = last;
-    beat.user     = header || schedule;
-    beat.dest     = (desc.kind == FRM_LLR);
-    beat.free     = last && desc.free_at_end;
-    beat.free_tag = desc.tag;
-    if (header && (desc.kind == FRM_LLR)) begin
-      beat.data[SEQ_W-1:0] = desc.status.seq;
-    end else if (header) begin
-      beat.data              = desc.status;
-      beat.events.sector_out = 1'b1;
-      beat.events.clean      = (desc.status.outcome == OUT_CLEAN);
-      beat.events.corrected  = (desc.status.outcome == OUT_CORRECTED);
-      beat.events.failed     = (desc.status.outcome == OUT_FAILED);
-      beat.events.truncated  = (desc.status.reason == RSN_TRUNCATED);
-      beat.events.overrun    = (desc.status.reason == RSN_OVERRUN);
-    end else if (schedule) begin
-      beat.data[SEGMENTS-1:0] = desc.seg_mask;
-    end else if (desc.kind == FRM_LLR) begin
-      beat.data = llr_data;
-    end else begin
-      beat.data = (part_q[0] ? dat_head[DAT_WIDE_W-1:AXIS_W] : dat_head[AXIS_W-1:0]) ^ flip;
-    end
-  end
+  assign lel_pop = led_pop;
 
   // ==========================================================================
   // Stream
@@ -640,12 +511,6 @@ module azr_output
   a_lel_credit :
   assert property (@(posedge clk) disable iff (!rst_n) lel_used_q <= RSP_FULL)
   else $error("azr_output: Le_ldpc reads beyond the response FIFO");
-
-  a_corr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      produce && header && (desc.kind == FRM_SECTOR) && (desc.status.outcome == OUT_CORRECTED)
-      |-> (int'(desc.status.corr_pos[0]) < K_BITS) || (desc.status.bch == BCH_ZERO))
-  else $error("azr_output: corrected position outside the information word");
 
   a_llr_queue :
   assert property (@(posedge clk) disable iff (!rst_n) llr_push |-> !llr_full)

@@ -4,6 +4,7 @@ rtl/azr_ldpc_code_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
 rtl/azr_outer_pkg.sv
+rtl/azr_output_pkg.sv
 rtl/azr_sched_pkg.sv
 rtl/azr_buf_arb.sv
 rtl/azr_buf_array.sv
@@ -41,6 +42,7 @@ rtl/azr_outer_lrp.sv
 rtl/azr_outer_read.sv
 rtl/azr_outer_select.sv
 rtl/azr_outer_solve.sv
+rtl/azr_output_beat.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
 rtl/azr_regs.sv
