@@ -8,6 +8,10 @@ rtl/azr_sched_pkg.sv
 rtl/azr_buf_arb.sv
 rtl/azr_buf_array.sv
 rtl/azr_buf_rsp.sv
+rtl/azr_buf_samples.sv
+rtl/azr_buf_led.sv
+rtl/azr_buf_lel.sv
+rtl/azr_buf_data.sv
 rtl/azr_det_acs.sv
 rtl/azr_det_alpha_mem.sv
 rtl/azr_det_app.sv
