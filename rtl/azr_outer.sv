@@ -5,35 +5,40 @@
 module azr_outer
   import azr_pkg::*;
   import azr_outer_pkg::*;
-(
-    input  logic                            clk,
-    input  logic                            rst_n,
+#(
+    parameter type syndrome_t = azr_syndrome_t,
+    parameter type handoff_t  = azr_handoff_t,
+    parameter type frame_t    = azr_frame_req_t,
+    parameter type set_addr_t = azr_set_addr_t
+) (
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                        cfg,
+    input  azr_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            syn_valid,
-    input  azr_syndrome_t                   syn,
-    input  logic                            handoff_valid,
-    output logic                            handoff_ready,
-    input  azr_handoff_t                    handoff,
-    output logic                            frame_valid,
-    input  logic                            frame_ready,
-    output azr_frame_req_t                  frame,
-    output logic                            led_rd_valid,
-    input  logic                            led_rd_ready,
-    output azr_set_addr_t                   led_rd,
-    input  logic                            led_rsp_valid,
-    input  logic           [LED_WORD_W-1:0] led_rsp_data,
-    output logic                            lel_rd_valid,
-    input  logic                            lel_rd_ready,
-    output azr_set_addr_t                   lel_rd,
-    input  logic                            lel_rsp_valid,
-    input  logic           [LEL_WORD_W-1:0] lel_rsp_data,
-    output logic                            dat_wr_valid,
-    input  logic                            dat_wr_ready,
-    output azr_set_addr_t                   dat_wr,
-    output logic           [  WORD_POS-1:0] dat_wr_data
+    input  logic                       syn_valid,
+    input  syndrome_t                  syn,
+    input  logic                       handoff_valid,
+    output logic                       handoff_ready,
+    input  handoff_t                   handoff,
+    output logic                       frame_valid,
+    input  logic                       frame_ready,
+    output frame_t                     frame,
+    output logic                       led_rd_valid,
+    input  logic                       led_rd_ready,
+    output set_addr_t                  led_rd,
+    input  logic                       led_rsp_valid,
+    input  logic      [LED_WORD_W-1:0] led_rsp_data,
+    output logic                       lel_rd_valid,
+    input  logic                       lel_rd_ready,
+    output set_addr_t                  lel_rd,
+    input  logic                       lel_rsp_valid,
+    input  logic      [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                       dat_wr_valid,
+    input  logic                       dat_wr_ready,
+    output set_addr_t                  dat_wr,
+    output logic      [  WORD_POS-1:0] dat_wr_data
 );
 
   localparam int SETS = RESULT_SETS;
@@ -64,18 +69,18 @@ module azr_outer
   // Sector in hand
   // ==========================================================================
 
-  od_e                state_q;
-  azr_handoff_t       sector_q;
-  azr_status_t        status_q;
-  logic               no_ldpc_q;
-  logic               read_start;
-  logic               read_done;
-  logic               lrp_done;
-  logic               solve_start;
-  logic               select_done;
-  logic               found;
-  logic               found_empty;
-  pos_t         [2:0] corr;
+  od_e               state_q;
+  handoff_t          sector_q;
+  azr_status_t       status_q;
+  logic              no_ldpc_q;
+  logic              read_start;
+  logic              read_done;
+  logic              lrp_done;
+  logic              solve_start;
+  logic              select_done;
+  logic              found;
+  logic              found_empty;
+  pos_t        [2:0] corr;
 
   assign handoff_ready = (state_q == OD_IDLE);
   assign read_start    = (state_q == OD_IDLE) && handoff_valid && !handoff.status_only
@@ -173,24 +178,24 @@ module azr_outer
   // Paired reads, shared by the read pass and the root reads
   // ==========================================================================
 
-  logic                           fetch_req_valid;
-  logic                           fetch_req_ready;
-  azr_set_addr_t                  fetch_req;
-  fetch_side_t                    fetch_req_side;
-  logic                           fetch_rsp_valid;
-  logic                           fetch_rsp_ready;
-  logic          [LED_WORD_W-1:0] fetch_rsp_led;
-  logic          [LEL_WORD_W-1:0] fetch_rsp_lel;
-  fetch_side_t                    fetch_rsp_side;
-  logic                           read_req_valid;
-  azr_set_addr_t                  read_req;
-  fetch_side_t                    read_req_side;
-  logic                           read_rsp_ready;
-  logic                           select_req_valid;
-  azr_set_addr_t                  select_req;
-  fetch_side_t                    select_req_side;
-  logic                           select_rsp_ready;
-  logic                           in_read;
+  logic                         fetch_req_valid;
+  logic                         fetch_req_ready;
+  set_addr_t                    fetch_req;
+  fetch_side_t                  fetch_req_side;
+  logic                         fetch_rsp_valid;
+  logic                         fetch_rsp_ready;
+  logic        [LED_WORD_W-1:0] fetch_rsp_led;
+  logic        [LEL_WORD_W-1:0] fetch_rsp_lel;
+  fetch_side_t                  fetch_rsp_side;
+  logic                         read_req_valid;
+  set_addr_t                    read_req;
+  fetch_side_t                  read_req_side;
+  logic                         read_rsp_ready;
+  logic                         select_req_valid;
+  set_addr_t                    select_req;
+  fetch_side_t                  select_req_side;
+  logic                         select_rsp_ready;
+  logic                         in_read;
 
   assign in_read         = (state_q == OD_READ);
   assign fetch_req_valid = in_read ? read_req_valid : select_req_valid;
@@ -199,7 +204,8 @@ module azr_outer
   assign fetch_rsp_ready = in_read ? read_rsp_ready : select_rsp_ready;
 
   azr_outer_fetch #(
-      .side_t(fetch_side_t)
+      .side_t    (fetch_side_t),
+      .set_addr_t(set_addr_t)
   ) u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -239,7 +245,9 @@ module azr_outer
   pos_t       [ LIST_LEN-1:0] list_pos;
   mag_t       [ LIST_LEN-1:0] list_mag;
 
-  azr_outer_read u_read (
+  azr_outer_read #(
+      .set_addr_t(set_addr_t)
+  ) u_read (
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (read_start),
@@ -301,7 +309,9 @@ module azr_outer
       .cand      (cand)
   );
 
-  azr_outer_select u_select (
+  azr_outer_select #(
+      .set_addr_t(set_addr_t)
+  ) u_select (
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (solve_start),

@@ -5,29 +5,30 @@
 module azr_outer_fetch
   import azr_pkg::*;
 #(
-    parameter type side_t = logic
+    parameter type side_t     = logic,
+    parameter type set_addr_t = azr_set_addr_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           req_valid,
-    output logic                           req_ready,
-    input  azr_set_addr_t                  req,
-    input  side_t                          req_side,
-    output logic                           rsp_valid,
-    input  logic                           rsp_ready,
-    output logic          [LED_WORD_W-1:0] rsp_led,
-    output logic          [LEL_WORD_W-1:0] rsp_lel,
-    output side_t                          rsp_side,
-    output logic                           led_rd_valid,
-    input  logic                           led_rd_ready,
-    output azr_set_addr_t                  led_rd,
-    input  logic                           led_rsp_valid,
-    input  logic          [LED_WORD_W-1:0] led_rsp_data,
-    output logic                           lel_rd_valid,
-    input  logic                           lel_rd_ready,
-    output azr_set_addr_t                  lel_rd,
-    input  logic                           lel_rsp_valid,
-    input  logic          [LEL_WORD_W-1:0] lel_rsp_data
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  logic                       req_valid,
+    output logic                       req_ready,
+    input  set_addr_t                  req,
+    input  side_t                      req_side,
+    output logic                       rsp_valid,
+    input  logic                       rsp_ready,
+    output logic      [LED_WORD_W-1:0] rsp_led,
+    output logic      [LEL_WORD_W-1:0] rsp_lel,
+    output side_t                      rsp_side,
+    output logic                       led_rd_valid,
+    input  logic                       led_rd_ready,
+    output set_addr_t                  led_rd,
+    input  logic                       led_rsp_valid,
+    input  logic      [LED_WORD_W-1:0] led_rsp_data,
+    output logic                       lel_rd_valid,
+    input  logic                       lel_rd_ready,
+    output set_addr_t                  lel_rd,
+    input  logic                       lel_rsp_valid,
+    input  logic      [LEL_WORD_W-1:0] lel_rsp_data
 );
 
   // Responses cannot stall, so each array has a credit count of reads in

@@ -5,38 +5,40 @@
 module azr_outer_read
   import azr_pkg::*;
   import azr_outer_pkg::*;
-(
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic          [ SET_SEL_W-1:0] tag,
-    input  logic                           no_ldpc,
+#(
+    parameter type set_addr_t = azr_set_addr_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         start,
+    input  logic        [ SET_SEL_W-1:0] tag,
+    input  logic                         no_ldpc,
     // Paired reads
-    output logic                           req_valid,
-    input  logic                           req_ready,
-    output azr_set_addr_t                  req,
-    output fetch_side_t                    req_side,
-    input  logic                           rsp_valid,
-    output logic                           rsp_ready,
-    input  logic          [LED_WORD_W-1:0] rsp_led,
-    input  logic          [LEL_WORD_W-1:0] rsp_lel,
-    input  fetch_side_t                    rsp_side,
+    output logic                         req_valid,
+    input  logic                         req_ready,
+    output set_addr_t                    req,
+    output fetch_side_t                  req_side,
+    input  logic                         rsp_valid,
+    output logic                         rsp_ready,
+    input  logic        [LED_WORD_W-1:0] rsp_led,
+    input  logic        [LEL_WORD_W-1:0] rsp_lel,
+    input  fetch_side_t                  rsp_side,
     // Data area write
-    output logic                           dat_wr_valid,
-    input  logic                           dat_wr_ready,
-    output azr_set_addr_t                  dat_wr,
-    output logic          [  WORD_POS-1:0] dat_wr_data,
+    output logic                         dat_wr_valid,
+    input  logic                         dat_wr_ready,
+    output set_addr_t                    dat_wr,
+    output logic        [  WORD_POS-1:0] dat_wr_data,
     // Reliabilities to the least-reliable search
-    output logic                           word_valid,
-    output logic          [     POS_W-1:0] word_base,
-    output mag_t          [  WORD_POS-1:0] word_mag,
-    output logic                           word_last,
+    output logic                         word_valid,
+    output logic        [     POS_W-1:0] word_base,
+    output mag_t        [  WORD_POS-1:0] word_mag,
+    output logic                         word_last,
     // Results
-    output logic                           done,
-    output logic          [      GF_M-1:0] s1,
-    output logic          [      GF_M-1:0] s3,
-    output check_set_t                     u_set,
-    output logic          [ U_COUNT_W-1:0] u_count
+    output logic                         done,
+    output logic        [      GF_M-1:0] s1,
+    output logic        [      GF_M-1:0] s3,
+    output check_set_t                   u_set,
+    output logic        [ U_COUNT_W-1:0] u_count
 );
 
   localparam int LAST_WORD = SECTOR_WORDS - 1;
@@ -109,7 +111,7 @@ module azr_outer_read
   end
 
   typedef struct packed {
-    azr_set_addr_t       addr;
+    set_addr_t           addr;
     logic [WORD_POS-1:0] data;
   } wr_entry_t;
 

@@ -5,35 +5,37 @@
 module azr_outer_select
   import azr_pkg::*;
   import azr_outer_pkg::*;
-(
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           start,
-    input  logic          [ SET_SEL_W-1:0] tag,
-    input  logic                           no_ldpc,
-    input  logic          [           7:0] bias,
-    input  logic          [           7:0] check_limit,
-    input  logic          [      GF_M-1:0] s1,
-    input  logic          [      GF_M-1:0] s3,
-    input  check_set_t                     u_set,
-    input  logic          [ U_COUNT_W-1:0] u_count,
-    input  logic                           cand_valid,
-    input  cand_t                          cand,
+#(
+    parameter type set_addr_t = azr_set_addr_t
+) (
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         start,
+    input  logic        [ SET_SEL_W-1:0] tag,
+    input  logic                         no_ldpc,
+    input  logic        [           7:0] bias,
+    input  logic        [           7:0] check_limit,
+    input  logic        [      GF_M-1:0] s1,
+    input  logic        [      GF_M-1:0] s3,
+    input  check_set_t                   u_set,
+    input  logic        [ U_COUNT_W-1:0] u_count,
+    input  logic                         cand_valid,
+    input  cand_t                        cand,
     // Paired reads
-    output logic                           req_valid,
-    input  logic                           req_ready,
-    output azr_set_addr_t                  req,
-    output fetch_side_t                    req_side,
-    input  logic                           rsp_valid,
-    output logic                           rsp_ready,
-    input  logic          [LED_WORD_W-1:0] rsp_led,
-    input  logic          [LEL_WORD_W-1:0] rsp_lel,
-    input  fetch_side_t                    rsp_side,
+    output logic                         req_valid,
+    input  logic                         req_ready,
+    output set_addr_t                    req,
+    output fetch_side_t                  req_side,
+    input  logic                         rsp_valid,
+    output logic                         rsp_ready,
+    input  logic        [LED_WORD_W-1:0] rsp_led,
+    input  logic        [LEL_WORD_W-1:0] rsp_lel,
+    input  fetch_side_t                  rsp_side,
     // Decision
-    output logic                           done,
-    output logic                           found,
-    output logic                           found_empty,
-    output pos_t          [           2:0] corr
+    output logic                         done,
+    output logic                         found,
+    output logic                         found_empty,
+    output pos_t        [           2:0] corr
 );
 
   localparam int SLOTS = 3;

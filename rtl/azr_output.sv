@@ -5,41 +5,45 @@
 module azr_output
   import azr_pkg::*;
   import azr_output_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
+#(
+    parameter type frame_t         = azr_frame_req_t,
+    parameter type set_addr_t      = azr_set_addr_t,
+    parameter type set_wide_addr_t = azr_set_wide_addr_t
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Every unit takes the whole configuration, the framer reads none of it.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                            cfg,
+    input  azr_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                frame_valid,
-    output logic                                frame_ready,
-    input  azr_frame_req_t                      frame,
-    output logic                                dat_rd_valid,
-    input  logic                                dat_rd_ready,
-    output azr_set_wide_addr_t                  dat_rd,
-    input  logic                                dat_rsp_valid,
-    input  logic               [DAT_WIDE_W-1:0] dat_rsp_data,
-    output logic                                led_rd_valid,
-    input  logic                                led_rd_ready,
-    output azr_set_addr_t                       led_rd,
-    input  logic                                led_rsp_valid,
-    input  logic               [LED_WORD_W-1:0] led_rsp_data,
-    output logic                                lel_rd_valid,
-    input  logic                                lel_rd_ready,
-    output azr_set_addr_t                       lel_rd,
-    input  logic                                lel_rsp_valid,
-    input  logic               [LEL_WORD_W-1:0] lel_rsp_data,
-    output logic                                m_axis_tvalid,
-    input  logic                                m_axis_tready,
-    output logic               [         127:0] m_axis_tdata,
-    output logic                                m_axis_tlast,
-    output logic                                m_axis_tuser,
-    output logic                                m_axis_tdest,
-    output logic                                set_free_valid,
-    output logic               [ SET_SEL_W-1:0] set_free_tag,
-    output azr_events_t                         events,
-    output logic                                busy
+    input  logic                            frame_valid,
+    output logic                            frame_ready,
+    input  frame_t                          frame,
+    output logic                            dat_rd_valid,
+    input  logic                            dat_rd_ready,
+    output set_wide_addr_t                  dat_rd,
+    input  logic                            dat_rsp_valid,
+    input  logic           [DAT_WIDE_W-1:0] dat_rsp_data,
+    output logic                            led_rd_valid,
+    input  logic                            led_rd_ready,
+    output set_addr_t                       led_rd,
+    input  logic                            led_rsp_valid,
+    input  logic           [LED_WORD_W-1:0] led_rsp_data,
+    output logic                            lel_rd_valid,
+    input  logic                            lel_rd_ready,
+    output set_addr_t                       lel_rd,
+    input  logic                            lel_rsp_valid,
+    input  logic           [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                            m_axis_tvalid,
+    input  logic                            m_axis_tready,
+    output logic           [         127:0] m_axis_tdata,
+    output logic                            m_axis_tlast,
+    output logic                            m_axis_tuser,
+    output logic                            m_axis_tdest,
+    output logic                            set_free_valid,
+    output logic           [ SET_SEL_W-1:0] set_free_tag,
+    output azr_events_t                     events,
+    output logic                            busy
 );
 
   localparam int RSP_DEPTH = 4;
@@ -67,19 +71,19 @@ module azr_output
 
   // Sector frames wait in request order. An LLR frame is queued when its
   // sector frame is selected, so it always follows that frame.
-  logic           req_pop;
-  azr_frame_req_t req_head;
-  logic           req_empty;
-  logic           req_full;
-  logic           llr_push;
-  llr_job_t       llr_push_data;
-  logic           llr_pop;
-  llr_job_t       llr_head;
-  logic           llr_empty;
-  logic           llr_full;
+  logic     req_pop;
+  frame_t   req_head;
+  logic     req_empty;
+  logic     req_full;
+  logic     llr_push;
+  llr_job_t llr_push_data;
+  logic     llr_pop;
+  llr_job_t llr_head;
+  logic     llr_empty;
+  logic     llr_full;
 
   azr_fifo #(
-      .T    (azr_frame_req_t),
+      .T    (frame_t),
       .DEPTH(2)
   ) u_req_queue (
       .clk      (clk),
