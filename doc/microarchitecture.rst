@@ -20,13 +20,16 @@ Intake             azr_intake              FIR, erasure detector and delay line,
                                            packing, marker handling
 Adaptation         azr_lms                 Working taps, per-sector gradient sums,
                                            updates at markers, LMSV and LMSSRC
-Sector buffer      azr_sector_buffer       4 sample arrays, 5 result sets, arbiters
+Sector buffer      azr_sector_buffer       4 sample arrays, 5 result sets, arbiters, one
+                                           unit per array kind (azr_buf_samples,
+                                           azr_buf_led, azr_buf_lel, azr_buf_data)
 Detector           azr_detector            Job dispatch, E window engines
 LDPC               azr_ldpc                Layered decoder, end pass, syndrome unit
 Scheduler          azr_sched               Sector table, grants, retirement, hand-off
 Outer decoder      azr_outer               Read pass, least-reliable list, BCH candidates,
                                            LDPC confirmation, sector decision
-Output             azr_output              AXI4-Stream framer
+Output             azr_output              AXI4-Stream framer, beats formed in
+                                           azr_output_beat
 Registers          azr_regs                APB4 slave, ``azr_cfg_t``, counters, interrupt
 ================== ======================= ==================================================
 
@@ -139,7 +142,10 @@ of ``GUARD_LAT`` (5) clocks after ``run_done``.
 
 ``handoff`` (``azr_handoff_t``, valid and ready) passes retired sectors in
 sequence order to ``azr_outer``, which completes OUT, BCH and CORR and issues
-``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. The
+``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. Both
+records carry the sector's segment mask, which the output sends as SEGMASK
+in the schedule beat, and the ``end_pass`` flag. When ``end_pass`` is 0 the
+outer decoder and the output take every Le_ldpc value they read as 0. The
 output flips the CORR positions of an OUT 1 frame as it makes the data
 beats.
 ``set_free`` with ``set_free_tag`` (event) returns a result set when the
@@ -157,7 +163,9 @@ event structs and counts.
 ===============
 
 The unit top modules have exactly the ports below, in addition to ``clk``,
-``rst_n`` and ``cfg`` (``azr_cfg_t``, input). A request port ``x`` is the
+``rst_n`` and ``cfg`` (``azr_cfg_t``, input). In the sector buffer, the outer
+decoder and the output every request and record type is a type parameter,
+and the type given is its default. A request port ``x`` is the
 signal triple ``x_valid``, ``x_ready`` and ``x`` (payload). A response port
 ``x_rsp`` is ``x_rsp_valid`` and ``x_rsp_data``. An event ``x`` is
 ``x_valid`` and ``x`` (payload).
@@ -331,8 +339,8 @@ Read pass          azr_outer_read,        580 paired narrow reads of Le_det and 
                    azr_outer_fetch        r = sat(Le_det + Le_ldpc, 127) per lane, hard
                                           decisions written back to the data area, s1 and
                                           s3 per block column, and the check vector U
-Check list         azr_outer_read         Up to 12 set bits of U taken out, one 64-bit
-                                          chunk per clock, with a flag for more than 12
+Check count        azr_outer_read         \|U\| counted one 64-bit chunk per clock, and the
+                                          coset syndromes added to s1 and s3
 Least reliable     azr_outer_lrp          Rank of each lane in its word by 64 x 64
                                           comparisons, the word's 16 least by rank, and a
                                           merge with the list by rank
@@ -340,21 +348,46 @@ Solve              azr_outer_solve,       The closed form and 16 trials: element
                    azr_gf_exp,            list entry, s1^3, inverse, c, trace, the quadratic
                    azr_gf_inv,            root by a constant matrix, and positions by two
                    azr_gf_log             discrete logarithms
-Select             azr_outer_select       Reads of \|r\| at the roots, score, check list of
-                                          the flipped positions against U, syndromes of
+Select             azr_outer_select       Reads of \|r\| at the roots, look-up of each
+                                          position's four checks in U, score, count of
+                                          unsatisfied checks after the flips, syndromes of
                                           the flipped positions, least (score, entry)
 ================== ====================== ===================================================
 
 Every word of column c adds to U, for each circulant (r, s) of the column,
-its bits rotated by s - 64 sb into block row r. The list keeps at most 12
-checks because no candidate of three positions has more. A candidate is
-confirmed when its positions' 12 checks, less those that occur an even
-number of times, are exactly the listed checks and the sums of its elements
-and their cubes equal s1 and s3. Every candidate goes through the
-confirmation, and the confirmed one of least (score, entry) is the one that
-the ranked search of the specification applies, so no sort is needed. The
-entry is 0 for the closed form and 1 + t for trial t.
+its bits rotated by s - 64 sb into block row r. U stays in flops (4,096 bits)
+until the next sector. While the root reads run, the select unit looks up the
+four checks of each candidate position in U, one position per clock through
+four 4,096-to-1 multiplexers, and keeps the membership bits per candidate.
+The confirmation pipeline then cancels checks that occur an even number of
+times among the candidate's 12, counts the remaining checks outside U (a)
+and inside U (b), and accepts the candidate when \|U\| + a <= CHECK_LIMIT + b
+and the sums of its elements and their cubes equal s1 and s3. Every
+candidate goes through the confirmation, and the confirmed one of least
+(score, entry) is the one that the ranked search of the specification
+applies, so no sort is needed. The entry is 0 for the closed form and 1 + t
+for trial t.
 
-The read pass takes about 600 clocks and the rest about 150, well inside
+The syndrome unit of the read pass is the one of the LDPC end pass, and
+``azr_outer_read`` adds the coset syndromes ``BCH_COSET_S1`` and
+``BCH_COSET_S3`` of ``azr_gf_pkg`` to its result. The hand-off's ``end_pass``
+flag gates the Le_ldpc half of every sum, in the read pass and in the root
+reads alike.
+
+The read pass takes about 600 clocks and the rest about 170, well inside
 one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
+
+7. Output
+=========
+
+``azr_output`` queues frame requests, selects the next frame (a sector frame
+ahead of a waiting LLR frame), issues the reads of that frame into response
+FIFOs with a credit count each, and sends beats through a two-entry skid
+queue. ``azr_output_beat`` forms the beats from the frame descriptor and the
+FIFO heads, one beat per clock. A full sector frame is the status beat, the
+schedule beat with the descriptor's segment mask, and 258 data beats with
+the CORR flips applied. An LLR frame is the header and 2,064 beats of
+sixteen reported LLRs, in which the Le_ldpc half is 0 for a sector without
+an end pass. The reads of the next frame start once every read of the
+current one has been issued, so frames follow one another without a gap.
