@@ -94,12 +94,29 @@ test-units: test-det test-ldpc test-outer-unit
 
 PYTHON_GALOIS ?= $(BUILD)/pyenv/bin/python
 
+# Operating point of the check-limit measurement, the sectors that must be
+# unconverged after their first global iteration, and the global iterations
+# whose unconverged states are measured
+OUTER_SNR       ?= 18.85
+OUTER_DENSITY   ?= 2.5
+OUTER_LLR_UNITS ?= 2
+OUTER_LDPC      ?= 0x8886
+OUTER_SECTORS   ?= 1000
+OUTER_GI        ?= 2
+OUTER_THREADS   ?= 2
+OUTER_POINT      = --snr $(OUTER_SNR) --density $(OUTER_DENSITY) --llr-units $(OUTER_LLR_UNITS) \
+                   --ldpc $(OUTER_LDPC) --sectors $(OUTER_SECTORS) --threads $(OUTER_THREADS)
+
 $(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
-	g++ $(CXXFLAGS) -o $@ dv/model/azr_outer_test.cpp $(MODEL_SRC)
+	g++ $(CXXFLAGS) -pthread -o $@ dv/model/azr_outer_test.cpp $(MODEL_SRC)
 
 test-outer: $(BUILD)/model/azr_outer_test
-	$<
+	$< $(OUTER_POINT) --gi $(OUTER_GI)
+
+# Every global iteration up to GI_LIMIT, outside CI for its run time
+test-outer-limit: $(BUILD)/model/azr_outer_test
+	$< --limit-only $(OUTER_POINT) --gi 8
 
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test

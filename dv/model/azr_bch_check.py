@@ -8,8 +8,10 @@ import galois
 import numpy as np
 
 LAST_EXP = 33023
+INFO_BITS = 33024
 USER_BITS = 32992
 PARITY_BITS = 32
+COSET = 0x9E3779B9
 
 
 def main(path):
@@ -24,7 +26,7 @@ def main(path):
 
     check(int(alpha.multiplicative_order()) == 65535, "alpha = x is primitive")
 
-    rows = {"mul": [], "inv": [], "log": [], "trace": [], "word": [], "enc": []}
+    rows = {"mul": [], "inv": [], "log": [], "trace": [], "coset": [], "word": [], "enc": []}
     with open(path) as vectors:
         for line in vectors:
             words = line.split()
@@ -58,21 +60,40 @@ def main(path):
     bad = np.nonzero(got != trace[:, 1])[0]
     check(bad.size == 0, f"{bad.size} of {len(trace)} traces differ")
 
-    # Words of weight 0 to 2: syndromes, and positions from the error locator
+    def syndromes(positions):
+        if len(positions) == 0:
+            return gf(0), gf(0)
+        exponents = LAST_EXP - np.asarray(positions, dtype=np.int64)
+        x = gf(np.full(exponents.size, 2, dtype=np.int64)) ** exponents
+        return np.add.reduce(x), np.add.reduce(x**3)
+
+    def hex_bits(digits):
+        return [(int(d, 16) >> s) & 1 for d in digits for s in (3, 2, 1, 0)]
+
+    # Coset word, bit i on x^i, which is information position 33,023 - i
+    coset_positions = [LAST_EXP - i for i in range(PARITY_BITS) if (COSET >> i) & 1]
+    coset_s1, coset_s3 = syndromes(coset_positions)
+    print(f"coset word {COSET:08x}: galois s1 {int(coset_s1):04x}, s3 {int(coset_s3):04x}")
+    for fields in rows["coset"]:
+        values = [int(v) for v in fields]
+        check(values == [COSET, int(coset_s1), int(coset_s3)], f"coset line {values}")
+
+    # Stored words with 0 to 2 errors: syndromes of the word minus the coset
+    # word, and positions from the error locator
     # sigma(z) = 1 + s1 z + (s3 + s1^3) / s1 z^2, its roots by galois
     decoded = 0
     for fields in rows["word"]:
-        values = [int(v) for v in fields]
-        s1_model, s3_model, weight = values[0], values[1], values[2]
-        errors = values[3:3 + weight]
-        model_dec = values[4 + weight:]
-        s1 = gf(0)
-        s3 = gf(0)
-        for p in errors:
-            x = alpha ** (LAST_EXP - p)
-            s1 += x
-            s3 += x**3
-        check(int(s1) == s1_model and int(s3) == s3_model, f"syndromes of {errors}")
+        s1_model, s3_model = int(fields[0]), int(fields[1])
+        bits = hex_bits(fields[2])
+        check(len(bits) == INFO_BITS, "stored word length")
+        values = [int(v) for v in fields[3:]]
+        weight = values[0]
+        errors = values[1:1 + weight]
+        model_dec = values[2 + weight:]
+        s1, s3 = syndromes([j for j, b in enumerate(bits) if b])
+        s1 -= coset_s1
+        s3 -= coset_s3
+        check(int(s1) == s1_model and int(s3) == s3_model, f"syndromes of the word with errors {errors}")
         if s1 == 0 and s3 == 0:
             found = []
         elif s3 == s1**3:
@@ -84,20 +105,20 @@ def main(path):
         ok = found == sorted(errors) and model_dec == sorted(errors)
         decoded += ok
         check(ok, f"word {errors}: galois {found}, model {model_dec}")
-    print(f"galois decodes {decoded} of {len(rows['word'])} words of weight 0 to 2 as the model does")
+    print(f"galois decodes {decoded} of {len(rows['word'])} stored words with 0 to 2 errors as the model does")
 
-    # Encoder: remainder of info(x) x^32 modulo m1(x) m3(x)
+    # Encoder: remainder of info(x) x^32 modulo m1(x) m3(x), plus the coset word
     generator = alpha.minimal_poly() * (alpha**3).minimal_poly()
     check(generator.degree == PARITY_BITS, "generator degree 32")
     for fields in rows["enc"]:
-        digits = fields[0]
-        bits = np.array([(int(d, 16) >> s) & 1 for d in digits for s in (3, 2, 1, 0)], dtype=np.int64)
+        bits = np.array(hex_bits(fields[0]), dtype=np.int64)
         check(bits.size == USER_BITS, "encoder vector length")
         message = galois.Poly(galois.GF2(np.concatenate([bits, np.zeros(PARITY_BITS, dtype=np.int64)])))
         remainder = message % generator
         parity = 0
         for c in remainder.coefficients(PARITY_BITS):
             parity = (parity << 1) | int(c)
+        parity ^= COSET
         check(parity == int(fields[1]), f"BCH parity {parity:08x} against model {int(fields[1]):08x}")
 
     print(f"{sum(len(v) for v in rows.values())} vectors, {len(failures)} failed")

@@ -19,6 +19,8 @@ struct GfTables {
   int      exp[2 * kFieldOrder];
   int      log[kFieldOrder + 1];
   uint64_t generator;   // bit i is the coefficient of x^i, degree 32
+  int      coset_s1 = 0;
+  int      coset_s3 = 0;
 
   GfTables() {
     int x = 1;
@@ -32,6 +34,11 @@ struct GfTables {
     if (x != 1) fail("GF(2^16) polynomial is not primitive");
     log[0] = -1;
     generator = build_generator();
+    for (int i = 0; i < kParityBits; ++i) {
+      if (!((kBchCoset >> i) & 1u)) continue;
+      coset_s1 ^= exp[i];
+      coset_s3 ^= exp[3 * i];
+    }
   }
 
   int mul(int a, int b) const {
@@ -86,10 +93,15 @@ int gf_pow_alpha(long e) {
   return tables().exp[r];
 }
 
+void bch_coset_syndromes(int &s1, int &s3) {
+  s1 = tables().coset_s1;
+  s3 = tables().coset_s3;
+}
+
 void bch_syndromes(const int *hd, int &s1, int &s3) {
   const GfTables &t = tables();
-  s1 = 0;
-  s3 = 0;
+  s1 = t.coset_s1;
+  s3 = t.coset_s3;
   for (int j = 0; j < kK; ++j) {
     if (!hd[j]) continue;
     int e = kK - 1 - j;
@@ -112,6 +124,9 @@ void bch_encode(const uint8_t *info, uint8_t *word) {
 
   for (int j = 0; j < kUserBits; ++j) word[j] = info[j] & 1u;
   for (int i = 0; i < kParityBits; ++i) word[kUserBits + i] = (rem >> (kParityBits - 1 - i)) & 1u;
+
+  // Coset word, bit i on x^i
+  for (int i = 0; i < kParityBits; ++i) word[kK - 1 - i] ^= (kBchCoset >> i) & 1u;
 }
 
 }  // namespace azr

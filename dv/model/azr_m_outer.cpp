@@ -6,6 +6,7 @@
 
 #include <algorithm>
 #include <cstdlib>
+#include <iterator>
 #include <vector>
 
 #include "azr_ldpc_code.h"
@@ -135,7 +136,7 @@ void offer(std::vector<OuterCandidate> &list, int &dropped, int trial, int count
 
 }  // namespace
 
-void outer_decode(const int *llr, int bias, OuterResult &out) {
+void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
   out = OuterResult();
 
   // Hard decisions, syndromes, U
@@ -195,7 +196,8 @@ void outer_decode(const int *llr, int bias, OuterResult &out) {
   std::stable_sort(cands.begin(), cands.end(),
                    [](const OuterCandidate &a, const OuterCandidate &b) { return a.score < b.score; });
 
-  // Confirmation: zero syndromes, and the flipped positions' checks are U
+  // Confirmation: zero syndromes, and few checks left once the flipped
+  // positions' checks are toggled in U
   for (auto &c : cands) {
     int c1 = s1;
     int c3 = s3;
@@ -216,7 +218,10 @@ void outer_decode(const int *llr, int bias, OuterResult &out) {
       if ((j - i) & 1) odd.push_back(flipped[i]);
       i = j;
     }
-    c.confirmed = c1 == 0 && c3 == 0 && odd == u;
+    std::vector<int> left;
+    std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
+    c.unsatisfied = static_cast<int>(left.size());
+    c.confirmed   = c1 == 0 && c3 == 0 && c.unsatisfied <= check_limit;
   }
   out.ranked = cands;
 

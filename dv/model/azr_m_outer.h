@@ -39,7 +39,8 @@ struct OuterCandidate {
   int pos[3] = {kNoPos, kNoPos, kNoPos};
   int score  = 0;
   int trial  = kPairTrial;    // list index of the trial, or kPairTrial
-  bool confirmed = false;     // zeroes both syndromes and matches U
+  int unsatisfied = 0;        // LDPC checks left in the corrected word
+  bool confirmed = false;     // zeroes both syndromes, unsatisfied within the limit
 };
 
 struct OuterResult {
@@ -54,8 +55,9 @@ struct OuterResult {
   std::vector<OuterCandidate> ranked;             // surviving candidates in rank order
 };
 
-// Decodes an unconverged sector from its kN reported LLRs
-void outer_decode(const int *llr, int bias, OuterResult &out);
+// Decodes an unconverged sector from its kN reported LLRs. The first ranked
+// candidate that leaves at most check_limit unsatisfied checks is applied.
+void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices
 void ldpc_unsatisfied_set(const int *hd, std::vector<int> &checks);

@@ -75,6 +75,7 @@ struct Config {
   int    guard_after;
   int    lms_step;
   int    bch_bias;
+  int    check_limit;
 };
 
 // Register reset values
@@ -137,13 +138,21 @@ int ldpc_unsatisfied(const uint8_t *word);
 // BCH and GF(2^16)
 // ============================================================================
 
+// Added to the 32 parity bits, bit i on x^i (information position kK - 1 - i)
+constexpr uint32_t kBchCoset = 0x9E3779B9u;
+
 int gf_mul(int a, int b);
 int gf_pow_alpha(long e);
 
-// Syndromes over information positions 0..kK-1
+// Syndromes of the coset word
+void bch_coset_syndromes(int &s1, int &s3);
+
+// Syndromes over information positions 0..kK-1 of the word minus the coset
+// word, so zero on every stored BCH word
 void bch_syndromes(const int *hd, int &s1, int &s3);
 
-// Parity of kUserBits bits, written to positions kUserBits..kK-1
+// Parity of kUserBits bits plus the coset word, written to positions
+// kUserBits..kK-1
 void bch_encode(const uint8_t *info, uint8_t *word);
 
 // ============================================================================
@@ -161,10 +170,26 @@ struct SectorResult {
   std::vector<int> hd;        // kN
 };
 
-// Runs gi global iterations, run g capped by cap[g], and stops after a
-// converged run. With abort_last the last run is stopped before its end pass,
-// so its detector pass counts and its LDPC run leaves nothing behind.
-// Erasure flags, when given, hold one byte per position.
+// Schedule of a sector as its status reports it: gi detector passes, each
+// followed by a run capped at iters[g] when that is nonzero. Only the
+// segments in last_mask of the last pass are detected, and the others keep
+// the Le_det of the pass before.
+constexpr uint32_t kAllSegments = 0xFFFFFFFFu;
+
+struct Schedule {
+  int      gi            = 0;
+  int      iters[kGiMax] = {};
+  uint32_t last_mask     = kAllSegments;
+};
+
+// Replays a schedule and stops after a converged run. Erasure flags, when
+// given, hold one byte per position.
+void replay_sector(const Config &cfg, const int *y, const Schedule &schedule, SectorResult &out,
+                   const uint8_t *erased = nullptr);
+
+// Runs gi global iterations, run g capped by cap[g] (a cap of 0 runs one
+// iteration), and stops after a converged run. With abort_last the last
+// pass has no run.
 void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out,
                    const uint8_t *erased = nullptr);
 

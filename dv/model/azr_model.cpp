@@ -44,7 +44,7 @@ void config_reset(Config &cfg, bool small_build) {
   config_write(cfg, 0x060, 0x00008886u);
   config_write(cfg, 0x064, small_build ? 0x36600004u : 0x1B300004u);
   config_write(cfg, 0x068, 0);
-  config_write(cfg, 0x06C, 0x0000C000u);
+  config_write(cfg, 0x06C, 0x000CC000u);
 }
 
 void config_write(Config &cfg, int addr, uint32_t data) {
@@ -90,8 +90,9 @@ void config_write(Config &cfg, int addr, uint32_t data) {
       cfg.guard_after       = u8(data >> 24);
       break;
     case 0x06C:
-      cfg.lms_step = data & 15u;
-      cfg.bch_bias = u8(data >> 8);
+      cfg.lms_step    = data & 15u;
+      cfg.bch_bias    = u8(data >> 8);
+      cfg.check_limit = u8(data >> 16);
       break;
     default:
       break;   // status, interrupt and counter registers hold no configuration
@@ -119,7 +120,16 @@ constexpr int kFLmsv[2]   = {115, 1};
 constexpr int kFLmsSrc[2] = {116, 12};
 
 enum Outcome { kOutClean = 0, kOutCorrected = 1, kOutFailed = 2, kOutStatusOnly = 3 };
-enum Reason { kRsnNone = 0, kRsnLimit = 1, kRsnBufFull = 4, kRsnTruncated = 5, kRsnOverrun = 6, kRsnWrongCw = 7 };
+enum Reason {
+  kRsnNone      = 0,
+  kRsnLimit     = 1,
+  kRsnCredit    = 2,
+  kRsnLatency   = 3,
+  kRsnBufFull   = 4,
+  kRsnTruncated = 5,
+  kRsnOverrun   = 6,
+  kRsnWrongCw   = 7
+};
 enum BchResult { kBchNotRun = 0, kBchZero = 1, kBchCorrected = 2, kBchUncorrectable = 3 };
 
 uint32_t get_bits(const azr_vec_t *v, int lo, int width) {
@@ -134,13 +144,6 @@ void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
     v[b / 32] &= ~(1u << (b % 32));
     v[b / 32] |= ((value >> i) & 1u) << (b % 32);
   }
-}
-
-// A sector retired at a marker reports 0 iterations for a run that was
-// stopped or never started, and keeps the values of its last end pass. An
-// overrun sector loses its result set at a marker in the same way.
-bool abort_rule(int rsn, int gi, const int *iters) {
-  return (rsn == kRsnBufFull || rsn == kRsnOverrun) && gi > 0 && iters[gi - 1] == 0;
 }
 
 struct Sector {
@@ -162,6 +165,7 @@ struct Model {
 
   // Sector last replayed
   bool             have_result = false;
+  uint32_t         segmask     = kAllSegments;
   std::vector<int> le_det      = std::vector<int>(kN, 0);
   std::vector<int> le_ldpc     = std::vector<int>(kN, 0);
   std::vector<int> hd          = std::vector<int>(kN, 0);
@@ -220,7 +224,7 @@ struct Model {
     return sectors[seq].get();
   }
 
-  int replay(int seq, const azr_vec_t *in, azr_vec_t *out);
+  int replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, azr_vec_t *out);
   void outer(azr_vec_t *out);
   int full_budget(int seq);
 };
@@ -230,18 +234,43 @@ Model &model() {
   return *m;
 }
 
-int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
+int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, azr_vec_t *out) {
   Sector *s = find(seq);
   if (!s) return -1;
   if (!s->truncated && s->count < kN) return -1;
+  const long id = adapt.id_of(seq);
+  if (id < 0) return -1;
+
+  const int  out_in  = static_cast<int>(get_bits(in, kFOut[0], kFOut[1]));
+  const int  rsn_in  = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
+  const int  gi_in   = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
+  const bool overrun = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
+
+  // Schedule from the status beat, or one global iteration at the first
+  // cap when the beat carries none
+  Schedule schedule;
+  schedule.gi = std::min(gi_in, kGiMax);
+  for (int g = 0; g < schedule.gi; ++g) schedule.iters[g] = static_cast<int>(get_bits(in, kFIters + 4 * g, 4));
+  if (schedule.gi == 0 && !overrun) {
+    schedule.gi       = 1;
+    schedule.iters[0] = std::max(cfg.cap_first, 1);
+  }
+
+  // Only a stop time cuts a pass, and no run follows the cut pass. A mask
+  // that breaks this rule is replayed as a full pass, so the schedule beat
+  // and the values it affects are reported as mismatches.
+  const uint32_t mask_in = schedule_in ? schedule_in[0] : kAllSegments;
+  const bool     cut_ok  = rsn_in == kRsnLatency && !overrun && gi_in > 0 && gi_in <= kGiMax &&
+                      schedule.iters[gi_in - 1] == 0;
+  schedule.last_mask = cut_ok ? mask_in : kAllSegments;
+  segmask            = schedule.last_mask;
 
   for (int w = 0; w < 4; ++w) out[w] = 0;
   set_bits(out, kFSeq[0], kFSeq[1], static_cast<uint32_t>(seq));
   for (int i = 0; i < 3; ++i) set_bits(out, kFCorr + 16 * i, 16, 0xFFFFu);
-  // A sector without a finished first pass gives no update
-  const long id = adapt.id_of(seq);
-  if (id < 0) return -1;
-  if (get_bits(in, kFGi[0], kFGi[1]) == 0) adapt.no_update(id);
+
+  // A sector whose first pass did not run to its end gives no update
+  if (gi_in == 0 || (gi_in == 1 && schedule.last_mask != kAllSegments)) adapt.no_update(id);
   int lmsv   = 0;
   int lmssrc = 0;
   adapt.lms_fields(cfg, id, lmsv, lmssrc);
@@ -255,45 +284,29 @@ int Model::replay(int seq, const azr_vec_t *in, azr_vec_t *out) {
   std::fill(hd.begin(), hd.end(), 0);
 
   if (s->truncated) {
+    segmask = kAllSegments;
     set_bits(out, kFOut[0], kFOut[1], kOutStatusOnly);
     set_bits(out, kFRsn[0], kFRsn[1], kRsnTruncated);
     return 0;
   }
 
-  const int  out_in  = static_cast<int>(get_bits(in, kFOut[0], kFOut[1]));
-  const int  rsn_in  = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
-  const int  gi_in   = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
-  const bool overrun = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
-
-  // Schedule from the status beat, or one global iteration at the first
-  // cap when the beat carries none
-  int  gi_schedule = std::min(gi_in, kGiMax);
-  int  cap[kGiMax] = {};
-  for (int g = 0; g < kGiMax; ++g) cap[g] = static_cast<int>(get_bits(in, kFIters + 4 * g, 4));
-  if (gi_schedule == 0 && !overrun) {
-    gi_schedule = 1;
-    cap[0]      = cfg.cap_first;
-  }
-  const bool aborted = abort_rule(rsn_in, gi_schedule, cap);
-
   std::vector<int>     y;
   std::vector<uint8_t> erased;
   adapt.sector_input(cfg, id, y, erased);
   SectorResult result;
-  decode_sector(cfg, y.data(), gi_schedule, cap, aborted, result, erased.data());
-  le_det = result.le_det;
+  replay_sector(cfg, y.data(), schedule, result, erased.data());
+  le_det  = result.le_det;
   le_ldpc = result.le_ldpc;
-  hd = result.hd;
+  hd      = result.hd;
   const bool converged = result.converged;
-  const int  gi_done   = result.gi;
-  for (int g = 0; g < gi_done; ++g) set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(result.iters[g]));
+  for (int g = 0; g < result.gi; ++g) set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(result.iters[g]));
 
   int s1 = 0;
   int s3 = 0;
   if (result.end_pass) bch_syndromes(hd.data(), s1, s3);
   have_result = true;
 
-  set_bits(out, kFGi[0], kFGi[1], static_cast<uint32_t>(gi_done));
+  set_bits(out, kFGi[0], kFGi[1], static_cast<uint32_t>(result.gi));
   if (overrun) {
     set_bits(out, kFOut[0], kFOut[1], kOutStatusOnly);
     set_bits(out, kFRsn[0], kFRsn[1], kRsnOverrun);
@@ -318,7 +331,7 @@ void Model::outer(azr_vec_t *out) {
   std::vector<int> llr(kN);
   for (int v = 0; v < kN; ++v) llr[v] = sat(le_det[v] + le_ldpc[v], kLlrMax);
   OuterResult result;
-  outer_decode(llr.data(), cfg.bch_bias, result);
+  outer_decode(llr.data(), cfg.bch_bias, cfg.check_limit, result);
 
   for (int v = 0; v < kN; ++v) hd[v] = hard(llr[v]);
   for (int i = 0; i < result.count; ++i) {
@@ -385,8 +398,13 @@ int azr_m_sector_complete(int seq) {
   return s->count == kN ? 1 : 0;
 }
 
-int azr_m_replay(int seq, const azr_vec_t *status_in, azr_vec_t *status_exp) {
-  return model().replay(seq, status_in, status_exp);
+int azr_m_replay(int seq, const azr_vec_t *status_in, const azr_vec_t *schedule_in, azr_vec_t *status_exp) {
+  return model().replay(seq, status_in, schedule_in, status_exp);
+}
+
+void azr_m_schedule_beat(azr_vec_t *beat) {
+  beat[0] = model().segmask;
+  for (int w = 1; w < 4; ++w) beat[w] = 0;
 }
 
 int azr_m_full_budget(int seq) { return model().full_budget(seq); }

@@ -36,13 +36,20 @@ int azr_m_sectors(void);
 // being received, -1 when it was truncated or is unknown.
 int azr_m_sector_complete(int seq);
 
-// Replays sector seq with the schedule carried by status_in (GI and ITERS,
-// RSN 1 to 4) and writes the full expected status beat to status_exp.
-// Returns 0, or -1 when seq is unknown.
-int azr_m_replay(int seq, const azr_vec_t *status_in, azr_vec_t *status_exp);
+// Replays sector seq with the schedule carried by its status beat (GI,
+// ITERS, RSN 1 to 4) and its schedule beat (SEGMASK in word 0), and writes
+// the full expected status beat to status_exp. schedule_in may be null for
+// a status-only frame, and then stands for a full last pass. Returns 0, or
+// -1 when seq is unknown.
+int azr_m_replay(int seq, const azr_vec_t *status_in, const azr_vec_t *schedule_in, azr_vec_t *status_exp);
 
-// Expected beats of the sector last replayed: data beat b is 0..257 and
-// LLR beat b is 0..2063 (header beats excluded).
+// Expected schedule beat (beat 1) of the sector last replayed. SEGMASK is
+// the reported one when the status allows a cut pass (RSN 3, no run after
+// the last pass), and 0xFFFFFFFF otherwise. Bits above 31 are zero.
+void azr_m_schedule_beat(azr_vec_t *beat);
+
+// Expected beats of the sector last replayed: data beat b is 0..257
+// (frame beat 2 + b) and LLR beat b is 0..2063 (frame beat 1 + b).
 void azr_m_data_beat(int b, azr_vec_t *beat);
 void azr_m_llr_beat(int b, azr_vec_t *beat);
 

@@ -22,6 +22,9 @@ using azr::kK;
 using azr::kN;
 using azr::kUserBits;
 
+constexpr int kCosetS1 = 0x1A43;   // BCH_COSET_S1 of the GF package
+constexpr int kCosetS3 = 0x2E4B;   // BCH_COSET_S3
+
 int g_failures = 0;
 int g_checks   = 0;
 
@@ -42,6 +45,8 @@ std::vector<uint8_t> random_info(std::mt19937 &rng) {
   for (auto &b : info) b = rng() & 1u;
   return info;
 }
+
+const azr_vec_t kFullPass[4] = {0xFFFFFFFFu, 0, 0, 0};
 
 uint32_t field(const azr_vec_t *v, int lo, int width) {
   uint32_t r = 0;
@@ -71,6 +76,26 @@ void test_encoder(std::mt19937 &rng, std::vector<uint8_t> &codeword_out) {
   azr_enc_sector(random_info(rng).data(), cw.data());
   std::printf("encoder set-up and first sector: %.2f s\n", seconds_since(t0));
 
+  // Coset word alone, from the definition and from the model
+  std::vector<uint8_t> coset(kK, 0);
+  for (int i = 0; i < 32; ++i) coset[kK - 1 - i] = (azr::kBchCoset >> i) & 1u;
+  int coset_s1 = 0;
+  int coset_s3 = 0;
+  bch_reference(coset, coset_s1, coset_s3);
+  int model_s1 = 0;
+  int model_s3 = 0;
+  azr::bch_coset_syndromes(model_s1, model_s3);
+  std::printf("coset word syndromes: s1 %04x, s3 %04x\n", coset_s1, coset_s3);
+  check(coset_s1 == kCosetS1 && coset_s3 == kCosetS3, "coset syndromes equal the package constants");
+  check(model_s1 == coset_s1 && model_s3 == coset_s3, "model coset syndromes");
+
+  // All-zero user bits give the coset word as parity
+  std::vector<uint8_t> zero(kUserBits, 0);
+  azr_enc_sector(zero.data(), cw.data());
+  bool parity = true;
+  for (int j = 0; j < kK; ++j) parity &= cw[j] == coset[j];
+  check(parity, "all-zero user bits encode to the coset word");
+
   t0 = std::chrono::steady_clock::now();
   const int sectors = 10;
   for (int n = 0; n < sectors; ++n) {
@@ -83,10 +108,10 @@ void test_encoder(std::mt19937 &rng, std::vector<uint8_t> &codeword_out) {
     int s1 = 0;
     int s3 = 0;
     bch_reference(cw, s1, s3);
-    check(s1 == 0 && s3 == 0, "encoded word has zero BCH syndromes");
+    check(s1 == coset_s1 && s3 == coset_s3, "encoded word has the syndromes of the coset word");
     std::vector<int> hd(cw.begin(), cw.end());
     azr::bch_syndromes(hd.data(), s1, s3);
-    check(s1 == 0 && s3 == 0, "model BCH syndromes zero on a codeword");
+    check(s1 == 0 && s3 == 0, "model BCH syndromes zero on a stored word");
 
     // One error: s3 equals s1 cubed and s1 names the position
     const int pos = static_cast<int>(rng() % kK);
@@ -155,7 +180,7 @@ void test_sector(const std::vector<uint8_t> &cw, int small_build) {
   azr_vec_t in[4]  = {0, 0, 0, 0};
   azr_vec_t exp[4] = {0, 0, 0, 0};
   auto t0 = std::chrono::steady_clock::now();
-  check(azr_m_replay(0, in, exp) == 0, "replay of sector 0");
+  check(azr_m_replay(0, in, kFullPass, exp) == 0, "replay of sector 0");
   std::printf("replay of a clean sector: %.3f s\n", seconds_since(t0));
   check(field(exp, 12, 2) == 0 && field(exp, 14, 3) == 0 && field(exp, 17, 2) == 1, "clean outcome");
   check(field(exp, 19, 4) == 1 && field(exp, 23, 4) == 1 && field(exp, 27, 28) == 0, "one global iteration, one LDPC iteration");
@@ -183,7 +208,7 @@ void test_sector(const std::vector<uint8_t> &cw, int small_build) {
   push_samples(x, lanes, true);
   check(azr_m_sectors() == 2 && azr_m_sector_complete(1) == 1, "second sector received");
   t0 = std::chrono::steady_clock::now();
-  check(azr_m_replay(1, in, exp) == 0, "replay of sector 1");
+  check(azr_m_replay(1, in, kFullPass, exp) == 0, "replay of sector 1");
   std::printf("replay of a sector with 40 flipped samples: %.3f s, %u LDPC iterations\n", seconds_since(t0),
               field(exp, 23, 4));
   check(field(exp, 0, 12) == 1, "sequence number 1");
@@ -196,11 +221,140 @@ void test_sector(const std::vector<uint8_t> &cw, int small_build) {
   push_samples(noise, lanes, true);
   azr_vec_t limit_in[4] = {0, 0, 0, 0};
   limit_in[0] = 3u << 14;   // RSN 3 from the design
-  check(azr_m_replay(2, limit_in, exp) == 0, "replay of sector 2");
+  check(azr_m_replay(2, limit_in, kFullPass, exp) == 0, "replay of sector 2");
   check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 3 && field(exp, 17, 2) == 3, "unconverged sector uncorrectable");
   check(field(exp, 55, 16) == 0xFFFF && field(exp, 71, 16) == 0xFFFF && field(exp, 87, 16) == 0xFFFF,
         "uncorrectable sector without corrections");
   check(field(exp, 23, 4) == 8, "unconverged sector uses the cap");
+}
+
+// ============================================================================
+// Schedules with a cut pass, no end pass and no signal
+// ============================================================================
+
+std::vector<int> llr_frame() {
+  std::vector<int> llr(kK);
+  for (int b = 0; b < kK / 16; ++b) {
+    azr_vec_t beat[4];
+    azr_m_llr_beat(b, beat);
+    for (int i = 0; i < 16; ++i) llr[16 * b + i] = static_cast<int8_t>((beat[i / 4] >> (8 * (i % 4))) & 0xFFu);
+  }
+  return llr;
+}
+
+std::vector<int> data_frame() {
+  std::vector<int> hd(kK);
+  for (int b = 0; b < kK / 128; ++b) {
+    azr_vec_t beat[4];
+    azr_m_data_beat(b, beat);
+    for (int i = 0; i < 128; ++i) hd[128 * b + i] = (beat[i / 32] >> (i % 32)) & 1u;
+  }
+  return hd;
+}
+
+// Status beat with GI passes, the given ITERS and RSN
+void status_beat(azr_vec_t *beat, int rsn, int gi, const std::vector<int> &iters) {
+  for (int w = 0; w < 4; ++w) beat[w] = 0;
+  beat[0] = static_cast<uint32_t>(rsn) << 14 | static_cast<uint32_t>(gi) << 19;
+  for (size_t g = 0; g < iters.size(); ++g) {
+    const int bit = 23 + 4 * static_cast<int>(g);
+    beat[bit / 32] |= static_cast<uint32_t>(iters[g]) << (bit % 32);
+    if (bit % 32 > 28) beat[bit / 32 + 1] |= static_cast<uint32_t>(iters[g]) >> (32 - bit % 32);
+  }
+}
+
+void test_schedules(const std::vector<uint8_t> &cw) {
+  const int lanes = 8;
+  azr_m_reset(0);
+  azr_m_apb_write(0x030, kTargetReg);
+  azr_m_apb_write(0x000, 0x1);
+
+  // Sector 0: noisy enough that one LDPC iteration does not converge
+  std::mt19937 rng(31);
+  std::vector<int> x = ideal_samples(cw);
+  for (auto &v : x) v = std::max(-31, std::min(31, v + static_cast<int>(rng() % 25) - 12));
+  push_samples(x, lanes, true);
+
+  // Independent path: equalizer from reset, one pass and run, a second pass
+  azr::Config cfg;
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x030, kTargetReg);
+  azr::Equalizer eq;
+  eq.reset();
+  std::vector<int> y(kN);
+  for (int k = 0; k < kN; ++k) y[k] = eq.step(cfg, x[k]);
+  const int cap[1] = {1};
+  azr::SectorResult first;
+  azr::decode_sector(cfg, y.data(), 1, cap, false, first);
+  check(!first.converged, "schedule sector unconverged after one iteration");
+  std::vector<uint8_t> erased(kN, 0);
+  std::vector<int>     second(kN, 0);
+  const azr::DetectorInput in = {y.data(), erased.data(), first.le_ldpc.data()};
+  azr::detect_pass(cfg, in, second.data());
+
+  // Cut second pass: masked segments from the second pass, the rest from the first
+  const uint32_t mask = 0x8F0F00F3u;
+  std::vector<int> expected(kK);
+  for (int seg = 0; seg < azr::kSegments; ++seg) {
+    const bool done = (mask >> seg) & 1u;
+    for (int k = azr::segment_start(seg); k < azr::segment_start(seg) + azr::segment_length(seg); ++k)
+      if (k < kK) expected[k] = azr::sat((done ? second[k] : first.le_det[k]) + first.le_ldpc[k], azr::kLlrMax);
+  }
+  azr_vec_t status[4];
+  azr_vec_t exp[4];
+  azr_vec_t schedule[4] = {mask, 0, 0, 0};
+  azr_vec_t beat[4];
+  status_beat(status, 3, 2, {1, 0});
+  check(azr_m_replay(0, status, schedule, exp) == 0, "replay of a cut pass");
+  azr_m_schedule_beat(beat);
+  check(beat[0] == mask && beat[1] == 0 && beat[2] == 0 && beat[3] == 0, "cut pass schedule beat echoes SEGMASK");
+  check(field(exp, 14, 3) == 3 && field(exp, 19, 4) == 2 && field(exp, 23, 8) == 1, "cut pass status: RSN 3, GI 2, ITERS 1 0");
+  check(llr_frame() == expected, "cut pass LLRs: masked segments from the cut pass, others from the pass before");
+
+  // The same mask with RSN 4 cannot be: replayed as a full pass
+  status_beat(status, 4, 2, {1, 0});
+  azr_m_replay(0, status, schedule, exp);
+  azr_m_schedule_beat(beat);
+  for (int k = 0; k < kK; ++k) expected[k] = azr::sat(second[k] + first.le_ldpc[k], azr::kLlrMax);
+  check(beat[0] == 0xFFFFFFFFu, "buffer-full schedule beat is a full pass");
+  check(llr_frame() == expected, "buffer-full LLRs of a full second pass");
+
+  // A run after a cut pass cannot be either
+  status_beat(status, 3, 2, {1, 1});
+  azr_m_replay(0, status, schedule, exp);
+  azr_m_schedule_beat(beat);
+  check(beat[0] == 0xFFFFFFFFu, "cut pass followed by a run is not taken as cut");
+
+  // No end pass: LLRs are Le_det, data the signs of Le_det with corrections
+  status_beat(status, 4, 1, {0});
+  check(azr_m_replay(0, status, schedule, exp) == 0, "replay without an end pass");
+  for (int k = 0; k < kK; ++k) expected[k] = first.le_det[k];
+  check(llr_frame() == expected, "no end pass: LLRs are Le_det alone");
+  std::vector<int> hd(kK);
+  for (int k = 0; k < kK; ++k) hd[k] = azr::hard(first.le_det[k]);
+  for (int i = 0; i < 3; ++i) {
+    const uint32_t p = field(exp, 55 + 16 * i, 16);
+    if (p < static_cast<uint32_t>(kK)) hd[p] ^= 1;
+  }
+  check(data_frame() == hd, "no end pass: data are the signs of Le_det with corrections");
+  check(field(exp, 19, 4) == 1 && field(exp, 23, 4) == 0 && field(exp, 14, 3) == 4, "no end pass status: GI 1, ITERS 0, RSN 4");
+
+  // A signal-free sector and a fully erased one converge to the all-zero
+  // word and fail as a wrong codeword
+  std::vector<int> silent(kN, 0);
+  push_samples(silent, lanes, true);
+  azr_vec_t none[4] = {0, 0, 0, 0};
+  check(azr_m_replay(1, none, kFullPass, exp) == 0, "replay of a signal-free sector");
+  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 7 && field(exp, 17, 2) == 0, "signal-free sector: OUT 2, RSN 7");
+  check(data_frame() == std::vector<int>(kK, 0), "signal-free sector delivers the all-zero word");
+
+  azr_m_apb_write(0x068, 0x0000FF00);   // drop-out threshold above every sample
+  push_samples(x, lanes, true);
+  check(azr_m_replay(2, none, kFullPass, exp) == 0, "replay of an erased sector");
+  std::printf("erased sector: OUT %u RSN %u BCH %u ERASED %u\n", field(exp, 12, 2), field(exp, 14, 3),
+              field(exp, 17, 2), field(exp, 103, 12));
+  check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 7 && field(exp, 103, 12) == 4095,
+        "erased sector: OUT 2, RSN 7, ERASED saturated");
 }
 
 // ============================================================================
@@ -225,7 +379,7 @@ void test_markers() {
 
   azr_vec_t in[4]  = {0, 0, 0, 0};
   azr_vec_t exp[4] = {0, 0, 0, 0};
-  check(azr_m_replay(0, in, exp) == 0, "replay of a truncated sector");
+  check(azr_m_replay(0, in, nullptr, exp) == 0, "replay of a truncated sector");
   check(field(exp, 0, 12) == 0 && field(exp, 12, 2) == 3 && field(exp, 14, 3) == 5 && field(exp, 19, 4) == 0,
         "truncated status");
 
@@ -234,7 +388,7 @@ void test_markers() {
   azr_m_apb_write(0x000, 0x0);
   push_samples(half, lanes, true);
   check(azr_m_sectors() == 2, "no sector after disable");
-  check(azr_m_replay(2, in, exp) == -1, "unknown sequence number");
+  check(azr_m_replay(2, in, kFullPass, exp) == -1, "unknown sequence number");
 
   // A sector being received continues after the enable is cleared
   azr_m_apb_write(0x000, 0x1);
@@ -427,7 +581,7 @@ void test_float(const std::vector<uint8_t> &cw, double sigma) {
   push_samples(x, 8, true);
   azr_vec_t in[4]  = {0, 0, 0, 0};
   azr_vec_t exp[4] = {0, 0, 0, 0};
-  azr_m_replay(0, in, exp);
+  azr_m_replay(0, in, kFullPass, exp);
   int fixed_errors = 0;
   for (int b = 0; b < kK / 128; ++b) {
     azr_vec_t beat[4];
@@ -448,6 +602,7 @@ int main() {
   test_encoder(rng, cw);
   test_sector(cw, 0);
   test_sector(cw, 1);
+  test_schedules(cw);
   test_markers();
   test_units(cw);
   test_detector(rng);

@@ -3,12 +3,15 @@
 // ============================================================================
 
 #include <algorithm>
+#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
 #include <random>
 #include <set>
+#include <string>
+#include <thread>
 #include <vector>
 
 #include "azr_channel.h"
@@ -30,6 +33,7 @@ constexpr int kBiasSweep[] = {0, 16, 32, 64, 96, 128, 192, 255};
 constexpr int kBiasProposed = 192;   // fewest candidates ahead of the applied one
 
 int g_bias     = 0;   // BCH_BIAS reset value
+int g_limit    = 0;   // CHECK_LIMIT reset value
 int g_checks   = 0;
 int g_failures = 0;
 
@@ -262,7 +266,7 @@ std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int
   for (int s = 0; s < sectors; ++s) {
     azr_vec_t in[4]  = {1u << 14, 0, 0, 0};   // RSN 1 when unconverged
     azr_vec_t exp[4] = {0, 0, 0, 0};
-    if (azr_m_replay(s, in, exp) != 0) azr::fail("channel sector not replayed");
+    if (azr_m_replay(s, in, nullptr, exp) != 0) azr::fail("channel sector not replayed");
     Background &b = out[s];
     b.cw  = cws[s];
     b.out = static_cast<int>(field(exp, 12, 2));
@@ -354,13 +358,21 @@ struct Sweep {
   int bch_only[sizeof(kBiasSweep) / sizeof(int)] = {};
 };
 
+// Least unsatisfied count of a false candidate ranked ahead of the right
+// one, over every pattern of weight three or less
+int g_false_ahead = 1 << 30;
+
 void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cmp, int &trial_agree,
                  bool trials_bm) {
   const std::vector<int> llr = word_llr(b, p);
   OuterResult r;
-  azr::outer_decode(llr.data(), g_bias, r);
+  azr::outer_decode(llr.data(), g_bias, g_limit, r);
   std::vector<int> truth = p.pos;
   std::sort(truth.begin(), truth.end());
+  for (size_t i = 0; i < r.ranked.size(); ++i) {
+    if (cand_positions(r, static_cast<int>(i)) == truth) break;
+    g_false_ahead = std::min(g_false_ahead, r.ranked[i].unsatisfied);
+  }
   const bool ok = r.bch == (truth.empty() ? 1 : 2) && applied(r) == truth;
   ++sw.total;
   sw.corrected += ok;
@@ -482,6 +494,9 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   std::printf("\n");
   std::printf("trials' double-error solutions equal BM on %d of %d syndromes\n", trial_agree, trial_cmp);
   check(trial_cmp > 0 && trial_agree == trial_cmp, "trials' closed forms equal BM");
+  std::printf("least unsatisfied count of a false candidate ranked ahead of the right one: %d, so none of them "
+              "is admitted with CHECK_LIMIT up to %d\n",
+              g_false_ahead, g_false_ahead - 1);
 }
 
 // ============================================================================
@@ -504,7 +519,7 @@ void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
       for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 30));
       const std::vector<int> llr = word_llr(b, p);
       OuterResult r;
-      azr::outer_decode(llr.data(), g_bias, r);
+      azr::outer_decode(llr.data(), g_bias, g_limit, r);
       delivered += r.bch == 1 || r.bch == 2;
       bch_only += !r.ranked.empty();
       if (r.bch == 1 || r.bch == 2) std::printf("miss  hopeless sector %d delivered as corrected\n", n);
@@ -551,9 +566,12 @@ void test_real(const char *name, const std::vector<Background> &bgs) {
 // Corner cases
 // ============================================================================
 
-Background zero_background(int magnitude) {
+// Stored word of all-zero user bits, every position at one magnitude
+Background coset_background(int magnitude) {
   Background b;
+  std::vector<uint8_t> info(azr::kUserBits, 0);
   b.cw.assign(kN, 0);
+  azr::encode_sector(info.data(), b.cw.data());
   b.mag.assign(kN, magnitude);
   return b;
 }
@@ -569,8 +587,9 @@ bool confirmation_matches(const std::vector<int> &llr, const OuterResult &r) {
     int s1 = 0;
     int s3 = 0;
     azr::bch_syndromes(hd.data(), s1, s3);
-    const bool ok = s1 == 0 && s3 == 0 && azr::ldpc_unsatisfied(w.data()) == 0;
-    if (ok != c.confirmed) return false;
+    const int  left = azr::ldpc_unsatisfied(w.data());
+    const bool ok   = s1 == 0 && s3 == 0 && left <= g_limit;
+    if (ok != c.confirmed || left != c.unsatisfied) return false;
   }
   return true;
 }
@@ -630,7 +649,7 @@ void test_wrong_codeword() {
   push_adc(x, 0, kN, true);
   azr_vec_t in[4]  = {1u << 14, 0, 0, 0};
   azr_vec_t exp[4] = {0, 0, 0, 0};
-  check(azr_m_replay(0, in, exp) == 0, "wrong codeword replayed");
+  check(azr_m_replay(0, in, nullptr, exp) == 0, "wrong codeword replayed");
   std::printf("wrong codeword over %zu block columns: OUT %u RSN %u BCH %u CORR %04x\n", cols.size(),
               field(exp, 12, 2), field(exp, 14, 3), field(exp, 17, 2), field(exp, 55, 16));
   check(field(exp, 12, 2) == 2 && field(exp, 14, 3) == 7 && field(exp, 17, 2) == 0 && field(exp, 55, 16) == 0xFFFF,
@@ -650,21 +669,25 @@ void test_corners(std::mt19937 &rng) {
 
   // Equal reliabilities: the list is positions 0 to 15
   {
-    const Background b = zero_background(100);
+    const Background b = coset_background(100);
     const std::vector<int> llr = word_llr(b, Pattern{});
-    azr::outer_decode(llr.data(), g_bias, r);
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
     bool list = true;
     for (int i = 0; i < azr::kListSize; ++i) list &= r.list[i] == i;
     check(list && r.bch == 1 && r.count == 0, "ties go to the lower position, clean word BCH 1");
   }
 
-  // Parity error only: zero syndromes, U not empty
+  // Parity errors only: zero syndromes, U not empty, information right
   {
-    const Background b = zero_background(100);
+    const Background b = coset_background(100);
     const std::vector<int> llr = word_llr(b, Pattern{{kK + 77}, {3}});
-    azr::outer_decode(llr.data(), g_bias, r);
-    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 4 && r.bch == 3 && r.count == 0,
-          "LDPC parity error alone is uncorrectable");
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 4 && r.bch == 1 && r.count == 0,
+          "LDPC parity error within the check limit leaves with BCH 1");
+    azr::outer_decode(llr.data(), g_bias, 3, r);
+    check(r.unsatisfied == 4 && r.bch == 3 && r.count == 0, "LDPC parity error above the check limit is uncorrectable");
+    azr::outer_decode(llr.data(), g_bias, 4, r);
+    check(r.bch == 1, "check limit is inclusive");
   }
 
   // s1 = 0 with s3 nonzero, three errors
@@ -676,13 +699,13 @@ void test_corners(std::mt19937 &rng) {
     if (two[0] <= 20) triple.clear();
   }
   {
-    const Background b = zero_background(100);
-    azr::outer_decode(word_llr(b, Pattern{triple, {5, 100, 100}}).data(), g_bias, r);
+    const Background b = coset_background(100);
+    azr::outer_decode(word_llr(b, Pattern{triple, {5, 100, 100}}).data(), g_bias, g_limit, r);
     std::vector<int> truth = triple;
     std::sort(truth.begin(), truth.end());
     check(r.s1 == 0 && r.s3 != 0, "s1 zero, s3 nonzero");
     check(r.bch == 2 && applied(r) == truth, "s1 zero corrected by a trial");
-    azr::outer_decode(word_llr(b, Pattern{triple, {101, 101, 101}}).data(), g_bias, r);
+    azr::outer_decode(word_llr(b, Pattern{triple, {101, 101, 101}}).data(), g_bias, g_limit, r);
     check(r.bch == 3 && r.count == 0, "s1 zero with no error in the list is uncorrectable");
   }
 
@@ -708,9 +731,9 @@ void test_corners(std::mt19937 &rng) {
     int s3 = 0;
     syndromes_of(e, s1, s3);
     check(!e.empty() && s1 == z && s3 == azr::gf_cube(z), "four errors with an out-of-range single syndrome");
-    const Background b = zero_background(100);
+    const Background b = coset_background(100);
     const std::vector<int> llr = word_llr(b, Pattern{e, {4, 5, 100, 100}});
-    azr::outer_decode(llr.data(), g_bias, r);
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
     check(r.dropped == 1 + azr::kListSize && r.ranked.empty() && r.bch == 3 && r.count == 0,
           "out-of-range single: pair and every trial dropped, uncorrectable");
   }
@@ -727,9 +750,9 @@ void test_corners(std::mt19937 &rng) {
       if (azr::outer_solve(s1, s3, roots) != 2) continue;
       if (azr::outer_position(roots[0]) != kNoPos && azr::outer_position(roots[1]) != kNoPos) continue;
       ++found;
-      const Background b = zero_background(100);
+      const Background b = coset_background(100);
       const std::vector<int> llr = word_llr(b, Pattern{e, {100, 6, 100}});
-      azr::outer_decode(llr.data(), g_bias, r);
+      azr::outer_decode(llr.data(), g_bias, g_limit, r);
       check(r.dropped >= 1 && r.bch == 2 && applied(r) == e, "pair out of range dropped, trial corrects");
       check(confirmation_matches(llr, r), "confirmation equals a full recount (pair out of range)");
     }
@@ -741,12 +764,12 @@ void test_corners(std::mt19937 &rng) {
     int same = 0;
     const int words = 20;
     for (int n = 0; n < words; ++n) {
-      const Background b = zero_background(60);
+      const Background b = coset_background(60);
       Pattern p;
       p.pos = random_positions(rng, 2 + n % 5);
       for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 80));
       const std::vector<int> llr = word_llr(b, p);
-      azr::outer_decode(llr.data(), g_bias, r);
+      azr::outer_decode(llr.data(), g_bias, g_limit, r);
       same += confirmation_matches(llr, r);
     }
     check(same == words, "confirmation by U equals a full recount");
@@ -754,6 +777,205 @@ void test_corners(std::mt19937 &rng) {
 
   test_wrong_codeword();
   std::printf("corner cases: %.2f s\n", seconds_since(t0));
+}
+
+// ============================================================================
+// Check limit over unconverged sectors
+// ============================================================================
+
+struct OperatingPoint {
+  double   snr       = 18.85;
+  double   density   = 2.5;
+  double   llr_units = 2.0;
+  uint32_t ldpc      = 0x8886;
+  int      sectors   = 1000;   // unconverged after the first global iteration, at least
+  int      gi        = 2;      // global iterations whose unconverged states are measured
+  int      threads   = 2;
+  uint64_t seed      = 1;
+};
+
+constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
+constexpr int kLimitMargin = 4;     // checks of one more wrongly flipped bit
+
+// One unconverged state of a sector, as the outer decoder sees it
+struct LimitSample {
+  int info_errors   = 0;
+  int parity_errors = 0;
+  int correct       = -1;   // index in cands of the right correction
+  std::vector<std::pair<int, bool>> cands;   // unsatisfied checks and rightness, rank order
+};
+
+struct LimitTally {
+  long sectors     = 0;   // sectors decoded
+  long unconverged = 0;   // unconverged after the first global iteration
+  long states      = 0;   // unconverged states, every global iteration
+  long correctable = 0;   // states whose right correction is a candidate
+  long by_gi[azr::kGiMax][2] = {};   // states and correctable states per global iteration
+  long rejected[kLimitMax + 1] = {};
+  long admitted[kLimitMax + 1] = {};
+  long right[kLimitMax + 1]    = {};
+  std::vector<int> false_least;   // least unsatisfied count of a false candidate per state
+};
+
+uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
+
+void tally(LimitTally &t, const LimitSample &sample, int g) {
+  ++t.states;
+  ++t.by_gi[g][0];
+  if (sample.correct >= 0) ++t.correctable;
+  if (sample.correct >= 0) ++t.by_gi[g][1];
+  int least = 1 << 30;
+  for (const auto &c : sample.cands)
+    if (!c.second) least = std::min(least, c.first);
+  t.false_least.push_back(least);
+  for (int limit = 0; limit <= kLimitMax; ++limit) {
+    if (sample.correct >= 0 && sample.cands[sample.correct].first > limit) ++t.rejected[limit];
+    for (const auto &c : sample.cands) {
+      if (c.first > limit) continue;
+      ++(c.second ? t.right : t.admitted)[limit];
+      break;
+    }
+  }
+}
+
+// Sectors through the channel and the schedule at the register caps, each
+// unconverged run giving one state
+void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconverged, LimitTally &t) {
+  azr_channel_cfg ch_cfg;
+  ch_cfg.snr_db       = op.snr;
+  ch_cfg.user_density = op.density;
+  ch_cfg.llr_units    = op.llr_units;
+  ch_cfg.seed         = op.seed * 1000003ull + static_cast<uint64_t>(worker);
+  azr_channel ch(ch_cfg);
+
+  const azr_eq_design &d = ch.design();
+  azr::Config cfg;
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x020, reg_byte(d.fir[0], 0) | reg_byte(d.fir[1], 1) | reg_byte(d.fir[2], 2) | reg_byte(d.fir[3], 3));
+  azr::config_write(cfg, 0x024, reg_byte(d.fir[4], 0) | reg_byte(d.fir[5], 1) | reg_byte(d.fir[6], 2) | reg_byte(d.fir[7], 3));
+  azr::config_write(cfg, 0x028, reg_byte(d.fir[8], 0) | reg_byte(d.fir[9], 1));
+  azr::config_write(cfg, 0x030, reg_byte(d.target[0], 0) | reg_byte(d.target[1], 1) | reg_byte(d.target[2], 2));
+  for (int p = 0; p < 8; ++p)
+    azr::config_write(cfg, 0x040 + 4 * p, reg_byte(d.np_a1[p], 0) | reg_byte(d.np_a2[p], 1) |
+                                               reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
+  azr::config_write(cfg, 0x060, op.ldpc);
+
+  const int block = 8;
+  std::vector<std::vector<uint8_t>> cws(block);
+  std::vector<uint8_t> erased(kN, 0);
+  std::vector<int> la(kN);
+  std::vector<int> le_det(kN);
+  std::vector<int> llr(kN);
+  azr::LdpcResult run;
+  while (unconverged.load() < op.sectors) {
+    azr_channel part(ch_cfg);
+    ch_cfg.seed += 2 * static_cast<uint64_t>(op.threads);
+    std::vector<long> first(block);
+    part.append_random(768);
+    for (int s = 0; s < block; ++s) {
+      part.sector_codeword(cws[s]);
+      first[s] = static_cast<long>(part.bits());
+      part.append_bits(cws[s].data(), kN);
+    }
+    part.append_random(128);
+    std::vector<int8_t> adc;
+    part.render(adc);
+    azr::Equalizer eq;
+    eq.reset();
+    std::vector<int> y(adc.size());
+    for (size_t k = 0; k < adc.size(); ++k) y[k] = eq.step(cfg, adc[k]);
+
+    for (int s = 0; s < block && unconverged.load() < op.sectors; ++s) {
+      ++t.sectors;
+      const azr::DetectorInput in = {y.data() + first[s], erased.data(), la.data()};
+      std::fill(la.begin(), la.end(), 0);
+      const int passes = std::max(1, std::min({cfg.gi_limit, op.gi, azr::kGiMax}));
+      for (int g = 0; g < passes; ++g) {
+        azr::detect_pass(cfg, in, le_det.data());
+        azr::ldpc_decode(le_det.data(), std::max(1, g == 0 ? cfg.cap_first : cfg.cap_later), cfg.norm, run,
+                         cfg.ldpc_no_early_stop == 0);
+        if (run.converged) break;
+        if (g == 0) ++unconverged;
+        la = run.le_ldpc;
+
+        // The state a stop at this point hands to the outer decoder
+        LimitSample sample;
+        std::vector<int> errors;
+        for (int v = 0; v < kN; ++v) {
+          llr[v] = azr::sat(le_det[v] + run.le_ldpc[v], azr::kLlrMax);
+          if (azr::hard(llr[v]) == cws[s][v]) continue;
+          if (v < kK) errors.push_back(v);
+          else ++sample.parity_errors;
+        }
+        sample.info_errors = static_cast<int>(errors.size());
+        OuterResult r;
+        azr::outer_decode(llr.data(), cfg.bch_bias, 1 << 30, r);
+        for (const auto &c : r.ranked) {
+          if (!c.confirmed) continue;
+          std::vector<int> pos(c.pos, c.pos + c.count);
+          std::sort(pos.begin(), pos.end());
+          const bool right = pos == errors;
+          if (right) sample.correct = static_cast<int>(sample.cands.size());
+          sample.cands.push_back({c.unsatisfied, right});
+        }
+        tally(t, sample, g);
+      }
+    }
+  }
+}
+
+void test_check_limit(const OperatingPoint &op) {
+  auto t0 = std::chrono::steady_clock::now();
+  std::vector<LimitTally> parts(op.threads);
+  std::vector<std::thread> pool;
+  std::atomic<int> unconverged{0};
+  for (int w = 0; w < op.threads; ++w) pool.emplace_back(limit_worker, std::cref(op), w, std::ref(unconverged), std::ref(parts[w]));
+  for (auto &th : pool) th.join();
+
+  LimitTally t;
+  for (const auto &p : parts) {
+    t.sectors += p.sectors;
+    t.unconverged += p.unconverged;
+    t.states += p.states;
+    t.correctable += p.correctable;
+    for (int g = 0; g < azr::kGiMax; ++g)
+      for (int k = 0; k < 2; ++k) t.by_gi[g][k] += p.by_gi[g][k];
+    for (int l = 0; l <= kLimitMax; ++l) {
+      t.rejected[l] += p.rejected[l];
+      t.admitted[l] += p.admitted[l];
+      t.right[l] += p.right[l];
+    }
+    t.false_least.insert(t.false_least.end(), p.false_least.begin(), p.false_least.end());
+  }
+  t.unconverged = unconverged.load();
+
+  // Largest limit at and below which no false correction is admitted
+  int safe = -1;
+  while (safe < kLimitMax && t.admitted[safe + 1] == 0) ++safe;
+  const int least_false = t.false_least.empty() ? -1 : *std::min_element(t.false_least.begin(), t.false_least.end());
+
+  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, states of global iterations 1 to %d: "
+              "%ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
+              "right correction among the candidates\n",
+              op.snr, op.density, op.llr_units, op.ldpc, op.gi, t.sectors, t.unconverged, t.states, t.correctable);
+  std::printf("  unconverged states and right corrections among the candidates by global iteration:");
+  for (int g = 0; g < azr::kGiMax; ++g)
+    if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
+  std::printf("\n");
+  std::printf("  limit   right corrections applied   right corrections rejected by the count   false corrections admitted\n");
+  for (int l : {0, 4, 8, 12, 16, 20, 24, 28, 32, 40, 48, 64, 96, 128, 255})
+    std::printf("  %5d   %25ld   %39ld   %26ld\n", l, t.right[l], t.rejected[l], t.admitted[l]);
+  std::printf("  largest limit admitting no false correction: %d (least count of a false candidate %d)\n", safe,
+              least_false);
+  std::printf("  at CHECK_LIMIT %d: %ld right corrections rejected by the count, %ld false corrections admitted\n",
+              g_limit, t.rejected[g_limit], t.admitted[g_limit]);
+  std::printf("check limit: %.1f s\n", seconds_since(t0));
+  const int bound = std::min(safe, g_false_ahead - 1);
+  std::printf("  CHECK_LIMIT reset value %d, bound %d from these sectors and the pattern sweeps, margin %d\n", g_limit,
+              bound, kLimitMargin);
+  check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
+  check(t.admitted[g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
+  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the measured bound");
 }
 
 // ============================================================================
@@ -779,24 +1001,39 @@ int write_vectors(const char *path) {
                  azr::gf_trace(x));
   }
 
-  // Words of weight 0 to 2: positions, syndromes, closed-form positions
+  // Coset word and its syndromes
+  int coset_s1 = 0;
+  int coset_s3 = 0;
+  azr::bch_coset_syndromes(coset_s1, coset_s3);
+  std::fprintf(f, "coset %u %d %d\n", azr::kBchCoset, coset_s1, coset_s3);
+
+  // Stored words with 0 to 2 errors: the word's ones, its syndromes, the
+  // error positions and the closed-form positions
   for (int n = 0; n < 300; ++n) {
     const std::vector<int> e = random_positions(rng, n % 3);
+    std::vector<uint8_t> info(azr::kUserBits, 0);
+    for (int j = 0; j < azr::kUserBits; ++j) info[j] = n % 5 == 0 ? 0 : rng() & 1u;
+    std::vector<uint8_t> stored(kK);
+    azr::bch_encode(info.data(), stored.data());
+    for (int p : e) stored[p] ^= 1;
+    std::vector<int> word(stored.begin(), stored.end());
     int s1 = 0;
     int s3 = 0;
-    std::vector<int> word(kK, 0);
-    for (int p : e) word[p] = 1;
     azr::bch_syndromes(word.data(), s1, s3);
     int dec[2];
     const int nd = s1 == 0 && s3 == 0 ? 0 : closed_form(s1, s3, dec);
-    std::fprintf(f, "word %d %d %d", s1, s3, static_cast<int>(e.size()));
+    std::fprintf(f, "word %d %d ", s1, s3);
+    for (int j = 0; j < kK; j += 4)
+      std::fprintf(f, "%x", (stored[j] << 3) | (stored[j + 1] << 2) | (stored[j + 2] << 1) | stored[j + 3]);
+    std::fprintf(f, " %d", static_cast<int>(e.size()));
     for (int p : e) std::fprintf(f, " %d", p);
     std::fprintf(f, " %d", nd);
     for (int i = 0; i < nd; ++i) std::fprintf(f, " %d", dec[i]);
     std::fprintf(f, "\n");
   }
 
-  // Encoder: user and metadata bits in hex, four bits a digit, then the parity
+  // Encoder: user and metadata bits in hex, four bits a digit, then the
+  // parity with the coset word
   for (int n = 0; n < 3; ++n) {
     std::vector<uint8_t> info(azr::kUserBits);
     for (auto &b : info) b = rng() & 1u;
@@ -821,26 +1058,54 @@ int write_vectors(const char *path) {
 
 int main(int argc, char **argv) {
   if (argc == 3 && std::strcmp(argv[1], "--vectors") == 0) return write_vectors(argv[2]);
+  OperatingPoint op;
+  bool limit_only = false;
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    const char *value = i + 1 < argc ? argv[i + 1] : "";
+    if (arg == "--limit-only") {
+      limit_only = true;
+      continue;
+    }
+    if (arg == "--snr") op.snr = std::atof(value);
+    else if (arg == "--density") op.density = std::atof(value);
+    else if (arg == "--llr-units") op.llr_units = std::atof(value);
+    else if (arg == "--ldpc") op.ldpc = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
+    else if (arg == "--sectors") op.sectors = std::atoi(value);
+    else if (arg == "--gi") op.gi = std::max(1, std::atoi(value));
+    else if (arg == "--threads") op.threads = std::max(1, std::atoi(value));
+    else if (arg == "--seed") op.seed = std::strtoull(value, nullptr, 0);
+    else {
+      std::printf("unknown argument %s\n", argv[i]);
+      return 2;
+    }
+    ++i;
+  }
+
   std::mt19937 rng(5);
   auto t0 = std::chrono::steady_clock::now();
   azr::Config cfg;
   azr::config_reset(cfg, false);
-  g_bias = cfg.bch_bias;
+  g_bias  = cfg.bch_bias;
+  g_limit = cfg.check_limit;
 
-  test_field(rng);
-  test_bm(rng);
-  test_corners(rng);
+  if (!limit_only) {
+    test_field(rng);
+    test_bm(rng);
+    test_corners(rng);
 
-  // Backgrounds: converged at the waterfall, and unconverged after one iteration
-  std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
-  const std::vector<Background> early = channel_sectors(21.0, 0x00008816u, g_bias, 8, 9);
-  bgs.insert(bgs.end(), early.begin(), early.end());
-  test_targets(bgs, rng);
-  test_hopeless(bgs, rng);
+    // Backgrounds: converged at the waterfall, and unconverged after one iteration
+    std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
+    const std::vector<Background> early = channel_sectors(21.0, 0x00008816u, g_bias, 8, 9);
+    bgs.insert(bgs.end(), early.begin(), early.end());
+    test_targets(bgs, rng);
+    test_hopeless(bgs, rng);
 
-  // Real sectors decoded by the replay
-  test_real("21 dB, CAP_FIRST 1", early);
-  test_real("19.4 dB, CAP_FIRST 2", channel_sectors(19.4, 0x00008826u, g_bias, 4, 5));
+    // Real sectors decoded by the replay
+    test_real("21 dB, CAP_FIRST 1", early);
+    test_real("19.4 dB, CAP_FIRST 2", channel_sectors(19.4, 0x00008826u, g_bias, 4, 5));
+  }
+  test_check_limit(op);
 
   std::printf("outer decoder test: %.1f s, %d checks, %d failed\n", seconds_since(t0), g_checks, g_failures);
   return g_failures ? 1 : 0;
