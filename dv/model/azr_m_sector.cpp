@@ -47,12 +47,12 @@ void replay_sector(const Config &cfg, const int *y, const Schedule &schedule, Se
   }
 }
 
-void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out,
+void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool no_last_run, SectorResult &out,
                    const uint8_t *erased) {
   Schedule schedule;
   schedule.gi = std::min(gi, kGiMax);
   for (int g = 0; g < schedule.gi; ++g) schedule.iters[g] = std::max(cap[g], 1);
-  if (abort_last && schedule.gi > 0) schedule.iters[schedule.gi - 1] = 0;
+  if (no_last_run && schedule.gi > 0) schedule.iters[schedule.gi - 1] = 0;
   replay_sector(cfg, y, schedule, out, erased);
 }
 

@@ -188,9 +188,9 @@ void replay_sector(const Config &cfg, const int *y, const Schedule &schedule, Se
                    const uint8_t *erased = nullptr);
 
 // Runs gi global iterations, run g capped by cap[g] (a cap of 0 runs one
-// iteration), and stops after a converged run. With abort_last the last
+// iteration), and stops after a converged run. With no_last_run the last
 // pass has no run.
-void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool abort_last, SectorResult &out,
+void decode_sector(const Config &cfg, const int *y, int gi, const int *cap, bool no_last_run, SectorResult &out,
                    const uint8_t *erased = nullptr);
 
 // ============================================================================

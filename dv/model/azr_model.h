@@ -58,7 +58,8 @@ void azr_m_llr_beat(int b, azr_vec_t *beat);
 // ----------------------------------------------------------------------------
 
 // 32,992 user and metadata bits (one per byte, 0 or 1) to the 37,120-bit
-// codeword: BCH parity at 32,992..33,023, LDPC parity from 33,024.
+// codeword: BCH parity plus the coset word at 32,992..33,023, LDPC parity
+// from 33,024.
 void azr_enc_sector(const uint8_t *info, uint8_t *codeword);
 
 // ----------------------------------------------------------------------------
@@ -85,7 +86,7 @@ int azr_u_ldpc_converged(void);
 int azr_u_ldpc_le_ldpc(int v);
 int azr_u_ldpc_hd(int v);
 
-// BCH syndromes of the hard decisions of the last LDPC run.
+// BCH syndromes of the hard decisions of the last LDPC run, coset removed
 int azr_u_bch_s1(void);
 int azr_u_bch_s3(void);
 

@@ -860,7 +860,7 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
                                                reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
   azr::config_write(cfg, 0x060, op.ldpc);
 
-  const int block = 8;
+  const int block = 32;   // sectors per channel, whose set-up takes about a second
   std::vector<std::vector<uint8_t>> cws(block);
   std::vector<uint8_t> erased(kN, 0);
   std::vector<int> la(kN);
