@@ -339,8 +339,7 @@ Read pass          azr_outer_read,        580 paired narrow reads of Le_det and 
                    azr_outer_fetch        r = sat(Le_det + Le_ldpc, 127) per lane, hard
                                           decisions written back to the data area, s1 and
                                           s3 per block column, and the check vector U
-Check count        azr_outer_read         \|U\| counted one 64-bit chunk per clock, and the
-                                          coset syndromes added to s1 and s3
+Check count        azr_outer_read         \|U\| counted one 64-bit chunk per clock
 Least reliable     azr_outer_lrp          Rank of each lane in its word by 64 x 64
                                           comparisons, the word's 16 least by rank, and a
                                           merge with the list by rank
@@ -368,9 +367,10 @@ candidate goes through the confirmation, and the confirmed one of least
 applies, so no sort is needed. The entry is 0 for the closed form and 1 + t
 for trial t.
 
-The syndrome unit of the read pass is the one of the LDPC end pass, and
-``azr_outer_read`` adds the coset syndromes ``BCH_COSET_S1`` and
-``BCH_COSET_S3`` of ``azr_gf_pkg`` to its result. The hand-off's ``end_pass``
+The read pass uses the syndrome unit of the LDPC end pass
+(``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and
+``BCH_COSET_S3`` of ``azr_gf_pkg`` to its result, so s1 and s3 are those of
+the word minus the coset in both places. The hand-off's ``end_pass``
 flag gates the Le_ldpc half of every sum, in the read pass and in the root
 reads alike.
 

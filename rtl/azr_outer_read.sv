@@ -172,11 +172,9 @@ module azr_outer_read
   // BCH syndromes
   // ==========================================================================
 
-  logic [   Z-1:0] col_bits_q;
-  logic            col_valid_q;
-  logic            bch_done;
-  logic [GF_M-1:0] word_s1;
-  logic [GF_M-1:0] word_s3;
+  logic [Z-1:0] col_bits_q;
+  logic         col_valid_q;
+  logic         bch_done;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -199,13 +197,9 @@ module azr_outer_read
       .in_valid(col_valid_q),
       .in_bits (col_bits_q),
       .done    (bch_done),
-      .s1      (word_s1),
-      .s3      (word_s3)
+      .s1      (s1),
+      .s3      (s3)
   );
-
-  // Syndromes of the word minus the coset constant
-  assign s1 = word_s1 ^ azr_gf_pkg::BCH_COSET_S1;
-  assign s3 = word_s3 ^ azr_gf_pkg::BCH_COSET_S3;
 
   // ==========================================================================
   // Unsatisfied checks
