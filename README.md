@@ -53,10 +53,10 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
 * Outer decoder: 64-position read pass with syndromes, the set of
   unsatisfied LDPC checks and an exact rank-based 16-least-reliable list,
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
-  logarithm, candidates confirmed against the LDPC checks, corrections applied
-  in the sector frame.
-* Output framer with sector frames on TDEST 0 and LLR frames on TDEST 1, in
-  sequence order, under backpressure.
+  logarithm, the first ranked candidate that leaves at most CHECK_LIMIT
+  unsatisfied LDPC checks applied in the sector frame.
+* Output framer with sector frames (status, schedule and data beats) on
+  TDEST 0 and LLR frames on TDEST 1, in sequence order, under backpressure.
 * APB4 register block with locking, PSLVERR, counters and a level interrupt.
   The C header is `sw/azr_regs.h`.
 
