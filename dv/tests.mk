@@ -6,6 +6,7 @@ MODEL_DPI    := $(MODEL_SRC)
 DET_SEEDS    := 1 2 3
 LDPC_SEEDS   := 1 2
 OUTER_SEEDS  := 1 2
+OUTPUT_SEEDS := 1 2 3
 
 # ============================================================================
 # Detector unit
@@ -86,7 +87,36 @@ test-outer-unit-sim:
 
 test-outer-unit: test-outer-unit-vlt test-outer-unit-sim
 
-test-units: test-det test-ldpc test-outer-unit
+# ============================================================================
+# Output framer unit
+# ============================================================================
+
+OUTPUT_UNIT_SRC := $(shell cat dv/unit/output/azr_output_tb.f)
+
+$(BUILD)/output-unit/vlt/Vazr_output_tb: $(OUTPUT_UNIT_SRC)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f dv/unit/output/azr_output_tb.f \
+	  --top-module azr_output_tb --Mdir $(dir $@) > $(dir $@)/build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+test-output-unit-vlt: $(BUILD)/output-unit/vlt/Vazr_output_tb
+	for seed in $(OUTPUT_SEEDS); do \
+	  $< +seed=$$seed +verilator+seed+$$seed > $(dir $<)/seed$$seed.log 2>&1 \
+	    || { tail -n 40 $(dir $<)/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(dir $<)/seed$$seed.log | tail -n 1 | sed 's/^/verilator /'; \
+	done
+
+test-output-unit-sim:
+	mkdir -p $(BUILD)/output-unit/sim
+	for seed in $(OUTPUT_SEEDS); do \
+	  $(SIM_RUN) -f dv/unit/output/azr_output_tb.f $(SIM_TOP) azr_output_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(BUILD)/output-unit/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/output-unit/sim/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(BUILD)/output-unit/sim/seed$$seed.log | tail -n 1 | sed 's/^/simulator /'; \
+	done
+
+test-output-unit: test-output-unit-vlt test-output-unit-sim
+
+test-units: test-det test-ldpc test-outer-unit test-output-unit
 
 # ============================================================================
 # Outer decoder
