@@ -86,6 +86,7 @@ module azr_outer_select
   // Every position of every candidate is looked up in the check set while
   // the root reads run, one position (four checks) per clock.
   logic   [CAND_W-1:0] lookup_cand_q;
+  logic   [CAND_W-1:0] lookup_index;
   logic   [       1:0] lookup_slot_q;
   logic                lookup_feed;
   logic                lookup_end;
@@ -98,8 +99,9 @@ module azr_outer_select
 
   assign lookup_feed = (state_q == SEL_SCORE) && (int'(lookup_cand_q) < CANDS);
   assign lookup_end = (int'(lookup_cand_q) == CANDS) && !l1_valid_q;
-  assign lookup_pos  = (lookup_slot_q == 2'd0) ? table_q[lookup_cand_q].entry_pos
-      : table_q[lookup_cand_q].root_pos[lookup_slot_q == 2'd2];
+  assign lookup_index = lookup_feed ? lookup_cand_q : '0;
+  assign lookup_pos  = (lookup_slot_q == 2'd0) ? table_q[lookup_index].entry_pos
+      : table_q[lookup_index].root_pos[lookup_slot_q == 2'd2];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
