@@ -6,6 +6,7 @@ MODEL_DPI    := $(MODEL_SRC)
 DET_SEEDS    := 1 2 3
 LDPC_SEEDS   := 1 2
 OUTER_SEEDS  := 1 2
+OUTPUT_SEEDS := 1 2 3
 
 # ============================================================================
 # Detector unit
@@ -106,7 +107,36 @@ test-outer-unit-sim:
 
 test-outer-unit: test-outer-unit-vlt test-outer-unit-sim
 
-test-units: test-det test-ldpc test-outer-unit
+# ============================================================================
+# Output framer unit
+# ============================================================================
+
+OUTPUT_UNIT_SRC := $(shell cat dv/unit/output/azr_output_tb.f)
+
+$(BUILD)/output-unit/vlt/Vazr_output_tb: $(OUTPUT_UNIT_SRC)
+	mkdir -p $(dir $@)
+	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f dv/unit/output/azr_output_tb.f \
+	  --top-module azr_output_tb --Mdir $(dir $@) > $(dir $@)/build.log 2>&1 \
+	  || { tail -n 40 $(dir $@)/build.log; exit 1; }
+
+test-output-unit-vlt: $(BUILD)/output-unit/vlt/Vazr_output_tb
+	for seed in $(OUTPUT_SEEDS); do \
+	  $< +seed=$$seed +verilator+seed+$$seed > $(dir $<)/seed$$seed.log 2>&1 \
+	    || { tail -n 40 $(dir $<)/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(dir $<)/seed$$seed.log | tail -n 1 | sed 's/^/verilator /'; \
+	done
+
+test-output-unit-sim:
+	mkdir -p $(BUILD)/output-unit/sim
+	for seed in $(OUTPUT_SEEDS); do \
+	  $(SIM_RUN) -f dv/unit/output/azr_output_tb.f $(SIM_TOP) azr_output_tb $(SIM_SEED) $$seed +seed=$$seed \
+	    > $(BUILD)/output-unit/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/output-unit/sim/seed$$seed.log; exit 1; }; \
+	  grep -E "PASS|FAIL" $(BUILD)/output-unit/sim/seed$$seed.log | tail -n 1 | sed 's/^/simulator /'; \
+	done
+
+test-output-unit: test-output-unit-vlt test-output-unit-sim
+
+test-units: test-det test-ldpc test-outer-unit test-output-unit
 
 # ============================================================================
 # Outer decoder
@@ -114,12 +144,29 @@ test-units: test-det test-ldpc test-outer-unit
 
 PYTHON_GALOIS ?= $(BUILD)/pyenv/bin/python
 
+# Operating point of the check-limit measurement, the sectors that must be
+# unconverged after their first global iteration, and the global iterations
+# whose unconverged states are measured
+OUTER_SNR       ?= 18.85
+OUTER_DENSITY   ?= 2.5
+OUTER_LLR_UNITS ?= 2
+OUTER_LDPC      ?= 0x8886
+OUTER_SECTORS   ?= 1000
+OUTER_GI        ?= 2
+OUTER_THREADS   ?= 2
+OUTER_POINT      = --snr $(OUTER_SNR) --density $(OUTER_DENSITY) --llr-units $(OUTER_LLR_UNITS) \
+                   --ldpc $(OUTER_LDPC) --sectors $(OUTER_SECTORS) --threads $(OUTER_THREADS)
+
 $(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
-	g++ $(CXXFLAGS) -o $@ dv/model/azr_outer_test.cpp $(MODEL_SRC)
+	g++ $(CXXFLAGS) -pthread -o $@ dv/model/azr_outer_test.cpp $(MODEL_SRC)
 
 test-outer: $(BUILD)/model/azr_outer_test
-	$<
+	$< $(OUTER_POINT) --gi $(OUTER_GI)
+
+# Every global iteration up to GI_LIMIT, outside CI for its run time
+test-outer-limit: $(BUILD)/model/azr_outer_test
+	$< --limit-only $(OUTER_POINT) --gi 8
 
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test

@@ -4,88 +4,62 @@
 
 module azr_output
   import azr_pkg::*;
-(
-    input  logic                                clk,
-    input  logic                                rst_n,
+  import azr_output_pkg::*;
+#(
+    parameter type frame_t         = azr_frame_req_t,
+    parameter type set_addr_t      = azr_set_addr_t,
+    parameter type set_wide_addr_t = azr_set_wide_addr_t
+) (
+    input  logic                            clk,
+    input  logic                            rst_n,
     // Every unit takes the whole configuration, the framer reads none of it.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                            cfg,
+    input  azr_cfg_t                        cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                                frame_valid,
-    output logic                                frame_ready,
-    input  azr_frame_req_t                      frame,
-    output logic                                dat_rd_valid,
-    input  logic                                dat_rd_ready,
-    output azr_set_wide_addr_t                  dat_rd,
-    input  logic                                dat_rsp_valid,
-    input  logic               [DAT_WIDE_W-1:0] dat_rsp_data,
-    output logic                                led_rd_valid,
-    input  logic                                led_rd_ready,
-    output azr_set_addr_t                       led_rd,
-    input  logic                                led_rsp_valid,
-    input  logic               [LED_WORD_W-1:0] led_rsp_data,
-    output logic                                lel_rd_valid,
-    input  logic                                lel_rd_ready,
-    output azr_set_addr_t                       lel_rd,
-    input  logic                                lel_rsp_valid,
-    input  logic               [LEL_WORD_W-1:0] lel_rsp_data,
-    output logic                                m_axis_tvalid,
-    input  logic                                m_axis_tready,
-    output logic               [         127:0] m_axis_tdata,
-    output logic                                m_axis_tlast,
-    output logic                                m_axis_tuser,
-    output logic                                m_axis_tdest,
-    output logic                                set_free_valid,
-    output logic               [ SET_SEL_W-1:0] set_free_tag,
-    output azr_events_t                         events,
-    output logic                                busy
+    input  logic                            frame_valid,
+    output logic                            frame_ready,
+    input  frame_t                          frame,
+    output logic                            dat_rd_valid,
+    input  logic                            dat_rd_ready,
+    output set_wide_addr_t                  dat_rd,
+    input  logic                            dat_rsp_valid,
+    input  logic           [DAT_WIDE_W-1:0] dat_rsp_data,
+    output logic                            led_rd_valid,
+    input  logic                            led_rd_ready,
+    output set_addr_t                       led_rd,
+    input  logic                            led_rsp_valid,
+    input  logic           [LED_WORD_W-1:0] led_rsp_data,
+    output logic                            lel_rd_valid,
+    input  logic                            lel_rd_ready,
+    output set_addr_t                       lel_rd,
+    input  logic                            lel_rsp_valid,
+    input  logic           [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                            m_axis_tvalid,
+    input  logic                            m_axis_tready,
+    output logic           [         127:0] m_axis_tdata,
+    output logic                            m_axis_tlast,
+    output logic                            m_axis_tuser,
+    output logic                            m_axis_tdest,
+    output logic                            set_free_valid,
+    output logic           [ SET_SEL_W-1:0] set_free_tag,
+    output azr_events_t                     events,
+    output logic                            busy
 );
 
-  localparam int AXIS_W = 128;
   localparam int RSP_DEPTH = 4;
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
   localparam int WORD_W = COL_W + SB_W;
   localparam int INFO_WORDS = INFO_COLS * SUBBANKS;
-  localparam int SECTOR_BEATS = K_BITS / AXIS_W;
-  localparam int LLR_PER_BEAT = AXIS_W / LLR_W;
-  localparam int LLR_BEATS = K_BITS / LLR_PER_BEAT;
-  localparam int BEAT_W = $clog2(LLR_BEATS + 1);
 
   localparam logic [COL_W-1:0] COL_LAST = COL_W'(INFO_COLS - 1);
   localparam logic [WORD_W-1:0] WORD_LAST = WORD_W'(INFO_WORDS - 1);
-  localparam logic [BEAT_W-1:0] SECTOR_LAST = BEAT_W'(SECTOR_BEATS);
-  localparam logic [BEAT_W-1:0] LLR_LAST = BEAT_W'(LLR_BEATS);
   localparam logic [RSP_CNT_W-1:0] RSP_FULL = RSP_CNT_W'(RSP_DEPTH);
-
-  typedef enum logic [1:0] {
-    FRM_STATUS,
-    FRM_SECTOR,
-    FRM_LLR
-  } frame_kind_e;
-
-  typedef struct packed {
-    frame_kind_e          kind;
-    azr_status_t          status;
-    logic [SET_SEL_W-1:0] tag;
-    logic                 free_at_end;
-    logic                 no_ldpc;
-  } frame_desc_t;
 
   typedef struct packed {
     logic [SEQ_W-1:0]     seq;
     logic [SET_SEL_W-1:0] tag;
     logic                 no_ldpc;
   } llr_job_t;
-
-  typedef struct packed {
-    logic [AXIS_W-1:0]    data;
-    logic                 last;
-    logic                 user;
-    logic                 dest;
-    logic                 free;
-    logic [SET_SEL_W-1:0] free_tag;
-    azr_events_t          events;
-  } beat_t;
 
   typedef logic [DAT_WIDE_W-1:0] dat_word_t;
   typedef logic [LED_WORD_W-1:0] led_word_t;
@@ -97,19 +71,19 @@ module azr_output
 
   // Sector frames wait in request order. An LLR frame is queued when its
   // sector frame is selected, so it always follows that frame.
-  logic           req_pop;
-  azr_frame_req_t req_head;
-  logic           req_empty;
-  logic           req_full;
-  logic           llr_push;
-  llr_job_t       llr_push_data;
-  logic           llr_pop;
-  llr_job_t       llr_head;
-  logic           llr_empty;
-  logic           llr_full;
+  logic     req_pop;
+  frame_t   req_head;
+  logic     req_empty;
+  logic     req_full;
+  logic     llr_push;
+  llr_job_t llr_push_data;
+  logic     llr_pop;
+  llr_job_t llr_head;
+  logic     llr_empty;
+  logic     llr_full;
 
   azr_fifo #(
-      .T    (azr_frame_req_t),
+      .T    (frame_t),
       .DEPTH(2)
   ) u_req_queue (
       .clk      (clk),
@@ -164,14 +138,13 @@ module azr_output
   always_comb begin
     llr_push_data.seq     = req_head.status.seq;
     llr_push_data.tag     = req_head.tag;
-    // A first run stopped by a buffer-full retirement left no end pass
-    llr_push_data.no_ldpc = (req_head.status.global_iters == '0)
-        || (req_head.status.ldpc_iters[0] == '0);
+    llr_push_data.no_ldpc = !req_head.end_pass;
 
     desc_push_data        = '0;
     if (!req_empty) begin
       desc_push_data.kind        = req_head.status_only ? FRM_STATUS : FRM_SECTOR;
       desc_push_data.status      = req_head.status;
+      desc_push_data.seg_mask    = req_head.seg_mask;
       desc_push_data.tag         = req_head.tag;
       desc_push_data.free_at_end = !req_head.status_only && !req_head.llr_frame;
     end else begin
@@ -350,124 +323,32 @@ module azr_output
   /* verilator lint_on PINCONNECTEMPTY */
 
   // ==========================================================================
-  // Beat engine
+  // Beats
   // ==========================================================================
 
-  logic  [BEAT_W-1:0] beat_q;
-  logic  [       1:0] part_q;
-  logic               header;
-  logic               data_ok;
-  logic               last;
-  logic               produce;
-  logic               out_full;
-  beat_t              beat;
+  logic  produce;
+  logic  out_full;
+  beat_t beat;
 
-  assign header = (beat_q == '0);
+  azr_output_beat u_beat (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .desc_valid(!desc_empty),
+      .desc_pop  (desc_pop),
+      .desc      (desc),
+      .dat_valid (!dat_empty),
+      .dat_pop   (dat_pop),
+      .dat_head  (dat_head),
+      .llr_valid (!led_empty && !lel_empty),
+      .llr_pop   (led_pop),
+      .led_head  (led_head),
+      .lel_head  (lel_head),
+      .beat_valid(produce),
+      .beat_ready(!out_full),
+      .beat      (beat)
+  );
 
-  always_comb begin
-    case (desc.kind)
-      FRM_SECTOR: begin
-        data_ok = header || !dat_empty;
-        last    = (beat_q == SECTOR_LAST);
-      end
-      FRM_LLR: begin
-        data_ok = header || (!led_empty && !lel_empty);
-        last    = (beat_q == LLR_LAST);
-      end
-      default: begin
-        data_ok = 1'b1;
-        last    = 1'b1;
-      end
-    endcase
-  end
-
-  assign produce  = !desc_empty && !out_full && data_ok;
-  assign desc_pop = produce && last;
-  assign dat_pop  = produce && (desc.kind == FRM_SECTOR) && !header && part_q[0];
-  assign led_pop  = produce && (desc.kind == FRM_LLR) && !header && (part_q == 2'd3);
-  assign lel_pop  = led_pop;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      beat_q <= '0;
-      part_q <= '0;
-    end else if (produce) begin
-      if (last) begin
-        beat_q <= '0;
-        part_q <= '0;
-      end else begin
-        beat_q <= beat_q + 1'b1;
-        part_q <= header ? 2'd0 : part_q + 1'b1;
-      end
-    end
-  end
-
-  // Reported LLRs of sixteen positions
-  logic [ LLR_PER_BEAT*LE_DET_W-1:0] led_part;
-  logic [LLR_PER_BEAT*LE_LDPC_W-1:0] lel_part;
-  logic [                AXIS_W-1:0] llr_data;
-
-  assign led_part = led_head[int'(part_q)*LLR_PER_BEAT*LE_DET_W+:LLR_PER_BEAT*LE_DET_W];
-  assign lel_part = lel_head[int'(part_q)*LLR_PER_BEAT*LE_LDPC_W+:LLR_PER_BEAT*LE_LDPC_W];
-
-  always_comb begin
-    for (int i = 0; i < LLR_PER_BEAT; i++) begin
-      logic signed [ LE_DET_W-1:0] det;
-      logic signed [LE_LDPC_W-1:0] ldpc;
-      logic signed [  LE_LDPC_W:0] sum;
-      det  = $signed(led_part[i*LE_DET_W+:LE_DET_W]);
-      ldpc = desc.no_ldpc ? '0 : $signed(lel_part[i*LE_LDPC_W+:LE_LDPC_W]);
-      sum  = (LE_LDPC_W + 1)'(det) + (LE_LDPC_W + 1)'(ldpc);
-      if (sum > (LE_LDPC_W + 1)'(LE_LDPC_MAX)) begin
-        llr_data[i*LLR_W+:LLR_W] = LLR_W'(LE_LDPC_MAX);
-      end else if (sum < -(LE_LDPC_W + 1)'(LE_LDPC_MAX)) begin
-        llr_data[i*LLR_W+:LLR_W] = LLR_W'(-LE_LDPC_MAX);
-      end else begin
-        llr_data[i*LLR_W+:LLR_W] = sum[LLR_W-1:0];
-      end
-    end
-  end
-
-  // Corrected positions of the sector frame, applied as the beats are made
-  localparam int BEAT_BITS_W = $clog2(AXIS_W);
-
-  logic [AXIS_W-1:0] flip;
-
-  always_comb begin
-    flip = '0;
-    for (int q = 0; q < 3; q++) begin
-      logic [15:0] pos;
-      pos = desc.status.corr_pos[q];
-      if ((desc.status.outcome == OUT_CORRECTED) && (pos != NO_POSITION)
-          && (BEAT_W'(pos >> BEAT_BITS_W) == beat_q - 1'b1)) begin
-        flip[pos[BEAT_BITS_W-1:0]] = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    beat          = '0;
-    beat.last     = last;
-    beat.user     = header;
-    beat.dest     = (desc.kind == FRM_LLR);
-    beat.free     = last && desc.free_at_end;
-    beat.free_tag = desc.tag;
-    if (header && (desc.kind == FRM_LLR)) begin
-      beat.data[SEQ_W-1:0] = desc.status.seq;
-    end else if (header) begin
-      beat.data              = desc.status;
-      beat.events.sector_out = 1'b1;
-      beat.events.clean      = (desc.status.outcome == OUT_CLEAN);
-      beat.events.corrected  = (desc.status.outcome == OUT_CORRECTED);
-      beat.events.failed     = (desc.status.outcome == OUT_FAILED);
-      beat.events.truncated  = (desc.status.reason == RSN_TRUNCATED);
-      beat.events.overrun    = (desc.status.reason == RSN_OVERRUN);
-    end else if (desc.kind == FRM_LLR) begin
-      beat.data = llr_data;
-    end else begin
-      beat.data = (part_q[0] ? dat_head[DAT_WIDE_W-1:AXIS_W] : dat_head[AXIS_W-1:0]) ^ flip;
-    end
-  end
+  assign lel_pop = led_pop;
 
   // ==========================================================================
   // Stream
@@ -526,10 +407,22 @@ module azr_output
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  logic             sector_seen;
-  logic [SEQ_W-1:0] sector_last_seq;
-  logic             llr_seen;
-  logic [SEQ_W-1:0] llr_last_seq;
+  logic              sector_seen;
+  logic [ SEQ_W-1:0] sector_last_seq;
+  logic              llr_seen;
+  logic [ SEQ_W-1:0] llr_last_seq;
+  logic              first_beat_q;
+  logic [BEAT_W-1:0] taken_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_beat_q <= 1'b1;
+      taken_q      <= '0;
+    end else if (out_take) begin
+      first_beat_q <= m_axis_tlast;
+      taken_q      <= m_axis_tlast ? '0 : taken_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -537,7 +430,7 @@ module azr_output
       sector_last_seq <= '0;
       llr_seen        <= 1'b0;
       llr_last_seq    <= '0;
-    end else if (out_take && m_axis_tuser) begin
+    end else if (out_take && first_beat_q) begin
       if (m_axis_tdest) begin
         llr_seen     <= 1'b1;
         llr_last_seq <= m_axis_tdata[SEQ_W-1:0];
@@ -570,7 +463,7 @@ module azr_output
 
   a_sector_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_take && m_axis_tuser && !m_axis_tdest && sector_seen
+      out_take && first_beat_q && !m_axis_tdest && sector_seen
       |-> seq_after(
       sector_last_seq, m_axis_tdata[SEQ_W-1:0]
   ))
@@ -578,11 +471,38 @@ module azr_output
 
   a_llr_order :
   assert property (@(posedge clk) disable iff (!rst_n)
-      out_take && m_axis_tuser && m_axis_tdest && llr_seen
+      out_take && first_beat_q && m_axis_tdest && llr_seen
       |-> seq_after(
       llr_last_seq, m_axis_tdata[SEQ_W-1:0]
   ))
   else $error("azr_output: LLR frames out of sequence");
+
+  a_first_beat_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && first_beat_q |-> m_axis_tuser)
+  else $error("azr_output: frame begins without TUSER");
+
+  a_sector_user :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && !first_beat_q
+      |-> m_axis_tuser == (taken_q == BEAT_W'(1)))
+  else $error("azr_output: TUSER of a sector frame beyond the schedule beat");
+
+  a_schedule_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && (taken_q == BEAT_W'(1))
+      |-> m_axis_tdata[AXIS_W-1:SEGMENTS] == '0)
+  else $error("azr_output: schedule beat carries bits above SEGMASK");
+
+  a_sector_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && !m_axis_tdest && m_axis_tlast && !first_beat_q |-> taken_q == SECTOR_LAST)
+  else $error("azr_output: sector frame of the wrong length");
+
+  a_llr_length :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      m_axis_tvalid && m_axis_tdest && m_axis_tlast |-> taken_q == LLR_LAST)
+  else $error("azr_output: LLR frame of the wrong length");
 
   a_dat_credit :
   assert property (@(posedge clk) disable iff (!rst_n) dat_used_q <= RSP_FULL)
@@ -595,12 +515,6 @@ module azr_output
   a_lel_credit :
   assert property (@(posedge clk) disable iff (!rst_n) lel_used_q <= RSP_FULL)
   else $error("azr_output: Le_ldpc reads beyond the response FIFO");
-
-  a_corr_in_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      produce && header && (desc.kind == FRM_SECTOR) && (desc.status.outcome == OUT_CORRECTED)
-      |-> (int'(desc.status.corr_pos[0]) < K_BITS) || (desc.status.bch == BCH_ZERO))
-  else $error("azr_output: corrected position outside the information word");
 
   a_llr_queue :
   assert property (@(posedge clk) disable iff (!rst_n) llr_push |-> !llr_full)

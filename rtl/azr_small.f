@@ -5,10 +5,15 @@ rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_det_pkg.sv
 rtl/azr_outer_pkg.sv
+rtl/azr_output_pkg.sv
 rtl/azr_sched_pkg.sv
 rtl/azr_buf_arb.sv
 rtl/azr_buf_array.sv
 rtl/azr_buf_rsp.sv
+rtl/azr_buf_samples.sv
+rtl/azr_buf_led.sv
+rtl/azr_buf_lel.sv
+rtl/azr_buf_data.sv
 rtl/azr_det_acs.sv
 rtl/azr_det_alpha_mem.sv
 rtl/azr_det_app.sv
@@ -46,6 +51,7 @@ rtl/azr_outer_lrp.sv
 rtl/azr_outer_read.sv
 rtl/azr_outer_select.sv
 rtl/azr_outer_solve.sv
+rtl/azr_output_beat.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
 rtl/azr_ram_2p.sv
