@@ -275,7 +275,7 @@ void test_schedules(const std::vector<uint8_t> &cw) {
   for (auto &v : x) v = std::max(-31, std::min(31, v + static_cast<int>(rng() % 25) - 12));
   push_samples(x, lanes, true);
 
-  // Independent path: equalizer from reset, one pass and run, a second pass
+  // Second path: equalizer from reset, one global iteration, a full second pass
   azr::Config cfg;
   azr::config_reset(cfg, false);
   azr::config_write(cfg, 0x030, kTargetReg);
@@ -292,7 +292,7 @@ void test_schedules(const std::vector<uint8_t> &cw) {
   const azr::DetectorInput in = {y.data(), erased.data(), first.le_ldpc.data()};
   azr::detect_pass(cfg, in, second.data());
 
-  // Cut second pass: masked segments from the second pass, the rest from the first
+  // Cut second pass: masked segments from it, the rest from the first pass
   const uint32_t mask = 0x8F0F00F3u;
   std::vector<int> expected(kK);
   for (int seg = 0; seg < azr::kSegments; ++seg) {
@@ -311,7 +311,7 @@ void test_schedules(const std::vector<uint8_t> &cw) {
   check(field(exp, 14, 3) == 3 && field(exp, 19, 4) == 2 && field(exp, 23, 8) == 1, "cut pass status: RSN 3, GI 2, ITERS 1 0");
   check(llr_frame() == expected, "cut pass LLRs: masked segments from the cut pass, others from the pass before");
 
-  // The same mask with RSN 4 cannot be: replayed as a full pass
+  // A partial mask with RSN 4 is replayed as a full pass
   status_beat(status, 4, 2, {1, 0});
   azr_m_replay(0, status, schedule, exp);
   azr_m_schedule_beat(beat);
@@ -319,11 +319,21 @@ void test_schedules(const std::vector<uint8_t> &cw) {
   check(beat[0] == 0xFFFFFFFFu, "buffer-full schedule beat is a full pass");
   check(llr_frame() == expected, "buffer-full LLRs of a full second pass");
 
-  // A run after a cut pass cannot be either
+  // A partial mask followed by a run is no cut either
   status_beat(status, 3, 2, {1, 1});
   azr_m_replay(0, status, schedule, exp);
   azr_m_schedule_beat(beat);
   check(beat[0] == 0xFFFFFFFFu, "cut pass followed by a run is not taken as cut");
+
+  // Cut first pass: segments that never ran hold zero
+  status_beat(status, 3, 1, {0});
+  azr_m_replay(0, status, schedule, exp);
+  for (int seg = 0; seg < azr::kSegments; ++seg) {
+    const bool done = (mask >> seg) & 1u;
+    for (int k = azr::segment_start(seg); k < azr::segment_start(seg) + azr::segment_length(seg); ++k)
+      if (k < kK) expected[k] = done ? first.le_det[k] : 0;
+  }
+  check(llr_frame() == expected, "cut first pass LLRs: masked segments' Le_det, zero elsewhere");
 
   // No end pass: LLRs are Le_det, data the signs of Le_det with corrections
   status_beat(status, 4, 1, {0});

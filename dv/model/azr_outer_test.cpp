@@ -3,7 +3,6 @@
 // ============================================================================
 
 #include <algorithm>
-#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -820,6 +819,19 @@ struct LimitTally {
 uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
 
 void tally(LimitTally &t, const LimitSample &sample, int g) {
+  const auto shown = [&](const char *what, int unsatisfied) {
+    std::printf("miss  check limit, global iteration %d: %s with %d unsatisfied checks, %d information and %d "
+                "parity bits wrong\n",
+                g + 1, what, unsatisfied, sample.info_errors, sample.parity_errors);
+  };
+  if (sample.correct >= 0 && sample.cands[sample.correct].first > g_limit)
+    shown("right correction rejected", sample.cands[sample.correct].first);
+  for (const auto &c : sample.cands) {
+    if (c.first > g_limit) continue;
+    if (!c.second) shown("false correction admitted", c.first);
+    break;
+  }
+
   ++t.states;
   ++t.by_gi[g][0];
   if (sample.correct >= 0) ++t.correctable;
@@ -840,7 +852,7 @@ void tally(LimitTally &t, const LimitSample &sample, int g) {
 
 // Sectors through the channel and the schedule at the register caps, each
 // unconverged run giving one state
-void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconverged, LimitTally &t) {
+void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t) {
   azr_channel_cfg ch_cfg;
   ch_cfg.snr_db       = op.snr;
   ch_cfg.user_density = op.density;
@@ -867,9 +879,12 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
   std::vector<int> le_det(kN);
   std::vector<int> llr(kN);
   azr::LdpcResult run;
-  while (unconverged.load() < op.sectors) {
+  // Bounded, so an operating point where nearly every sector converges at
+  // once ends with too few sectors rather than running on
+  const long most = 10L * share + block;
+  while (t.unconverged < share && t.sectors < most) {
     azr_channel part(ch_cfg);
-    ch_cfg.seed += 2 * static_cast<uint64_t>(op.threads);
+    ch_cfg.seed += static_cast<uint64_t>(op.threads);
     std::vector<long> first(block);
     part.append_random(768);
     for (int s = 0; s < block; ++s) {
@@ -885,7 +900,7 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
     std::vector<int> y(adc.size());
     for (size_t k = 0; k < adc.size(); ++k) y[k] = eq.step(cfg, adc[k]);
 
-    for (int s = 0; s < block && unconverged.load() < op.sectors; ++s) {
+    for (int s = 0; s < block && t.unconverged < share && t.sectors < most; ++s) {
       ++t.sectors;
       const azr::DetectorInput in = {y.data() + first[s], erased.data(), la.data()};
       std::fill(la.begin(), la.end(), 0);
@@ -895,8 +910,8 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
         azr::ldpc_decode(le_det.data(), std::max(1, g == 0 ? cfg.cap_first : cfg.cap_later), cfg.norm, run,
                          cfg.ldpc_no_early_stop == 0);
         if (run.converged) break;
-        if (g == 0) ++unconverged;
-        la = run.le_ldpc;
+        if (g == 0) ++t.unconverged;
+        std::copy(run.le_ldpc.begin(), run.le_ldpc.end(), la.begin());
 
         // The state a stop at this point hands to the outer decoder
         LimitSample sample;
@@ -928,8 +943,10 @@ void test_check_limit(const OperatingPoint &op) {
   auto t0 = std::chrono::steady_clock::now();
   std::vector<LimitTally> parts(op.threads);
   std::vector<std::thread> pool;
-  std::atomic<int> unconverged{0};
-  for (int w = 0; w < op.threads; ++w) pool.emplace_back(limit_worker, std::cref(op), w, std::ref(unconverged), std::ref(parts[w]));
+  for (int w = 0; w < op.threads; ++w) {
+    const int share = op.sectors / op.threads + (w < op.sectors % op.threads ? 1 : 0);
+    pool.emplace_back(limit_worker, std::cref(op), w, share, std::ref(parts[w]));
+  }
   for (auto &th : pool) th.join();
 
   LimitTally t;
@@ -947,7 +964,6 @@ void test_check_limit(const OperatingPoint &op) {
     }
     t.false_least.insert(t.false_least.end(), p.false_least.begin(), p.false_least.end());
   }
-  t.unconverged = unconverged.load();
 
   // Largest limit at and below which no false correction is admitted
   int safe = -1;
@@ -963,7 +979,7 @@ void test_check_limit(const OperatingPoint &op) {
     if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
   std::printf("\n");
   std::printf("  limit   right corrections applied   right corrections rejected by the count   false corrections admitted\n");
-  for (int l : {0, 4, 8, 12, 16, 20, 24, 28, 32, 40, 48, 64, 96, 128, 255})
+  for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
     std::printf("  %5d   %25ld   %39ld   %26ld\n", l, t.right[l], t.rejected[l], t.admitted[l]);
   std::printf("  largest limit admitting no false correction: %d (least count of a false candidate %d)\n", safe,
               least_false);
