@@ -44,7 +44,7 @@ void config_reset(Config &cfg, bool small_build) {
   config_write(cfg, 0x060, 0x00008886u);
   config_write(cfg, 0x064, small_build ? 0x36600004u : 0x1B300004u);
   config_write(cfg, 0x068, 0);
-  config_write(cfg, 0x06C, 0x000CC000u);
+  config_write(cfg, 0x06C, 0x0004C000u);
 }
 
 void config_write(Config &cfg, int addr, uint32_t data) {

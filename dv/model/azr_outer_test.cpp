@@ -794,7 +794,10 @@ struct OperatingPoint {
 };
 
 constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
-constexpr int kLimitMargin = 4;     // checks of one more wrongly flipped bit
+// The reset value of CHECK_LIMIT stays this many checks, those of one more
+// wrongly flipped bit, below the least count at which a false correction
+// was admitted
+constexpr int kLimitMargin = 4;
 
 // One unconverged state of a sector, as the outer decoder sees it
 struct LimitSample {
@@ -986,12 +989,13 @@ void test_check_limit(const OperatingPoint &op) {
   std::printf("  at CHECK_LIMIT %d: %ld right corrections rejected by the count, %ld false corrections admitted\n",
               g_limit, t.rejected[g_limit], t.admitted[g_limit]);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
-  const int bound = std::min(safe, g_false_ahead - 1);
-  std::printf("  CHECK_LIMIT reset value %d, bound %d from these sectors and the pattern sweeps, margin %d\n", g_limit,
-              bound, kLimitMargin);
+  const int bound = std::min(safe + 1, g_false_ahead);
+  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors and the "
+              "pattern sweeps, margin %d\n",
+              g_limit, bound, kLimitMargin);
   check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
   check(t.admitted[g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
-  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the measured bound");
+  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
 }
 
 // ============================================================================
