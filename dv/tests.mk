@@ -104,6 +104,7 @@ OUTER_LDPC      ?= 0x8886
 OUTER_SECTORS   ?= 1000
 OUTER_GI        ?= 2
 OUTER_THREADS   ?= 2
+OUTER_FOREIGN   ?= 1000
 OUTER_POINT      = --snr $(OUTER_SNR) --density $(OUTER_DENSITY) --llr-units $(OUTER_LLR_UNITS) \
                    --ldpc $(OUTER_LDPC) --sectors $(OUTER_SECTORS) --threads $(OUTER_THREADS)
 
@@ -114,9 +115,11 @@ $(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_
 test-outer: $(BUILD)/model/azr_outer_test
 	$< $(OUTER_POINT) --gi $(OUTER_GI)
 
-# Every global iteration up to GI_LIMIT, outside CI for its run time
+# Every global iteration up to GI_LIMIT, outside CI for its run time, and
+# sectors read with the equalizer and NP registers of another channel
 test-outer-limit: $(BUILD)/model/azr_outer_test
 	$< --limit-only $(OUTER_POINT) --gi 8
+	$< --limit-only $(OUTER_POINT) --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN)
 
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test

@@ -791,6 +791,7 @@ struct OperatingPoint {
   int      gi        = 2;      // global iterations whose unconverged states are measured
   int      threads   = 2;
   uint64_t seed      = 1;
+  bool     foreign   = false;  // registers of another channel's front end
 };
 
 constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
@@ -820,6 +821,19 @@ struct LimitTally {
 };
 
 uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
+
+// Registers as the testbench programs them for one channel's front end
+void program(azr::Config &cfg, const azr_eq_design &d, uint32_t ldpc) {
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x020, reg_byte(d.fir[0], 0) | reg_byte(d.fir[1], 1) | reg_byte(d.fir[2], 2) | reg_byte(d.fir[3], 3));
+  azr::config_write(cfg, 0x024, reg_byte(d.fir[4], 0) | reg_byte(d.fir[5], 1) | reg_byte(d.fir[6], 2) | reg_byte(d.fir[7], 3));
+  azr::config_write(cfg, 0x028, reg_byte(d.fir[8], 0) | reg_byte(d.fir[9], 1));
+  azr::config_write(cfg, 0x030, reg_byte(d.target[0], 0) | reg_byte(d.target[1], 1) | reg_byte(d.target[2], 2));
+  for (int p = 0; p < 8; ++p)
+    azr::config_write(cfg, 0x040 + 4 * p, reg_byte(d.np_a1[p], 0) | reg_byte(d.np_a2[p], 1) |
+                                               reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
+  azr::config_write(cfg, 0x060, ldpc);
+}
 
 void tally(LimitTally &t, const LimitSample &sample, int g) {
   const auto shown = [&](const char *what, int unsatisfied) {
@@ -861,20 +875,7 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
   ch_cfg.user_density = op.density;
   ch_cfg.llr_units    = op.llr_units;
   ch_cfg.seed         = op.seed * 1000003ull + static_cast<uint64_t>(worker);
-  azr_channel ch(ch_cfg);
-
-  const azr_eq_design &d = ch.design();
   azr::Config cfg;
-  azr::config_reset(cfg, false);
-  azr::config_write(cfg, 0x020, reg_byte(d.fir[0], 0) | reg_byte(d.fir[1], 1) | reg_byte(d.fir[2], 2) | reg_byte(d.fir[3], 3));
-  azr::config_write(cfg, 0x024, reg_byte(d.fir[4], 0) | reg_byte(d.fir[5], 1) | reg_byte(d.fir[6], 2) | reg_byte(d.fir[7], 3));
-  azr::config_write(cfg, 0x028, reg_byte(d.fir[8], 0) | reg_byte(d.fir[9], 1));
-  azr::config_write(cfg, 0x030, reg_byte(d.target[0], 0) | reg_byte(d.target[1], 1) | reg_byte(d.target[2], 2));
-  for (int p = 0; p < 8; ++p)
-    azr::config_write(cfg, 0x040 + 4 * p, reg_byte(d.np_a1[p], 0) | reg_byte(d.np_a2[p], 1) |
-                                               reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, op.ldpc);
-
   const int block = 32;   // sectors per channel, whose set-up takes about a second
   std::vector<std::vector<uint8_t>> cws(block);
   std::vector<uint8_t> erased(kN, 0);
@@ -888,6 +889,9 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
   while (t.unconverged < share && t.sectors < most) {
     azr_channel part(ch_cfg);
     ch_cfg.seed += static_cast<uint64_t>(op.threads);
+    // A foreign front end keeps the registers of the worker's first channel,
+    // so its sectors are read with a mismatched equalizer and NP filters
+    if (!op.foreign || t.sectors == 0) program(cfg, part.design(), op.ldpc);
     std::vector<long> first(block);
     part.append_random(768);
     for (int s = 0; s < block; ++s) {
@@ -973,10 +977,11 @@ void test_check_limit(const OperatingPoint &op) {
   while (safe < kLimitMax && t.admitted[safe + 1] == 0) ++safe;
   const int least_false = t.false_least.empty() ? -1 : *std::min_element(t.false_least.begin(), t.false_least.end());
 
-  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, states of global iterations 1 to %d: "
-              "%ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
+  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %sstates of global iterations 1 "
+              "to %d: %ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
               "right correction among the candidates\n",
-              op.snr, op.density, op.llr_units, op.ldpc, op.gi, t.sectors, t.unconverged, t.states, t.correctable);
+              op.snr, op.density, op.llr_units, op.ldpc, op.foreign ? "front end of another channel, " : "", op.gi,
+              t.sectors, t.unconverged, t.states, t.correctable);
   std::printf("  unconverged states and right corrections among the candidates by global iteration:");
   for (int g = 0; g < azr::kGiMax; ++g)
     if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
@@ -990,9 +995,8 @@ void test_check_limit(const OperatingPoint &op) {
               g_limit, t.rejected[g_limit], t.admitted[g_limit]);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
   const int bound = std::min(safe + 1, g_false_ahead);
-  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors and the "
-              "pattern sweeps, margin %d\n",
-              g_limit, bound, kLimitMargin);
+  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors%s, margin %d\n",
+              g_limit, bound, g_false_ahead < (1 << 30) ? " and the pattern sweeps" : "", kLimitMargin);
   check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
   check(t.admitted[g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
   check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
@@ -1092,6 +1096,7 @@ int main(int argc, char **argv) {
     else if (arg == "--llr-units") op.llr_units = std::atof(value);
     else if (arg == "--ldpc") op.ldpc = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
     else if (arg == "--sectors") op.sectors = std::atoi(value);
+    else if (arg == "--foreign") op.foreign = std::atoi(value) != 0;
     else if (arg == "--gi") op.gi = std::max(1, std::atoi(value));
     else if (arg == "--threads") op.threads = std::max(1, std::atoi(value));
     else if (arg == "--seed") op.seed = std::strtoull(value, nullptr, 0);
