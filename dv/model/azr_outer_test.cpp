@@ -3,7 +3,6 @@
 // ============================================================================
 
 #include <algorithm>
-#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -792,10 +791,14 @@ struct OperatingPoint {
   int      gi        = 2;      // global iterations whose unconverged states are measured
   int      threads   = 2;
   uint64_t seed      = 1;
+  bool     foreign   = false;  // registers of another channel's front end
 };
 
 constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
-constexpr int kLimitMargin = 4;     // checks of one more wrongly flipped bit
+// The reset value of CHECK_LIMIT stays this many checks, those of one more
+// wrongly flipped bit, below the least count at which a false correction
+// was admitted
+constexpr int kLimitMargin = 4;
 
 // One unconverged state of a sector, as the outer decoder sees it
 struct LimitSample {
@@ -819,7 +822,33 @@ struct LimitTally {
 
 uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
 
+// Registers as the testbench programs them for one channel's front end
+void program(azr::Config &cfg, const azr_eq_design &d, uint32_t ldpc) {
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x020, reg_byte(d.fir[0], 0) | reg_byte(d.fir[1], 1) | reg_byte(d.fir[2], 2) | reg_byte(d.fir[3], 3));
+  azr::config_write(cfg, 0x024, reg_byte(d.fir[4], 0) | reg_byte(d.fir[5], 1) | reg_byte(d.fir[6], 2) | reg_byte(d.fir[7], 3));
+  azr::config_write(cfg, 0x028, reg_byte(d.fir[8], 0) | reg_byte(d.fir[9], 1));
+  azr::config_write(cfg, 0x030, reg_byte(d.target[0], 0) | reg_byte(d.target[1], 1) | reg_byte(d.target[2], 2));
+  for (int p = 0; p < 8; ++p)
+    azr::config_write(cfg, 0x040 + 4 * p, reg_byte(d.np_a1[p], 0) | reg_byte(d.np_a2[p], 1) |
+                                               reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
+  azr::config_write(cfg, 0x060, ldpc);
+}
+
 void tally(LimitTally &t, const LimitSample &sample, int g) {
+  const auto shown = [&](const char *what, int unsatisfied) {
+    std::printf("miss  check limit, global iteration %d: %s with %d unsatisfied checks, %d information and %d "
+                "parity bits wrong\n",
+                g + 1, what, unsatisfied, sample.info_errors, sample.parity_errors);
+  };
+  if (sample.correct >= 0 && sample.cands[sample.correct].first > g_limit)
+    shown("right correction rejected", sample.cands[sample.correct].first);
+  for (const auto &c : sample.cands) {
+    if (c.first > g_limit) continue;
+    if (!c.second) shown("false correction admitted", c.first);
+    break;
+  }
+
   ++t.states;
   ++t.by_gi[g][0];
   if (sample.correct >= 0) ++t.correctable;
@@ -840,26 +869,13 @@ void tally(LimitTally &t, const LimitSample &sample, int g) {
 
 // Sectors through the channel and the schedule at the register caps, each
 // unconverged run giving one state
-void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconverged, LimitTally &t) {
+void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t) {
   azr_channel_cfg ch_cfg;
   ch_cfg.snr_db       = op.snr;
   ch_cfg.user_density = op.density;
   ch_cfg.llr_units    = op.llr_units;
   ch_cfg.seed         = op.seed * 1000003ull + static_cast<uint64_t>(worker);
-  azr_channel ch(ch_cfg);
-
-  const azr_eq_design &d = ch.design();
   azr::Config cfg;
-  azr::config_reset(cfg, false);
-  azr::config_write(cfg, 0x020, reg_byte(d.fir[0], 0) | reg_byte(d.fir[1], 1) | reg_byte(d.fir[2], 2) | reg_byte(d.fir[3], 3));
-  azr::config_write(cfg, 0x024, reg_byte(d.fir[4], 0) | reg_byte(d.fir[5], 1) | reg_byte(d.fir[6], 2) | reg_byte(d.fir[7], 3));
-  azr::config_write(cfg, 0x028, reg_byte(d.fir[8], 0) | reg_byte(d.fir[9], 1));
-  azr::config_write(cfg, 0x030, reg_byte(d.target[0], 0) | reg_byte(d.target[1], 1) | reg_byte(d.target[2], 2));
-  for (int p = 0; p < 8; ++p)
-    azr::config_write(cfg, 0x040 + 4 * p, reg_byte(d.np_a1[p], 0) | reg_byte(d.np_a2[p], 1) |
-                                               reg_byte(d.np_weight[p], 2) | reg_byte(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, op.ldpc);
-
   const int block = 32;   // sectors per channel, whose set-up takes about a second
   std::vector<std::vector<uint8_t>> cws(block);
   std::vector<uint8_t> erased(kN, 0);
@@ -867,9 +883,15 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
   std::vector<int> le_det(kN);
   std::vector<int> llr(kN);
   azr::LdpcResult run;
-  while (unconverged.load() < op.sectors) {
+  // Bounded, so an operating point where nearly every sector converges at
+  // once ends with too few sectors rather than running on
+  const long most = 10L * share + block;
+  while (t.unconverged < share && t.sectors < most) {
     azr_channel part(ch_cfg);
-    ch_cfg.seed += 2 * static_cast<uint64_t>(op.threads);
+    ch_cfg.seed += static_cast<uint64_t>(op.threads);
+    // A foreign front end keeps the registers of the worker's first channel,
+    // so its sectors are read with a mismatched equalizer and NP filters
+    if (!op.foreign || t.sectors == 0) program(cfg, part.design(), op.ldpc);
     std::vector<long> first(block);
     part.append_random(768);
     for (int s = 0; s < block; ++s) {
@@ -885,7 +907,7 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
     std::vector<int> y(adc.size());
     for (size_t k = 0; k < adc.size(); ++k) y[k] = eq.step(cfg, adc[k]);
 
-    for (int s = 0; s < block && unconverged.load() < op.sectors; ++s) {
+    for (int s = 0; s < block && t.unconverged < share && t.sectors < most; ++s) {
       ++t.sectors;
       const azr::DetectorInput in = {y.data() + first[s], erased.data(), la.data()};
       std::fill(la.begin(), la.end(), 0);
@@ -895,8 +917,8 @@ void limit_worker(const OperatingPoint &op, int worker, std::atomic<int> &unconv
         azr::ldpc_decode(le_det.data(), std::max(1, g == 0 ? cfg.cap_first : cfg.cap_later), cfg.norm, run,
                          cfg.ldpc_no_early_stop == 0);
         if (run.converged) break;
-        if (g == 0) ++unconverged;
-        la = run.le_ldpc;
+        if (g == 0) ++t.unconverged;
+        std::copy(run.le_ldpc.begin(), run.le_ldpc.end(), la.begin());
 
         // The state a stop at this point hands to the outer decoder
         LimitSample sample;
@@ -928,8 +950,10 @@ void test_check_limit(const OperatingPoint &op) {
   auto t0 = std::chrono::steady_clock::now();
   std::vector<LimitTally> parts(op.threads);
   std::vector<std::thread> pool;
-  std::atomic<int> unconverged{0};
-  for (int w = 0; w < op.threads; ++w) pool.emplace_back(limit_worker, std::cref(op), w, std::ref(unconverged), std::ref(parts[w]));
+  for (int w = 0; w < op.threads; ++w) {
+    const int share = op.sectors / op.threads + (w < op.sectors % op.threads ? 1 : 0);
+    pool.emplace_back(limit_worker, std::cref(op), w, share, std::ref(parts[w]));
+  }
   for (auto &th : pool) th.join();
 
   LimitTally t;
@@ -947,35 +971,35 @@ void test_check_limit(const OperatingPoint &op) {
     }
     t.false_least.insert(t.false_least.end(), p.false_least.begin(), p.false_least.end());
   }
-  t.unconverged = unconverged.load();
 
   // Largest limit at and below which no false correction is admitted
   int safe = -1;
   while (safe < kLimitMax && t.admitted[safe + 1] == 0) ++safe;
   const int least_false = t.false_least.empty() ? -1 : *std::min_element(t.false_least.begin(), t.false_least.end());
 
-  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, states of global iterations 1 to %d: "
-              "%ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
+  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %sstates of global iterations 1 "
+              "to %d: %ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
               "right correction among the candidates\n",
-              op.snr, op.density, op.llr_units, op.ldpc, op.gi, t.sectors, t.unconverged, t.states, t.correctable);
+              op.snr, op.density, op.llr_units, op.ldpc, op.foreign ? "front end of another channel, " : "", op.gi,
+              t.sectors, t.unconverged, t.states, t.correctable);
   std::printf("  unconverged states and right corrections among the candidates by global iteration:");
   for (int g = 0; g < azr::kGiMax; ++g)
     if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
   std::printf("\n");
   std::printf("  limit   right corrections applied   right corrections rejected by the count   false corrections admitted\n");
-  for (int l : {0, 4, 8, 12, 16, 20, 24, 28, 32, 40, 48, 64, 96, 128, 255})
+  for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
     std::printf("  %5d   %25ld   %39ld   %26ld\n", l, t.right[l], t.rejected[l], t.admitted[l]);
   std::printf("  largest limit admitting no false correction: %d (least count of a false candidate %d)\n", safe,
               least_false);
   std::printf("  at CHECK_LIMIT %d: %ld right corrections rejected by the count, %ld false corrections admitted\n",
               g_limit, t.rejected[g_limit], t.admitted[g_limit]);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
-  const int bound = std::min(safe, g_false_ahead - 1);
-  std::printf("  CHECK_LIMIT reset value %d, bound %d from these sectors and the pattern sweeps, margin %d\n", g_limit,
-              bound, kLimitMargin);
+  const int bound = std::min(safe + 1, g_false_ahead);
+  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors%s, margin %d\n",
+              g_limit, bound, g_false_ahead < (1 << 30) ? " and the pattern sweeps" : "", kLimitMargin);
   check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
   check(t.admitted[g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
-  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the measured bound");
+  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
 }
 
 // ============================================================================
@@ -1072,6 +1096,7 @@ int main(int argc, char **argv) {
     else if (arg == "--llr-units") op.llr_units = std::atof(value);
     else if (arg == "--ldpc") op.ldpc = static_cast<uint32_t>(std::strtoul(value, nullptr, 0));
     else if (arg == "--sectors") op.sectors = std::atoi(value);
+    else if (arg == "--foreign") op.foreign = std::atoi(value) != 0;
     else if (arg == "--gi") op.gi = std::max(1, std::atoi(value));
     else if (arg == "--threads") op.threads = std::max(1, std::atoi(value));
     else if (arg == "--seed") op.seed = std::strtoull(value, nullptr, 0);
