@@ -16,10 +16,13 @@
 #include <vector>
 
 #include "azr_channel.h"
+#include "azr_model.h"
 
 namespace {
 
-constexpr int kSectorSamples = 37120;
+constexpr int      kSectorSamples = 37120;
+constexpr uint32_t kAdaptReset    = 0x0018C000u;
+constexpr uint32_t kAllSegments   = 0xFFFFFFFFu;
 
 // ============================================================================
 // Case settings
@@ -63,6 +66,8 @@ const std::map<std::string, double> kDefaults = {
     {"budget_check", 0},     // budget retirements the model decodes fail the run
     {"erasure", -1},         // ERASURE register value, -1 leaves the reset value
     {"lms_step", -1},        // ADAPT.LMS_STEP, -1 leaves the reset value
+    {"bch_bias", -1},        // ADAPT.BCH_BIAS, -1 leaves the reset value
+    {"check_limit", -1},     // ADAPT.CHECK_LIMIT, -1 leaves the reset value
     {"tap_offset", 0},       // added to every programmed FIR tap
     {"asperity_sector", -1}, // asperity placed at a sample offset of a sector
     {"asperity_offset", 0},
@@ -75,6 +80,18 @@ const std::map<std::string, double> kDefaults = {
     {"resume_beat", 0},
     {"first_clock", 0},      // accesses on every port in the first clock after reset
     {"reset_lead", -1},      // lead beat at which reset is asserted
+    {"pause_budget", -1},    // BUDGET value written while paused
+    {"zero_sector", -1},     // sectors whose ADC samples are all zero
+    {"zero_count", 1},
+    {"coset_free_sector", -1},  // sectors written with the coset removed from their BCH parity
+    {"coset_free_count", 1},
+    {"expect_wrong_cw", 0},  // zero and coset-free sectors must leave as OUT 2 RSN 7
+    {"expect_corrected", 0}, // least number of OUT 1 frames
+    {"expect_cut_pass", 0},  // least number of RSN 3 frames with a partial SEGMASK
+    {"expect_cut_run", 0},   // least number of RSN 3 frames with a run cut below its cap
+    {"expect_buffer_full", 0},  // least number of RSN 4 frames
+    {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
+    {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
 };
 
 std::map<std::string, double> settings = kDefaults;
@@ -103,6 +120,7 @@ struct stream_state {
   std::vector<int8_t>          adc;
   std::vector<clock_entry>     clocks;
   std::vector<long>            sector_first;
+  std::vector<uint8_t>         special;
   size_t                       next  = 0;
   int                          lanes = 8;
   std::mt19937_64              ready_rng;
@@ -135,7 +153,18 @@ void plan_registers() {
   if (setting("ldpc") >= 0) r.push_back({0x060, static_cast<uint32_t>(setting("ldpc"))});
   if (setting("budget") >= 0) r.push_back({0x064, static_cast<uint32_t>(setting("budget"))});
   if (setting("erasure") >= 0) r.push_back({0x068, static_cast<uint32_t>(setting("erasure"))});
-  if (setting("lms_step") >= 0) r.push_back({0x06C, 0xC000u | (static_cast<uint32_t>(setting("lms_step")) & 15u)});
+  if (setting("lms_step") >= 0 || setting("bch_bias") >= 0 || setting("check_limit") >= 0) {
+    uint32_t adapt = kAdaptReset;
+    if (setting("lms_step") >= 0) adapt = (adapt & ~0xFu) | (static_cast<uint32_t>(setting("lms_step")) & 0xFu);
+    if (setting("bch_bias") >= 0) adapt = (adapt & ~0xFF00u) | ((static_cast<uint32_t>(setting("bch_bias")) & 0xFFu) << 8);
+    if (setting("check_limit") >= 0)
+      adapt = (adapt & ~0xFF0000u) | ((static_cast<uint32_t>(setting("check_limit")) & 0xFFu) << 16);
+    r.push_back({0x06C, adapt});
+  }
+}
+
+bool in_range(long s, const char *first, const char *count) {
+  return setting(first) >= 0 && s >= setting(first) && s < setting(first) + setting(count);
 }
 
 }  // namespace
@@ -244,6 +273,18 @@ int azr_tb_stream_build(int lanes) {
     if (s >= hard_first && s < hard_last) ch.add_noise_span(first, beats * lanes, settings.at("hard_snr"));
 
     ch.sector_codeword(codeword);
+    stream.special.push_back(0);
+    if (in_range(s, "coset_free_sector", "coset_free_count")) {
+      // The all-zero information word encodes to the coset word alone, so
+      // the sum of the two codewords is an LDPC codeword whose BCH field
+      // lacks the coset
+      std::vector<uint8_t> info(kSectorSamples, 0);
+      std::vector<uint8_t> coset(kSectorSamples, 0);
+      azr_enc_sector(info.data(), coset.data());
+      for (size_t n = 0; n < codeword.size(); ++n) codeword[n] ^= coset[n];
+      stream.special.back() = 1;
+    }
+    if (in_range(s, "zero_sector", "zero_count")) stream.special.back() = 2;
     for (long b = 0; b < beats; ++b) {
       int flags = b == 0 ? kStart : 0;
       if (s == reset_sector && b == setting("reset_beat")) flags |= kReset;
@@ -264,6 +305,10 @@ int azr_tb_stream_build(int lanes) {
   // Tails of the last transitions
   ch.append_random(128);
   ch.render(stream.adc);
+  for (size_t s = 0; s < stream.special.size(); ++s) {
+    if (stream.special[s] != 2) continue;
+    for (long n = 0; n < kSectorSamples; ++n) stream.adc[stream.sector_first[s] + n] = 0;
+  }
   return static_cast<int>(stream.clocks.size());
 }
 
@@ -300,6 +345,23 @@ void azr_tb_written_beat(int sector, int b, uint32_t *beat) {
   long first = stream.sector_first.at(sector);
   for (int i = 0; i < 128; ++i)
     if (stream.channel->bit(first + 128L * b + i)) beat[i / 32] |= 1u << (i % 32);
+}
+
+// 1 for a sector written without its coset, 2 for one of zero samples
+int azr_tb_special(int sector) {
+  return sector >= 0 && sector < static_cast<int>(stream.special.size()) ? stream.special[sector] : 0;
+}
+
+// Replay of a full frame with its segment mask. Returns -2 while the model
+// takes no mask, so a cut pass fails rather than replaying whole.
+int azr_tb_replay(int seq, const uint32_t *status, int segmask, uint32_t *expected) {
+  if (static_cast<uint32_t>(segmask) != kAllSegments) {
+    for (int w = 0; w < 4; ++w) expected[w] = 0;
+    std::printf("azr_tb: sector %d SEGMASK %08x, the model replays no segment mask\n", seq,
+                static_cast<uint32_t>(segmask));
+    return -2;
+  }
+  return azr_m_replay(seq, status, expected);
 }
 
 // TREADY of the next clock

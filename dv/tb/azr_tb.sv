@@ -48,7 +48,7 @@ module azr_tb;
       32'h0000_0007, 32'h0, 32'h0, 32'h0000_001F, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
       32'h0000_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
       32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-      32'h0001_FFFF, 32'hFFFF_000F, 32'hFFFF_FFFF, 32'h0000_FF0F, 32'h0, 32'h0, 32'h0,
+      32'h0001_FFFF, 32'hFFFF_000F, 32'hFFFF_FFFF, 32'h00FF_FF0F, 32'h0, 32'h0, 32'h0,
       32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
   };
   localparam logic [11:0] UNMAPPED_ADDR[10] = '{
@@ -57,7 +57,10 @@ module azr_tb;
 
   localparam int DATA_BEATS = K_BITS / 128;
   localparam int LLR_BEATS = K_BITS / 16;
-  localparam int FRAME_BEATS = DATA_BEATS + LLR_BEATS + 2;
+  localparam int SECTOR_BEATS = DATA_BEATS + 2;
+  localparam int FRAME_BEATS = SECTOR_BEATS + LLR_BEATS + 1;
+  localparam logic [31:0] ALL_SEGMENTS = 32'hFFFF_FFFF;
+  localparam logic [31:0] ADAPT_RESET = 32'h0018_C000;
   localparam int FIELDS = 10;
 
   localparam int FIELD_LO[FIELDS] = '{0, 12, 14, 17, 19, 23, 55, 103, 115, 116};
@@ -79,6 +82,11 @@ module azr_tb;
   localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
   localparam logic [31:0] LDPC_RESET = 32'h0000_8886;
 
+  // Earliest status beat of a sector cut by a stop time, counted back from
+  // the younger sector's deadline by its longest remaining path
+  localparam int FIRST_TAIL = 1400;
+  localparam int STOP_SLACK_SECTORS = 2;
+
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
       REG_STATUS,
@@ -90,6 +98,7 @@ module azr_tb;
 
   typedef enum int {
     FRAME_NONE,
+    FRAME_SCHEDULE,
     FRAME_SECTOR,
     FRAME_LLR
   } frame_e;
@@ -199,7 +208,8 @@ module azr_tb;
   int             frame_seq;
   int             frame_errors;
   bit     [127:0] frame_status;
-  bit             frame_defined;
+  bit     [127:0] frame_status_in;
+  bit             frame_latency_due;
   int             next_seq;
   int             sector_frames;
   int             last_replayed;
@@ -208,10 +218,12 @@ module azr_tb;
   bit     [127:0] replayed_status;
   int             llr_pending        [$];
   bit     [127:0] status_of          [int];
+  logic   [ 31:0] segmask_of         [int];
   int             count_out          [4];
   int             count_truncated;
   int             count_overrun;
   longint         last_sample_cycle  [int];
+  longint         marker_cycle       [int];
 
   // Totals over the run
   int             total_frames;
@@ -233,6 +245,10 @@ module azr_tb;
   int             decoded_frames;
   longint         first_marker_cycle;
   longint         last_status_cycle;
+  int             cut_pass_frames;
+  int             cut_run_frames;
+  int             no_end_pass_frames;
+  int             stale_set_frames;
 
   // ==========================================================================
   // Reporting
@@ -282,8 +298,10 @@ module azr_tb;
     count_overrun   = 0;
     llr_pending.delete();
     status_of.delete();
+    segmask_of.delete();
     written_sector.delete();
     last_sample_cycle.delete();
+    marker_cycle.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
@@ -293,9 +311,10 @@ module azr_tb;
   endfunction
 
   // Expected status of the sector in replayed_status
-  function automatic void replay(input int seq, input bit [127:0] status_in);
-    if (azr_m_replay(seq, status_in, replayed_status) != 0) begin
-      fail($sformatf("model does not know sector %0d", seq));
+  function automatic void replay(input int seq, input bit [127:0] status_in,
+                                 input logic [31:0] segmask);
+    if (azr_tb_replay(seq, status_in, int'(segmask), replayed_status) != 0) begin
+      fail($sformatf("model cannot replay sector %0d with SEGMASK %08h", seq, segmask));
       replayed_status = '0;
     end
     last_replayed = seq;
@@ -330,20 +349,33 @@ module azr_tb;
     return gi_limit > GI_MAX ? GI_MAX : gi_limit;
   endfunction
 
+  // Run time at a cap
+  function automatic longint run_clocks(input int cap);
+    return longint'(cap) * longint'(ITER_CLOCKS) + longint'(RUN_OVERHEAD);
+  endfunction
+
   // Scheduler rules seen in one status beat, independent of the model
-  function automatic void schedule_checks(input int seq, input logic [127:0] status);
+  function automatic void schedule_checks(input int seq, input logic [127:0] status,
+                                          input logic [31:0] segmask);
     azr_outcome_e outcome;
     azr_reason_e  reason;
     int           gi;
     int           iters;
+    int           sector;
     bit           converged;
-    longint       latency;
+    bit           cut_pass;
+    bit           any_run;
     int           full_gi;
+    longint       allow;
+    longint       floor_cycle;
 
     outcome   = azr_outcome_e'(status[13:12]);
     reason    = azr_reason_e'(status[16:14]);
     gi        = int'(status[22:19]);
     converged = reason == RSN_NONE || reason == RSN_WRONG_CW;
+    sector    = written_sector.exists(seq) ? written_sector[seq] : -1;
+    cut_pass  = segmask != ALL_SEGMENTS;
+    any_run   = status[54:23] != '0;
 
     if (outcome == OUT_STATUS_ONLY) begin
       if (reason != RSN_TRUNCATED && reason != RSN_OVERRUN)
@@ -353,13 +385,25 @@ module azr_tb;
         mismatch(seq, "GI outside 1 to GI_LIMIT", wide(gi_allowed()), wide(gi));
       if (reason == RSN_LIMIT && gi != gi_allowed())
         mismatch(seq, "GI of a sector retired at the limit", wide(gi_allowed()), wide(gi));
-      if ((reason == RSN_CREDIT || reason == RSN_LATENCY) && gi >= gi_allowed())
-        mismatch(seq, "GI of a sector retired for budget", wide(gi_allowed() - 1), wide(gi));
+      if (reason == RSN_CREDIT && gi >= gi_allowed())
+        mismatch(seq, "GI of a sector retired for credit", wide(gi_allowed() - 1), wide(gi));
       if (reason == RSN_TRUNCATED || reason == RSN_OVERRUN)
         mismatch(seq, "reason of a full frame", wide(int'(RSN_NONE)), wide(int'(reason)));
     end
 
-    // Run caps, and the first run stopping early only when it converged
+    // Only a stop time cuts a pass, jobs start in segment order and the
+    // cut pass has no run
+    if (cut_pass) begin
+      if (reason != RSN_LATENCY)
+        mismatch(seq, "SEGMASK of a sector not stopped by a stop time", wide(ALL_SEGMENTS),
+                 wide(segmask));
+      if ((segmask & (segmask + 32'd1)) != 32'd0)
+        mismatch(seq, "SEGMASK not a run of segments from 0", '0, wide(segmask));
+      if (gi >= 1 && gi <= GI_MAX && status[23+4*(gi-1)+:4] != 4'd0)
+        mismatch(seq, "ITERS after a cut pass", '0, 128'(status[23+4*(gi-1)+:4]));
+    end
+
+    // Run caps, every run but the last one at its cap
     for (int g = 0; g < GI_MAX; g++) begin
       iters = int'(status[23+4*g+:4]);
       if (g >= gi && iters != 0)
@@ -367,39 +411,71 @@ module azr_tb;
       if (g < gi && iters > cap_of(g))
         mismatch(seq, $sformatf("ITERS of global iteration %0d above its cap", g), wide(cap_of(g)),
                  wide(iters));
+      if (g < gi - 1 && iters != cap_of(g))
+        mismatch(seq, $sformatf("ITERS of global iteration %0d before the last", g),
+                 wide(cap_of(g)), wide(iters));
     end
     if (outcome != OUT_STATUS_ONLY && !(reason == RSN_BUF_FULL && gi == 1) &&
-        !(converged && gi == 1 && !no_early_stop)
-        && int'(status[26:23]) != cap_of(
-            0
-        ))
+        !(reason == RSN_LATENCY && gi == 1) && !(converged && gi == 1 && !no_early_stop) &&
+        int'(status[26:23]) != cap_of(0))
       mismatch(seq, "ITERS of the first run", wide(cap_of(0)), wide(int'(status[26:23])));
 
-    // Throughput and latency
+    // Stop time not before the younger sector's deadline less its path
+    if (reason == RSN_LATENCY) begin
+      if (!marker_cycle.exists(seq + 1))
+        mismatch(seq, "RSN 3 with no younger sector", '0, wide(seq + 1));
+      else begin
+        allow       = longint'(shadow[REG_BUDGET][31:16]);
+        floor_cycle = marker_cycle[seq+1] + longint'(SECTOR_CLOCKS) - 1 + allow -
+            longint'(FIRST_TAIL) - run_clocks(cap_of(0)) - run_clocks(cap_of(1)) -
+            longint'(STOP_SLACK_SECTORS * OUT_CLOCKS);
+        if (cycle < floor_cycle)
+          mismatch(seq, "status beat of a stopped sector before the earliest stop time",
+                   wide(int'(floor_cycle)), wide(int'(cycle)));
+      end
+      if (cut_pass) cut_pass_frames++;
+      else if (gi >= 1 && gi <= GI_MAX && status[23+4*(gi-1)+:4] != 4'd0 &&
+               int'(status[23+4*(gi-1)+:4]) < cap_of(gi - 1))
+        cut_run_frames++;
+    end
+
+    // No end pass: every Le_ldpc of the frames is zero, even in a result
+    // set that an older sector has used
+    if (outcome != OUT_STATUS_ONLY && !any_run) begin
+      no_end_pass_frames++;
+      if (seq >= RESULT_SETS) stale_set_frames++;
+    end
+
+    // Sectors written to fail as a wrong codeword
+    if (azr_tb_case_get("expect_wrong_cw") != 0.0 && sector >= 0 && azr_tb_special(sector) != 0) begin
+      if (outcome != OUT_FAILED || reason != RSN_WRONG_CW)
+        mismatch(seq, $sformatf("OUT and RSN of a %s sector",
+                                azr_tb_special(sector) == 1 ? "coset-free" : "zero-sample"),
+                 wide(int'(OUT_FAILED) + 16 * int'(RSN_WRONG_CW)),
+                 wide(int'(outcome) + 16 * int'(reason)));
+      if (status[102:55] !== {3{NO_POSITION}})
+        mismatch(seq, "CORR of a wrong codeword", {80'h0, {3{NO_POSITION}}}, 128'(status[102:55]));
+    end
+
+    // A hard sector gets a full second global iteration or converges
+    if (azr_tb_case_get("hard_check") != 0.0 && sector >= 0 &&
+        sector >= int'(azr_tb_case_get("hard_sector")) &&
+        sector < int'(azr_tb_case_get("hard_sector")) + int'(azr_tb_case_get("hard_count")) &&
+        !(converged && gi == 1)) begin
+      if (gi < 2) mismatch(seq, "GI of a hard sector", wide(2), wide(gi));
+      else if (int'(status[30:27]) != cap_of(1) && !(converged && gi == 2))
+        mismatch(seq, "ITERS of a hard sector's second run", wide(cap_of(1)),
+                 wide(int'(status[30:27])));
+    end
+
+    // Throughput and latency, the latency taken at the frame's last beat
     if (outcome != OUT_STATUS_ONLY) begin
       decoded_frames++;
       total_passes += longint'(gi);
       for (int g = 0; g < gi && g < GI_MAX; g++) total_iters += longint'(status[23+4*g+:4]);
     end
     last_status_cycle = cycle;
-    if (outcome != OUT_STATUS_ONLY && converged && gi == 1) begin
-      first_gi_sectors++;
-      if (!last_sample_cycle.exists(seq))
-        fail($sformatf("no last sample recorded for sector %0d", seq));
-      else begin
-        latency = cycle - last_sample_cycle[seq];
-        if (latency > worst_latency) begin
-          worst_latency     = latency;
-          worst_latency_seq = seq;
-        end
-        if (latency > longint'(LATENCY_TARGET)) begin
-          late_sectors++;
-          if (latency_check)
-            mismatch(seq, "latency after the last sample", wide(LATENCY_TARGET), wide(int'(latency)
-                     ));
-        end
-      end
-    end
+    frame_latency_due = outcome != OUT_STATUS_ONLY && converged && gi == 1;
 
     // Failed budget retirements that the full budget would have decoded
     if (outcome == OUT_FAILED && (reason == RSN_CREDIT || reason == RSN_LATENCY)) begin
@@ -416,40 +492,90 @@ module azr_tb;
     if (reason == RSN_BUF_FULL) buffer_retired++;
   endfunction
 
-  // Status beat of a sector frame
+  // Clocks from the last sample to the last beat of the sector frame
+  function automatic void sector_latency(input int seq);
+    longint latency;
+
+    first_gi_sectors++;
+    if (!last_sample_cycle.exists(seq)) begin
+      fail($sformatf("no last sample recorded for sector %0d", seq));
+      return;
+    end
+    latency = cycle - last_sample_cycle[seq];
+    if (latency > worst_latency) begin
+      worst_latency     = latency;
+      worst_latency_seq = seq;
+    end
+    if (latency > longint'(LATENCY_TARGET)) begin
+      late_sectors++;
+      if (latency_check)
+        mismatch(seq, "latency after the last sample", wide(LATENCY_TARGET), wide(int'(latency)));
+    end
+  endfunction
+
+  // Status beat of a sector frame. A full frame is replayed once its
+  // schedule beat has given the segment mask.
   function automatic void status_beat();
+    int seq;
+
+    seq             = int'(m_axis_tdata[11:0]);
+    frame_seq       = seq;
+    frame_errors    = 0;
+    frame_status_in = m_axis_tdata;
+    if (seq != next_seq % 4096) mismatch(seq, "sequence", wide(next_seq % 4096), wide(seq));
+    next_seq = seq + 1;
+
+    status_of[seq] = m_axis_tdata;
+    frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
+    sector_frames++;
+    total_frames++;
+    if (m_axis_tlast) sector_status(ALL_SEGMENTS);
+    else begin
+      frame_kind = FRAME_SCHEDULE;
+      frame_dest = 1'b0;
+      frame_beat = 0;
+    end
+  endfunction
+
+  // Schedule beat, second beat of a full sector frame
+  function automatic void schedule_beat();
+    if (m_axis_tdest !== 1'b0) mismatch(frame_seq, "TDEST of the schedule beat", '0, 128'(m_axis_tdest));
+    if (m_axis_tuser !== 1'b1) mismatch(frame_seq, "TUSER of the schedule beat", 128'(1), 128'(m_axis_tuser));
+    if (m_axis_tlast !== 1'b0) mismatch(frame_seq, "TLAST at beat 1", '0, 128'(m_axis_tlast));
+    if (m_axis_tdata[127:32] !== '0)
+      mismatch(frame_seq, "schedule beat above SEGMASK", '0, 128'(m_axis_tdata[127:32]));
+    sector_status(m_axis_tdata[31:0]);
+    frame_kind = FRAME_SECTOR;
+    frame_beat = 0;
+  endfunction
+
+  // Replay and status comparison of the frame in frame_status_in
+  function automatic void sector_status(input logic [31:0] segmask);
     bit   [127:0] expected;
     bit           status_only;
     int           seq;
+    int           status;
     int           length_expected;
     int           length_got;
     logic [127:0] field_expected;
     logic [127:0] field_got;
 
-    seq          = int'(m_axis_tdata[11:0]);
-    frame_seq    = seq;
-    frame_errors = 0;
-    if (seq != next_seq % 4096) mismatch(seq, "sequence", wide(next_seq % 4096), wide(seq));
-    next_seq = seq + 1;
-
-    replay(seq, m_axis_tdata);
-    expected = replayed_status;
+    seq    = frame_seq;
+    segmask_of[seq] = segmask;
+    status = azr_tb_replay(seq, frame_status_in, int'(segmask), replayed_status);
+    if (status == -2) fail($sformatf("sector %0d: the model cannot replay SEGMASK %08h", seq, segmask));
+    else if (status != 0) fail($sformatf("model does not know sector %0d", seq));
+    last_replayed = seq;
+    expected      = replayed_status;
     for (int f = 0; f < FIELDS; f++) begin
       field_expected = field_of(expected, FIELD_LO[f], FIELD_W[f]);
-      field_got      = field_of(m_axis_tdata, FIELD_LO[f], FIELD_W[f]);
+      field_got      = field_of(frame_status_in, FIELD_LO[f], FIELD_W[f]);
       if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
     end
 
-    schedule_checks(seq, m_axis_tdata);
+    schedule_checks(seq, frame_status_in, segmask);
 
-    frame_status  = expected;
-    frame_defined = !(expected[22:19] == 4'd1 && expected[26:23] == 4'd0);
-    if (!frame_defined)
-      $display("sector %0d has no completed end pass, data beats not compared", seq);
-    status_of[seq] = m_axis_tdata;
-    frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
-    sector_frames++;
-    total_frames++;
+    frame_status = expected;
     count_out[azr_outcome_e'(expected[13:12])]++;
     total_outcome[expected[13:12]]++;
     total_reason[expected[16:14]]++;
@@ -457,16 +583,11 @@ module azr_tb;
     if (azr_reason_e'(expected[16:14]) == RSN_OVERRUN) count_overrun++;
 
     status_only     = azr_outcome_e'(expected[13:12]) == OUT_STATUS_ONLY;
-    length_expected = status_only ? 1 : DATA_BEATS + 1;
-    length_got      = m_axis_tlast ? 1 : DATA_BEATS + 1;
+    length_expected = status_only ? 1 : SECTOR_BEATS;
+    length_got      = frame_kind == FRAME_SCHEDULE ? SECTOR_BEATS : 1;
     if (length_got != length_expected)
       mismatch(seq, "frame length", wide(length_expected), wide(length_got));
-    if (m_axis_tlast) sector_summary();
-    else begin
-      frame_kind = FRAME_SECTOR;
-      frame_dest = 1'b0;
-      frame_beat = 0;
-    end
+    if (frame_kind != FRAME_SCHEDULE) sector_summary();
   endfunction
 
   // Header beat of an LLR frame
@@ -490,7 +611,7 @@ module azr_tb;
       mismatch(seq, "LLR frame before its sector frame", '0, wide(seq));
       return;
     end
-    if (last_replayed != seq) replay(seq, status_of[seq]);
+    if (last_replayed != seq) replay(seq, status_of[seq], segmask_of[seq]);
   endfunction
 
   function automatic void data_beat();
@@ -507,8 +628,6 @@ module azr_tb;
 
     if (frame_kind == FRAME_SECTOR) azr_m_data_beat(frame_beat, expected);
     else azr_m_llr_beat(frame_beat, expected);
-    // A sector retired before its first end pass has no defined data beats
-    if (frame_kind == FRAME_SECTOR && !frame_defined) expected = m_axis_tdata;
     if (m_axis_tdata !== expected)
       mismatch(frame_seq, $sformatf(
                "%s beat %0d", frame_kind == FRAME_SECTOR ? "data" : "LLR", frame_beat), expected,
@@ -523,11 +642,12 @@ module azr_tb;
         mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
     end
     if (m_axis_tlast !== (frame_beat == last_beat))
-      mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + 1),
+      mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + (frame_kind == FRAME_SECTOR ? 2 : 1)),
                128'(frame_beat == last_beat), 128'(m_axis_tlast));
 
     if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
       if (frame_kind == FRAME_SECTOR) begin
+        if (frame_latency_due) sector_latency(frame_seq);
         sector_summary();
         llr_wanted = llr_mode == 2 || (llr_mode == 1 && outcome == OUT_FAILED);
         if (llr_wanted) llr_pending.push_back(frame_seq);
@@ -542,7 +662,8 @@ module azr_tb;
 
   function automatic void take_beat();
     total_beats++;
-    if (frame_kind != FRAME_NONE) data_beat();
+    if (frame_kind == FRAME_SCHEDULE) schedule_beat();
+    else if (frame_kind != FRAME_NONE) data_beat();
     else if (m_axis_tuser !== 1'b1) begin
       frame_errors = 0;
       mismatch(next_seq, "first beat without TUSER", 128'(1), 128'(m_axis_tuser));
@@ -583,6 +704,7 @@ module azr_tb;
         azr_m_push_beat(int'(adc_start), adc_data);
         if (adc_start && enabled) begin
           written_sector[markers] = driven_sector;
+          marker_cycle[markers] = cycle;
           if (first_marker_cycle < 0) first_marker_cycle = cycle;
           markers++;
         end
@@ -685,6 +807,79 @@ module azr_tb;
     @(posedge clk);
   endtask
 
+  // Two accesses with no idle clock between them: the second setup phase
+  // follows the first access phase at once. PRDATA of the second is left
+  // in apb_read_data.
+  task automatic apb_pair(input logic [11:0] first_addr, input bit first_write,
+                          input logic [31:0] first_data, input bit first_error,
+                          input logic [11:0] second_addr, input bit second_write,
+                          input logic [31:0] second_data, input bit second_error);
+    apb_error_expected <= first_error;
+    psel               <= 1'b1;
+    penable            <= 1'b0;
+    pwrite             <= first_write;
+    paddr              <= first_addr;
+    pwdata             <= first_write ? first_data : 32'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1 || pslverr !== first_error)
+      fail($sformatf("back-to-back %s %03h: PREADY %0d PSLVERR %0d, expected 1 %0d",
+                     first_write ? "write" : "read", first_addr, pready, pslverr, first_error));
+    if (first_write && !first_error && shadow.exists(first_addr))
+      shadow[first_addr] = first_data & reg_mask(first_addr);
+
+    apb_error_expected <= second_error;
+    penable            <= 1'b0;
+    pwrite             <= second_write;
+    paddr              <= second_addr;
+    pwdata             <= second_write ? second_data : 32'h0;
+    @(posedge clk);
+    penable <= 1'b1;
+    @(posedge clk);
+    if (pready !== 1'b1 || pslverr !== second_error)
+      fail($sformatf("back-to-back %s %03h: PREADY %0d PSLVERR %0d, expected 1 %0d",
+                     second_write ? "write" : "read", second_addr, pready, pslverr, second_error));
+    apb_read_data = prdata;
+    if (second_write && !second_error && shadow.exists(second_addr))
+      shadow[second_addr] = second_data & reg_mask(second_addr);
+    psel    <= 1'b0;
+    penable <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Write then read of one register, and a refused write then a good one,
+  // each pair with no idle clock
+  task automatic check_back_to_back(input bit enabled_now);
+    logic [11:0] config_addr;
+    logic [31:0] value;
+
+    config_addr = REG_FIR1;
+    value       = 32'h5A3C_0F81;
+    if (!enabled_now) begin
+      apb_pair(config_addr, 1'b1, value, 1'b0, config_addr, 1'b0, 32'h0, 1'b0);
+      if (apb_read_data !== value)
+        fail($sformatf("read at once after a write of %03h: expected %08h got %08h", config_addr,
+                       value, apb_read_data));
+      apb_pair(REG_ID, 1'b1, 32'h0, 1'b1, config_addr, 1'b1, 32'h0, 1'b0);
+      apb_expect(config_addr, 32'h0);
+      apb_expect(REG_ID, 32'h415A_5200 | 32'(SMALL_BUILD));
+      apb_pair(REG_UNMAPPED, 1'b0, 32'h0, 1'b1, REG_TARGET, 1'b0, 32'h0, 1'b0);
+      if (apb_read_data !== shadow[REG_TARGET])
+        fail($sformatf("read of TARGET after a refused read: expected %08h got %08h",
+                       shadow[REG_TARGET], apb_read_data));
+    end else begin
+      apb_pair(REG_IRQ_ENABLE, 1'b1, 32'h0000_0005, 1'b0, REG_IRQ_ENABLE, 1'b0, 32'h0, 1'b0);
+      if (apb_read_data !== 32'h0000_0005)
+        fail($sformatf("read at once after a write of IRQ_ENABLE: expected 00000005 got %08h",
+                       apb_read_data));
+      apb_pair(config_addr, 1'b1, ~shadow[config_addr], 1'b1, REG_IRQ_ENABLE, 1'b1,
+               32'h0000_001F, 1'b0);
+      apb_expect(config_addr, shadow[config_addr]);
+      apb_expect(REG_IRQ_ENABLE, 32'h0000_001F);
+    end
+  endtask
+
   task automatic apb_write(input logic [11:0] addr, input logic [31:0] data,
                            input bit error_expected = 1'b0);
     apb_access(addr, 1'b1, data, error_expected);
@@ -743,7 +938,7 @@ module azr_tb;
     for (int p = 0; p < 8; p++) shadow[REG_NP0+12'(4*p)] = 32'h0040_0000;
     shadow[REG_LDPC]   = 32'h0000_8886;
     shadow[REG_BUDGET] = SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004;
-    shadow[REG_ADAPT]  = 32'h0000_C000;
+    shadow[REG_ADAPT]  = ADAPT_RESET;
     shadow[REG_ID]     = 32'h415A_5200 | 32'(SMALL_BUILD);
   endfunction
 
@@ -789,6 +984,7 @@ module azr_tb;
       apb_expect(UNMAPPED_ADDR[i], 32'h0, 1'b1);
       apb_write(UNMAPPED_ADDR[i], 32'h1234_5678, 1'b1);
     end
+    check_back_to_back(1'b0);
     check_shadow();
   endtask
 
@@ -803,6 +999,7 @@ module azr_tb;
     apb_write(REG_CTRL, ctrl_word(enabled_now));
     apb_write(REG_IRQ_ENABLE, 32'h0000_0001);
     apb_write(REG_IRQ_ENABLE, 32'h0000_001F);
+    check_back_to_back(1'b1);
     check_config();
   endtask
 
@@ -846,6 +1043,8 @@ module azr_tb;
     if (!locked_seen) fail("block idle at once after ENABLE was cleared");
     check_counters();
     apb_write(REG_ERASURE, shadow[REG_ERASURE]);
+    if (azr_tb_case_get("pause_budget") >= 0.0)
+      apb_write(REG_BUDGET, 32'(longint'(azr_tb_case_get("pause_budget"))));
     apb_expect(REG_STATUS, 32'h0000_0001);
   endtask
 
@@ -970,6 +1169,13 @@ module azr_tb;
     $display("%s, model sectors %0d, sector frames %0d", line, azr_m_sectors(), sector_frames);
   endtask
 
+  // Stimulus that a case exists for must have been reached
+  function automatic void expect_at_least(input string key, input string what, input int count);
+    int wanted;
+    wanted = int'(azr_tb_case_get(key));
+    if (count < wanted) fail($sformatf("%0d %s, the case needs at least %0d", count, what, wanted));
+  endfunction
+
   task automatic finish_run();
     $display("summary: %0d sector frames, %0d LLR frames, %0d resets, %0d beats, %0d stalls",
              total_frames, total_llr_frames, total_resets, total_beats, total_stalls);
@@ -996,6 +1202,15 @@ module azr_tb;
     $display(
         "summary: budget retirements %0d, of which the model decodes %0d with the full budget; buffer-full retirements %0d",
         budget_retired, budget_decodable, buffer_retired);
+    $display(
+        "summary: stop times %0d in a pass and %0d in a run, %0d frames without an end pass (%0d from a used result set)",
+        cut_pass_frames, cut_run_frames, no_end_pass_frames, stale_set_frames);
+    expect_at_least("expect_corrected", "corrected frames", total_outcome[OUT_CORRECTED]);
+    expect_at_least("expect_cut_pass", "frames stopped in a pass", cut_pass_frames);
+    expect_at_least("expect_cut_run", "frames stopped in a run", cut_run_frames);
+    expect_at_least("expect_buffer_full", "buffer-full frames", buffer_retired);
+    expect_at_least("expect_no_end_pass", "frames without an end pass from a used result set",
+                    stale_set_frames);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
@@ -1053,12 +1268,64 @@ module azr_tb;
       "budget_check"
   };
 
+  // Every variable of the testbench starts from a known value, so a run
+  // from random initial state differs only inside the block
+  function automatic void testbench_clear();
+    started            = 1'b0;
+    stream_done        = 1'b0;
+    reset_request      = 1'b0;
+    pause_request      = 1'b0;
+    resume_request     = 1'b0;
+    in_reset           = 1'b0;
+    abort              = 1'b0;
+    enabled            = 1'b0;
+    apb_error_expected = 1'b0;
+    apb_read_data      = '0;
+    cycle              = 0;
+    idle_clocks        = 0;
+    errors             = 0;
+    driven_sector      = -1;
+    frame_dest         = 1'b0;
+    frame_seq          = 0;
+    frame_errors       = 0;
+    frame_status       = '0;
+    frame_status_in    = '0;
+    frame_latency_due  = 1'b0;
+    frame_written      = -1;
+    replayed_status    = '0;
+    total_frames       = 0;
+    total_llr_frames   = 0;
+    total_resets       = 0;
+    foreach (total_outcome[i]) total_outcome[i] = 0;
+    foreach (total_reason[i]) total_reason[i] = 0;
+    total_stalls       = 0;
+    total_beats        = 0;
+    worst_latency      = 0;
+    late_sectors       = 0;
+    first_gi_sectors   = 0;
+    budget_retired     = 0;
+    budget_decodable   = 0;
+    buffer_retired     = 0;
+    total_passes       = 0;
+    total_iters        = 0;
+    decoded_frames     = 0;
+    last_status_cycle  = 0;
+    cut_pass_frames    = 0;
+    cut_run_frames     = 0;
+    no_end_pass_frames = 0;
+    stale_set_frames   = 0;
+    program_addr.delete();
+    program_data.delete();
+    scoreboard_clear();
+  endfunction
+
   initial begin : main
     string        case_file;
     string        value;
     int           planned;
     logic  [16:4] ldpc_reg;
 
+    testbench_clear();
     rst_n         = 1'b0;
     psel          = 1'b0;
     penable       = 1'b0;

@@ -57,6 +57,13 @@ package azr_tb_dpi_pkg;
     input int b,
     output bit [127:0] beat
   );
+  import "DPI-C" function int azr_tb_special(input int sector);
+  import "DPI-C" function int azr_tb_replay(
+    input int seq,
+    input bit [127:0] status_in,
+    input int segmask,
+    output bit [127:0] status_exp
+  );
   import "DPI-C" function int azr_tb_ready();
   import "DPI-C" function void azr_tb_report();
 
