@@ -22,7 +22,6 @@ namespace {
 
 constexpr int      kSectorSamples = 37120;
 constexpr uint32_t kAdaptReset    = 0x0018C000u;
-constexpr uint32_t kAllSegments   = 0xFFFFFFFFu;
 
 // ============================================================================
 // Case settings
@@ -352,16 +351,10 @@ int azr_tb_special(int sector) {
   return sector >= 0 && sector < static_cast<int>(stream.special.size()) ? stream.special[sector] : 0;
 }
 
-// Replay of a full frame with its segment mask. Returns -2 while the model
-// takes no mask, so a cut pass fails rather than replaying whole.
-int azr_tb_replay(int seq, const uint32_t *status, int segmask, uint32_t *expected) {
-  if (static_cast<uint32_t>(segmask) != kAllSegments) {
-    for (int w = 0; w < 4; ++w) expected[w] = 0;
-    std::printf("azr_tb: sector %d SEGMASK %08x, the model replays no segment mask\n", seq,
-                static_cast<uint32_t>(segmask));
-    return -2;
-  }
-  return azr_m_replay(seq, status, expected);
+// Replay from the status beat, and from the schedule beat for a full frame
+int azr_tb_replay(int seq, const uint32_t *status, int full_frame, const uint32_t *schedule,
+                  uint32_t *expected) {
+  return azr_m_replay(seq, status, full_frame ? schedule : nullptr, expected);
 }
 
 // TREADY of the next clock

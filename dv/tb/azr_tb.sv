@@ -82,10 +82,13 @@ module azr_tb;
   localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
   localparam logic [31:0] LDPC_RESET = 32'h0000_8886;
 
-  // Earliest status beat of a sector cut by a stop time, counted back from
-  // the younger sector's deadline by its longest remaining path
-  localparam int FIRST_TAIL = 1400;
-  localparam int STOP_SLACK_SECTORS = 2;
+  // Stop-time bounds
+  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;
+  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;
+  localparam int FRAME_CLOCKS = 260;
+  localparam int OUTER_CLOCKS = 800;
+  localparam int SECTOR_OUT = OUTER_CLOCKS + FRAME_CLOCKS;
+  localparam int LLR_CLOCKS = 2065;
 
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
@@ -191,6 +194,7 @@ module azr_tb;
   bit             stream_done;
   bit             reset_request;
   bit             in_reset;
+  bit             reset_applied;
   bit             abort;
   bit             enabled;
   bit             apb_error_expected;
@@ -311,10 +315,10 @@ module azr_tb;
   endfunction
 
   // Expected status of the sector in replayed_status
-  function automatic void replay(input int seq, input bit [127:0] status_in,
-                                 input logic [31:0] segmask);
-    if (azr_tb_replay(seq, status_in, int'(segmask), replayed_status) != 0) begin
-      fail($sformatf("model cannot replay sector %0d with SEGMASK %08h", seq, segmask));
+  function automatic void replay(input int seq, input bit [127:0] status_in, input bit full_frame,
+                                 input bit [127:0] schedule_in);
+    if (azr_tb_replay(seq, status_in, int'(full_frame), schedule_in, replayed_status) != 0) begin
+      fail($sformatf("model does not know sector %0d", seq));
       replayed_status = '0;
     end
     last_replayed = seq;
@@ -354,6 +358,30 @@ module azr_tb;
     return longint'(cap) * longint'(ITER_CLOCKS) + longint'(RUN_OVERHEAD);
   endfunction
 
+  // Earliest stop time that any younger sector seen so far can set for
+  // sector seq. L_Y is at least its marker plus a sector time, a younger
+  // sector d sequence numbers away charges at most d older first runs, and
+  // the bound before its first run starts is the largest.
+  function automatic longint earliest_stop(input int seq);
+    longint earliest;
+    longint stop;
+    longint allow;
+    longint llr;
+    int     d;
+
+    allow    = longint'(shadow[REG_BUDGET][31:16]);
+    llr      = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
+    earliest = -1;
+    for (int y = seq + 1; marker_cycle.exists(y); y++) begin
+      d    = y - seq;
+      stop = marker_cycle[y] + longint'(SECTOR_CLOCKS) - longint'(WORD_CLOCKS) + allow -
+          longint'(LDPC_DRAIN) - (longint'(d) + 1) * run_clocks(cap_of(0)) - longint'(FRAME_CLOCKS) -
+          longint'(d) * longint'(SECTOR_OUT) - (longint'(d) + 1) * llr;
+      if (earliest < 0 || stop < earliest) earliest = stop;
+    end
+    return earliest;
+  endfunction
+
   // Scheduler rules seen in one status beat, independent of the model
   function automatic void schedule_checks(input int seq, input logic [127:0] status,
                                           input logic [31:0] segmask);
@@ -366,7 +394,6 @@ module azr_tb;
     bit           cut_pass;
     bit           any_run;
     int           full_gi;
-    longint       allow;
     longint       floor_cycle;
 
     outcome   = azr_outcome_e'(status[13:12]);
@@ -420,15 +447,12 @@ module azr_tb;
         int'(status[26:23]) != cap_of(0))
       mismatch(seq, "ITERS of the first run", wide(cap_of(0)), wide(int'(status[26:23])));
 
-    // Stop time not before the younger sector's deadline less its path
+    // Stop time not before the earliest that a younger candidate can set
     if (reason == RSN_LATENCY) begin
       if (!marker_cycle.exists(seq + 1))
         mismatch(seq, "RSN 3 with no younger sector", '0, wide(seq + 1));
       else begin
-        allow       = longint'(shadow[REG_BUDGET][31:16]);
-        floor_cycle = marker_cycle[seq+1] + longint'(SECTOR_CLOCKS) - 1 + allow -
-            longint'(FIRST_TAIL) - run_clocks(cap_of(0)) - run_clocks(cap_of(1)) -
-            longint'(STOP_SLACK_SECTORS * OUT_CLOCKS);
+        floor_cycle = earliest_stop(seq);
         if (cycle < floor_cycle)
           mismatch(seq, "status beat of a stopped sector before the earliest stop time",
                    wide(int'(floor_cycle)), wide(int'(cycle)));
@@ -529,7 +553,7 @@ module azr_tb;
     frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
     sector_frames++;
     total_frames++;
-    if (m_axis_tlast) sector_status(ALL_SEGMENTS);
+    if (m_axis_tlast) sector_status(1'b0, {96'h0, ALL_SEGMENTS});
     else begin
       frame_kind = FRAME_SCHEDULE;
       frame_dest = 1'b0;
@@ -544,33 +568,36 @@ module azr_tb;
     if (m_axis_tlast !== 1'b0) mismatch(frame_seq, "TLAST at beat 1", '0, 128'(m_axis_tlast));
     if (m_axis_tdata[127:32] !== '0)
       mismatch(frame_seq, "schedule beat above SEGMASK", '0, 128'(m_axis_tdata[127:32]));
-    sector_status(m_axis_tdata[31:0]);
+    sector_status(1'b1, m_axis_tdata);
     frame_kind = FRAME_SECTOR;
     frame_beat = 0;
   endfunction
 
   // Replay and status comparison of the frame in frame_status_in
-  function automatic void sector_status(input logic [31:0] segmask);
+  function automatic void sector_status(input bit full_frame, input bit [127:0] schedule);
     bit   [127:0] expected;
+    bit   [127:0] schedule_expected;
+    bit   [ 31:0] segmask;
     bit           status_only;
     int           seq;
-    int           status;
     int           length_expected;
     int           length_got;
     logic [127:0] field_expected;
     logic [127:0] field_got;
 
-    seq    = frame_seq;
+    seq             = frame_seq;
+    segmask         = schedule[31:0];
     segmask_of[seq] = segmask;
-    status = azr_tb_replay(seq, frame_status_in, int'(segmask), replayed_status);
-    if (status == -2) fail($sformatf("sector %0d: the model cannot replay SEGMASK %08h", seq, segmask));
-    else if (status != 0) fail($sformatf("model does not know sector %0d", seq));
-    last_replayed = seq;
-    expected      = replayed_status;
+    replay(seq, frame_status_in, full_frame, schedule);
+    expected = replayed_status;
     for (int f = 0; f < FIELDS; f++) begin
       field_expected = field_of(expected, FIELD_LO[f], FIELD_W[f]);
       field_got      = field_of(frame_status_in, FIELD_LO[f], FIELD_W[f]);
       if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
+    end
+    if (full_frame) begin
+      azr_m_schedule_beat(schedule_expected);
+      if (schedule !== schedule_expected) mismatch(seq, "SEGMASK", schedule_expected, schedule);
     end
 
     schedule_checks(seq, frame_status_in, segmask);
@@ -611,7 +638,7 @@ module azr_tb;
       mismatch(seq, "LLR frame before its sector frame", '0, wide(seq));
       return;
     end
-    if (last_replayed != seq) replay(seq, status_of[seq], segmask_of[seq]);
+    if (last_replayed != seq) replay(seq, status_of[seq], 1'b1, {96'h0, segmask_of[seq]});
   endfunction
 
   function automatic void data_beat();
@@ -690,6 +717,7 @@ module azr_tb;
       cycle++;
 
       // Reset of the model
+      if (!rst_n) reset_applied = 1'b1;
       if (!rst_n) begin
         if (!in_reset) begin
           azr_m_reset(int'(SMALL_BUILD));
@@ -1277,6 +1305,7 @@ module azr_tb;
     pause_request      = 1'b0;
     resume_request     = 1'b0;
     in_reset           = 1'b0;
+    reset_applied      = 1'b0;
     abort              = 1'b0;
     enabled            = 1'b0;
     apb_error_expected = 1'b0;
@@ -1422,8 +1451,10 @@ module azr_tb;
   // ==========================================================================
 
 `ifndef SYNTHESIS
-  // Outputs in reset
-  assert property (@(posedge clk) !rst_n |-> !m_axis_tvalid && !pready && !pslverr && !irq)
+  // Outputs in reset, from the second clock of the first reset, because a
+  // block started from random state may hold its flops until the first edge
+  assert property (@(posedge clk) !rst_n && reset_applied |->
+      !m_axis_tvalid && !pready && !pslverr && !irq)
   else fail("TVALID, PREADY, PSLVERR or irq high in reset");
 
   // No wait states

@@ -20,11 +20,7 @@ package azr_tb_dpi_pkg;
     input bit [ADC_BITS-1:0] adc
   );
   import "DPI-C" function int azr_m_sectors();
-  import "DPI-C" function int azr_m_replay(
-    input int seq,
-    input bit [127:0] status_in,
-    output bit [127:0] status_exp
-  );
+  import "DPI-C" function void azr_m_schedule_beat(output bit [127:0] beat);
   import "DPI-C" function void azr_m_data_beat(
     input int b,
     output bit [127:0] beat
@@ -61,7 +57,8 @@ package azr_tb_dpi_pkg;
   import "DPI-C" function int azr_tb_replay(
     input int seq,
     input bit [127:0] status_in,
-    input int segmask,
+    input int full_frame,
+    input bit [127:0] schedule_in,
     output bit [127:0] status_exp
   );
   import "DPI-C" function int azr_tb_ready();
