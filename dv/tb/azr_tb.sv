@@ -1355,7 +1355,7 @@ module azr_tb;
     logic  [16:4] ldpc_reg;
 
     testbench_clear();
-    rst_n         = 1'b0;
+    rst_n         = 1'b1;
     psel          = 1'b0;
     penable       = 1'b0;
     pwrite        = 1'b0;
@@ -1408,7 +1408,9 @@ module azr_tb;
              int'(azr_tb_case_get("sectors")), planned, P);
     azr_tb_report();
 
-    // Power-on reset, then traffic with resets on request
+    // Power-on reset with a falling edge, so a block that starts from random
+    // state is reset at once rather than at the first clock edge
+    #0 rst_n = 1'b0;
     started = 1'b1;
     reset_and_release(4);
     while (!stream_done && !abort) begin
@@ -1484,8 +1486,18 @@ module azr_tb;
     return 1'b1;
   endfunction
 
+  // Open sector frame, so that its schedule beat is not taken for a status beat
+  logic beat_taken;
+  logic sector_frame_open;
   logic status_taken;
-  assign status_taken = m_axis_tvalid && m_axis_tready && m_axis_tuser && !m_axis_tdest;
+
+  assign beat_taken   = m_axis_tvalid && m_axis_tready;
+  assign status_taken = beat_taken && m_axis_tuser && !m_axis_tdest && !sector_frame_open;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sector_frame_open <= 1'b0;
+    else if (beat_taken && !m_axis_tdest) sector_frame_open <= !m_axis_tlast;
+  end
 
   assert property (@(posedge clk) disable iff (!rst_n)
       status_taken && m_axis_tdata[13:12] != OUT_STATUS_ONLY |->
