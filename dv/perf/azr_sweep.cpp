@@ -1,0 +1,365 @@
+// ============================================================================
+// azr_sweep.cpp : operating-point sweep of the fixed-point model
+// ============================================================================
+
+#include <algorithm>
+#include <chrono>
+#include <cmath>
+#include <cstdio>
+#include <cstdlib>
+#include <string>
+#include <thread>
+#include <vector>
+
+#include "azr_channel.h"
+#include "azr_m_units.h"
+
+namespace {
+
+using azr::kGiMax;
+using azr::kK;
+using azr::kN;
+
+// ============================================================================
+// Settings
+// ============================================================================
+
+struct Settings {
+  std::vector<double> density   = {2.5};
+  std::vector<double> llr_units = {2.0};
+  std::vector<long>   ldpc      = {0x8886};
+  std::vector<double> snr       = {18.6, 18.8, 19.0};
+  long                sectors   = 1024;   // per point, at most
+  long                failures  = 40;     // a setting stops at a point after this many
+  long                block     = 32;     // sectors per channel instance
+  long                threads   = 3;
+  long                seed      = 11;
+  long                limited   = 2;      // global iterations behind an easy sector
+  double              jitter    = 0.03;
+  double              sfr       = 1e-2;
+};
+
+std::vector<std::string> split(const std::string &text) {
+  std::vector<std::string> items;
+  size_t                   at = 0;
+  while (at <= text.size()) {
+    size_t comma = text.find(',', at);
+    if (comma == std::string::npos) comma = text.size();
+    if (comma > at) items.push_back(text.substr(at, comma - at));
+    at = comma + 1;
+  }
+  return items;
+}
+
+std::vector<double> real_list(const std::string &text) {
+  std::vector<double> values;
+  for (const std::string &item : split(text)) values.push_back(std::strtod(item.c_str(), nullptr));
+  return values;
+}
+
+std::vector<long> integer_list(const std::string &text) {
+  std::vector<long> values;
+  for (const std::string &item : split(text)) values.push_back(std::strtol(item.c_str(), nullptr, 0));
+  return values;
+}
+
+bool parse(int argc, char **argv, Settings &s) {
+  for (int i = 1; i < argc; ++i) {
+    const std::string arg = argv[i];
+    const size_t      eq  = arg.find('=');
+    if (eq == std::string::npos) {
+      std::fprintf(stderr, "azr_sweep: expected key=value, got %s\n", argv[i]);
+      return false;
+    }
+    const std::string key   = arg.substr(0, eq);
+    const std::string value = arg.substr(eq + 1);
+    if (key == "density") {
+      s.density = real_list(value);
+    } else if (key == "llr_units") {
+      s.llr_units = real_list(value);
+    } else if (key == "ldpc") {
+      s.ldpc = integer_list(value);
+    } else if (key == "snr") {
+      s.snr = real_list(value);
+    } else if (key == "sectors") {
+      s.sectors = std::atol(value.c_str());
+    } else if (key == "failures") {
+      s.failures = std::atol(value.c_str());
+    } else if (key == "block") {
+      s.block = std::max(1L, std::atol(value.c_str()));
+    } else if (key == "threads") {
+      s.threads = std::max(1L, std::atol(value.c_str()));
+    } else if (key == "seed") {
+      s.seed = std::atol(value.c_str());
+    } else if (key == "limited") {
+      s.limited = std::max(1L, std::atol(value.c_str()));
+    } else if (key == "jitter") {
+      s.jitter = std::strtod(value.c_str(), nullptr);
+    } else {
+      std::fprintf(stderr, "azr_sweep: unknown setting %s\n", key.c_str());
+      return false;
+    }
+  }
+  if (s.density.empty() || s.llr_units.empty() || s.ldpc.empty() || s.snr.empty() || s.sectors < 1) {
+    std::fprintf(stderr, "azr_sweep: empty density, llr_units, ldpc or snr list, or no sectors\n");
+    return false;
+  }
+  std::sort(s.snr.begin(), s.snr.end());
+  return true;
+}
+
+// ============================================================================
+// Tally of one setting at one point
+// ============================================================================
+
+struct Tally {
+  long sectors          = 0;
+  long failed           = 0;   // full schedule, information bits wrong
+  long limited_failed   = 0;   // after the limited schedule
+  long passes           = 0;
+  long iterations       = 0;
+  long wrong_codeword   = 0;   // converged with wrong information bits
+  long converged_at[kGiMax + 1] = {};   // index 0 is never converged
+
+  void add(const Tally &t) {
+    sectors += t.sectors;
+    failed += t.failed;
+    limited_failed += t.limited_failed;
+    passes += t.passes;
+    iterations += t.iterations;
+    wrong_codeword += t.wrong_codeword;
+    for (int g = 0; g <= kGiMax; ++g) converged_at[g] += t.converged_at[g];
+  }
+};
+
+uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
+
+void program(const azr_eq_design &d, long ldpc, azr::Config &cfg) {
+  azr::config_reset(cfg, false);
+  azr::config_write(cfg, 0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) |
+                                    byte_of(d.fir[3], 3));
+  azr::config_write(cfg, 0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) |
+                                    byte_of(d.fir[7], 3));
+  azr::config_write(cfg, 0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1));
+  azr::config_write(cfg, 0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2));
+  for (int p = 0; p < 8; ++p)
+    azr::config_write(cfg, 0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
+                                              byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3));
+  azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
+}
+
+bool info_wrong(const std::vector<int> &hd, const uint8_t *codeword) {
+  for (int v = 0; v < kK; ++v)
+    if (hd[v] != codeword[v]) return true;
+  return false;
+}
+
+// Global iterations as the block replays them. The limited schedule is the
+// first limited iterations of the same run, so one decode gives both.
+void decode(const azr::Config &cfg, long limited, const int *y, const uint8_t *codeword, Tally &t) {
+  std::vector<uint8_t>     erased(kN, 0);
+  std::vector<int>         la(kN, 0);
+  std::vector<int>         le_det(kN, 0);
+  const azr::DetectorInput in = {y, erased.data(), la.data()};
+  azr::LdpcResult          run;
+  const int                limit     = std::max(1, std::min(cfg.gi_limit, kGiMax));
+  bool                     converged = false;
+  bool                     limited_wrong = true;
+  int                      g = 0;
+
+  for (; g < limit && !converged; ++g) {
+    azr::detect_pass(cfg, in, le_det.data());
+    azr::ldpc_decode(le_det.data(), g == 0 ? cfg.cap_first : cfg.cap_later, cfg.norm, run,
+                     cfg.ldpc_no_early_stop == 0);
+    std::copy(run.le_ldpc.begin(), run.le_ldpc.end(), la.begin());
+    converged = run.converged;
+    t.iterations += run.iters;
+    if (g + 1 == limited) limited_wrong = info_wrong(run.hd, codeword);
+  }
+
+  const bool wrong = info_wrong(run.hd, codeword);
+  if (g <= limited) limited_wrong = wrong;
+  ++t.sectors;
+  t.passes += g;
+  t.failed += wrong;
+  t.limited_failed += limited_wrong;
+  t.wrong_codeword += wrong && converged;
+  ++t.converged_at[converged ? g : 0];
+}
+
+// ============================================================================
+// One channel instance, decoded once per LDPC setting
+// ============================================================================
+
+constexpr long kLeadBits = 768;
+constexpr long kTailBits = 640;
+
+void run_block(const Settings &s, double density, double llr_units, double snr, uint64_t seed, long count,
+               const std::vector<bool> &active, std::vector<Tally> &out) {
+  azr_channel_cfg ccfg;
+  ccfg.user_density = density;
+  ccfg.snr_db       = snr;
+  ccfg.jitter       = s.jitter;
+  ccfg.llr_units    = llr_units;
+  ccfg.seed         = seed;
+  azr_channel ch(ccfg);
+
+  ch.append_random(kLeadBits);
+  std::vector<long>                 first(count);
+  std::vector<std::vector<uint8_t>> written(count);
+  for (long i = 0; i < count; ++i) {
+    first[i] = static_cast<long>(ch.bits());
+    ch.sector_codeword(written[i]);
+    ch.append_bits(written[i].data(), written[i].size());
+  }
+  ch.append_random(kTailBits);
+  std::vector<int8_t> adc;
+  ch.render(adc);
+
+  azr::Config cfg;
+  program(ch.design(), s.ldpc[0], cfg);
+  azr::Equalizer   eq;
+  std::vector<int> y(adc.size());
+  eq.reset();
+  for (size_t n = 0; n < adc.size(); ++n) y[n] = eq.step(cfg, adc[n]);
+
+  out.assign(s.ldpc.size(), Tally());
+  for (size_t k = 0; k < s.ldpc.size(); ++k) {
+    if (!active[k]) continue;
+    program(ch.design(), s.ldpc[k], cfg);
+    for (long i = 0; i < count; ++i) decode(cfg, s.limited, y.data() + first[i], written[i].data(), out[k]);
+  }
+}
+
+// Blocks run in rounds of one block a thread, and a setting stops only
+// between rounds, so the counts do not depend on thread timing.
+std::vector<Tally> run_point(const Settings &s, double density, double llr_units, int point) {
+  std::vector<Tally> total(s.ldpc.size());
+  std::vector<bool>  active(s.ldpc.size(), true);
+  const long         blocks = (s.sectors + s.block - 1) / s.block;
+
+  for (long round = 0; round * s.threads < blocks; ++round) {
+    if (std::none_of(active.begin(), active.end(), [](bool a) { return a; })) break;
+    const long                      first = round * s.threads;
+    const long                      last  = std::min(blocks, first + s.threads);
+    std::vector<std::vector<Tally>> part(last - first);
+    std::vector<std::thread>        pool;
+    for (long b = first; b < last; ++b) {
+      const long     count = std::min(s.block, s.sectors - b * s.block);
+      const uint64_t seed  = static_cast<uint64_t>(s.seed) * 1000003ULL + 7919ULL * point + b;
+      pool.emplace_back([&, b, count, seed] {
+        run_block(s, density, llr_units, s.snr[point], seed, count, active, part[b - first]);
+      });
+    }
+    for (auto &th : pool) th.join();
+    for (size_t k = 0; k < s.ldpc.size(); ++k) {
+      for (const auto &p : part) total[k].add(p[k]);
+      active[k] = active[k] && total[k].failed < s.failures;
+    }
+  }
+  return total;
+}
+
+// ============================================================================
+// Report
+// ============================================================================
+
+double rate(long count, long sectors) { return static_cast<double>(count) / static_cast<double>(std::max(1L, sectors)); }
+
+// Linear in log10 SFR between the two points that bracket level
+bool crossing(const std::vector<double> &snr, const std::vector<Tally> &t, double level, size_t &below,
+              double &fraction, double &at) {
+  for (size_t i = 0; i + 1 < snr.size(); ++i) {
+    const double r0 = rate(t[i].failed, t[i].sectors);
+    const double r1 = rate(t[i + 1].failed, t[i + 1].sectors);
+    if (r0 >= level && r1 < level && r1 > 0.0) {
+      below    = i;
+      fraction = (std::log10(r0) - std::log10(level)) / (std::log10(r0) - std::log10(r1));
+      at       = snr[i] + fraction * (snr[i + 1] - snr[i]);
+      return true;
+    }
+  }
+  return false;
+}
+
+double blend(double a, double b, double fraction) { return a + fraction * (b - a); }
+
+double blend_log(double a, double b, double fraction, double floor) {
+  return std::pow(10.0, blend(std::log10(std::max(a, floor)), std::log10(std::max(b, floor)), fraction));
+}
+
+void print_point(const char *label, double snr, const Tally &t) {
+  std::printf("%-26s %6.2f %6ld %5ld %9.2e %5ld %9.2e %5.2f %6.2f %5.3f  ", label, snr, t.sectors, t.failed,
+              rate(t.failed, t.sectors), t.limited_failed, rate(t.limited_failed, t.sectors),
+              rate(t.passes, t.sectors), rate(t.iterations, t.sectors), rate(t.converged_at[1], t.sectors));
+  for (int g = 1; g <= kGiMax; ++g) std::printf(" %4ld", t.converged_at[g]);
+  std::printf(" %4ld %3ld\n", t.converged_at[0], t.wrong_codeword);
+}
+
+double seconds_since(std::chrono::steady_clock::time_point t0) {
+  return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
+}
+
+}  // namespace
+
+// ============================================================================
+// Main
+// ============================================================================
+
+int main(int argc, char **argv) {
+  Settings s;
+  if (!parse(argc, argv, s)) return 2;
+
+  std::printf("azr_sweep: jitter %.3f, at most %ld sectors a point in blocks of %ld, a setting stops at a point "
+              "after %ld failures, seed %ld, %ld threads, limited schedule %ld global iterations\n",
+              s.jitter, s.sectors, s.block, s.failures, s.seed, s.threads, s.limited);
+  std::printf("%-26s %6s %6s %5s %9s %5s %9s %5s %6s %5s  %s\n", "setting", "snr", "sect", "fail", "sfr", "lfail",
+              "lsfr", "pass", "iters", "gi1", "  converged at global iteration 1..8, never, wrong codeword");
+  std::fflush(stdout);
+
+  const auto t0     = std::chrono::steady_clock::now();
+  bool       missed = false;
+  for (double density : s.density) {
+    for (double units : s.llr_units) {
+      std::vector<std::vector<Tally>> grid(s.ldpc.size());
+      for (size_t p = 0; p < s.snr.size(); ++p) {
+        std::vector<Tally> t = run_point(s, density, units, static_cast<int>(p));
+        for (size_t k = 0; k < s.ldpc.size(); ++k) {
+          char label[64];
+          std::snprintf(label, sizeof label, "d%.2f u%.1f ldpc %05lx", density, units, s.ldpc[k]);
+          print_point(label, s.snr[p], t[k]);
+          grid[k].push_back(t[k]);
+        }
+        std::fflush(stdout);
+      }
+
+      // Crossing of the full schedule, other figures interpolated there
+      for (size_t k = 0; k < s.ldpc.size(); ++k) {
+        size_t i        = 0;
+        double fraction = 0.0;
+        double at       = 0.0;
+        char   label[64];
+        std::snprintf(label, sizeof label, "d%.2f u%.1f ldpc %05lx", density, units, s.ldpc[k]);
+        if (!crossing(s.snr, grid[k], s.sfr, i, fraction, at)) {
+          std::printf("crossing %s: FAIL SFR %.0e not bracketed\n", label, s.sfr);
+          missed = true;
+          continue;
+        }
+        const Tally &a = grid[k][i];
+        const Tally &b = grid[k][i + 1];
+        std::printf("crossing %s: SNR %.2f dB, limited SFR %.2e, %.2f passes, %.2f iterations, %.3f converged in "
+                    "the first global iteration, %ld + %ld sectors\n",
+                    label, at,
+                    blend_log(rate(a.limited_failed, a.sectors), rate(b.limited_failed, b.sectors), fraction,
+                              0.5 / std::max(1L, b.sectors)),
+                    blend(rate(a.passes, a.sectors), rate(b.passes, b.sectors), fraction),
+                    blend(rate(a.iterations, a.sectors), rate(b.iterations, b.sectors), fraction),
+                    blend(rate(a.converged_at[1], a.sectors), rate(b.converged_at[1], b.sectors), fraction),
+                    a.sectors, b.sectors);
+      }
+      std::fflush(stdout);
+    }
+  }
+  std::printf("azr_sweep: %.0f s\n", seconds_since(t0));
+  return missed ? 1 : 0;
+}
