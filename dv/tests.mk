@@ -370,3 +370,23 @@ perf-registers: $(BUILD)/perf/azr_perf
 	for set in $(PERF_REG_SETS); do \
 	  echo "$$set: $$($< $(PERF_REG_ARGS) $${set/,/ } | grep -E '^ *[0-9]')"; \
 	done | tee $(BUILD)/perf/perf-registers.log
+
+# Operating point: each set is one run of the sweep, its keys joined by colons
+SWEEP_SRC      := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
+SWEEP_BASE     := sectors=480 block=16 threads=3 failures=24 seed=11
+SWEEP_DENSITY  := ldpc=0x8886,0x88c6,0x8cc6 llr_units=3
+SWEEP_SETS     := density=1.5:snr=13.5,13.6,13.7,13.8 \
+                  density=1.75:snr=14.6,14.7,14.8,14.9 \
+                  density=2.0:snr=15.8,15.9,16.0,16.1 \
+                  density=2.25:snr=17.2,17.3,17.4,17.5 \
+                  density=2.5:snr=18.7,18.8,18.9,19.0
+
+$(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -pthread -o $@ $(SWEEP_SRC)
+
+perf-sweep: $(BUILD)/perf/azr_sweep
+	( status=0; \
+	  for set in $(SWEEP_SETS); do \
+	    $< $(SWEEP_BASE) $(SWEEP_DENSITY) $${set//:/ } || status=1; \
+	  done; exit $$status ) | tee $(BUILD)/perf/perf-sweep.log

@@ -16,8 +16,13 @@
 
 namespace {
 
-constexpr int  kLdpcReset = 0x8886;
-constexpr long kLead      = 768;
+constexpr long kLead = 768;
+
+struct Channel {
+  double density   = 2.5;
+  double llr_units = 2.0;
+  long   ldpc      = 0x8886;
+};
 
 struct Point {
   double snr      = 0.0;
@@ -29,7 +34,7 @@ struct Point {
 uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
 
 // Registers as the testbench programs them
-void program(azr::Config &cfg, const azr_eq_design &d) {
+void program(azr::Config &cfg, const azr_eq_design &d, long ldpc) {
   azr::config_reset(cfg, false);
   azr::config_write(cfg, 0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) | byte_of(d.fir[3], 3));
   azr::config_write(cfg, 0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) | byte_of(d.fir[7], 3));
@@ -38,19 +43,21 @@ void program(azr::Config &cfg, const azr_eq_design &d) {
   for (int p = 0; p < 8; ++p)
     azr::config_write(cfg, 0x040 + 4 * p,
                       byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) | byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, kLdpcReset);
+  azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
 }
 
 // One worker: its own channel and sectors, decoded with eight global
 // iterations at the register caps
-void run_worker(double snr, uint64_t seed, int sectors, Point &point) {
+void run_worker(const Channel &channel, double snr, uint64_t seed, int sectors, Point &point) {
   azr_channel_cfg ch_cfg;
-  ch_cfg.snr_db = snr;
-  ch_cfg.seed   = seed;
+  ch_cfg.user_density = channel.density;
+  ch_cfg.llr_units    = channel.llr_units;
+  ch_cfg.snr_db       = snr;
+  ch_cfg.seed         = seed;
   azr_channel ch(ch_cfg);
 
   azr::Config cfg;
-  program(cfg, ch.design());
+  program(cfg, ch.design(), channel.ldpc);
 
   // Stream with back-to-back sectors
   std::vector<long>    first(sectors);
@@ -96,16 +103,21 @@ int main(int argc, char **argv) {
   int    sectors = argc > 4 ? std::atoi(argv[4]) : 400;
   int    threads = std::max(1u, std::thread::hardware_concurrency());
   if (argc > 5) threads = std::atoi(argv[5]);
+  Channel channel;
+  if (argc > 6) channel.density = std::atof(argv[6]);
+  if (argc > 7) channel.llr_units = std::atof(argv[7]);
+  if (argc > 8) channel.ldpc = std::strtol(argv[8], nullptr, 0);
 
-  std::printf("sweep: %d sectors per point on %d threads, GI up to %d, LDPC register %04x\n", sectors, threads,
-              azr::kGiMax, kLdpcReset);
+  std::printf("sweep: %d sectors per point on %d threads, user density %.2f, %.1f units per nat, GI up to %d, "
+              "LDPC register %05lx\n",
+              sectors, threads, channel.density, channel.llr_units, azr::kGiMax, channel.ldpc);
   std::vector<Point> points;
   for (double snr = lo; snr <= hi + 1e-9; snr += step) {
     std::vector<Point>       part(threads);
     std::vector<std::thread> pool;
     for (int t = 0; t < threads; ++t) {
       const int share = sectors / threads + (t < sectors % threads ? 1 : 0);
-      pool.emplace_back(run_worker, snr, 1000003ULL * static_cast<uint64_t>(t + 1) + static_cast<uint64_t>(snr * 100),
+      pool.emplace_back(run_worker, std::cref(channel), snr, 1000003ULL * static_cast<uint64_t>(t + 1) + static_cast<uint64_t>(snr * 100),
                         share, std::ref(part[t]));
     }
     for (auto &th : pool) th.join();
