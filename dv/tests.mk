@@ -344,12 +344,13 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 # Performance, outside make test
 # ============================================================================
 
-# SFR of the float reference and the fixed-point model over an SNR sweep, on
-# two threads with fixed seeds
+# SFR of the float reference and the fixed-point model over an SNR sweep at
+# the operating point, on three threads with fixed seeds
 PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-PERF_SNR     := 18.6,18.7,18.8,18.9,19.0
-PERF_SECTORS := 3000
-PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=2 seed=1
+PERF_POINT   := density=1.75 llr_units=3 ldpc=0x89C6
+PERF_SNR     := 14.5,14.6,14.7,14.8,14.9
+PERF_SECTORS := 960
+PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=3 seed=1 $(PERF_POINT)
 
 $(BUILD)/perf/azr_perf: $(PERF_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
@@ -359,7 +360,7 @@ perf: $(BUILD)/perf/azr_perf
 	$< $(PERF_ARGS) | tee $(BUILD)/perf/perf.log
 
 perf-quick: $(BUILD)/perf/azr_perf
-	$< snr=18.6,19.2 sectors=4 block=2 threads=2 seed=1 check=0 | tee $(BUILD)/perf/perf-quick.log
+	$< snr=14.6,15.2 sectors=4 block=2 threads=2 seed=1 check=0 $(PERF_POINT) | tee $(BUILD)/perf/perf-quick.log
 
 # Fixed-point SFR at one SNR for other NORM values and metric scales
 PERF_REG_ARGS := snr=18.75 sectors=960 failures=960 block=32 threads=2 seed=5 models=fixed check=0

@@ -324,12 +324,15 @@ Tally run_point(const Settings &s, int point) {
 // ============================================================================
 
 // SNR at which the rate falls through level, linear in log10 SFR between the
-// two points that bracket it
-bool crossing(const std::vector<double> &snr, const std::vector<double> &rate, double level, double &at) {
+// two points that bracket it. A point without failures counts as half a
+// failure, so the crossing it gives is an upper bound on the SNR.
+bool crossing(const std::vector<double> &snr, const std::vector<double> &rate, const std::vector<long> &sectors,
+              double level, double &at, bool &bound) {
   for (size_t i = 0; i + 1 < snr.size(); ++i) {
     const double r0 = rate[i];
-    const double r1 = rate[i + 1];
-    if (r0 >= level && r1 < level && r1 > 0.0) {
+    const double r1 = std::max(rate[i + 1], 0.5 / static_cast<double>(std::max(1L, sectors[i + 1])));
+    if (r0 >= level && r1 < level) {
+      bound          = rate[i + 1] == 0.0;
       const double f = (std::log10(r0) - std::log10(level)) / (std::log10(r0) - std::log10(r1));
       at             = snr[i] + f * (snr[i + 1] - snr[i]);
       return true;
@@ -366,6 +369,8 @@ int main(int argc, char **argv) {
 
   std::vector<double> float_rate;
   std::vector<double> fixed_rate;
+  std::vector<long>   float_count;
+  std::vector<long>   fixed_count;
   auto                t0 = std::chrono::steady_clock::now();
   for (size_t p = 0; p < s.snr.size(); ++p) {
     Tally        t  = run_point(s, static_cast<int>(p));
@@ -373,6 +378,8 @@ int main(int argc, char **argv) {
     const double nx = static_cast<double>(std::max(1L, t.fixed_sectors));
     float_rate.push_back(t.float_fail / nf);
     fixed_rate.push_back(t.fixed_fail / nx);
+    float_count.push_back(t.float_sectors);
+    fixed_count.push_back(t.fixed_sectors);
     std::printf("%6.2f %8ld %7ld %9.2e %6.2f %8ld %7ld %9.2e %6.2f %6ld %6ld %6.2f %6.2f\n", s.snr[p],
                 t.float_sectors, t.float_fail, t.float_fail / nf, t.float_gi / nf, t.fixed_sectors, t.fixed_fail,
                 t.fixed_fail / nx, t.fixed_gi / nx, t.fixed_silent, t.fixed_unconv, t.float_time / nf,
@@ -382,18 +389,27 @@ int main(int argc, char **argv) {
   std::printf("azr_perf: %.0f s\n", seconds_since(t0));
 
   // Gap at the crossing level
-  double float_at = 0.0;
-  double fixed_at = 0.0;
-  const bool have_float = s.floating && crossing(s.snr, float_rate, s.sfr, float_at);
-  const bool have_fixed = s.fixed && crossing(s.snr, fixed_rate, s.sfr, fixed_at);
-  if (have_float) std::printf("azr_perf: float SFR %.0e at %.2f dB\n", s.sfr, float_at);
-  if (have_fixed) std::printf("azr_perf: fixed SFR %.0e at %.2f dB\n", s.sfr, fixed_at);
+  double     float_at    = 0.0;
+  double     fixed_at    = 0.0;
+  bool       float_bound = false;
+  bool       fixed_bound = false;
+  const bool have_float  = s.floating && crossing(s.snr, float_rate, float_count, s.sfr, float_at, float_bound);
+  const bool have_fixed  = s.fixed && crossing(s.snr, fixed_rate, fixed_count, s.sfr, fixed_at, fixed_bound);
+  if (have_float)
+    std::printf("azr_perf: float SFR %.0e at %.2f dB%s\n", s.sfr, float_at, float_bound ? " or less" : "");
+  if (have_fixed)
+    std::printf("azr_perf: fixed SFR %.0e at %.2f dB%s\n", s.sfr, fixed_at, fixed_bound ? " or less" : "");
   if (!s.check) {
     std::printf("azr_perf: requirement not checked in this run\n");
     return 0;
   }
   if (!(s.fixed && s.floating) || !have_float || !have_fixed) {
     std::printf("FAIL SFR %.0e not bracketed by the sweep for both models\n", s.sfr);
+    return 1;
+  }
+  // An upper bound on the float crossing bounds the gap from below only
+  if (float_bound) {
+    std::printf("FAIL float crossing is an upper bound, the gap is not decided\n");
     return 1;
   }
   const double gap = fixed_at - float_at;

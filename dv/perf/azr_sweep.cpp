@@ -266,13 +266,15 @@ std::vector<Tally> run_point(const Settings &s, double density, double llr_units
 
 double rate(long count, long sectors) { return static_cast<double>(count) / static_cast<double>(std::max(1L, sectors)); }
 
-// Linear in log10 SFR between the two points that bracket level
+// Linear in log10 SFR between the two points that bracket level. A point
+// without failures counts as half a failure, so the crossing it gives is an
+// upper bound on the SNR.
 bool crossing(const std::vector<double> &snr, const std::vector<Tally> &t, double level, size_t &below,
               double &fraction, double &at) {
   for (size_t i = 0; i + 1 < snr.size(); ++i) {
     const double r0 = rate(t[i].failed, t[i].sectors);
-    const double r1 = rate(t[i + 1].failed, t[i + 1].sectors);
-    if (r0 >= level && r1 < level && r1 > 0.0) {
+    const double r1 = std::max(rate(t[i + 1].failed, t[i + 1].sectors), 0.5 / std::max(1L, t[i + 1].sectors));
+    if (r0 >= level && r1 < level) {
       below    = i;
       fraction = (std::log10(r0) - std::log10(level)) / (std::log10(r0) - std::log10(r1));
       at       = snr[i] + fraction * (snr[i + 1] - snr[i]);
@@ -347,9 +349,9 @@ int main(int argc, char **argv) {
         }
         const Tally &a = grid[k][i];
         const Tally &b = grid[k][i + 1];
-        std::printf("crossing %s: SNR %.2f dB, limited SFR %.2e, %.2f passes, %.2f iterations, %.3f converged in "
+        std::printf("crossing %s: SNR %.2f dB%s, limited SFR %.2e, %.2f passes, %.2f iterations, %.3f converged in "
                     "the first global iteration, %ld + %ld sectors\n",
-                    label, at,
+                    label, at, b.failed == 0 ? " or less" : "",
                     blend_log(rate(a.limited_failed, a.sectors), rate(b.limited_failed, b.sectors), fraction,
                               0.5 / std::max(1L, b.sectors)),
                     blend(rate(a.passes, a.sectors), rate(b.passes, b.sectors), fraction),
