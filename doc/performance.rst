@@ -1,27 +1,67 @@
 .. ============================================================================
-.. performance.rst : sector failure rate of the fixed-point decoder
+.. performance.rst : operating point and sector failure rate
 .. ============================================================================
 
 =============================
 Azumaya-RDC Performance
 =============================
 
-1. Measurement
+1. Operating point
+==================
+
+The block is specified at a user density of 1.75 and with the register
+defaults in the following table. They were chosen from the sweep of
+Section 5 so that the common sector converges in its first global iteration
+and a hard sector is the exception. The operating SNR is the SNR at which
+the fixed-point model with the full schedule reaches a sector failure rate
+(SFR) of 1e-2.
+
+============================ ============ =====================================
+Setting                      Value        Register
+============================ ============ =====================================
+User density                 1.75         none, a property of the channel
+Metric scale                 4 per nat    ``NP`` weights and offsets
+``NORM``                     6 (6/8)      ``LDPC`` [3:0]
+``CAP_FIRST``                12           ``LDPC`` [7:4]
+``CAP_LATER``                9            ``LDPC`` [11:8]
+``GI_LIMIT``                 8            ``LDPC`` [15:12]
+``LDPC`` reset value         0x000089C6   ``LDPC``
+============================ ============ =====================================
+
+The premise of the scheduling targets is not met at this point. At the
+operating SNR of about 14.8 dB the mean sector still needs more than two
+detector passes and about 20 LDPC iterations, only about one sector in five
+converges in its first global iteration, and about one in five fails the
+limited schedule that a hard sector gets behind an easy one (Section 5). No
+point of the sweep meets the premise, and this point is the best that it
+found. About 0.05 dB above the operating SNR the demand falls to about 1.5
+passes and 14 iterations per sector, with about half the sectors converging
+in their first global iteration.
+
+2. Measurement
 ==============
 
 The fixed-point model decodes sectors from the 6-bit samples through the
 equalizer, the detector and the LDPC decoder of Section 5 of the Interface
-Specification, with the block's own arithmetic. A floating-point reference decodes
-the same samples with a full-sector log-MAP detector and a layered
-sum-product LDPC decoder. Both run the same global-iteration schedule, and
-the gap between their sector failure rates (SFR) is measured at an SFR of
-1e-2. The requirement is a gap of 0.3 dB or less.
+Specification, with the block's own arithmetic. A floating-point reference
+decodes the same samples with a full-sector log-MAP detector and a layered
+sum-product LDPC decoder. Both run the same global-iteration schedule.
 
 A sector fails when any of its 33,024 information bits is wrong after the
-last global iteration. The outer BCH decoder is not applied in either
-model, so the comparison covers the detector and the LDPC decoder.
+last global iteration. The outer BCH decoder is not applied, so the figures
+cover the detector and the LDPC decoder. Every block of 16 or 32 sectors is
+a new channel instance with its own seed, so its sampling phase, FIR, target
+and NP design are fitted afresh, and the sectors of a block are written back
+to back. The model is programmed with the designed ``FIR``, ``TARGET`` and
+``NP`` values and the ``LDPC`` value of the run.
 
-2. Channel
+The SNR at an SFR of 1e-2 is interpolated linearly in log SFR between the
+two points that bracket it. A point without failures is taken as half a
+failure, so a crossing next to such a point is an upper bound. The other
+figures at the crossing are interpolated linearly between the same two
+points, and the limited SFR in log.
+
+3. Channel
 ==========
 
 The channel is the one the top-level testbench uses. It has the following
@@ -31,7 +71,7 @@ settings.
 Setting                  Value
 ======================== ===================================================
 Transition response      Lorentzian
-User density             2.5 (PW50 of 2.83 channel bit periods)
+User density             1.75 (PW50 of 1.98 channel bit periods)
 Code rate                32,768 / 37,120
 Transition jitter        0.03 channel bit periods rms, Gaussian
 Noise                    White Gaussian, added to every sample
@@ -43,12 +83,8 @@ Asperities, drop-outs    None
 ======================== ===================================================
 
 The channel designs the sampling phase, the FIR taps, the target and the NP
-filters, weights and offsets for its own SNR, at 2 metric units per nat
-(Azumaya-RDC Top-Level Tests, Section 2). Every block of 32 sectors is a new channel
-instance with its own seed, so its design is fitted afresh, and the sectors
-of a block are written back to back. The fixed-point model is programmed
-with the designed ``FIR``, ``TARGET`` and ``NP`` values and the reset value
-of ``LDPC``.
+filters, weights and offsets for its own SNR, at the metric scale of the run
+(Azumaya-RDC Top-Level Tests, Section 2).
 
 The floating-point reference equalizes with the same FIR taps, without
 rounding or clipping. It uses the same target, the NP predictors
@@ -56,116 +92,198 @@ a1 / 128 and a2 / 128, and the residual variance of each pattern that the
 design measured. Its Jacobian logarithm uses a correction table that is
 within 1e-5 of the exact value.
 
-3. Schedule
-===========
+4. Latency bounds on the caps
+=============================
 
-Both models run the schedule in the following table, which the reset value
-of ``LDPC`` (0x00008886) gives. A global iteration is a detector pass
-followed by an LDPC run, and the detector takes the previous run's extrinsic
-output as its a priori input.
+A larger first cap lets more sectors converge in their first global
+iteration, but it lengthens the path of every such sector. The path after
+the last sample of a sector that converges in its first global iteration is
+given in the following table for the large build. The run starts from a
+preloaded posterior memory, so it has no first-touch stalls. The small build
+has twice the clocks in every step except the end pass and the beats, so
+the large build sets the bound.
 
-============================ ====================== ======================
-Quantity                     Fixed point            Floating point
-============================ ====================== ======================
-Global iterations            Up to 8 (GI_LIMIT)     Up to 8
-LDPC iterations per run      Up to 8 (CAP_FIRST,    Up to 8
-                             CAP_LATER)
-Stop                         Converged run          Zero syndrome
-Detector                     Max-log-MAP, windows   Log-MAP, whole sector
-LDPC                         Min-sum, NORM 6/8      Sum-product
-============================ ====================== ======================
+=========================================== ===================
+Step                                        Clocks
+=========================================== ===================
+Last segment job and backward drain         about 1,300
+LDPC run, CAP_FIRST iterations of 290       290 x CAP_FIRST
+End pass                                    145
+Status, schedule and data beats             260
+Total at CAP_FIRST 12                       about 5,185
+Allowance, 1.5 sector times                 6,960
+=========================================== ===================
 
-The block grants later global iterations only as its credit pool and
-latency guard allow (Interface Specification, Section 6.4), which at full
-line rate is far fewer than eight. The figures below show what the
-fixed-point arithmetic reaches with the full schedule, not what the block
-delivers at full line rate.
+At ``CAP_FIRST`` 12 about 1,775 clocks are left for waiting. An older
+sector that is stopped in mid-run holds the LDPC for at most one iteration
+and its end pass (435 clocks), and its outer read pass and sector frame
+(about 776 clocks) come before the younger sector's frame. That leaves
+about 560 clocks for arbitration and the scheduler's own steps. At 13 the
+margin would be about 270 clocks, so ``CAP_FIRST`` is bounded at 12.
 
-4. Results
+A hard sector followed by an easy one gets its second global iteration on
+the spare engines, and its second run starts at about 7,500 clocks after its
+last sample and must end with its end pass before the stop time of about
+10,400 clocks that the easy sector sets (shared architecture, Section 5, and
+DR-16 of the Design Review). That fits 9 iterations of 290 clocks and the
+end pass, so ``CAP_LATER`` is bounded at 9. The limited schedule of the
+sweep gives each sector exactly this: two global iterations, the first at
+``CAP_FIRST`` and the second at ``CAP_LATER``.
+
+5. Operating-point sweep
+========================
+
+5.1 Method
+----------
+
+One decode with the full schedule gives every figure of a sector. The
+limited schedule is the first two global iterations of the same decode, so
+a sector fails it when its information bits are wrong after the second
+global iteration. All settings at one SNR decode the same sectors. Each
+point has up to 480 sectors in blocks of 16, and a setting stops at a point
+after 24 failures, so the sector counts differ between points. Mean passes
+and iterations count every global iteration that the full schedule ran,
+failed sectors included.
+
+5.2 Density
+-----------
+
+The following table gives the figures at the SNR where the full schedule
+reaches an SFR of 1e-2, for each density and two ``LDPC`` values at 3 units
+per nat. It was measured by ``make perf-sweep``. The sectors are those of
+the two points that bracket the crossing.
+
+======= ========== ========= ====== ========== ======== ========== ===========
+Density ``LDPC``   SNR (dB)  Passes Iterations First GI Limited    Sectors
+                                                        SFR
+======= ========== ========= ====== ========== ======== ========== ===========
+1.5     0x8886     13.76     2.63   19.8       9 %      1.6e-1     288 + 480
+1.5     0x89C6     13.75     2.28   21.8       31 %     1.3e-1     480 + 480
+1.75    0x8886     14.82     2.61   19.3       6 %      1.8e-1     480 + 480
+1.75    0x89C6     14.81     2.36   22.1       21 %     1.8e-1     480 + 480
+2.0     0x8886     16.01     2.95   21.6       1 %      4.3e-1     480 + 480
+2.0     0x89C6     16.01     2.82   26.0       4 %      4.3e-1     480 + 480
+2.5     0x8886     18.94     2.53   17.4       4 %      1.7e-1     96 + 96
+2.5     0x88C6     18.93     2.48   21.1       17 %     1.7e-1     96 + 96
+======= ========== ========= ====== ========== ======== ========== ===========
+
+The waterfall is steep at every density. At 1.75 the SFR of the full
+schedule falls from 1.5e-2 at 14.8 dB to none in 480 sectors at 14.9 dB,
+while the mean demand at ``LDPC`` 0x89C6 falls from 2.53 to 1.33 passes and
+the share converging in the first global iteration rises from 13 % to 68 %.
+The operating SNR therefore lies just where the sectors stop needing later
+global iterations, and every figure at the crossing is sensitive to a few
+hundredths of a dB. Lower densities give a smaller gap between the full
+schedule and the first global iteration, down to 1.75. Density 1.5 is no
+better than 1.75, and the higher density is kept.
+
+The histogram of global iterations at the grid point nearest the crossing
+is given in the following table. A sector counts in the column of the global
+iteration in which it converged.
+
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+1.5     0x89C6     13.7   42   183  145  50   20   9    7    1    23
+1.75    0x8886     14.8   4    241  164  25   20   8    5    4    9
+1.75    0x89C6     14.8   64   236  124  18   18   4    8    1    7
+2.0     0x89C6     16.0   9    194  182  57   20   5    4    2    7
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+
+At the chosen defaults (4 units per nat) the 384 sectors at 14.8 dB of
+Section 5.3 converged as in the following table.
+
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+1.75    0x89C6     14.8   75   208  81   13   4    0    0    0    3
+======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+
+5.3 Register defaults
+---------------------
+
+The following table compares the register settings at density 1.75 on the
+same 384 sectors at each of two SNRs, as measured by ``make perf-sweep``.
+Only the setting named differs from the defaults of Section 1. The SFR of
+the full schedule is 5.2e-3 or less at 14.8 dB and zero at 14.85 dB for every
+setting except ``NORM`` 5 and 7, so the table compares the demand and the
+limited SFR. ``NORM`` 7 stopped at 14.8 dB after 336 sectors with 24
+failures.
+
+======================== ====== ====== ========== ======== ==========
+Setting                  SNR    Passes Iterations First GI Limited
+                         (dB)                              SFR
+======================== ====== ====== ========== ======== ==========
+Defaults                 14.8   2.16   20.2       20 %     2.0e-1
+3 units per nat          14.8   2.31   21.8       15 %     2.6e-1
+2 units per nat          14.8   2.92   27.4       5 %      5.0e-1
+``CAP_FIRST`` 10, 3/nat  14.8   2.39   20.4       7 %      2.5e-1
+``NORM`` 5, 3/nat        14.8   2.91   27.6       3 %      5.0e-1
+``NORM`` 7, 3/nat        14.8   3.53   32.7       6 %      6.0e-1
+Defaults                 14.85  1.53   14.2       54 %     4.2e-2
+3 units per nat          14.85  1.63   15.3       44 %     4.4e-2
+2 units per nat          14.85  2.07   19.4       19 %     1.5e-1
+``CAP_FIRST`` 10, 3/nat  14.85  1.80   14.9       28 %     4.7e-2
+``NORM`` 5, 3/nat        14.85  2.14   20.4       12 %     1.5e-1
+``NORM`` 7, 3/nat        14.85  2.05   19.3       27 %     1.8e-1
+======================== ====== ====== ========== ======== ==========
+
+``NORM`` 6 is clearly better than 5 or 7. The metric scale matters more
+than any cap. At 4 units per nat the NP weights are programmed as 12 to 14,
+against 9 or 10 at 3 units per nat, so the branch metrics are resolved more
+finely, and the extrinsic values are resolved more finely as well. A
+``CAP_FIRST`` of 12 rather than 10 doubles the share of sectors that
+converge in their first global iteration at the cost of about one more
+iteration per sector. A ``CAP_LATER`` of 12 was tried at 3 units per nat in
+the density sweep, where it halved the limited SFR at 14.8 dB (1.9e-1
+against 3.7e-1), but it does not fit behind an easy sector (Section 4), so
+it is not used.
+
+5.4 Choice
+----------
+
+The density of 1.75 gives the smallest demand at the crossing among the
+densities swept, together with 1.5, and the higher of the two is kept.
+The defaults are those with the smallest demand and the largest share of
+first-iteration convergence within the bounds of Section 4.
+
+The premise is missed. The mean demand at the crossing is about 2.2 to 2.4
+passes and 20 to 22 iterations per sector against a supply of two passes and
+16 iterations, and about 20 % of sectors converge in their first global
+iteration. About 0.05 to 0.1 dB above the crossing the demand is well
+within the supply and most sectors converge in their first global
+iteration, because the waterfall is only about 0.2 dB wide. The figures at
+the crossing are sensitive to a few hundredths of a dB and to the sample of
+channel instances (at 14.8 dB two samples of 480 and 384 sectors gave an SFR
+of 1.5e-2 and 5.2e-3 at 3 units per nat). At density 2.25 the sweep ran only
+96 sectors per point and is not in the tables.
+
+6. Fixed point against floating point
+=====================================
+
+The comparison of the fixed-point model with the floating-point reference
+has not yet been repeated at this operating point.
+
+7. Running
 ==========
 
-The sweep runs each SNR point on up to 3,000 sectors with fixed seeds. A
-model stops at a point once it has 50 failures there, so the two models can
-have different sector counts at one point. The SFR in the following table
-was measured by ``make perf``.
+``make perf-sweep`` builds ``build/perf/azr_sweep`` from ``dv/perf`` and the
+model sources and runs the sweep of Section 5 on three threads into
+``build/perf/perf-sweep.log``. It prints a line per setting and SNR and a
+crossing line per setting, and exits nonzero when a setting's SNR range does
+not bracket an SFR of 1e-2.
 
-======== ======== ======== ========== ======== ======== ==========
-SNR (dB) Floating point                Fixed point
--------- ---------------------------- ----------------------------
-\        Sectors  Failed   SFR        Sectors  Failed   SFR
-======== ======== ======== ========== ======== ======== ==========
-18.6     384      51       1.3e-1     128      87       6.8e-1
-18.7     1,728    53       3.1e-2     128      54       4.2e-1
-18.8     3,000    7        2.3e-3     1,216    53       4.4e-2
-18.9     3,000    0        < 3.3e-4   3,000    9        3.0e-3
-19.0     3,000    0        < 3.3e-4   3,000    0        < 3.3e-4
-======== ======== ======== ========== ======== ======== ==========
-
-The SNR at an SFR of 1e-2 is interpolated linearly in log SFR between the
-two points that bracket it.
-
-============================================ ==========
-Figure                                       Value
-============================================ ==========
-Floating point, SNR at SFR 1e-2              18.74 dB
-Fixed point, SNR at SFR 1e-2                 18.86 dB
-Gap at SFR 1e-2                              0.11 dB
-Requirement                                  0.3 dB or less
-============================================ ==========
-
-The requirement is met. The fixed-point model reaches an SFR of 1e-2 at
-18.86 dB, which is the operating SNR of the channel above for tests that
-run at that rate. No fixed-point sector converged to a wrong codeword with
-zero BCH syndromes in the sweep.
-
-The sampling phase, FIR, target and NP design vary from one channel
-instance to the next, and the SFR at one SNR varies with them by more than
-the binomial spread of a few hundred sectors. A run of a few hundred
-sectors, or of one channel instance, as in a top-level test, can therefore
-land well away from this table at the same SNR.
-
-5. Register defaults
-====================
-
-The fixed-point SFR depends on two register choices that the channel's
-design leaves open: ``NORM`` and the metric scale, in units per nat, at
-which the NP weights and offsets are programmed. The following table gives
-the fixed-point SFR at 18.75 dB for each setting, on the same 960 sectors
-(30 channel instances), as measured by ``make perf-registers``. Only the
-setting named differs from the defaults above.
-
-======================== ======== ========== ======================
-Setting                  Failed   SFR        Mean global iterations
-======================== ======== ========== ======================
-Defaults (NORM 6, 2/nat) 80       8.3e-2     4.41
-NORM 5                   77       8.0e-2     4.65
-NORM 7                   201      2.1e-1     5.27
-1.5 units per nat        170      1.8e-1     5.28
-3 units per nat          43       4.5e-2     3.89
-4 units per nat          41       4.3e-2     3.83
-======================== ======== ========== ======================
-
-``NORM`` 6 is as good as 5 and better than 7. Programming the NP weights
-and offsets at 3 or 4 units per nat roughly halves the SFR and saves about
-half a global iteration per sector against 2 units per nat, which the
-figures in Section 4 use. The likely cause is the resolution of the
-extrinsic values, which is half a nat at 2 units per nat. The gap in
-Section 4 was measured at 2 units per nat only.
-
-6. Running
-==========
-
-``make perf`` builds ``build/perf/azr_perf`` from ``dv/perf`` and the model
-sources, runs the sweep above on two threads and writes
-``build/perf/perf.log``. It took 2,310 s on a shared machine. It ends with a
+``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
+Section 6 on three threads and writes ``build/perf/perf.log``. It ends with a
 ``PASS`` or ``FAIL`` line for the gap and exits nonzero on a failure, or when
 the sweep does not bracket an SFR of 1e-2 for both models. ``make
 perf-quick`` decodes 4 sectors at two SNRs to check that the program runs,
-and checks no requirement. ``make perf-registers`` runs the comparison of
-Section 5 in about 10 minutes.
+and checks no requirement.
 
-The program takes ``key=value`` settings: ``snr`` (a comma-separated list),
-``sectors``, ``failures``, ``block``, ``threads``, ``seed``, ``ldpc`` (the
-``LDPC`` register value), ``llr_units``, ``density``, ``jitter``, ``models``
-(``both``, ``fixed`` or ``float``), ``check`` and ``verbose`` (a line per
-block with its design and failures).
+Both programs take ``key=value`` settings. ``azr_perf`` takes ``snr`` (a
+comma-separated list), ``sectors``, ``failures``, ``block``, ``threads``,
+``seed``, ``ldpc`` (the ``LDPC`` register value), ``llr_units``,
+``density``, ``jitter``, ``models`` (``both``, ``fixed`` or ``float``),
+``check`` and ``verbose``. ``azr_sweep`` takes ``density``, ``llr_units``,
+``ldpc`` and ``snr`` as comma-separated lists, and ``sectors``,
+``failures``, ``block``, ``threads``, ``seed``, ``limited`` and ``jitter``.

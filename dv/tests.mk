@@ -347,7 +347,7 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 # SFR of the float reference and the fixed-point model over an SNR sweep at
 # the operating point, on three threads with fixed seeds
 PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-PERF_POINT   := density=1.75 llr_units=3 ldpc=0x89C6
+PERF_POINT   := density=1.75 llr_units=4 ldpc=0x89C6
 PERF_SNR     := 14.5,14.6,14.7,14.8,14.9
 PERF_SECTORS := 960
 PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=3 seed=1 $(PERF_POINT)
@@ -362,25 +362,18 @@ perf: $(BUILD)/perf/azr_perf
 perf-quick: $(BUILD)/perf/azr_perf
 	$< snr=14.6,15.2 sectors=4 block=2 threads=2 seed=1 check=0 $(PERF_POINT) | tee $(BUILD)/perf/perf-quick.log
 
-# Fixed-point SFR at one SNR for other NORM values and metric scales
-PERF_REG_ARGS := snr=18.75 sectors=960 failures=960 block=32 threads=2 seed=5 models=fixed check=0
-PERF_REG_SETS := ldpc=0x8886,llr_units=2 ldpc=0x8885,llr_units=2 ldpc=0x8887,llr_units=2 \
-                 ldpc=0x8886,llr_units=1.5 ldpc=0x8886,llr_units=3 ldpc=0x8886,llr_units=4
-
-perf-registers: $(BUILD)/perf/azr_perf
-	for set in $(PERF_REG_SETS); do \
-	  echo "$$set: $$($< $(PERF_REG_ARGS) $${set/,/ } | grep -E '^ *[0-9]')"; \
-	done | tee $(BUILD)/perf/perf-registers.log
-
-# Operating point: each set is one run of the sweep, its keys joined by colons
-SWEEP_SRC      := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-SWEEP_BASE     := sectors=480 block=16 threads=3 failures=24 seed=11
-SWEEP_DENSITY  := ldpc=0x8886,0x88c6,0x8cc6 llr_units=3
-SWEEP_SETS     := density=1.5:snr=13.5,13.6,13.7,13.8 \
-                  density=1.75:snr=14.6,14.7,14.8,14.9 \
-                  density=2.0:snr=15.8,15.9,16.0,16.1 \
-                  density=2.25:snr=17.2,17.3,17.4,17.5 \
-                  density=2.5:snr=18.7,18.8,18.9,19.0
+# Operating point: each set is one run of the sweep, its keys joined by
+# colons. The density runs must bracket an SFR of 1e-2, the register runs
+# compare settings at fixed SNRs.
+SWEEP_SRC  := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
+SWEEP_BASE := block=16 threads=3 seed=11
+SWEEP_SETS := \
+  density=1.5:snr=13.5,13.6,13.7,13.8:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
+  density=1.75:snr=14.6,14.7,14.8,14.9:llr_units=3:ldpc=0x8886,0x88c6,0x8cc6,0x89c6:sectors=480:failures=24 \
+  density=2.0:snr=15.8,15.9,16.0,16.1:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
+  density=2.5:snr=18.5,18.75,19.0:llr_units=3:ldpc=0x8886,0x88c6:sectors=96:failures=12 \
+  density=1.75:snr=14.8,14.85,14.9:llr_units=3:ldpc=0x89c6,0x89a6,0x89c5,0x89c7:sectors=384:failures=24:check=0 \
+  density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0
 
 $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
@@ -389,5 +382,7 @@ $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 perf-sweep: $(BUILD)/perf/azr_sweep
 	( status=0; \
 	  for set in $(SWEEP_SETS); do \
-	    $< $(SWEEP_BASE) $(SWEEP_DENSITY) $${set//:/ } || status=1; \
+	    $< $(SWEEP_BASE) $${set//:/ } || status=1; \
 	  done; exit $$status ) | tee $(BUILD)/perf/perf-sweep.log
+
+.PHONY: perf perf-quick perf-sweep

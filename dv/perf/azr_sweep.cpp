@@ -37,6 +37,7 @@ struct Settings {
   long                limited   = 2;      // global iterations behind an easy sector
   double              jitter    = 0.03;
   double              sfr       = 1e-2;
+  bool                check     = true;   // fail when a setting's crossing is not bracketed
 };
 
 std::vector<std::string> split(const std::string &text) {
@@ -95,6 +96,8 @@ bool parse(int argc, char **argv, Settings &s) {
       s.limited = std::max(1L, std::atol(value.c_str()));
     } else if (key == "jitter") {
       s.jitter = std::strtod(value.c_str(), nullptr);
+    } else if (key == "check") {
+      s.check = std::atol(value.c_str()) != 0;
     } else {
       std::fprintf(stderr, "azr_sweep: unknown setting %s\n", key.c_str());
       return false;
@@ -343,8 +346,9 @@ int main(int argc, char **argv) {
         char   label[64];
         std::snprintf(label, sizeof label, "d%.2f u%.1f ldpc %05lx", density, units, s.ldpc[k]);
         if (!crossing(s.snr, grid[k], s.sfr, i, fraction, at)) {
-          std::printf("crossing %s: FAIL SFR %.0e not bracketed\n", label, s.sfr);
-          missed = true;
+          std::printf("crossing %s: %s SFR %.0e not bracketed\n", label, s.check ? "FAIL" : "no crossing,",
+                      s.sfr);
+          missed = missed || s.check;
           continue;
         }
         const Tally &a = grid[k][i];
