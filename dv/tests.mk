@@ -173,9 +173,9 @@ LONG_CASES_large := long200
 LONG_CASES_small := small_long200
 THRU_CASES_large := throughput
 THRU_CASES_small := small_throughput
-SWEEP_ARGS       ?= 18.6 19.0 0.1 800
+SWEEP_ARGS       ?= 14.6 15.0 0.1 800 3 1.75 4 0x89C6
 
-# Sector failure rate of the model against SNR, eight global iterations
+# Sector failure rate of the model against SNR at the operating point
 $(BUILD)/sweep/azr_snr_sweep: dv/tests/azr_snr_sweep.cpp $(MODEL_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
 	g++ $(CXXFLAGS) -pthread -o $@ dv/tests/azr_snr_sweep.cpp $(MODEL_SRC)
