@@ -354,6 +354,7 @@ module azr_sched
       .candidate     (candidate),
       .first_open    (first_open),
       .first_run     (first_run),
+      .first_lead    (first_lead),
       .converged_wait(converged_wait | first_lead),
       .decoding      (decoding),
       .fresh         (marker ? new_oh : '0),

@@ -18,6 +18,7 @@ module azr_sched_stop
     input  set_mask_t                  candidate,
     input  set_mask_t                  first_open,
     input  set_mask_t                  first_run,
+    input  set_mask_t                  first_lead,
     input  set_mask_t                  converged_wait,
     input  set_mask_t                  decoding,
     input  set_mask_t                  fresh,
@@ -46,10 +47,9 @@ module azr_sched_stop
   // ==========================================================================
 
   // Bounds of a candidate's remaining path by its phase and by the first
-  // runs ahead of it, with its own frame and LLR charge included
+  // runs ahead of it, with its own frame included
   logic    [ITER_W-1:0] cap_first_eff;
   budget_t              allow_q;
-  budget_t              llr_q;
   logic    [UNIT_W-1:0] unit_q;
   budget_t              before_run_q  [SETS];
   budget_t              in_run_q      [SETS];
@@ -60,7 +60,6 @@ module azr_sched_stop
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       allow_q <= '0;
-      llr_q   <= '0;
       unit_q  <= '0;
       for (int k = 0; k < SETS; k++) begin
         before_run_q[k] <= '0;
@@ -71,14 +70,12 @@ module azr_sched_stop
       budget_t run_first;
       run_first = budget_t'(int'(cap_first_eff) * ITER_CLOCKS + RUN_OVERHEAD);
       allow_q <= budget_t'(cfg.latency_allow);
-      llr_q   <= (cfg.llr_mode == LLR_NONE) ? '0 : budget_t'(LLR_CLOCKS);
       unit_q  <= UNIT_W'(SECTOR_OUT) + ((cfg.llr_mode == LLR_NONE) ? '0 : UNIT_W'(LLR_CLOCKS));
       for (int k = 0; k < SETS; k++) begin
-        before_run_q[k] <= budget_t'(LDPC_DRAIN + FRAME_CLOCKS) + llr_q
-            + budget_t'(k + 1) * run_first;
-        in_run_q[k] <= budget_t'(RUN_DRAIN + FRAME_CLOCKS) + llr_q + budget_t'(k + 1) * run_first;
+        before_run_q[k] <= budget_t'(LDPC_DRAIN + FRAME_CLOCKS) + budget_t'(k + 1) * run_first;
+        in_run_q[k] <= budget_t'(RUN_DRAIN + FRAME_CLOCKS) + budget_t'(k + 1) * run_first;
       end
-      after_run_q <= budget_t'(STOP_DRAIN + FRAME_CLOCKS) + llr_q;
+      after_run_q <= budget_t'(STOP_DRAIN + FRAME_CLOCKS);
     end
   end
 
@@ -149,7 +146,7 @@ module azr_sched_stop
         logic [COUNT_W-1:0] count;
         count = '0;
         for (int j = 0; j < SETS; j++) begin
-          if (j != i && first_open[j] && older[j][i]) begin
+          if (j != i && first_open[j] && !first_lead[j] && older[j][i]) begin
             count = count + 1'b1;
           end
         end
