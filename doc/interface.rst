@@ -616,26 +616,29 @@ w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
 The bound X_Y covers what remains of Y's own path after a stop time, and
 the drain of the stopped sectors. Let k_Y be the number of sectors older
 than Y that are in their first global iteration and whose first run has not
-ended. Then X_Y is as follows.
+ended and is not iterating. A first run is iterating once it has started
+with no earlier run outstanding (started and without its ``run_done``), or
+once that earlier run has reported. A first run that is iterating ends at a
+time that no stop changes, so it belongs to Y's own path. Then X_Y is as
+follows.
 
 * Before Y's first run has started, X_Y = LDPC_DRAIN + (k_Y + 1) * RF.
-* After Y's first run has started while an earlier run was outstanding
-  (started and without its ``run_done``), and until that earlier run's
-  ``run_done``, X_Y = RUN_DRAIN + (k_Y + 1) * RF.
-* After Y's first run has started with no earlier run outstanding, or after
-  the earlier run's ``run_done``, X_Y = STOP_DRAIN. Y's run then iterates
-  whatever the older sectors do, and the bound covers only their drain.
-* After Y's first run has converged, X_Y = STOP_DRAIN.
+* After Y's first run has started behind an earlier run that is still
+  outstanding, X_Y = RUN_DRAIN + (k_Y + 1) * RF.
+* While Y's first run is iterating, and after it has converged,
+  X_Y = STOP_DRAIN, which covers only the drain of the stopped sectors.
 
 Let d be the number of sequence numbers from O up to Y, O included and Y
 excluded (seq(Y) - seq(O) modulo 4,096, at most 31), and let C = LLR_CLOCKS when
 ``LLR_MODE`` is not 0 and C = 0 otherwise. The stop time that Y sets for O
 is the latest value, over every clock since Y became a candidate, of
 
-T(O, Y) = A_Y - X_Y - FRAME_CLOCKS - d * SECTOR_OUT - (d + 1) * C.
+T(O, Y) = A_Y - X_Y - FRAME_CLOCKS - d * (SECTOR_OUT + C).
 
-C is charged once per sector frame from O to Y, because an LLR frame can
-start whenever the next sector frame is not yet ready.
+C is charged once for each of the d sectors, because an LLR frame can start
+while the outer decoder works on that sector and no sector frame is ready.
+An LLR frame that starts before Y's own frame is ready belongs to Y's own
+path.
 
 Because the bounds only shrink and the latest value is kept, a stop time
 never moves earlier once set. A new candidate can bring a sector's earliest
@@ -659,9 +662,11 @@ The bound assumes that the sink keeps TREADY high. First-pass jobs and
 first runs go ahead of later work (Section 6.3), so Y's own first pass ends
 by L_Y + FIRST_TAIL whatever the older sectors do. A stopped sector ends its
 jobs within JOB_CLOCKS and its run within RUN_DRAIN, and after the stop time
-no later run starts ahead of Y's first run. With the register defaults of
-Section 7, a candidate whose first pass and run fit within the allowance
-leaves within ``LATENCY_ALLOW`` clocks of its last word.
+no later run starts ahead of Y's first run. Y leaves within
+``LATENCY_ALLOW`` clocks of its last word when, in addition, its own path
+fits: its first pass, the first runs iterating ahead of it, its own run, its
+frame and an LLR frame already on the stream. The stop time cannot shorten
+that path.
 
 6.6 Buffer rule
 ---------------
