@@ -388,7 +388,6 @@ module azr_sched
   set_mask_t run_load_oh;
   set_mask_t run_take_oh;
   logic      run_take_behind;
-  set_mask_t run_drop_oh;
   set_mask_t run_done_oh;
   logic      run_done_take;
   logic      runs_idle;
@@ -414,7 +413,6 @@ module azr_sched
       .later_wait     (later_wait),
       .in_run         (in_run),
       .stopping       (stopping),
-      .decoding       (decoding),
       .victim_oh      (victim_oh),
       .new_oh         (marker && !untracked ? new_oh : '0),
       .run_valid      (run_valid),
@@ -427,7 +425,6 @@ module azr_sched
       .run_load_oh    (run_load_oh),
       .run_take_oh    (run_take_oh),
       .run_take_behind(run_take_behind),
-      .run_drop_oh    (run_drop_oh),
       .run_done_oh    (run_done_oh),
       .run_offered    (run_offered),
       .runs_idle      (runs_idle)
@@ -531,9 +528,6 @@ module azr_sched
         sect_d[i].behind = run_take_behind;
       end else if (run_done_valid && (run_done.tag != SET_SEL_W'(i))) begin
         sect_d[i].behind = 1'b0;
-      end
-      if (run_drop_oh[i]) begin
-        sect_d[i] = retire(sect_d[i], sect_q[i].buf_full ? RSN_BUF_FULL : RSN_LATENCY);
       end
       if (run_done_oh[i]) begin
         sect_d[i].iters[last_gi] = run_done.iters;

@@ -20,7 +20,6 @@ module azr_sched_run
     input  set_mask_t                 later_wait,
     input  set_mask_t                 in_run,
     input  set_mask_t                 stopping,
-    input  set_mask_t                 decoding,
     input  set_mask_t                 victim_oh,
     input  set_mask_t                 new_oh,
     // LDPC
@@ -38,7 +37,6 @@ module azr_sched_run
     output set_mask_t                 run_load_oh,
     output set_mask_t                 run_take_oh,
     output logic                      run_take_behind,
-    output set_mask_t                 run_drop_oh,
     output set_mask_t                 run_done_oh,
     output set_mask_t                 run_offered,
     output logic                      runs_idle
@@ -56,7 +54,6 @@ module azr_sched_run
   logic      [SET_SEL_W-1:0] run_pick;
   logic                      run_load;
   logic                      run_take;
-  logic                      run_drop;
   logic                      run_valid_q;
   run_t                      run_q;
   logic      [   RUNS_W-1:0] runs_out_q;
@@ -67,7 +64,6 @@ module azr_sched_run
   assign run_oh = (|first_wait) ? oldest_of(first_wait, older) : oldest_of(later_wait, older);
   assign run_pick = index_of(run_oh);
   assign run_take = run_valid_q && run_ready;
-  assign run_drop = run_valid_q && !run_ready && (|(offered_oh & (victim_oh | ~decoding)));
   assign run_load = !run_valid_q && (runs_out_q < RUNS_W'(RUN_SLOTS)) && !hold
       && (|(first_wait | later_wait));
 
@@ -85,7 +81,6 @@ module azr_sched_run
 
   // A run taken while an earlier one is still outstanding waits for it.
   assign run_take_behind = (runs_out_q > RUNS_W'(run_done_valid));
-  assign run_drop_oh = run_drop ? offered_oh : '0;
   assign run_done_oh = done_oh & ~orphan_q & in_run;
   assign run_offered = offered_oh;
   assign runs_idle = (runs_out_q == '0) && !run_valid_q;
@@ -103,7 +98,8 @@ module azr_sched_run
   logic                      stop_valid_q;
   logic      [SET_SEL_W-1:0] stop_tag_q;
 
-  assign stop_want = ~stop_sent_q & ~done_oh & (orphan_q | (in_run & ~offered_oh & stopping));
+  // An offered run is never withdrawn. It is stopped once taken.
+  assign stop_want = ~stop_sent_q & ~done_oh & ~offered_oh & (orphan_q | (in_run & stopping));
   assign stop_oh   = lowest_of(stop_want);
 
   always_comb begin
@@ -133,7 +129,7 @@ module azr_sched_run
         run_valid_q <= 1'b1;
         run_q.tag   <= run_pick;
         run_q.cap   <= (|(run_oh & first_wait)) ? cap_first : cap_later;
-      end else if (run_take || run_drop) begin
+      end else if (run_take) begin
         run_valid_q <= 1'b0;
       end
       runs_out_q <= runs_out_q + RUNS_W'(run_take) - RUNS_W'(run_done_valid);
@@ -142,7 +138,7 @@ module azr_sched_run
       for (int i = 0; i < SETS; i++) begin
         if (done_oh[i]) begin
           orphan_q[i] <= 1'b0;
-        end else if (victim_oh[i] && in_run[i] && (!offered_oh[i] || run_take)) begin
+        end else if (victim_oh[i] && in_run[i]) begin
           orphan_q[i] <= 1'b1;
         end
       end
@@ -188,7 +184,7 @@ module azr_sched_run
 
   a_run_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_valid && !run_ready && !run_drop |=> run_valid && $stable(
+      run_valid && !run_ready |=> run_valid && $stable(
       run
   ))
   else $error("azr_sched_run: run changed while waiting");
