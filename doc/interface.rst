@@ -652,8 +652,9 @@ At the stop, the following happens to O, and it is then retired with RSN 3.
   ``job_done``. If O's current pass has begun and not completed, SEGMASK
   holds the segments whose jobs completed and GI includes that pass. A pass
   granted but not begun does not count.
-* A run of O that is ready but has not started is dropped, and its ITERS is
-  0.
+* A run of O that is ready but not yet offered (``run_valid``) is dropped,
+  and its ITERS is 0. An offered run is never withdrawn. It starts when the
+  LDPC takes it and is then stopped like a run that had started.
 * A run of O that has started ends after its current iteration, with at
   least one iteration, and still performs its end pass. ITERS reports the
   iterations done. When that run converges, O is retired with RSN 0.
@@ -696,8 +697,8 @@ cuts a pass. A sector held back waits, and it is retired by the next marker
 A marker that finds every sample array taken retires the oldest holder with
 RSN 4 and gives its array to the new sector in the same clock. No job of
 that sector is then in flight. Its run, if started, ends after its current
-iteration with its end pass and is reported, and a run that is ready but
-not started is dropped. When that run converges, the sector is retired with
+iteration with its end pass and is reported. A run that is ready but not
+yet offered is dropped, and an offered run is stopped once taken. When that run converges, the sector is retired with
 RSN 0.
 
 7. Registers

@@ -134,9 +134,9 @@ iteration. The end pass is still performed, and ``run_done`` reports the
 iterations done with ``stopped`` set. A stop for a run whose end pass has
 begun changes nothing.
 
-The scheduler withdraws an offered run (``run_valid`` falls without a
-transfer) when its sector is stopped or loses its sample array before the
-decoder has taken it.
+An offered run is never withdrawn. When its sector is stopped or loses its
+sample array before the decoder has taken it, the scheduler sends the stop
+in the clock after the transfer.
 
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
