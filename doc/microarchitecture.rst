@@ -136,7 +136,7 @@ begun changes nothing.
 
 An offered run is never withdrawn. When its sector is stopped or loses its
 sample array before the decoder has taken it, the scheduler sends the stop
-in the clock after the transfer.
+two clocks after the transfer.
 
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
