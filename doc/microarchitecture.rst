@@ -142,9 +142,9 @@ follows as usual, and ``run_done`` reports the iterations made with
 for a run whose outcome is already decided, or for a tag with no run, is
 ignored.
 
-The scheduler withdraws an offered run (``run_valid`` falls without a
-transfer) when its sector is stopped or loses its sample array before the
-decoder has taken it.
+An offered run is never withdrawn. When its sector is stopped or loses its
+sample array before the decoder has taken it, the scheduler sends the stop
+two clocks after the transfer.
 
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
