@@ -483,8 +483,8 @@ iteration issued until then are dropped.
 ----------------
 
 The write buffer merges a second write to a column into the entry that
-still holds the first. The decoder's schedule has not been seen to do
-this, and the preload waits for an empty buffer. The merge is kept and is
+still holds the first. The decoder's unit test counts such merges in both
+memories and has seen none, and the preload waits for an empty buffer. The merge is kept and is
 reached by the posterior-memory testbench, which writes recently written
 columns again while their banks are held by reads and compares every read
 with a plain array (``make test-ldpc``).

@@ -448,6 +448,7 @@ module azr_ldpc_tb;
   int   iter_count;
   int   stray_reads;
   int   drain_overlap;
+  int   decoder_merges;
   int   end_overlap;
   logic measuring;
   logic previous_measured;
@@ -460,8 +461,15 @@ module azr_ldpc_tb;
       previous_measured <= 1'b0;
       stray_reads       <= 0;
       drain_overlap     <= 0;
+      decoder_merges    <= 0;
       end_overlap       <= 0;
     end else begin
+      if (|(u_dut.g_post[0].u_pmem.insert_select[0] & u_dut.g_post[0].u_pmem.entry_valid) ||
+          |(u_dut.g_post[1].u_pmem.insert_select[0] & u_dut.g_post[1].u_pmem.entry_valid) ||
+          |(u_dut.g_post[0].u_pmem.insert_select[CIRC_PER_CLK-1] & u_dut.g_post[0].u_pmem.entry_valid) ||
+          |(u_dut.g_post[1].u_pmem.insert_select[CIRC_PER_CLK-1] & u_dut.g_post[1].u_pmem.entry_valid)) begin
+        decoder_merges <= decoder_merges + 1;
+      end
       if (u_dut.u_ctrl.u_writeback.skip) begin
         stray_reads <= stray_reads + 1;
       end
@@ -650,6 +658,8 @@ module azr_ldpc_tb;
     $display(
         "azr_ldpc_tb: %0d layers of finished runs dropped, %0d clocks of a run draining under the next, %0d end-pass clocks under the next run",
         stray_reads, drain_overlap, end_overlap);
+    $display("azr_ldpc_tb: %0d clocks with a posterior write merged into a buffered entry",
+             decoder_merges);
     if (stray_reads == 0 || drain_overlap == 0 || end_overlap == 0) begin
       $error("azr_ldpc_tb: run hand-over not exercised");
       errors++;
