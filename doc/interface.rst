@@ -114,6 +114,8 @@ A sector frame is one of the following.
   Section 4.2. Beat 1 is the schedule beat (TUSER 1) of Section 4.3. Beats
   2 to 259 carry the 33,024 information bits (TUSER 0). Information bit j
   is in beat 2 + j / 128, bit j mod 128 of TDATA. TLAST is set on beat 259.
+  TUSER is set on both the status and the schedule beat, so the status beat
+  is told apart by its place as the first beat of the frame.
 * A status-only frame of one beat, the status beat, with TUSER and TLAST
   set. Truncated and overrun sectors leave this way.
 
