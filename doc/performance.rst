@@ -11,10 +11,10 @@ Azumaya-RDC Performance
 
 The block is specified at a user density of 1.75 and with the register
 defaults in the following table. They were chosen from the sweep of
-Section 5 so that the common sector converges in its first global iteration
-and a hard sector is the exception. The operating SNR is the SNR at which
-the fixed-point model with the full schedule reaches a sector failure rate
-(SFR) of 1e-2.
+Section 5 as the point closest to one at which the common sector converges
+in its first global iteration and a hard sector is the exception. The
+operating SNR is the SNR at which the fixed-point model with the full
+schedule reaches a sector failure rate (SFR) of 1e-2.
 
 ============================ ============ =====================================
 Setting                      Value        Register
@@ -28,15 +28,16 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ``LDPC`` reset value         0x000089C6   ``LDPC``
 ============================ ============ =====================================
 
-The premise of the scheduling targets is not met at this point. At the
-operating SNR of about 14.8 dB the mean sector still needs more than two
-detector passes and about 20 LDPC iterations, only about one sector in five
-converges in its first global iteration, and about one in five fails the
-limited schedule that a hard sector gets behind an easy one (Section 5). No
-point of the sweep meets the premise, and this point is the best that it
-found. About 0.05 dB above the operating SNR the demand falls to about 1.5
-passes and 14 iterations per sector, with about half the sectors converging
-in their first global iteration.
+The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
+sectors at the two points that bracket it (Section 6). The premise of the
+scheduling targets is not met there. At the operating SNR the mean sector
+still needs 2.3 detector passes and 21.5 LDPC iterations against a supply of
+2 and 16, only 21 % of sectors converge in their first global iteration, and
+22 % fail the limited schedule that a hard sector gets behind an easy one
+(Section 5.4). No point of the sweep meets the premise, and this point is
+the best that it found. At 14.85 dB the demand falls to 1.57 passes and 14.7
+iterations per sector, and 49 % of sectors converge in their first global
+iteration.
 
 2. Measurement
 ==============
@@ -243,26 +244,102 @@ it is not used.
 ----------
 
 The density of 1.75 gives the smallest demand at the crossing among the
-densities swept, together with 1.5, and the higher of the two is kept.
-The defaults are those with the smallest demand and the largest share of
-first-iteration convergence within the bounds of Section 4.
+densities swept, together with 1.5, and the higher of the two is kept. The
+defaults are those with the smallest demand and the largest share of
+first-iteration convergence within the bounds of Section 4. The following
+table gives the figures of the chosen point on 480 sectors per SNR, as
+measured by ``make perf-sweep``.
 
-The premise is missed. The mean demand at the crossing is about 2.2 to 2.4
-passes and 20 to 22 iterations per sector against a supply of two passes and
-16 iterations, and about 20 % of sectors converge in their first global
-iteration. About 0.05 to 0.1 dB above the crossing the demand is well
-within the supply and most sectors converge in their first global
-iteration, because the waterfall is only about 0.2 dB wide. The figures at
-the crossing are sensitive to a few hundredths of a dB and to the sample of
-channel instances (at 14.8 dB two samples of 480 and 384 sectors gave an SFR
-of 1.5e-2 and 5.2e-3 at 3 units per nat). At density 2.25 the sweep ran only
-96 sectors per point and is not in the tables.
+====== ======= ========== ====== ========== ======== ==========
+SNR    Sectors SFR        Passes Iterations First GI Limited
+(dB)                                                 SFR
+====== ======= ========== ====== ========== ======== ==========
+14.7   192     1.6e-1     4.41   41.3       1 %      7.8e-1
+14.75  480     3.5e-2     3.03   28.4       7 %      4.5e-1
+14.8   480     1.3e-2     2.35   22.2       19 %     2.7e-1
+14.85  480     0          1.57   14.7       49 %     3.8e-2
+====== ======= ========== ====== ========== ======== ==========
+
+Interpolated at the crossing of this sample (14.80 dB or less), the chosen
+point needs 2.28 passes and 21.5 iterations per sector, 21 % of sectors
+converge in their first global iteration, and the limited SFR is 2.2e-1.
+The histogram of global iterations at 14.8 dB is given in the following
+table.
+
+====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+SNR    1    2    3    4    5    6    7    8    Never
+====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+14.8   90   236  111  17   9    6    2    3    6
+====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+
+The premise is missed at every point of the sweep. At the crossing the mean
+demand exceeds the supply of two passes and 16 iterations per sector, by
+about 15 % in passes and 35 % in iterations at the chosen point, and only
+about one sector in five converges in its first global iteration. About
+0.05 to 0.1 dB above the crossing the demand is within the supply and about
+half to two thirds of the sectors converge in their first global iteration,
+because the waterfall of the full schedule is only about 0.2 dB wide. The
+figures at the crossing are therefore sensitive to a few hundredths of a dB
+and to the sample of channel instances. At 14.8 dB and 3 units per nat, two
+samples of 480 and 384 sectors gave an SFR of 1.5e-2 and 5.2e-3. At density
+2.25 the sweep ran only 96 sectors per point, and those runs are not in the
+tables.
 
 6. Fixed point against floating point
 =====================================
 
-The comparison of the fixed-point model with the floating-point reference
-has not yet been repeated at this operating point.
+Both models run the chosen schedule of Section 1, which is given in the
+following table. A global iteration is a detector pass followed by an LDPC
+run, and the detector takes the previous run's extrinsic output as its a
+priori input.
+
+============================ ====================== ======================
+Quantity                     Fixed point            Floating point
+============================ ====================== ======================
+Global iterations            Up to 8 (GI_LIMIT)     Up to 8
+LDPC iterations per run      Up to 12 in the first  Up to 12 in the first
+                             (CAP_FIRST), then 9    then 9
+                             (CAP_LATER)
+Stop                         Converged run          Zero syndrome
+Detector                     Max-log-MAP, windows   Log-MAP, whole sector
+LDPC                         Min-sum, NORM 6/8      Sum-product
+============================ ====================== ======================
+
+The block grants later global iterations only as its credit pool and stop
+times allow, so the figures show what the fixed-point arithmetic reaches
+with the full schedule, not what the block delivers at full line rate.
+
+The comparison runs each SNR point on up to 960 sectors in blocks of 32 with
+fixed seeds. A model stops at a point once it has 50 failures there, so the
+two models can have different sector counts at one point. The SFR in the
+following table was measured by ``make perf``.
+
+======== ======== ======== ========== ======== ======== ==========
+SNR (dB) Floating point                Fixed point
+-------- ---------------------------- ----------------------------
+\        Sectors  Failed   SFR        Sectors  Failed   SFR
+======== ======== ======== ========== ======== ======== ==========
+14.5     96       94       9.8e-1     96       96       1.0
+14.6     96       60       6.3e-1     96       75       7.8e-1
+14.7     960      48       5.0e-2     384      60       1.6e-1
+14.8     960      2        2.1e-3     960      7        7.3e-3
+14.9     960      0        0          960      0        0
+======== ======== ======== ========== ======== ======== ==========
+
+The crossings and the gap are given in the following table.
+
+============================================ ==========
+Figure                                       Value
+============================================ ==========
+Floating point, SNR at SFR 1e-2              14.75 dB
+Fixed point, SNR at SFR 1e-2                 14.79 dB
+Gap at SFR 1e-2                              0.04 dB
+Requirement                                  0.3 dB or less
+============================================ ==========
+
+The requirement is met at the operating point. No fixed-point sector
+converged to a wrong codeword with zero BCH syndromes in the comparison. The run took 1,337 s on
+three threads of a shared machine.
 
 7. Running
 ==========
