@@ -123,11 +123,12 @@ about 560 clocks for arbitration and the scheduler's own steps. At 13 the
 margin would be about 270 clocks, so ``CAP_FIRST`` is bounded at 12.
 
 A hard sector followed by an easy one gets its second global iteration on
-the spare engines, and its second run starts at about 7,500 clocks after its
+the spare engines. Its second run starts at about 7,500 clocks after its
 last sample and must end with its end pass before the stop time of about
-10,400 clocks that the easy sector sets (shared architecture, Section 5, and
-DR-16 of the Design Review). That fits 9 iterations of 290 clocks and the
-end pass, so ``CAP_LATER`` is bounded at 9. The limited schedule of the
+10,400 clocks that the easy sector sets (Design Review, DR-16). That fits 9
+iterations of 290 clocks and the end pass, so ``CAP_LATER`` is bounded at 9.
+Both clock counts come from a hand trace and have not been checked against a
+cycle-level run. The limited schedule of the
 sweep gives each sector exactly this: two global iterations, the first at
 ``CAP_FIRST`` and the second at ``CAP_LATER``.
 
@@ -141,8 +142,9 @@ One decode with the full schedule gives every figure of a sector. The
 limited schedule is the first two global iterations of the same decode, so
 a sector fails it when its information bits are wrong after the second
 global iteration. All settings at one SNR decode the same sectors. Each
-point has up to 480 sectors in blocks of 16, and a setting stops at a point
-after 24 failures, so the sector counts differ between points. Mean passes
+point has up to 480 sectors in blocks of 16 (384 in the register comparison
+and 96 at density 2.5), and a setting stops at a point after 24 failures (12
+at density 2.5), so the sector counts differ between points. Mean passes
 and iterations count every global iteration that the full schedule ran,
 failed sectors included.
 
@@ -345,13 +347,17 @@ three threads of a shared machine.
 ==========
 
 ``make perf-sweep`` builds ``build/perf/azr_sweep`` from ``dv/perf`` and the
-model sources and runs the sweep of Section 5 on three threads into
+model sources and runs the sets of ``SWEEP_SETS`` on three threads into
 ``build/perf/perf-sweep.log``. It prints a line per setting and SNR and a
-crossing line per setting, and exits nonzero when a setting's SNR range does
-not bracket an SFR of 1e-2.
+crossing line per setting, and exits nonzero when a density set does not
+bracket an SFR of 1e-2. The figures of Section 5 come from these sets, run
+one at a time with the same program and settings. The target itself has not
+been run from start to end, which takes about 40 minutes on a shared
+machine.
 
 ``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
-Section 6 on three threads and writes ``build/perf/perf.log``. It ends with a
+Section 6 on three threads and writes ``build/perf/perf.log`` in about 22
+minutes. It ends with a
 ``PASS`` or ``FAIL`` line for the gap and exits nonzero on a failure, or when
 the sweep does not bracket an SFR of 1e-2 for both models. ``make
 perf-quick`` decodes 4 sectors at two SNRs to check that the program runs,
