@@ -142,9 +142,9 @@ One decode with the full schedule gives every figure of a sector. The
 limited schedule is the first two global iterations of the same decode, so
 a sector fails it when its information bits are wrong after the second
 global iteration. All settings at one SNR decode the same sectors. Each
-point has up to 480 sectors in blocks of 16 (384 in the register comparison
-and 96 at density 2.5), and a setting stops at a point after 24 failures (12
-at density 2.5), so the sector counts differ between points. Mean passes
+point has up to 480 sectors in blocks of 16 (384 in the register
+comparison), and a setting stops at a point after 24 failures, so the sector
+counts differ between points. Mean passes
 and iterations count every global iteration that the full schedule ran,
 failed sectors included.
 
@@ -166,8 +166,8 @@ Density ``LDPC``   SNR (dB)  Passes Iterations First GI Limited    Sectors
 1.75    0x89C6     14.81     2.36   22.1       21 %     1.8e-1     480 + 480
 2.0     0x8886     16.01     2.95   21.6       1 %      4.3e-1     480 + 480
 2.0     0x89C6     16.01     2.82   26.0       4 %      4.3e-1     480 + 480
-2.5     0x8886     18.94     2.53   17.4       4 %      1.7e-1     96 + 96
-2.5     0x88C6     18.93     2.48   21.1       17 %     1.7e-1     96 + 96
+2.5     0x8886     18.79     3.13   22.5       0 %      6.3e-1     240 + 480
+2.5     0x89C6     18.80     2.92   26.1       0 %      5.7e-1     480 + 480
 ======= ========== ========= ====== ========== ======== ========== ===========
 
 The waterfall is steep at every density. At 1.75 the SFR of the full
@@ -178,7 +178,9 @@ The operating SNR therefore lies just where the sectors stop needing later
 global iterations, and every figure at the crossing is sensitive to a few
 hundredths of a dB. Lower densities give a smaller gap between the full
 schedule and the first global iteration, down to 1.75. Density 1.5 is no
-better than 1.75, and the higher density is kept.
+better than 1.75, and the higher density is kept. At the former density of
+2.5 almost no sector converges in its first global iteration at the
+crossing, and more than half fail the limited schedule.
 
 The histogram of global iterations at the grid point nearest the crossing
 is given in the following table. A sector counts in the column of the global
@@ -191,15 +193,8 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 1.75    0x8886     14.8   4    241  164  25   20   8    5    4    9
 1.75    0x89C6     14.8   64   236  124  18   18   4    8    1    7
 2.0     0x89C6     16.0   9    194  182  57   20   5    4    2    7
-======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
-
-At the chosen defaults (4 units per nat) the 384 sectors at 14.8 dB of
-Section 5.3 converged as in the following table.
-
-======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
-Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
-======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
-1.75    0x89C6     14.8   75   208  81   13   4    0    0    0    3
+2.5     0x8886     18.8   0    161  217  73   16   4    4    0    5
+2.5     0x89C6     18.8   2    179  204  66   18   2    3    1    5
 ======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
 
 5.3 Register defaults
@@ -208,9 +203,10 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 The following table compares the register settings at density 1.75 on the
 same 384 sectors at each of two SNRs, as measured by ``make perf-sweep``.
 Only the setting named differs from the defaults of Section 1. The SFR of
-the full schedule is 5.2e-3 or less at 14.8 dB and zero at 14.85 dB for every
-setting except ``NORM`` 5 and 7, so the table compares the demand and the
-limited SFR. ``NORM`` 7 stopped at 14.8 dB after 336 sectors with 24
+the full schedule at 14.8 dB is 5.2e-3 or less except at 2 units per nat
+(2.1e-2), ``NORM`` 5 (1.3e-2) and ``NORM`` 7 (7.1e-2). At 14.85 dB it is zero
+except at ``NORM`` 7 (7.8e-3). The table therefore compares the demand and
+the limited SFR. ``NORM`` 7 stopped at 14.8 dB after 336 sectors with 24
 failures.
 
 ======================== ====== ====== ========== ======== ==========
