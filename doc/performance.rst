@@ -228,12 +228,13 @@ Defaults                 14.85  1.53   14.2       54 %     4.2e-2
 ======================== ====== ====== ========== ======== ==========
 
 ``NORM`` 6 is clearly better than 5 or 7. The metric scale matters more
-than any cap. At 4 units per nat the NP weights are programmed as 12 to 14,
-against 9 or 10 at 3 units per nat, so the branch metrics are resolved more
-finely, and the extrinsic values are resolved more finely as well. A
-``CAP_FIRST`` of 12 rather than 10 doubles the share of sectors that
-converge in their first global iteration at the cost of about one more
-iteration per sector. A ``CAP_LATER`` of 12 was tried at 3 units per nat in
+than any cap. The NP weights at this density are small integers, and at 4
+units per nat they are a third larger than at 3, so the branch metrics are
+resolved more finely, and the extrinsic values are resolved more finely as
+well. A ``CAP_FIRST`` of 12 rather than 10 doubles the share of sectors that
+converge in their first global iteration at 14.8 dB and raises it by half at
+14.85 dB. It also saves passes, at the cost of up to 1.4 more iterations per
+sector. A ``CAP_LATER`` of 12 was tried at 3 units per nat in
 the density sweep, where it halved the limited SFR at 14.8 dB (1.9e-1
 against 3.7e-1), but it does not fit behind an easy sector (Section 4), so
 it is not used.
