@@ -22,17 +22,21 @@ Setting                      Value        Register
 User density                 1.75         none, a property of the channel
 Metric scale                 4 per nat    ``NP`` weights and offsets
 ``NORM``                     6 (6/8)      ``LDPC`` [3:0]
-``CAP_FIRST``                12           ``LDPC`` [7:4]
+``CAP_FIRST``                8            ``LDPC`` [7:4]
 ``CAP_LATER``                9            ``LDPC`` [11:8]
 ``GI_LIMIT``                 8            ``LDPC`` [15:12]
-``LDPC`` reset value         0x000089C6   ``LDPC``
+``LDPC`` reset value         0x00008986   ``LDPC``
 ============================ ============ =====================================
 
-The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
-sectors at the two points that bracket it (Section 6). The premise of the
-scheduling targets is not met there. At the operating SNR the mean sector
-still needs 2.3 detector passes and 21.5 LDPC iterations against a supply of
-2 and 16, only 21 % of sectors converge in their first global iteration, and
+The first cap is held at 8 by the stop-time bounds of the Interface
+Specification (Section 4.2), although a first cap of 12 would let more
+sectors converge in their first global iteration.
+
+The premise of the scheduling targets is not met. At ``CAP_FIRST`` 12, the
+operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
+sectors at the two points that bracket it. There the mean sector still
+needs 2.3 detector passes and 21.5 LDPC iterations against a supply of 2
+and 16, only 21 % of sectors converge in their first global iteration, and
 22 % fail the limited schedule that a hard sector gets behind an easy one
 (Section 5.4). No point of the sweep meets the premise, and this point is
 the best that it found. At 14.85 dB the demand falls to 1.57 passes and 14.7
@@ -96,6 +100,9 @@ within 1e-5 of the exact value.
 4. Latency bounds on the caps
 =============================
 
+4.1 Own path
+------------
+
 A larger first cap lets more sectors converge in their first global
 iteration, but it lengthens the path of every such sector. The path after
 the last sample of a sector that converges in its first global iteration is
@@ -120,7 +127,27 @@ sector that is stopped in mid-run holds the LDPC for at most one iteration
 and its end pass (435 clocks), and its outer read pass and sector frame
 (about 776 clocks) come before the younger sector's frame. That leaves
 about 560 clocks for arbitration and the scheduler's own steps. At 13 the
-margin would be about 270 clocks, so ``CAP_FIRST`` is bounded at 12.
+margin would be about 270 clocks, so the sector's own path bounds
+``CAP_FIRST`` at 12.
+
+4.2 Stop time of an older sector
+--------------------------------
+
+The stop time that a candidate sets for an older sector charges a full first
+run, RF = 290 x ``CAP_FIRST`` + 300 clocks, for the candidate and for every
+older sector whose first run has not ended, the stopped sector included
+(Interface Specification, Section 6.5). For a sector O followed at line rate
+by a candidate Y, with ``LLR_MODE`` 0, the stop time that Y sets for O while
+both first runs are open is 9,100 - 2 x RF clocks after O's last word. O's
+first run starts about 1,450 clocks after its last word, at the end of its
+first pass and preload, so it has 7,650 - 2 x RF clocks for its iterations.
+That is 2,410 clocks (8 iterations) at ``CAP_FIRST`` 8, 1,830 clocks (6
+iterations) at 9 and 90 clocks at 12. Any first cap above 8 therefore cuts
+the first run of almost every sector at line rate, and ``CAP_FIRST`` is
+bounded at 8. The bound of Section 4.1 would allow 12.
+
+4.3 Later cap
+-------------
 
 A hard sector followed by an easy one gets its second global iteration on
 the spare engines. Its second run starts at about 7,500 clocks after its
@@ -128,9 +155,11 @@ last sample and must end with its end pass before the stop time of about
 10,400 clocks that the easy sector sets (Design Review, DR-16). That fits 9
 iterations of 290 clocks and the end pass, so ``CAP_LATER`` is bounded at 9.
 Both clock counts come from a hand trace and have not been checked against a
-cycle-level run. The limited schedule of the
-sweep gives each sector exactly this: two global iterations, the first at
-``CAP_FIRST`` and the second at ``CAP_LATER``.
+cycle-level run, and the stop-time bounds of the Interface Specification,
+Section 6.5, cut the second run earlier while the candidate's own first run
+is still open. The limited schedule of the sweep gives each sector two
+global iterations, the first at ``CAP_FIRST`` and the second at
+``CAP_LATER``, so it is the most that a hard sector gets behind an easy one.
 
 5. Operating-point sweep
 ========================

@@ -347,7 +347,7 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 # SFR of the float reference and the fixed-point model over an SNR sweep at
 # the operating point, on three threads with fixed seeds
 PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-PERF_POINT   := density=1.75 llr_units=4 ldpc=0x89C6
+PERF_POINT   := density=1.75 llr_units=4 ldpc=0x8986
 PERF_SNR     := 14.5,14.6,14.7,14.8,14.9
 PERF_SECTORS := 960
 PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=3 seed=1 $(PERF_POINT)
