@@ -418,7 +418,7 @@ formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
 # SFR of the float reference and the fixed-point model over an SNR sweep at
 # the operating point, on three threads with fixed seeds
 PERF_SRC     := dv/perf/azr_perf.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-PERF_POINT   := density=1.75 llr_units=4 ldpc=0x89C6
+PERF_POINT   := density=1.75 llr_units=4 ldpc=0x8986
 PERF_SNR     := 14.5,14.6,14.7,14.8,14.9
 PERF_SECTORS := 960
 PERF_ARGS    := snr=$(PERF_SNR) sectors=$(PERF_SECTORS) failures=50 block=32 threads=3 seed=1 $(PERF_POINT)
@@ -442,9 +442,10 @@ SWEEP_SETS := \
   density=1.5:snr=13.5,13.6,13.7,13.8:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.6,14.7,14.8,14.9:llr_units=3:ldpc=0x8886,0x88c6,0x8cc6,0x89c6:sectors=480:failures=24 \
   density=2.0:snr=15.8,15.9,16.0,16.1:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
-  density=2.5:snr=18.5,18.75,19.0:llr_units=3:ldpc=0x8886,0x88c6:sectors=96:failures=12 \
+  density=2.5:snr=18.7,18.8,18.9,19.0:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.8,14.85,14.9:llr_units=3:ldpc=0x89c6,0x89a6,0x89c5,0x89c7:sectors=384:failures=24:check=0 \
-  density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0
+  density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0 \
+  density=1.75:snr=14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x89c6:sectors=480:failures=24
 
 $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
