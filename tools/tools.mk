@@ -7,6 +7,10 @@ SIM_RUN      = poppy sim
 SIM_SEED     = --seed
 SIM_TOP      = --top
 
+# Simulator: module $(2) starts from a random two-state value drawn from
+# seed $(1)
+SIM_RANDOM   = --two-state=random:$(1) --two-state-module $(2)
+
 # Synthesis read of the whole design for elab
 SYN_LINT     = gatesyn lint --rules chip --no-latches --clock clk --reset rst_n
 SYN_VERSION  = gatesyn --version
