@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test and elab of Azumaya-RDC
+# Makefile : lint, test, elab and synthesis of Azumaya-RDC
 # ============================================================================
 
 include tools/tools.mk
@@ -10,13 +10,33 @@ BUILD        ?= build
 JOBS         ?= $(shell nproc)
 BUILDS       := large small
 
+# Every target shares one pool of JOBS slots, the C++ builds of Verilator
+# included, so the simulations of both simulators run side by side.
+MAKEFLAGS    += -j$(JOBS) --output-sync=target
+
 MODEL_SRC    := $(filter-out %_test.cpp,$(wildcard dv/model/*.cpp))
 MODEL_HDR    := $(wildcard dv/model/*.h)
 CXXFLAGS     := -O2 -std=c++17 -Wall -Wextra -Idv/model
 
-VLT_FLAGS    := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) \
-                --build-jobs $(JOBS) -CFLAGS "-O2 -Idv/model -I$(CURDIR)/dv/model"
+# Testbench builds of Verilator, one per testbench and build. They count line
+# and branch coverage, so the test runs also give the coverage data.
 VLT_WAIVERS  := rtl/azr_lint.vlt
+VLT_BASE     := --cc --exe --main --timing --assert -Wall --x-assign unique --x-initial unique $(VLT_WAIVERS)
+VLT_FLAGS    := $(VLT_BASE) -Wno-fatal -Wno-UNUSEDPARAM \
+                --coverage-line --coverage-user --output-split 3000 --output-split-cfuncs 3000 \
+                -CFLAGS "-O1 -I$(CURDIR)/dv/model" dv/coverage/azr_cov.vlt
+
+# Random initial state drawn from the run's seed
+VLT_RANDOM    = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Folder, top module, Verilator arguments. The C++ build takes its jobs from
+# the same pool as every other target.
+define vlt_build
+	mkdir -p $(1)
+	verilator $(3) --top-module $(2) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	  || { tail -n 40 $(1)/build.log; exit 1; }
+	$(MAKE) --no-print-directory -C $(1) -f V$(2).mk > $(1)/make.log 2>&1 || { tail -n 40 $(1)/make.log; exit 1; }
+endef
 
 # ============================================================================
 # Top level
@@ -69,6 +89,7 @@ SYNTH_MACROS  = $(addprefix $(ASAP7_LIB_DIR)/, \
                   fakeram7_2048x39.lib)
 
 synth: $(addprefix synth-,$(BUILDS))
+.NOTPARALLEL: synth
 
 synth-%:
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }

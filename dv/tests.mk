@@ -6,87 +6,59 @@ MODEL_DPI    := $(MODEL_SRC)
 DET_SEEDS    := 1 2 3
 LDPC_SEEDS   := 1 2
 OUTER_SEEDS  := 1 2
+COV_DIR      := $(BUILD)/coverage
+COV_DATA     := $(COV_DIR)/data
 
 # ============================================================================
-# Detector unit
+# Unit testbenches
 # ============================================================================
 
-# Verilator build per build flavour, run on fixed seeds
-$(BUILD)/det-%/vlt/Vazr_detector_tb: $(MODEL_DPI) $(MODEL_HDR) $(shell cat dv/unit/det/azr_detector_tb.f)
-	mkdir -p $(dir $@)
-	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$*),+define+AZR_SMALL) \
-	  -f dv/unit/det/azr_detector_tb.f --top-module azr_detector_tb --Mdir $(dir $@) \
-	  $(abspath $(MODEL_DPI)) > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+# One Verilator build per unit and build, then one run per seed in each
+# simulator. Arguments: unit, build, testbench top, file list, C++ sources of
+# the testbench, seeds, module run from a random state, other arguments.
+define UNIT_RULES
+$(BUILD)/$(1)-$(2)/vlt/$(3): $(MODEL_DPI) $(MODEL_HDR) $$(shell cat $(4)) $(5)
+	$$(call vlt_build,$$(@D),$(3),$(VLT_FLAGS) $(8) -f $(4) $$(abspath $(5) $(MODEL_DPI)))
 
-test-det-vlt-%: $(BUILD)/det-%/vlt/Vazr_detector_tb
-	for seed in $(DET_SEEDS); do $< +seed=$$seed +verilator+seed+$$seed | grep -E "PASS|FAIL|Error" | tail -n 3; done
+test-$(1)-vlt-$(2): $$(addprefix $(1)-vlt-$(2)-seed,$(6))
+test-$(1)-sim-$(2): $$(addprefix $(1)-sim-$(2)-seed,$(6))
 
-test-det-sim-%:
-	mkdir -p $(BUILD)/det-$*/sim
-	for seed in $(DET_SEEDS); do \
-	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f dv/unit/det/azr_detector_tb.f \
-	    $(MODEL_DPI) $(SIM_TOP) azr_detector_tb $(SIM_SEED) $$seed +seed=$$seed \
-	    > $(BUILD)/det-$*/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/det-$*/sim/seed$$seed.log; exit 1; }; \
-	  tail -n 2 $(BUILD)/det-$*/sim/seed$$seed.log; \
-	done
+$(1)-vlt-$(2)-seed%: $(BUILD)/$(1)-$(2)/vlt/$(3)
+	mkdir -p $(COV_DATA)
+	rm -f $(COV_DATA)/$(1)-$(2)-seed$$*.dat
+	$$< +seed=$$* $$(call VLT_RANDOM,$$*) +verilator+coverage+file+$(COV_DATA)/$(1)-$(2)-seed$$*.dat \
+	  > $$(dir $$<)/seed$$*.log 2>&1 || { tail -n 40 $$(dir $$<)/seed$$*.log; exit 1; }
+	echo "verilator $(1) $(2) seed $$*: $$$$(grep -E 'PASS|FAIL' $$(dir $$<)/seed$$*.log | tail -n 1)"
+
+$(1)-sim-$(2)-seed%:
+	mkdir -p $(BUILD)/$(1)-$(2)/sim
+	$(SIM_RUN) $(8) -f $(4) $(5) $(MODEL_DPI) -I dv/model $(SIM_TOP) $(3) $(SIM_SEED) $$* \
+	  $$(call SIM_RANDOM,$$*,$(7)) +seed=$$* > $(BUILD)/$(1)-$(2)/sim/seed$$*.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/$(1)-$(2)/sim/seed$$*.log; exit 1; }
+	echo "simulator $(1) $(2) seed $$*: $$$$(grep -E 'PASS|FAIL' $(BUILD)/$(1)-$(2)/sim/seed$$*.log | tail -n 1)"
+
+.PHONY: test-$(1)-vlt-$(2) test-$(1)-sim-$(2)
+UNIT_VLT_RUNS += $$(addprefix $(1)-vlt-$(2)-seed,$(6))
+UNIT_COV_DATA += $$(foreach s,$(6),$(COV_DATA)/$(1)-$(2)-seed$$(s).dat)
+endef
+
+small_define = $(if $(filter small,$(1)),+define+AZR_SMALL)
+
+$(foreach b,$(BUILDS),$(eval $(call UNIT_RULES,det,$(b),azr_detector_tb,dv/unit/det/azr_detector_tb.f,,\
+  $(DET_SEEDS),azr_detector,$(call small_define,$(b)))))
+$(foreach b,$(BUILDS),$(eval $(call UNIT_RULES,ldpc,$(b),azr_ldpc_tb,dv/unit/ldpc/azr_ldpc_tb.f,,\
+  $(LDPC_SEEDS),azr_ldpc,$(call small_define,$(b)))))
+$(eval $(call UNIT_RULES,outer,unit,azr_outer_tb,dv/unit/outer/azr_outer_tb.f,dv/unit/outer/azr_outer_dpi.cpp,\
+  $(OUTER_SEEDS),azr_outer,))
 
 test-det: $(foreach b,$(BUILDS),test-det-vlt-$(b) test-det-sim-$(b))
-
-# ============================================================================
-# LDPC unit
-# ============================================================================
-
-$(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb: $(MODEL_DPI) $(MODEL_HDR) $(shell cat dv/unit/ldpc/azr_ldpc_tb.f)
-	mkdir -p $(dir $@)
-	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$*),+define+AZR_SMALL) \
-	  -f dv/unit/ldpc/azr_ldpc_tb.f --top-module azr_ldpc_tb --Mdir $(dir $@) \
-	  $(abspath $(MODEL_DPI)) > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
-
-test-ldpc-vlt-%: $(BUILD)/ldpc-%/vlt/Vazr_ldpc_tb
-	for seed in $(LDPC_SEEDS); do $< +seed=$$seed | grep -E "PASS|FAIL|Error" | tail -n 3; done
-
-test-ldpc-sim-%:
-	mkdir -p $(BUILD)/ldpc-$*/sim
-	for seed in $(LDPC_SEEDS); do \
-	  $(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f dv/unit/ldpc/azr_ldpc_tb.f \
-	    $(MODEL_DPI) $(SIM_TOP) azr_ldpc_tb $(SIM_SEED) $$seed +seed=$$seed \
-	    > $(BUILD)/ldpc-$*/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/ldpc-$*/sim/seed$$seed.log; exit 1; }; \
-	  grep -E "PASS|FAIL" $(BUILD)/ldpc-$*/sim/seed$$seed.log | tail -n 2; \
-	done
-
 test-ldpc: $(foreach b,$(BUILDS),test-ldpc-vlt-$(b) test-ldpc-sim-$(b))
-
-# ============================================================================
-# Outer decoder unit
-# ============================================================================
-
-OUTER_UNIT_SRC := $(shell cat dv/unit/outer/azr_outer_tb.f) dv/unit/outer/azr_outer_dpi.cpp
-
-$(BUILD)/outer-unit/vlt/Vazr_outer_tb: $(MODEL_DPI) $(MODEL_HDR) $(OUTER_UNIT_SRC)
-	mkdir -p $(dir $@)
-	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f dv/unit/outer/azr_outer_tb.f \
-	  --top-module azr_outer_tb --Mdir $(dir $@) $(abspath dv/unit/outer/azr_outer_dpi.cpp $(MODEL_DPI)) \
-	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
-
-test-outer-unit-vlt: $(BUILD)/outer-unit/vlt/Vazr_outer_tb
-	for seed in $(OUTER_SEEDS); do \
-	  $< +seed=$$seed +verilator+seed+$$seed > $(dir $<)/seed$$seed.log 2>&1 \
-	    || { tail -n 40 $(dir $<)/seed$$seed.log; exit 1; }; \
-	  grep -E "PASS|FAIL" $(dir $<)/seed$$seed.log | tail -n 1 | sed 's/^/verilator /'; \
-	done
-
-test-outer-unit-sim:
-	mkdir -p $(BUILD)/outer-unit/sim
-	for seed in $(OUTER_SEEDS); do \
-	  $(SIM_RUN) -f dv/unit/outer/azr_outer_tb.f dv/unit/outer/azr_outer_dpi.cpp $(MODEL_DPI) -I dv/model \
-	    $(SIM_TOP) azr_outer_tb $(SIM_SEED) $$seed +seed=$$seed \
-	    > $(BUILD)/outer-unit/sim/seed$$seed.log 2>&1 || { tail -n 40 $(BUILD)/outer-unit/sim/seed$$seed.log; exit 1; }; \
-	  grep -E "PASS|FAIL" $(BUILD)/outer-unit/sim/seed$$seed.log | tail -n 1 | sed 's/^/simulator /'; \
-	done
-
-test-outer-unit: test-outer-unit-vlt test-outer-unit-sim
-
+test-outer-unit: test-outer-vlt-unit test-outer-sim-unit
+test-outer-unit-vlt: test-outer-vlt-unit
+test-outer-unit-sim: test-outer-sim-unit
 test-units: test-det test-ldpc test-outer-unit
+
+.PHONY: test-det test-ldpc test-outer-unit test-outer-unit-vlt test-outer-unit-sim test-units
 
 # ============================================================================
 # Outer decoder
@@ -125,32 +97,42 @@ TOP_KNOWN       :=
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
 $(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
-	mkdir -p $(dir $@)
-	verilator $(VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
-	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
-	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+	$(call vlt_build,$(@D),azr_tb,$(VLT_FLAGS) -f rtl/azr_$*.f -f dv/tb/azr_tb.f $(abspath $(MODEL_DPI)))
 
-# Cases run in parallel, a few at a time, each with its own log
-CASE_JOBS       ?= 4
+# One target per case and simulator. The case runner puts the case's own seed
+# in place of {seed}, which also draws the random initial state.
+define TOP_RULES
+test-top-vlt-$(1): $$(addprefix top-vlt-$(1)-,$$(TOP_CASES_$(1)))
+test-top-sim-$(1): $$(addprefix top-sim-$(1)-,$$(TOP_CASES_$(1)))
 
-test-top-vlt-%: $(BUILD)/top-%/vlt/azr_tb
-	scripts/azr_run_cases.sh verilator $(BUILD)/top-$*/vlt $(CASE_JOBS) "$(TOP_KNOWN)" \
-	  "$(abspath $<)" $(TOP_CASES_$*)
+top-vlt-$(1)-%: $(BUILD)/top-$(1)/vlt/azr_tb
+	mkdir -p $(COV_DATA)
+	rm -f $(COV_DATA)/top-$(1)-$$*.dat
+	scripts/azr_run_cases.sh verilator $(BUILD)/top-$(1)/vlt 1 "$$(TOP_KNOWN)" \
+	  "$$(abspath $$<) $$(call VLT_RANDOM,{seed}) +verilator+coverage+file+$(COV_DATA)/top-$(1)-$$*.dat" $$*
 
-test-top-sim-%:
-	scripts/azr_run_cases.sh simulator $(BUILD)/top-$*/sim $(CASE_JOBS) "$(TOP_KNOWN)" \
-	  "$(SIM_RUN) $(if $(filter small,$*),+define+AZR_SMALL) -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
-	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb" $(TOP_CASES_$*)
+top-sim-$(1)-%:
+	scripts/azr_run_cases.sh simulator $(BUILD)/top-$(1)/sim 1 "$$(TOP_KNOWN)" \
+	  "$(SIM_RUN) $(call small_define,$(1)) -f rtl/azr_$(1).f -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model \
+	  $(SIM_TOP) azr_tb $(SIM_SEED) {seed} $$(call SIM_RANDOM,{seed},azr_top)" $$*
+
+.PHONY: test-top-vlt-$(1) test-top-sim-$(1)
+endef
+$(foreach b,$(BUILDS),$(eval $(call TOP_RULES,$(b))))
 
 # Large build on the macro simulation models of the RAM wrapper
 test-top-macros:
 	mkdir -p $(BUILD)/top-macros/sim
 	$(SIM_RUN) +define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f \
-	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb +case=dv/tests/cases/smoke.txt \
-	  > $(BUILD)/top-macros/sim/smoke.log 2>&1 || { tail -n 40 $(BUILD)/top-macros/sim/smoke.log; exit 1; }
+	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) 1 $(call SIM_RANDOM,1,azr_top) \
+	  +case=dv/tests/cases/smoke.txt > $(BUILD)/top-macros/sim/smoke.log 2>&1 \
+	  || { tail -n 40 $(BUILD)/top-macros/sim/smoke.log; exit 1; }
 	echo "simulator macros smoke: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-macros/sim/smoke.log)"
 
 test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b)) test-top-macros
+test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)
+
+.PHONY: test-top test-top-macros test-vlt
 
 # ============================================================================
 # Mutants
@@ -161,9 +143,19 @@ MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 # Survivors without a killing test yet, listed as known issues
 MUTANT_KNOWN ?= M34 M35 M38
 
-mutants:
-	python3 scripts/azr_mutant_run.py --units "$(MUTANT_UNITS)" --sim "$(SIM_RUN)" \
-	  --elab "$(SIM_ELAB)" --build $(BUILD)/mutants --jobs 4 --known "$(MUTANT_KNOWN)"
+MUTANT_DIR   := $(BUILD)/mutants
+MUTANT_IDS   := $(shell awk -F '\t' -v units=" $(MUTANT_UNITS) " \
+                  'NR > 1 && index(units, " " $$2 " ") && $$9 !~ /^waived/ { print $$1 }' dv/mutants/mutants.tsv)
+MUTANT_ARGS   = --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) --known "$(MUTANT_KNOWN)"
+
+# One target per row, so rows share the job slots with the other targets
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --summary
+
+mutant-%:
+	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --ids $* --sim "$(SIM_RUN)" --elab "$(SIM_ELAB)"
+
+.PHONY: mutants
 
 # ============================================================================
 # Long runs, outside the test target
@@ -211,80 +203,30 @@ test-throughput: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb
 # Coverage
 # ============================================================================
 
-# Line and branch points of the RTL and the testbench cover points, from the
-# same Verilator runs as test. The coverage builds are separate from the test
-# builds and lighter on optimization, because they are run once.
-COV_DIR        := $(BUILD)/coverage
-COV_TARGET     := 90
-COV_EXCLUSIONS := dv/coverage/azr_cov_exclusions.tsv
-COV_VLT_FLAGS  := --binary --timing --assert -Wall -Wno-fatal -j $(JOBS) --build-jobs $(JOBS) \
-                  --coverage-line --coverage-user --output-split 3000 --output-split-cfuncs 3000 \
-                  -CFLAGS "-O1 -I$(CURDIR)/dv/model"
+# Line and branch points of the RTL and the testbench cover points, merged
+# from the Verilator runs of make test. The testbench and model files are
+# left out by dv/coverage/azr_cov.vlt, and the exclusions in the RTL are
+# marked where they stand. A case listed in TOP_KNOWN may end without data.
+COV_TARGET   := 90
+COV_EXPECTED  = $(foreach b,$(BUILDS),$(foreach c,$(TOP_CASES_$(b)),$(COV_DATA)/top-$(b)-$(c).dat)) \
+                $(UNIT_COV_DATA)
 
-COV_UNITS      := $(notdir $(patsubst %/,%,$(dir $(wildcard dv/unit/*/azr_*_tb.f))))
-COV_SEEDS_det  := $(DET_SEEDS)
-COV_SEEDS_ldpc := $(LDPC_SEEDS)
-COV_SEEDS_outer := $(OUTER_SEEDS)
-cov_unit_f      = $(wildcard dv/unit/$(1)/azr_*_tb.f)
-cov_unit_top    = $(basename $(notdir $(call cov_unit_f,$(1))))
+coverage: test-vlt
+	status=0; found=(); \
+	for file in $(COV_EXPECTED); do \
+	  case=$$(basename $$file .dat); \
+	  if [[ -s $$file ]]; then found+=($$file); \
+	  elif [[ " $(TOP_KNOWN) " == *" $${case#top-*-} "* ]]; then echo "coverage: no data from $$case (known issue)"; \
+	  else echo "coverage: no data from $$case"; status=1; fi; \
+	done; \
+	test $$status = 0
+	verilator_coverage --write $(COV_DIR)/merged.dat $$(for file in $(COV_EXPECTED); do test -s $$file && echo $$file || true; done)
+	rm -rf $(COV_DIR)/annotated
+	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
+	  > $(COV_DIR)/annotate.log
+	python3 scripts/azr_cov_report.py $(COV_DIR)/merged.dat --target $(COV_TARGET) --report $(COV_DIR)/report.txt
 
-COV_BINS       := $(foreach b,$(BUILDS),$(COV_DIR)/top-$(b)/azr_tb \
-                    $(foreach u,$(COV_UNITS),$(COV_DIR)/$(u)-$(b)/unit_tb))
-
-# Top level
-$(COV_DIR)/top-%/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
-	mkdir -p $(dir $@)
-	verilator $(COV_VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM -f rtl/azr_$*.f -f dv/tb/azr_tb.f \
-	  --top-module azr_tb --Mdir $(dir $@) -o azr_tb $(abspath $(MODEL_DPI)) \
-	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
-
-define COV_TOP_RULES
-cov-top-$(1): $(COV_DIR)/top-$(1)/azr_tb
-	mkdir -p $(COV_DIR)/data
-	for case in $(TOP_CASES_$(1)); do \
-	  $$< +case=dv/tests/cases/$$$$case.txt +verilator+coverage+file+$(COV_DIR)/data/top-$(1)-$$$$case.dat \
-	    > $(COV_DIR)/top-$(1)/$$$$case.log 2>&1 || { tail -n 40 $(COV_DIR)/top-$(1)/$$$$case.log; exit 1; }; \
-	  echo "coverage $$$$case: $$$$(grep -E '^(PASS|FAIL)' $(COV_DIR)/top-$(1)/$$$$case.log)"; \
-	done
-endef
-$(foreach b,$(BUILDS),$(eval $(call COV_TOP_RULES,$(b))))
-
-# Units, one build per unit and build flavour
-define COV_UNIT_RULES
-$(COV_DIR)/$(1)-$(2)/unit_tb: $(MODEL_DPI) $(MODEL_HDR) $$(shell cat $(call cov_unit_f,$(1)))
-	mkdir -p $$(dir $$@)
-	verilator $(COV_VLT_FLAGS) $(VLT_WAIVERS) -Wno-UNUSEDPARAM $(if $(filter small,$(2)),+define+AZR_SMALL) \
-	  -f $(call cov_unit_f,$(1)) --top-module $(call cov_unit_top,$(1)) --Mdir $$(dir $$@) -o unit_tb \
-	  $(abspath $(wildcard dv/unit/$(1)/*.cpp) $(MODEL_DPI)) > $$(dir $$@)/build.log 2>&1 \
-	  || { tail -n 40 $$(dir $$@)/build.log; exit 1; }
-
-cov-$(1)-$(2): $(COV_DIR)/$(1)-$(2)/unit_tb
-	test -n "$(COV_SEEDS_$(1))" || { echo "no seeds for unit $(1)"; exit 1; }
-	mkdir -p $(COV_DIR)/data
-	for seed in $(COV_SEEDS_$(1)); do \
-	  $$< +seed=$$$$seed +verilator+seed+$$$$seed \
-	    +verilator+coverage+file+$(COV_DIR)/data/$(1)-$(2)-seed$$$$seed.dat \
-	    > $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log 2>&1 || { tail -n 40 $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log; exit 1; }; \
-	  echo "coverage $(1) $(2) seed $$$$seed: $$$$(grep -E 'PASS|FAIL' $(COV_DIR)/$(1)-$(2)/seed$$$$seed.log | tail -n 1)"; \
-	done
-endef
-$(foreach u,$(COV_UNITS),$(foreach b,$(BUILDS),$(eval $(call COV_UNIT_RULES,$(u),$(b)))))
-
-COV_RUNS := $(foreach b,$(BUILDS),cov-top-$(b) $(foreach u,$(COV_UNITS),cov-$(u)-$(b)))
-
-cov-builds: $(COV_BINS)
-
-coverage:
-	$(MAKE) --no-print-directory -j $(words $(COV_BINS)) cov-builds
-	rm -rf $(COV_DIR)/data
-	$(MAKE) --no-print-directory -j $(words $(COV_RUNS)) $(COV_RUNS)
-	verilator_coverage --write $(COV_DIR)/merged.dat $(COV_DIR)/data/*.dat
-	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat > /dev/null
-	cat rtl/azr_large.f rtl/azr_small.f > $(COV_DIR)/sources.f
-	python3 scripts/azr_cov_report.py $(COV_DIR)/merged.dat --sources $(COV_DIR)/sources.f \
-	  --exclusions $(COV_EXCLUSIONS) --target $(COV_TARGET) --report $(COV_DIR)/report.txt
-
-.PHONY: coverage cov-builds $(COV_RUNS)
+.PHONY: coverage
 
 # ============================================================================
 # Formal
@@ -300,43 +242,44 @@ FORMAL_CASES := truncation random
 
 formal: formal-prove formal-sim
 
-formal-prove:
+formal-prove: $(addprefix formal-prove-,$(basename $(notdir $(FORMAL_JOBS))))
 	test -n "$(FORMAL_JOBS)" || { echo "no formal jobs"; exit 1; }
-	rm -rf $(FORMAL_DIR)/prove
+
+formal-prove-%: dv/formal/%.sby
 	mkdir -p $(FORMAL_DIR)/prove
-	for job in $(FORMAL_JOBS); do \
-	  name=$$(basename $$job .sby); \
-	  tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $$job); \
-	  test -n "$$tasks" || { echo "$$job: no tasks"; exit 1; }; \
-	  sby -f --prefix $(FORMAL_DIR)/prove/$$name $$job > $(FORMAL_DIR)/prove/$$name.log 2>&1 || true; \
-	  for task in $$tasks; do \
-	    status=$$(cat $(FORMAL_DIR)/prove/$${name}_$$task/status 2>/dev/null | head -n 1 || true); \
-	    echo "formal $$name $$task: $${status:-NO STATUS}"; \
-	    case "$$status" in PASS*) ;; *) grep -E 'summary|ERROR' $(FORMAL_DIR)/prove/$$name.log | tail -n 20; exit 1;; esac; \
-	  done; \
+	rm -rf $(FORMAL_DIR)/prove/$*_*
+	tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $<); \
+	test -n "$$tasks" || { echo "$<: no tasks"; exit 1; }; \
+	sby -f --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
+	for task in $$tasks; do \
+	  status=$$(cat $(FORMAL_DIR)/prove/$*_$$task/status 2>/dev/null | head -n 1 || true); \
+	  echo "formal $* $$task: $${status:-NO STATUS}"; \
+	  case "$$status" in PASS*) ;; *) grep -E 'summary|ERROR' $(FORMAL_DIR)/prove/$*.log | tail -n 20; exit 1;; esac; \
 	done
 
 $(FORMAL_DIR)/vlt/azr_formal_tb: $(shell cat dv/formal/azr_formal_tb.f)
-	mkdir -p $(dir $@)
-	verilator --binary --timing --assert -Wall $(VLT_WAIVERS) -f dv/formal/azr_formal_tb.f \
-	  --top-module azr_formal_tb --Mdir $(dir $@) -o azr_formal_tb \
-	  > $(dir $@)/build.log 2>&1 || { tail -n 40 $(dir $@)/build.log; exit 1; }
+	$(call vlt_build,$(@D),azr_formal_tb,$(VLT_BASE) -f dv/formal/azr_formal_tb.f)
 
-formal-sim: $(FORMAL_DIR)/vlt/azr_formal_tb
+formal-sim: $(addprefix formal-vlt-seed,$(FORMAL_SEEDS)) $(addprefix formal-sim-seed,$(FORMAL_SEEDS)) \
+            $(addprefix formal-top-,$(FORMAL_CASES))
+
+formal-vlt-seed%: $(FORMAL_DIR)/vlt/azr_formal_tb
+	$< +seed=$* $(call VLT_RANDOM,$*) \
+	  > $(FORMAL_DIR)/vlt/seed$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/vlt/seed$*.log; exit 1; }
+	echo "verilator formal wrappers seed $*: $$(grep -E '^PASS' $(FORMAL_DIR)/vlt/seed$*.log)"
+
+formal-sim-seed%:
 	mkdir -p $(FORMAL_DIR)/sim
-	for seed in $(FORMAL_SEEDS); do \
-	  $< +seed=$$seed > $(FORMAL_DIR)/vlt/seed$$seed.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/vlt/seed$$seed.log; exit 1; }; \
-	  echo "verilator formal wrappers: $$(grep -E '^PASS' $(FORMAL_DIR)/vlt/seed$$seed.log)"; \
-	  $(SIM_RUN) -f dv/formal/azr_formal_tb.f $(SIM_TOP) azr_formal_tb $(SIM_SEED) $$seed +seed=$$seed \
-	    > $(FORMAL_DIR)/sim/seed$$seed.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/seed$$seed.log; exit 1; }; \
-	  echo "simulator formal wrappers: $$(grep -E '^PASS' $(FORMAL_DIR)/sim/seed$$seed.log)"; \
-	done
-	for case in $(FORMAL_CASES); do \
-	  $(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f dv/formal/azr_sched_own.sv $(MODEL_DPI) -I dv/model \
-	    $(SIM_TOP) azr_tb +case=dv/tests/cases/$$case.txt \
-	    > $(FORMAL_DIR)/sim/top-$$case.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$$case.log; exit 1; }; \
-	  echo "simulator $$case with the ownership checker: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$$case.log)"; \
-	done
+	$(SIM_RUN) -f dv/formal/azr_formal_tb.f $(SIM_TOP) azr_formal_tb $(SIM_SEED) $* +seed=$* \
+	  > $(FORMAL_DIR)/sim/seed$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/seed$*.log; exit 1; }
+	echo "simulator formal wrappers seed $*: $$(grep -E '^PASS' $(FORMAL_DIR)/sim/seed$*.log)"
+
+formal-top-%:
+	mkdir -p $(FORMAL_DIR)/sim
+	$(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f dv/formal/azr_sched_own.sv $(MODEL_DPI) -I dv/model \
+	  $(SIM_TOP) azr_tb +case=dv/tests/cases/$*.txt \
+	  > $(FORMAL_DIR)/sim/top-$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$*.log; exit 1; }
+	echo "simulator $* with the ownership checker: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
 
 .PHONY: formal formal-prove formal-sim
 

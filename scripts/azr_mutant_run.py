@@ -92,17 +92,32 @@ def run_row(row, args, model_sources):
     return row["id"], "killed", ""
 
 
+def summary(rows, args):
+    """Verdicts that the runs of each row left, with the table's waivers."""
+    results = {}
+    for row in rows:
+        path = os.path.join(args.build, row["id"], "verdict")
+        try:
+            with open(path) as handle:
+                results[row["id"]] = handle.read().strip()
+        except OSError:
+            results[row["id"]] = "no verdict"
+        print(f"{row['id']}  {results[row['id']]}")
+    return results
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--units", required=True, help="units whose share runs")
-    parser.add_argument("--sim", required=True, help="command that compiles and runs")
-    parser.add_argument("--elab", required=True, help="command that only elaborates")
+    parser.add_argument("--sim", default="", help="command that compiles and runs")
+    parser.add_argument("--elab", default="", help="command that only elaborates")
     parser.add_argument("--ids", default="", help="only these rows")
     parser.add_argument("--known", default="", help="survivors listed as known issues")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--jobs", type=int, default=1)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--summary", action="store_true", help="tally the verdicts of earlier runs")
     args = parser.parse_args()
 
     model_sources = " ".join(
@@ -113,7 +128,7 @@ def main():
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids.split()]
     for row in rows:
-        if row["test"].startswith("waived"):
+        if row["test"].startswith("waived") and (args.summary or args.ids):
             print(f"{row['id']}  {row['test']}")
     rows = [row for row in rows if not row["test"].startswith("waived")]
     if not rows:
@@ -125,25 +140,38 @@ def main():
         print("rows without a runnable test:", " ".join(missing))
         return 1
 
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for mutant, verdict, detail in pool.map(lambda row: run_row(row, args, model_sources),
-                                                rows):
-            results[mutant] = verdict
-            print(f"{mutant}  {verdict}  {detail.strip()}")
+    if args.summary:
+        results = summary(rows, args)
+    else:
+        if not args.sim or not args.elab:
+            print("--sim and --elab are needed to run rows")
+            return 1
+        results = {}
+        with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            for mutant, verdict, detail in pool.map(lambda row: run_row(row, args, model_sources),
+                                                    rows):
+                results[mutant] = verdict
+                with open(os.path.join(args.build, mutant, "verdict"), "w") as handle:
+                    handle.write(verdict + "\n")
+                print(f"{mutant}  {verdict}  {detail.strip()}")
+        # Rows run one by one from make are judged by the later summary
+        if args.ids:
+            return 0
 
     known = set(args.known.split())
     survivors = [mutant for mutant, verdict in results.items()
                  if verdict.startswith("survived") and mutant not in known]
     listed = [mutant for mutant, verdict in results.items()
               if verdict.startswith("survived") and mutant in known]
+    unknown = [mutant for mutant, verdict in results.items() if verdict == "no verdict"]
     if listed:
         print("survivors listed as known issues:", " ".join(listed))
     killed = sum(1 for verdict in results.values() if verdict == "killed")
     print(f"mutants: {killed} killed, {len(survivors) + len(listed)} survived "
-          f"({len(listed)} listed), "
-          f"{len(results) - killed - len(survivors) - len(listed)} not run (line gone or no build)")
-    return 1 if survivors else 0
+          f"({len(listed)} listed), {len(unknown)} without a verdict, "
+          f"{len(results) - killed - len(survivors) - len(listed) - len(unknown)} "
+          f"not run (line gone or no build)")
+    return 1 if survivors or unknown else 0
 
 
 if __name__ == "__main__":

@@ -3,7 +3,8 @@
 # azr_run_cases.sh : run top-level cases in parallel, report each verdict
 # ============================================================================
 # Usage: azr_run_cases.sh LABEL LOGDIR JOBS "KNOWN CASES" "COMMAND" CASE...
-# COMMAND is run with +case=dv/tests/cases/CASE.txt appended.
+# COMMAND is run with +case=dv/tests/cases/CASE.txt appended, and {seed} in
+# it is replaced by the seed of the case file.
 set -uo pipefail
 
 label=$1
@@ -16,8 +17,19 @@ mkdir -p "$logdir"
 
 run_case() {
   local case=$1
+  local file="dv/tests/cases/$case.txt"
   local log="$logdir/$case.log"
-  if $command "+case=dv/tests/cases/$case.txt" > "$log" 2>&1; then
+  local seed
+
+  # A seed of 0 would let Verilator draw the initial state from the clock
+  seed=$(awk '$1 == "seed" { value = $2 } END { print (value == "" ? 1 : value) }' "$file") \
+    || { echo "$label $case: FAILED, no case file $file"; return 1; }
+  if ! [[ "$seed" =~ ^[1-9][0-9]*$ ]]; then
+    echo "$label $case: FAILED, seed '$seed' of $file is not a positive integer"
+    return 1
+  fi
+
+  if ${command//\{seed\}/$seed} "+case=$file" > "$log" 2>&1; then
     echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict')"
     grep -qE '^PASS' "$log"
   elif [[ "$known" == *" $case "* ]]; then
