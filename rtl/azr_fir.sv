@@ -150,6 +150,8 @@ module azr_fir
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // The adder tree is laid out for ten taps.
   if (FIR_TAPS != 10) begin : g_taps_check
     $error("azr_fir: adder tree expects 10 taps");
@@ -162,6 +164,7 @@ module azr_fir
   a_side_known :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> !$isunknown(out_side))
   else $error("azr_fir: unknown side data");
+  // verilator coverage_on
 `endif
 
 endmodule

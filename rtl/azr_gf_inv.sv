@@ -92,6 +92,8 @@ module azr_gf_inv
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   elem_t x_out;
 
   assign x_out = x_q[STAGES-1];
@@ -106,6 +108,7 @@ module azr_gf_inv
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && (x_out == '0) |-> out_value == '0)
   else $error("azr_gf_inv: inverse of zero is not zero");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -123,6 +123,8 @@ module azr_gf_log
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_log_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       out_valid && !out_zero |-> out_log != 16'hFFFF)
@@ -131,6 +133,7 @@ module azr_gf_log
   a_step_range :
   assert property (@(posedge clk) disable iff (!rst_n) valid_q[4] |-> int'(step_q) < 257)
   else $error("azr_gf_log: Garner step out of range");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -500,6 +500,8 @@ module azr_intake
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_write_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
       smp_wr_valid |=> !smp_wr_valid [* (BEATS_PER_WORD - 1)])
@@ -553,6 +555,7 @@ module azr_intake
   a_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n) smp_wr_valid |-> smp_wr.addr.col < COLS_ALL)
   else $error("azr_intake: write beyond the last block column");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -494,6 +494,8 @@ module azr_lms
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_first_pass_done :
   assert property (@(posedge clk) disable iff (!rst_n)
       due0 |-> rec_q[rec0].done && (!due1 || rec_q[rec1].done))
@@ -537,6 +539,7 @@ module azr_lms
       else $error("azr_lms: gradient sum out of range");
     end
   end
+  // verilator coverage_on
 `endif
 
 endmodule
