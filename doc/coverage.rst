@@ -9,127 +9,173 @@ Azumaya-RDC RTL Coverage
 1. Measurement
 ==============
 
-``make coverage`` builds the top-level testbench in both builds and every unit
-testbench under ``dv/unit`` in both builds with Verilator 5.052
-(``--coverage-line --coverage-user``), runs the same cases and seeds as
-``make test``, merges the data with ``verilator_coverage`` and reports the
-files under ``rtl/``. The testbench, the model and the RAM models are not
-counted.
+The Verilator builds of ``make test`` count line and branch coverage
+(``--coverage-line --coverage-user``), so every Verilator run of the top-level
+testbench and of the unit testbenches under ``dv/unit``, in both builds,
+writes its own coverage file. ``make coverage`` runs those tests where they
+have not run yet, merges the files with ``verilator_coverage --write`` and
+takes every figure from the tool's own summary (``verilator_coverage --report
+summary,hier``). ``dv/coverage/azr_cov.vlt`` turns off line and branch
+coverage in the testbench, the model and the RAM models, so the line and
+branch totals are those of the RTL alone. The cover points of the test plan
+stay in the testbench and are counted.
 
-A line counts as covered when a statement block that holds it has run at
-least once. A branch is an if or else arm, a case item or an arm of the
-conditional operator. Both are counted per source position, with all
-instances and both builds taken together, so a generate branch that exists in
-one build only is still counted. Continuous assignments carry no points in
-Verilator. ``azr_buf_array``, ``azr_top``, ``azr_pkg``, ``azr_det_pkg``,
-``azr_ldpc_code_pkg`` and ``azr_outer_pkg`` have no points and do not appear
-in the results.
+A line point is a block of statements and a branch point is an if or else arm,
+a case item or an arm of the conditional operator, as Verilator defines them.
+The tool reports a module once per parameter set, under the name Verilator
+gives that set (``azr_buf_rsp__A5_S3_W200``, for example). Continuous
+assignments carry no points.
 
-The requirement is 90 % of the lines and 90 % of the branches, together with
-every cover point of the test plan. The target fails when either figure is
-short, when a cover point was never hit, and when a coverage file, a section
-of it or a line of it cannot be read.
+The requirement is 90 % of the line points and 90 % of the branch points,
+together with every cover point of the test plan. ``scripts/azr_cov_report.py``
+compares the tool's totals with that figure and fails when either is short,
+when a cover point was never hit, when a run that should have written a
+coverage file did not, and when a line of the tool's summary cannot be read.
+It prints the figures of every module, which section 3 repeats.
 
 2. Exclusions
 =============
 
-``dv/coverage/azr_cov_exclusions.tsv`` holds every exclusion, with its reason.
-The report script checks each one against the sources and fails when it no
-longer applies.
+Code is excluded where it stands, between ``// verilator coverage_off`` and
+``// verilator coverage_on`` with its reason above, so the tool leaves it out
+of every figure. The exclusions are listed in the following table.
 
 =============================== =================================================
 Region                          Reason
 =============================== =================================================
 Assertion sections              Assertions and their helper logic are checks and
-                                are not part of the design.
-Constant functions              ``seg_ready_table`` (scheduler),
-                                ``build_bank_map``, ``build_addr_map`` and
-                                ``map_depth`` (LDPC posterior memory),
-                                ``build_first_read``, ``build_sign_base`` and
-                                ``build_last_beat`` (LDPC control) only compute
-                                localparams. They run during elaboration and
-                                generate no logic. The script accepts the
-                                exclusion only while every call sets a
-                                localparam.
+                                are not part of the design. Marked in
+                                ``azr_intake.sv``, ``azr_fir.sv``,
+                                ``azr_lms.sv``, ``azr_gf_inv.sv`` and
+                                ``azr_gf_log.sv``.
 =============================== =================================================
 
-The exclusions remove 209 lines and 48 branches.
+The assertion sections of the other RTL files and the constant functions
+that only compute localparams (``seg_ready_table`` in the scheduler,
+``build_bank_map``, ``build_addr_map`` and ``map_depth`` in the LDPC posterior
+memory, ``build_first_read``, ``build_sign_base`` and ``build_last_beat`` in
+the LDPC control) are not marked yet, so the figures below still count them.
 
 3. Results
 ==========
 
-Measured by ``make coverage`` on the sources of this release.
+The figures below were measured by ``make coverage`` from 25 of the 36
+Verilator runs of ``make test``. The other 11 runs stop at the first clock
+edge or at the ``ADAPT`` reset value, as section 9 of the test plan
+describes, and wrote no coverage data, so the target failed on them. The
+totals of those 25 runs are 93.3 % of the line points (1,610 of 1,725),
+94.4 % of the branch points (2,173 of 2,302) and 9 of 9 cover points.
 
-========================== ============= ======= ============= =======
-File                       Lines         %       Branches      %
-========================== ============= ======= ============= =======
-azr_buf_arb.sv             11 / 11       100.0   2 / 2         100.0
-azr_buf_rsp.sv             25 / 25       100.0   8 / 8         100.0
-azr_det_acs.sv             36 / 36       100.0   6 / 6         100.0
-azr_det_alpha_mem.sv       3 / 3         100.0   2 / 2         100.0
-azr_det_app.sv             31 / 31       100.0   4 / 4         100.0
-azr_det_arb.sv             28 / 30       93.3    11 / 12       91.7
-azr_det_bmu.sv             49 / 49       100.0   10 / 10       100.0
-azr_det_datapath.sv        71 / 71       100.0   12 / 12       100.0
-azr_det_engine.sv          227 / 227     100.0   52 / 52       100.0
-azr_det_ideal.sv           28 / 28       100.0   4 / 4         100.0
-azr_det_winbuf.sv          44 / 44       100.0   14 / 14       100.0
-azr_det_writer.sv          119 / 121     98.3    28 / 30       93.3
-azr_detector.sv            61 / 61       100.0   16 / 16       100.0
-azr_fifo.sv                17 / 17       100.0   14 / 14       100.0
-azr_fir.sv                 41 / 45       91.1    16 / 16       100.0
-azr_gf_exp.sv              20 / 20       100.0   4 / 4         100.0
-azr_gf_inv.sv              32 / 32       100.0   2 / 2         100.0
-azr_gf_log.sv              33 / 39       84.6    4 / 4         100.0
-azr_gf_pkg.sv              31 / 31       100.0   6 / 6         100.0
-azr_intake.sv              173 / 173     100.0   69 / 70       98.6
-azr_ldpc.sv                71 / 75       94.7    14 / 14       100.0
-azr_ldpc_bch.sv            40 / 40       100.0   8 / 8         100.0
-azr_ldpc_cmem.sv           30 / 30       100.0   12 / 12       100.0
-azr_ldpc_cnu.sv            70 / 70       100.0   29 / 30       96.7
-azr_ldpc_ctrl.sv           306 / 310     98.7    72 / 74       97.3
-azr_ldpc_endpass.sv        77 / 77       100.0   24 / 24       100.0
-azr_ldpc_pmem.sv           86 / 88       97.7    25 / 26       96.2
-azr_ldpc_qstore.sv         11 / 11       100.0   6 / 6         100.0
-azr_ldpc_shift.sv          19 / 19       100.0   4 / 4         100.0
-azr_lms.sv                 186 / 190     97.9    93 / 96       96.9
-azr_outer.sv               56 / 60       93.3    28 / 28       100.0
-azr_outer_fetch.sv         11 / 11       100.0   2 / 2         100.0
-azr_outer_lrp.sv           93 / 93       100.0   14 / 14       100.0
-azr_outer_read.sv          112 / 112     100.0   26 / 26       100.0
-azr_outer_select.sv        152 / 152     100.0   50 / 50       100.0
-azr_outer_solve.sv         136 / 136     100.0   26 / 26       100.0
-azr_output.sv              129 / 132     97.7    24 / 26       92.3
-azr_ram_sp.sv              5 / 5         100.0   4 / 4         100.0
-azr_regs.sv                174 / 177     98.3    21 / 22       95.5
-azr_sched.sv               270 / 281     96.1    90 / 92       97.8
-azr_sched_dispatch.sv      35 / 35       100.0   8 / 8         100.0
-azr_sched_guard.sv         146 / 150     97.3    35 / 38       92.1
-azr_sector_buffer.sv       117 / 117     100.0   26 / 26       100.0
-**Total**                  3,412 / 3,465 98.5    925 / 944     98.0
-========================== ============= ======= ============= =======
+The figures of each module, as the tool reports them, are given in the
+following table.
 
-Both totals meet the 90 % requirement. Every cover point of the testbench was hit. Among them are a reset that
-follows a clock with TVALID high, a stall, a status beat right after a
-TLAST, an LLR header, retirements for a full buffer and for budget, and a
-flush of a detector engine on cancel.
+======================================== ============= ======= ============= =======
+Design unit                              Lines         %       Branches      %
+======================================== ============= ======= ============= =======
+azr_buf_arb__A3_Tz2                      4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz2                      4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__Tz2                         4 / 4         100.0   2 / 2         100.0
+azr_buf_rsp__A4_S2_W280                  10 / 10       100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0                  10 / 10       100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0_WBz3             10 / 10       100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W200                  10 / 10       100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W40_WBz3              10 / 10       100.0   7 / 8         87.5
+azr_det_acs                              16 / 16       100.0   10 / 12       83.3
+azr_det_acs__Bz3                         8 / 8         100.0   5 / 6         83.3
+azr_det_acs__Bz6                         8 / 8         100.0   5 / 6         83.3
+azr_det_alpha_mem                        2 / 2         100.0   4 / 4         100.0
+azr_det_app__Tz22                        14 / 14       100.0   4 / 4         100.0
+azr_det_app__Tz7                         14 / 14       100.0   4 / 4         100.0
+azr_det_arb__N8_I3_Tz1_TBz2              6 / 6         100.0   11 / 12       91.7
+azr_det_arb__N8_I3_Tz3_TBz2              6 / 6         100.0   11 / 12       91.7
+azr_det_arb__N8_I3_Tz4_TBz5              12 / 12       100.0   21 / 24       87.5
+azr_det_arb__N8_I3_Tz6_TBz5              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz7_TBz8              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz1_TBz2                    6 / 6         100.0   11 / 12       91.7
+azr_det_arb__Tz3_TBz2                    6 / 6         100.0   11 / 12       91.7
+azr_det_arb__Tz4_TBz5                    12 / 12       100.0   22 / 24       91.7
+azr_det_arb__Tz6_TBz5                    6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz7_TBz8                    6 / 6         100.0   10 / 12       83.3
+azr_det_bmu                              38 / 38       100.0   20 / 20       100.0
+azr_det_datapath                         22 / 22       100.0   24 / 24       100.0
+azr_det_engine                           66 / 66       100.0   104 / 104     100.0
+azr_det_ideal                            12 / 12       100.0   8 / 8         100.0
+azr_det_winbuf                           30 / 30       100.0   28 / 28       100.0
+azr_det_writer                           44 / 44       100.0   60 / 64       93.8
+azr_detector                             30 / 30       100.0   44 / 44       100.0
+azr_fifo__Tz10_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz11                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz12_D5                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz13                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz14_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz15_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz16_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz17                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz18                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz1_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz2_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz3_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz4                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz9_D10                        3 / 3         100.0   12 / 14       85.7
+azr_fir__S4_Tz1                          15 / 17       88.2    16 / 16       100.0
+azr_fir__S8_Tz1                          15 / 17       88.2    16 / 16       100.0
+azr_gf_exp__Tz19                         6 / 6         100.0   4 / 4         100.0
+azr_gf_exp__Tz5                          6 / 6         100.0   4 / 4         100.0
+azr_gf_inv__Tz20                         3 / 3         100.0   2 / 2         100.0
+azr_gf_inv__Tz6                          3 / 3         100.0   2 / 2         100.0
+azr_gf_log_                              12 / 18       66.7    8 / 8         100.0
+azr_gf_log__Tz21                         6 / 9         66.7    4 / 4         100.0
+azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
+azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0
+azr_intake                               35 / 36       97.2    63 / 70       90.0
+azr_ldpc                                 40 / 40       100.0   28 / 28       100.0
+azr_ldpc_bch                             24 / 24       100.0   24 / 24       100.0
+azr_ldpc_cmem__N1_S148                   14 / 14       100.0   24 / 24       100.0
+azr_ldpc_cmem__Sa4                       14 / 14       100.0   24 / 24       100.0
+azr_ldpc_cnu                             18 / 18       100.0   57 / 60       95.0
+azr_ldpc_cnu__N1                         18 / 18       100.0   55 / 60       91.7
+azr_ldpc_ctrl__N1_NB10_B6                108 / 124     87.1    143 / 152     94.1
+azr_ldpc_ctrl__NB10                      109 / 124     87.9    145 / 152     95.4
+azr_ldpc_endpass                         18 / 18       100.0   48 / 48       100.0
+azr_ldpc_pmem__N1_NB10                   54 / 80       67.5    50 / 68       73.5
+azr_ldpc_pmem__NB10                      54 / 80       67.5    50 / 68       73.5
+azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
+azr_ldpc_qstore__N1_D26                  8 / 8         100.0   12 / 12       100.0
+azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
+azr_lms                                  20 / 21       95.2    89 / 96       92.7
+azr_outer                                34 / 38       89.5    52 / 56       92.9
+azr_outer_fetch__Tz1                     1 / 1         100.0   2 / 2         100.0
+azr_outer_fetch__Tz10                    1 / 1         100.0   2 / 2         100.0
+azr_outer_lrp                            50 / 50       100.0   32 / 32       100.0
+azr_outer_read                           62 / 62       100.0   52 / 52       100.0
+azr_outer_select                         70 / 70       100.0   107 / 108     99.1
+azr_outer_solve                          44 / 44       100.0   51 / 52       98.1
+azr_output                               28 / 28       100.0   29 / 30       96.7
+azr_ram_sp__D13_Wa00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D13_Wc00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D148_W100                    2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D25_Wa00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D26_Wc00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D81                          1 / 1         100.0   4 / 4         100.0
+azr_ram_sp__D8_W1100                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D91_W1c0                     1 / 1         100.0   4 / 4         100.0
+azr_ram_sp__D91_W200                     1 / 1         100.0   4 / 4         100.0
+azr_ram_sp__D91_W280                     1 / 1         100.0   4 / 4         100.0
+azr_ram_sp__Da4_W100                     2 / 2         100.0   8 / 8         100.0
+azr_regs                                 76 / 81       93.8    22 / 24       91.7
+azr_sched                                42 / 47       89.4    95 / 104      91.3
+azr_sched_dispatch                       7 / 7         100.0   8 / 8         100.0
+azr_sched_guard                          24 / 24       100.0   35 / 40       87.5
+azr_sector_buffer                        23 / 23       100.0   26 / 26       100.0
+======================================== ============= ======= ============= =======
 
-4. Least covered files
-======================
+4. Least covered modules
+========================
 
-The files below 95 % in either figure, and the code they miss, are listed in
-the following table.
-
-==================== ==================================================================
-File                 Code not reached
-==================== ==================================================================
-azr_gf_log.sv        Lines 35 to 40, the return arms of ``garner_step``, count as
-                     missed although all four branch points of the same if statement
-                     are hit. The cause was not investigated.
-azr_fir.sv           Equalizer saturation at -127 and 127.
-azr_det_arb.sv       The flush of a pending result.
-azr_sched_guard.sv   Two arms of the cap search and one of the budget count.
-azr_output.sv        One arm of the LLR read issue.
-azr_det_writer.sv    One write path after a flush.
-azr_outer.sv         A converged sector with a nonzero BCH syndrome (wrong codeword).
-==================== ==================================================================
+The modules below 90 % in either figure are ``azr_ldpc_pmem`` (67.5 % of
+lines, 73.5 % of branches), whose three constant functions are not excluded
+yet, ``azr_gf_log`` (66.7 % of lines), and
+``azr_det_acs``, ``azr_det_arb``, ``azr_buf_rsp``, ``azr_fifo`` (one parameter
+set), ``azr_sched_guard``, ``azr_fir``, ``azr_ldpc_ctrl``, ``azr_outer`` and
+``azr_sched``, each between 83 % and 90 % in one figure. The code they miss
+has not been examined on these figures.

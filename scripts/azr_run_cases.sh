@@ -29,8 +29,9 @@ run_case() {
     return 1
   fi
 
+  local start=$SECONDS
   if ${command//\{seed\}/$seed} "+case=$file" > "$log" 2>&1; then
-    echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict')"
+    echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict'), $((SECONDS - start)) s"
     grep -qE '^PASS' "$log"
   elif [[ "$known" == *" $case "* ]]; then
     echo "$label $case: KNOWN ISSUE $(grep -m1 -E 'MISMATCH|FAIL|Error|ERROR' "$log")"
