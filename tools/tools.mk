@@ -11,6 +11,9 @@ SIM_TOP      = --top
 # seed $(1)
 SIM_RANDOM   = --two-state=random:$(1) --two-state-module $(2)
 
+# Simulator: end the run at its first error
+SIM_STOP     = --stop-after-errors 1
+
 # Synthesis read of the whole design for elab
 SYN_LINT     = gatesyn lint --rules chip --no-latches --clock clk --reset rst_n
 SYN_VERSION  = gatesyn --version
