@@ -153,7 +153,7 @@ mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --summary
 
 mutant-%:
-	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --ids $* --sim "$(SIM_RUN)" --elab "$(SIM_ELAB)"
+	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --ids $* --sim "$(SIM_RUN) $(SIM_STOP)" --elab "$(SIM_ELAB)"
 
 .PHONY: mutants
 
