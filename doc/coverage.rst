@@ -123,7 +123,7 @@ azr_gf_exp__Tz19                         6 / 6         100.0   4 / 4         100
 azr_gf_exp__Tz5                          6 / 6         100.0   4 / 4         100.0
 azr_gf_inv__Tz20                         3 / 3         100.0   2 / 2         100.0
 azr_gf_inv__Tz6                          3 / 3         100.0   2 / 2         100.0
-azr_gf_log_                              12 / 18       66.7    8 / 8         100.0
+azr_gf_log\_                             12 / 18       66.7    8 / 8         100.0
 azr_gf_log__Tz21                         6 / 9         66.7    4 / 4         100.0
 azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
 azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0

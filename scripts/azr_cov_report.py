@@ -61,7 +61,8 @@ def main():
         for kind in ("line", "branch"):
             pct, hit, count = figures.get(kind, (100.0, 0, 0))
             cells += [f"{hit} / {count}", f"{pct:.1f}"]
-        out.append(f"{name:40s} {cells[0]:13s} {cells[1]:7s} {cells[2]:13s} {cells[3]}")
+        label = name[:-1] + "\\_" if name.endswith("_") else name
+        out.append(f"{label:40s} {cells[0]:13s} {cells[1]:7s} {cells[2]:13s} {cells[3]}")
     out.append(rule)
 
     verdict = []
