@@ -212,12 +212,12 @@ COV_EXPECTED  = $(foreach b,$(BUILDS),$(foreach c,$(TOP_CASES_$(b)),$(COV_DATA)/
                 $(UNIT_COV_DATA)
 
 coverage: test-vlt
-	status=0; found=(); \
+	status=0; \
 	for file in $(COV_EXPECTED); do \
-	  case=$$(basename $$file .dat); \
-	  if [[ -s $$file ]]; then found+=($$file); \
-	  elif [[ " $(TOP_KNOWN) " == *" $${case#top-*-} "* ]]; then echo "coverage: no data from $$case (known issue)"; \
-	  else echo "coverage: no data from $$case"; status=1; fi; \
+	  run=$$(basename $$file .dat); \
+	  test -s $$file && continue; \
+	  if [[ " $(TOP_KNOWN) " == *" $${run#top-*-} "* ]]; then echo "coverage: no data from $$run (known issue)"; \
+	  else echo "coverage: no data from $$run"; status=1; fi; \
 	done; \
 	test $$status = 0
 	verilator_coverage --write $(COV_DIR)/merged.dat $$(for file in $(COV_EXPECTED); do test -s $$file && echo $$file || true; done)
