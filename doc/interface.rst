@@ -785,13 +785,13 @@ Offset  Name           Access Reset         Fields
 0x030   TARGET         RW     0x00102010    [7:0] g0, [15:8] g1, [23:16] g2
 0x040   NP0 to NP7     RW     0x00400000    One word per pattern p at 0x040 + 4p: [7:0] a1,
                                             [15:8] a2, [23:16] weight, [31:24] offset
-0x060   LDPC           RW     0x00008886    [3:0] NORM, [7:4] CAP_FIRST, [11:8] CAP_LATER,
+0x060   LDPC           RW     0x00008986    [3:0] NORM, [7:4] CAP_FIRST, [11:8] CAP_LATER,
                                             [15:12] GI_LIMIT, [16] NO_EARLY_STOP
 0x064   BUDGET         RW     0x1B300004    [3:0] POOL_SECTORS, [31:16] LATENCY_ALLOW
                               0x36600004    (small build)
 0x068   ERASURE        RW     0             [7:0] TA_THRESHOLD, [15:8] DROPOUT_THRESHOLD,
                                             [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
-0x06C   ADAPT          RW     0x0018C000    [3:0] LMS_STEP, [15:8] BCH_BIAS,
+0x06C   ADAPT          RW     0x0004C000    [3:0] LMS_STEP, [15:8] BCH_BIAS,
                                             [23:16] CHECK_LIMIT
 0x080   CNT_IN         RO     0             Accepted markers
 0x084   CNT_OUT        RO     0             Sector frames sent

@@ -111,7 +111,7 @@ module azr_regs
       np: '{default: NP_RESET},
       ldpc_norm: 4'd6,
       cap_first: 4'd8,
-      cap_later: 4'd8,
+      cap_later: 4'd9,
       gi_limit: 4'd8,
       ldpc_no_early_stop: 1'b0,
       pool_sectors: 4'd4,
@@ -122,7 +122,7 @@ module azr_regs
       guard_after: '0,
       lms_step: '0,
       bch_bias: 8'd192,
-      check_limit: 8'd24
+      check_limit: 8'd4
   };
 
   // ==========================================================================

@@ -49,11 +49,11 @@
 #define AZR_FIR2_RESET           0x00000000u
 #define AZR_TARGET_RESET         0x00102010u
 #define AZR_NP_RESET             0x00400000u
-#define AZR_LDPC_RESET           0x00008886u
+#define AZR_LDPC_RESET           0x00008986u
 #define AZR_BUDGET_RESET_LARGE   0x1B300004u
 #define AZR_BUDGET_RESET_SMALL   0x36600004u
 #define AZR_ERASURE_RESET        0x00000000u
-#define AZR_ADAPT_RESET          0x0018C000u
+#define AZR_ADAPT_RESET          0x0004C000u
 #define AZR_CNT_RESET            0x00000000u
 #define AZR_ID_RESET_LARGE       0x415A5200u
 #define AZR_ID_RESET_SMALL       0x415A5201u

@@ -21,7 +21,7 @@
 namespace {
 
 constexpr int      kSectorSamples = 37120;
-constexpr uint32_t kAdaptReset    = 0x0018C000u;
+constexpr uint32_t kAdaptReset    = 0x0004C000u;
 
 // ============================================================================
 // Case settings

@@ -41,7 +41,7 @@ void config_reset(Config &cfg, bool small_build) {
   config_write(cfg, 0x028, 0);
   config_write(cfg, 0x030, 0x00102010u);
   for (int p = 0; p < 8; ++p) config_write(cfg, 0x040 + 4 * p, 0x00400000u);
-  config_write(cfg, 0x060, 0x00008886u);
+  config_write(cfg, 0x060, 0x00008986u);
   config_write(cfg, 0x064, small_build ? 0x36600004u : 0x1B300004u);
   config_write(cfg, 0x068, 0);
   config_write(cfg, 0x06C, 0x0004C000u);

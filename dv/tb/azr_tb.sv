@@ -60,7 +60,7 @@ module azr_tb;
   localparam int SECTOR_BEATS = DATA_BEATS + 2;
   localparam int FRAME_BEATS = SECTOR_BEATS + LLR_BEATS + 1;
   localparam logic [31:0] ALL_SEGMENTS = 32'hFFFF_FFFF;
-  localparam logic [31:0] ADAPT_RESET = 32'h0018_C000;
+  localparam logic [31:0] ADAPT_RESET = 32'h0004_C000;
   localparam int FIELDS = 10;
 
   localparam int FIELD_LO[FIELDS] = '{0, 12, 14, 17, 19, 23, 55, 103, 115, 116};
@@ -80,7 +80,7 @@ module azr_tb;
 
   localparam int PRINT_LIMIT = 4;
   localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
-  localparam logic [31:0] LDPC_RESET = 32'h0000_8886;
+  localparam logic [31:0] LDPC_RESET = 32'h0000_8986;
 
   // Stop-time bounds
   localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;
@@ -936,7 +936,7 @@ module azr_tb;
     apb_expect(REG_FIR0, 32'h0000_0040);
     apb_expect(REG_TARGET, 32'h0010_2010);
     apb_expect(REG_NP0 + 12'h1C, 32'h0040_0000);
-    apb_expect(REG_LDPC, 32'h0000_8886);
+    apb_expect(REG_LDPC, 32'h0000_8986);
     apb_expect(REG_BUDGET, SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004);
     apb_expect(REG_CNT_IN, 32'h0);
     apb_expect(REG_ID, 32'h415A_5200 | 32'(SMALL_BUILD));
@@ -964,7 +964,7 @@ module azr_tb;
     shadow[REG_FIR0]   = 32'h0000_0040;
     shadow[REG_TARGET] = 32'h0010_2010;
     for (int p = 0; p < 8; p++) shadow[REG_NP0+12'(4*p)] = 32'h0040_0000;
-    shadow[REG_LDPC]   = 32'h0000_8886;
+    shadow[REG_LDPC]   = 32'h0000_8986;
     shadow[REG_BUDGET] = SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004;
     shadow[REG_ADAPT]  = ADAPT_RESET;
     shadow[REG_ID]     = 32'h415A_5200 | 32'(SMALL_BUILD);
