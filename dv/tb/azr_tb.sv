@@ -470,9 +470,10 @@ module azr_tb;
       if (seq >= RESULT_SETS) stale_set_frames++;
     end
 
-    // Sectors written to fail as a wrong codeword
+    // Sectors written to fail, as a wrong codeword with expect_wrong_cw 1
     if (azr_tb_case_get("expect_wrong_cw") != 0.0 && sector >= 0 && azr_tb_special(sector) != 0) begin
-      if (outcome != OUT_FAILED || reason != RSN_WRONG_CW)
+      if (outcome != OUT_FAILED ||
+          (azr_tb_case_get("expect_wrong_cw") == 1.0 && reason != RSN_WRONG_CW))
         mismatch(seq, $sformatf("OUT and RSN of a %s sector",
                                 azr_tb_special(sector) == 1 ? "coset-free" : "zero-sample"),
                  wide(int'(OUT_FAILED) + 16 * int'(RSN_WRONG_CW)),
