@@ -158,6 +158,7 @@ module azr_det_engine
   logic               keep_newer;
   logic               drop_head;
   logic               drop_tail;
+  logic               drop_all;
   ring_t              drop_target;
 
   always_comb begin
@@ -173,8 +174,10 @@ module azr_det_engine
   assign drop = decide && !flush && ctx[drop_id].valid && ctx[drop_id].killed;
   assign keep_newer = ctx[!drop_id].valid && (old_id == drop_id);
   assign drop_head = drop && (count != '0) && (ent_ctx[head] == drop_id);
-  assign drop_tail = drop && (count != '0) && (ent_ctx[head] != drop_id) && !keep_newer;
-  assign drop_target = (keep_newer && (ctx[!drop_id].alloc != '0)) ? ctx[!drop_id].base : tail;
+  assign drop_tail = drop && (count != '0) && (ent_ctx[head] != drop_id) && !keep_newer &&
+      (ctx[drop_id].alloc != '0);
+  assign drop_all = !(keep_newer && (ctx[!drop_id].alloc != '0));
+  assign drop_target = drop_all ? tail : ctx[!drop_id].base;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -334,9 +337,13 @@ module azr_det_engine
     end else begin
       head_next = head;
     end
-    tail_next  = drop_tail ? ctx[drop_id].base : (smp_take ? ring_inc(tail) : tail);
-    count_next = count + fill_t'(smp_take) - ring_dist(head, head_next)
-        - (drop_tail ? fill_t'(ctx[drop_id].alloc) : '0);
+    tail_next = drop_tail ? ctx[drop_id].base : (smp_take ? ring_inc(tail) : tail);
+    if (!issue && drop_head && drop_all) begin
+      count_next = '0;
+    end else begin
+      count_next = count + fill_t'(smp_take) - ring_dist(head, head_next)
+          - (drop_tail ? fill_t'(ctx[drop_id].alloc) : '0);
+    end
     if (drop_tail) begin
       lel_left = (lel_pending > fill_t'(ctx[drop_id].alloc)) ?
           lel_pending - fill_t'(ctx[drop_id].alloc) : '0;

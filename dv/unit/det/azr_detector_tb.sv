@@ -31,7 +31,7 @@ module azr_detector_tb;
   localparam int ADDR_TARGET = 'h030;
   localparam int ADDR_NP = 'h040;
   localparam int TIMEOUT = 40000;
-  localparam int MIXED_RELEASE = 7000;
+  localparam int SHARE_RELEASE = 7000;
   localparam int STALL_CLOCKS = 120;
 
   // ==========================================================================
@@ -150,10 +150,10 @@ module azr_detector_tb;
   int                           cancel_at;
   int                           cancel_set;
   int                           cancel_accepts;
-  int                           mixed_at;
-  int                           mixed_set;
-  int                           mixed_jobs;
-  int                           mixed_accepts;
+  int                           share_at       [            2];
+  int                           share_set      [            2];
+  int                           share_accepts  [            2];
+  int                           share_limit    [            2];
   int                           cancelled_at   [  RESULT_SETS];
   int                           done_clocks    [            $];
   int                           first_accept;
@@ -275,11 +275,12 @@ module azr_detector_tb;
   assign lel_rsp_valid = lel_pipe_valid[BUF_RD_LAT-1];
   assign lel_rsp_data  = lel_pipe[BUF_RD_LAT-1];
 
-  // Every port stalls around the second cancel, so that reads of the
-  // cancelled set are still waiting when it arrives.
+  // Every port stalls around the cancels of shared engines, so that reads
+  // of the cancelled set are still waiting when they arrive.
   always @(negedge clk) begin
     if (rst_n) begin
-      if (mixed_at >= 0 && cycle >= mixed_at - 3 && cycle < mixed_at + STALL_CLOCKS) begin
+      if ((share_at[0] >= 0 && cycle >= share_at[0] - 3 && cycle < share_at[0] + STALL_CLOCKS) ||
+          (share_at[1] >= 0 && cycle >= share_at[1] - 3 && cycle < share_at[1] + STALL_CLOCKS)) begin
         smp_rd_ready <= 1'b0;
         lel_rd_ready <= 1'b0;
         led_wr_ready <= 1'b0;
@@ -395,23 +396,30 @@ module azr_detector_tb;
     checked_jobs++;
   endtask
 
+  // A job is not offered in the clock that cancels its own set.
   always @(negedge clk) begin
+    int cancel_now;
+    cancel_now = -1;
+    if (rst_n && cycle == cancel_at) begin
+      cancel_now = cancel_set;
+    end
+    for (int k = 0; k < 2; k++) begin
+      if (rst_n && cycle == share_at[k]) begin
+        cancel_now = share_set[k];
+      end
+    end
     job_valid    <= 1'b0;
-    cancel_valid <= 1'b0;
-    if (rst_n && plan.size() > 0 && plan[0].release_at <= cycle && !set_busy(plan[0])) begin
+    cancel_valid <= cancel_now >= 0;
+    if (cancel_now >= 0) begin
+      cancel_tag <= SET_SEL_W'(cancel_now);
+    end
+    if (rst_n && plan.size() > 0 && plan[0].release_at <= cycle && !set_busy(plan[0]) &&
+        plan[0].tag != cancel_now) begin
       job_valid   <= 1'b1;
       job.tag     <= SET_SEL_W'(plan[0].tag);
       job.smp_sel <= SMP_SEL_W'(plan[0].sel);
       job.seg     <= SEG_W'(plan[0].seg);
       job.first   <= plan[0].first;
-    end
-    if (rst_n && cycle == cancel_at) begin
-      cancel_valid <= 1'b1;
-      cancel_tag   <= SET_SEL_W'(cancel_set);
-    end
-    if (rst_n && cycle == mixed_at) begin
-      cancel_valid <= 1'b1;
-      cancel_tag   <= SET_SEL_W'(mixed_set);
     end
   end
 
@@ -439,12 +447,13 @@ module azr_detector_tb;
           cancel_at = cycle + rng.range(100, 900);
         end
       end
-      // The last job of the cancelled set waits behind a running job, and
-      // the first ones run ahead of waiting jobs of the live set.
-      if (r.tag == mixed_set && mixed_at < 0) begin
-        mixed_accepts++;
-        if (mixed_accepts == mixed_jobs) begin
-          mixed_at = cycle + rng.range(40, 250);
+      // A cancel of a shared engine waits for every job of its set.
+      for (int k = 0; k < 2; k++) begin
+        if (r.tag == share_set[k] && r.release_at == SHARE_RELEASE && share_at[k] < 0) begin
+          share_accepts[k]++;
+          if (share_accepts[k] == E) begin
+            share_limit[k] = cycle + 3000;
+          end
         end
       end
       if (first_accept < 0) begin
@@ -499,19 +508,58 @@ module azr_detector_tb;
   int drops_tail;
   int stale_responses;
 
+  // A cancel of a shared engine goes out a few clocks after an engine is
+  // seen in its case, or at its time limit if none is. In the first case a
+  // loaded job of the cancelled set waits behind a running live job, in the
+  // second a live job waits behind a running job of the cancelled set.
+  logic [E-1:0] share_case[2];
+  int           drops_head;
+
   initial begin
     drops_beside_live = 0;
     drops_tail        = 0;
+    drops_head        = 0;
     stale_responses   = 0;
   end
 
+  always @(posedge clk) begin
+    for (int k = 0; k < 2; k++) begin
+      if (rst_n && share_limit[k] >= 0 && share_at[k] < 0) begin
+        if (|share_case[k]) begin
+          share_at[k] = cycle + rng.range(1, 30);
+        end else if (cycle >= share_limit[k]) begin
+          share_at[k] = cycle + 1;
+        end
+      end
+    end
+  end
+
   for (genvar e = 0; e < E; e++) begin : g_probe
+    always_comb begin
+      for (int k = 0; k < 2; k++) begin
+        share_case[k][e] = 1'b0;
+        for (int c = 0; c < 2; c++) begin
+          if (u_dut.g_engine[e].u_engine.ctx[c].valid
+              && (int'(u_dut.g_engine[e].u_engine.ctx[c].job.tag) == share_set[k])
+              && (u_dut.g_engine[e].u_engine.ctx[c].alloc != '0)
+              && u_dut.g_engine[e].u_engine.ctx[1-c].valid
+              && (int'(u_dut.g_engine[e].u_engine.ctx[1-c].job.tag) != share_set[k])
+              && (int'(u_dut.g_engine[e].u_engine.old_id) == ((k == 0) ? 1 - c : c))) begin
+            share_case[k][e] = 1'b1;
+          end
+        end
+      end
+    end
+
     always @(posedge clk) begin
       if (rst_n && u_dut.g_engine[e].u_engine.drop
           && u_dut.g_engine[e].u_engine.ctx_info[!u_dut.g_engine[e].u_engine.drop_id].live) begin
         drops_beside_live++;
         if (u_dut.g_engine[e].u_engine.drop_tail) begin
           drops_tail++;
+        end
+        if (u_dut.g_engine[e].u_engine.drop_head) begin
+          drops_head++;
         end
       end
       if (rst_n && ((u_dut.g_engine[e].u_engine.smp_rsp_valid
@@ -558,10 +606,12 @@ module azr_detector_tb;
     cancel_at      = -1;
     cancel_accepts = 0;
     cancel_set     = 0;
-    mixed_at       = -1;
-    mixed_set      = 4;
-    mixed_jobs     = E;
-    mixed_accepts  = 0;
+    share_set      = '{4, 2};
+    for (int k = 0; k < 2; k++) begin
+      share_at[k]      = -1;
+      share_accepts[k] = 0;
+      share_limit[k]   = -1;
+    end
     job_valid      = 1'b0;
     job            = '0;
     cancel_valid   = 1'b0;
@@ -626,11 +676,12 @@ module azr_detector_tb;
     end
     add_job(0, 0, SEGMENTS - 1, 1'b0, t);
 
-    // Sets 3 and 4 share every engine, one job running and one waiting, and
-    // set 4 is cancelled while set 3 goes on beside it.
+    // Sets 3 and 4 share every engine, set 3 running and set 4 waiting, and
+    // set 4 is cancelled. Then set 2 runs with set 3 waiting, and set 2 is
+    // cancelled.
     begin
-      int segs[2][SEGMENTS];
-      for (int m = 0; m < 2; m++) begin
+      int segs[3][SEGMENTS];
+      for (int m = 0; m < 3; m++) begin
         for (int j = 0; j < SEGMENTS; j++) begin
           segs[m][j] = j;
         end
@@ -644,21 +695,24 @@ module azr_detector_tb;
         end
       end
       for (int j = 0; j < E; j++) begin
-        int m;
-        m = (j % 2 == 0) ? 0 : 1;
-        add_job(3 + m, (m == 0) ? 3 : 1, segs[m][j/2], 1'b0, MIXED_RELEASE);
+        add_job(3, 3, segs[0][j], 1'b0, SHARE_RELEASE);
       end
       for (int j = 0; j < E; j++) begin
-        int m;
-        m = (j % 2 == 0) ? 1 : 0;
-        add_job(3 + m, (m == 0) ? 3 : 1, segs[m][E/2+j/2], 1'b0, MIXED_RELEASE);
+        add_job(4, 1, segs[1][j], 1'b0, SHARE_RELEASE);
+      end
+      for (int j = 0; j < E; j++) begin
+        add_job(2, 2, segs[2][j], 1'b0, SHARE_RELEASE);
+      end
+      for (int j = 0; j < E; j++) begin
+        add_job(3, 3, segs[0][E+j], 1'b0, SHARE_RELEASE);
       end
     end
 
     repeat (5) @(posedge clk);
     #0.5 rst_n = 1'b1;
 
-    while ((plan.size() > 0 || running.size() > 0) && cycle < TIMEOUT) begin
+    while ((plan.size() > 0 || running.size() > 0 || share_at[0] < 0 || share_at[0] >= cycle ||
+            share_at[1] < 0 || share_at[1] >= cycle) && cycle < TIMEOUT) begin
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
@@ -673,13 +727,13 @@ module azr_detector_tb;
     if (cancel_at < 0 || cancel_at >= cycle) begin
       fail("the cancel was never issued");
     end
-    if (mixed_at < 0 || mixed_at >= cycle) begin
-      fail("the cancel beside live jobs was never issued");
+    if (share_at[0] < 0 || share_at[0] >= cycle || share_at[1] < 0 || share_at[1] >= cycle) begin
+      fail("a cancel of shared engines was never issued");
     end
-    if (drops_beside_live == 0 || drops_tail == 0) begin
+    if (drops_tail == 0 || drops_head == 0) begin
       fail($sformatf(
-           "cancel beside a live job not exercised: %0d drops, %0d from the ring tail",
-           drops_beside_live,
+           "cancel beside a live job not exercised: %0d from the ring head, %0d from the tail",
+           drops_head,
            drops_tail
            ));
     end
@@ -696,9 +750,11 @@ module azr_detector_tb;
           "azr_detector_tb: %0d jobs, %0d values checked, charged clocks %0d to %0d, %0d clocks",
           checked_jobs, checked_values, lo, hi, last_done - first_accept);
       $display("azr_detector_tb: set %0d cancelled at cycle %0d", cancel_set, cancel_at);
+      $display("azr_detector_tb: sets %0d and %0d cancelled at cycles %0d and %0d", share_set[0],
+               share_set[1], share_at[0], share_at[1]);
       $display(
-          "azr_detector_tb: set %0d cancelled at cycle %0d, %0d drops beside a live job, %0d from the ring tail, %0d stale responses",
-          mixed_set, mixed_at, drops_beside_live, drops_tail, stale_responses);
+          "azr_detector_tb: %0d drops beside a live job, %0d from the ring head, %0d from the tail, %0d stale responses",
+          drops_beside_live, drops_head, drops_tail, stale_responses);
     end
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
