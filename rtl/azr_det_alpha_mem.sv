@@ -37,10 +37,10 @@ module azr_det_alpha_mem
   // write two clocks behind the read of its address. The last position of a
   // window is formed in the clock before the backward run needs it, so it
   // takes the bypass register and never enters the store.
-  logic                  wr_en;
-  logic     [IDX_W-1:0]  wr_addr;
-  metric_vec_t           wr_data;
-  metric_vec_t           last_q;
+  logic                    wr_en;
+  logic        [IDX_W-1:0] wr_addr;
+  metric_vec_t             wr_data;
+  metric_vec_t             last_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -12,40 +12,40 @@ module azr_det_engine
     parameter type lel_rd_t   = azr_set_addr_t,
     parameter type led_wr_t   = azr_led_wr_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  azr_np_t       [  PATTERNS-1:0] np,
-    input  ideal_vec_t                     ideal,
-    input  tgt_vec_t                       tgt,
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  azr_np_t    [  PATTERNS-1:0] np,
+    input  ideal_vec_t                  ideal,
+    input  tgt_vec_t                    tgt,
     // Jobs
-    output logic                           can_accept,
-    output logic                           idle,
-    input  logic                           accept,
-    input  job_t                           job,
-    input  logic                           cancel_valid,
-    input  logic          [ SET_SEL_W-1:0] cancel_tag,
+    output logic                        can_accept,
+    output logic                        idle,
+    input  logic                        accept,
+    input  job_t                        job,
+    input  logic                        cancel_valid,
+    input  logic       [ SET_SEL_W-1:0] cancel_tag,
     // Sample reads
-    output logic                           smp_req,
-    output smp_rd_t                        smp_addr,
-    output ring_ref_t                      smp_ref,
-    input  logic                           smp_grant,
-    input  logic                           smp_rsp_valid,
-    input  ring_ref_t                      smp_rsp_ref,
-    input  logic          [SMP_WORD_W-1:0] smp_rsp_data,
+    output logic                        smp_req,
+    output smp_rd_t                     smp_addr,
+    output ring_ref_t                   smp_ref,
+    input  logic                        smp_grant,
+    input  logic                        smp_rsp_valid,
+    input  ring_ref_t                   smp_rsp_ref,
+    input  logic       [SMP_WORD_W-1:0] smp_rsp_data,
     // A priori reads
-    output logic                           lel_req,
-    output lel_rd_t                        lel_addr,
-    output ring_ref_t                      lel_ref,
-    input  logic                           lel_grant,
-    input  logic                           lel_rsp_valid,
-    input  ring_ref_t                      lel_rsp_ref,
-    input  logic          [LEL_WORD_W-1:0] lel_rsp_data,
+    output logic                        lel_req,
+    output lel_rd_t                     lel_addr,
+    output ring_ref_t                   lel_ref,
+    input  logic                        lel_grant,
+    input  logic                        lel_rsp_valid,
+    input  ring_ref_t                   lel_rsp_ref,
+    input  logic       [LEL_WORD_W-1:0] lel_rsp_data,
     // Extrinsic writes
-    output logic                           wr_req,
-    output led_wr_t                        wr,
-    output logic                           wr_last,
-    output job_done_t                      wr_done,
-    input  logic                           wr_grant
+    output logic                        wr_req,
+    output led_wr_t                     wr,
+    output logic                        wr_last,
+    output job_done_t                   wr_done,
+    input  logic                        wr_grant
 );
 
   localparam int QUIET = 16;  // clocks from a flush to the end of its pipeline
@@ -88,8 +88,8 @@ module azr_det_engine
     logic [WIN_W-1:0]  alloc;
   } ctx_t;
 
-  ctx_t                  ctx      [CTX];
-  slot_ctx_t [CTX-1:0]   ctx_info;
+  ctx_t                  ctx                                        [CTX];
+  slot_ctx_t [  CTX-1:0] ctx_info;
   logic                  old_id;  // context taken first of two held
 
   logic                  p_valid;
@@ -150,16 +150,16 @@ module azr_det_engine
   // beside a live one is dropped at the next slot boundary. Its words are
   // taken off the ring, from the head when they come first and from the
   // tail otherwise.
-  logic [QUIET_W-1:0] quiet_clk;
-  logic [    CTX-1:0] ctx_dead;
-  logic               decide;
-  logic               drop;
-  logic               drop_id;
-  logic               keep_newer;
-  logic               drop_head;
-  logic               drop_tail;
-  logic               drop_all;
-  ring_t              drop_target;
+  logic  [QUIET_W-1:0] quiet_clk;
+  logic  [    CTX-1:0] ctx_dead;
+  logic                decide;
+  logic                drop;
+  logic                drop_id;
+  logic                keep_newer;
+  logic                drop_head;
+  logic                drop_tail;
+  logic                drop_all;
+  ring_t               drop_target;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -204,9 +204,9 @@ module azr_det_engine
   logic              load_free;
 
   assign load_word = ctx[load_id].load_word + WORD_W'(load_off);
-  assign smp_req = load_active && !ctx[load_id].killed && (int'(count) < RING) && !drop && !flush;
-  assign smp_ref = '{gen: !ent_gen[tail], entry: tail};
-  assign smp_take = smp_req && smp_grant;
+  assign smp_req   = load_active && !ctx[load_id].killed && (int'(count) < RING) && !drop && !flush;
+  assign smp_ref   = '{gen: !ent_gen[tail], entry: tail};
+  assign smp_take  = smp_req && smp_grant;
   assign load_done = smp_take && ((load_off + 1'b1) == ctx[load_id].load_words);
   assign load_free = load_done || !load_active || ctx[load_id].killed;
 
@@ -225,11 +225,11 @@ module azr_det_engine
   logic  lel_skip;
   logic  lel_take;
 
-  assign lel_pass  = ent_first[lel_ptr] || ctx[ent_ctx[lel_ptr]].killed;
-  assign lel_skip  = (lel_pending != '0) && lel_pass && !drop;
-  assign lel_req   = (lel_pending != '0) && !lel_pass && !drop;
-  assign lel_ref   = '{gen: ent_gen[lel_ptr], entry: lel_ptr};
-  assign lel_take  = lel_skip || (lel_req && lel_grant);
+  assign lel_pass = ent_first[lel_ptr] || ctx[ent_ctx[lel_ptr]].killed;
+  assign lel_skip = (lel_pending != '0) && lel_pass && !drop;
+  assign lel_req  = (lel_pending != '0) && !lel_pass && !drop;
+  assign lel_ref  = '{gen: ent_gen[lel_ptr], entry: lel_ptr};
+  assign lel_take = lel_skip || (lel_req && lel_grant);
 
   always_comb begin
     lel_addr     = '0;
@@ -251,31 +251,31 @@ module azr_det_engine
   // Slot sequencer
   // ==========================================================================
 
-  logic      issue;
-  logic      joined;
-  ring_t     new_head;
-  logic      slot_active;
-  logic [IDX_W-1:0] slot_clk;
-  logic      d_f_valid;
-  ring_t     d_f_entry;
-  init_e     d_f_init;
-  logic      d_f_par;
-  logic      d_q_valid;
-  ring_t     d_q_entry;
-  logic      d_a_valid;
-  ring_t     d_a_entry;
-  logic      d_b_valid;
-  ring_t     d_b_entry;
-  init_e     d_b_init;
-  logic      d_b_par;
-  logic      d_b_buf;
-  bwd_info_t d_b_info;
-  logic      ob_next;
-  logic      ob_next_free;
-  logic      ob_alloc_valid;
-  logic      ob_alloc_ctx;
-  logic [WORD_W-1:0] ob_alloc_word;
-  logic      ob_alloc_last;
+  logic                   issue;
+  logic                   joined;
+  ring_t                  new_head;
+  logic                   slot_active;
+  logic      [ IDX_W-1:0] slot_clk;
+  logic                   d_f_valid;
+  ring_t                  d_f_entry;
+  init_e                  d_f_init;
+  logic                   d_f_par;
+  logic                   d_q_valid;
+  ring_t                  d_q_entry;
+  logic                   d_a_valid;
+  ring_t                  d_a_entry;
+  logic                   d_b_valid;
+  ring_t                  d_b_entry;
+  init_e                  d_b_init;
+  logic                   d_b_par;
+  logic                   d_b_buf;
+  bwd_info_t              d_b_info;
+  logic                   ob_next;
+  logic                   ob_next_free;
+  logic                   ob_alloc_valid;
+  logic                   ob_alloc_ctx;
+  logic      [WORD_W-1:0] ob_alloc_word;
+  logic                   ob_alloc_last;
 
   azr_det_slot u_slot (
       .clk         (clk),
@@ -341,8 +341,8 @@ module azr_det_engine
     if (!issue && drop_head && drop_all) begin
       count_next = '0;
     end else begin
-      count_next = count + fill_t'(smp_take) - ring_dist(head, head_next)
-          - (drop_tail ? fill_t'(ctx[drop_id].alloc) : '0);
+      count_next = count + fill_t'(smp_take) - ring_dist(head, head_next) -
+          (drop_tail ? fill_t'(ctx[drop_id].alloc) : '0);
     end
     if (drop_tail) begin
       lel_left = (lel_pending > fill_t'(ctx[drop_id].alloc)) ?
@@ -357,17 +357,17 @@ module azr_det_engine
       for (int c = 0; c < CTX; c++) begin
         ctx[c] <= '0;
       end
-      old_id      <= 1'b0;
-      p_valid     <= 1'b0;
-      p_id        <= 1'b0;
-      head        <= '0;
-      tail        <= '0;
-      count       <= '0;
-      ent_smp_ok  <= '0;
-      ent_lel_ok  <= '0;
-      ent_first   <= '0;
-      ent_gen     <= '0;
-      ent_ctx     <= '0;
+      old_id     <= 1'b0;
+      p_valid    <= 1'b0;
+      p_id       <= 1'b0;
+      head       <= '0;
+      tail       <= '0;
+      count      <= '0;
+      ent_smp_ok <= '0;
+      ent_lel_ok <= '0;
+      ent_first  <= '0;
+      ent_gen    <= '0;
+      ent_ctx    <= '0;
       for (int e = 0; e < RING; e++) begin
         ent_word[e] <= '0;
         ent_tag[e]  <= '0;
@@ -538,8 +538,8 @@ module azr_det_engine
   // Output words and writes
   // ==========================================================================
 
-  logic       [CTX-1:0] ctx_killed;
-  job_t       [CTX-1:0] ctx_job;
+  logic [CTX-1:0] ctx_killed;
+  job_t [CTX-1:0] ctx_job;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -620,12 +620,15 @@ module azr_det_engine
   else $error("azr_det_engine: response to an entry beyond the window buffer");
 
   a_ring_tail :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(ring_dist(head, tail)) == int'(count) % RING)
+  assert property (@(posedge clk) disable iff (!rst_n) int'(ring_dist(
+      head, tail
+  )) == int'(count) % RING)
   else $error("azr_det_engine: ring head, tail and count disagree");
 
   a_lel_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (lel_pending <= count) && (int'(ring_dist(lel_ptr, tail)) == int'(lel_pending) % RING))
+  assert property (@(posedge clk) disable iff (!rst_n) (lel_pending <= count) && (int'(ring_dist(
+      lel_ptr, tail
+  )) == int'(lel_pending) % RING))
   else $error("azr_det_engine: a priori requests out of step with the ring");
 
   a_fwd_ready :

@@ -6,48 +6,48 @@ module azr_det_slot
   import azr_pkg::*;
   import azr_det_pkg::*;
 (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  logic                         flush,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   flush,
     // Job contexts and window buffer
-    input  slot_ctx_t [     CTX-1:0]     ctx_info,
-    input  logic                         p_valid,
-    input  logic                         p_id,
-    input  logic      [    RING-1:0]     ent_ok,
-    input  ring_t                        head,
+    input  slot_ctx_t [   CTX-1:0] ctx_info,
+    input  logic                   p_valid,
+    input  logic                   p_id,
+    input  logic      [  RING-1:0] ent_ok,
+    input  ring_t                  head,
     // Output words of the writer
-    input  logic                         ob_next,
-    input  logic                         ob_next_free,
+    input  logic                   ob_next,
+    input  logic                   ob_next_free,
     // Slot decision
-    output logic                         decide,
-    output logic                         issue,
-    output logic                         joined,
-    output ring_t                        new_head,
-    output logic                         f_valid,
-    output logic                         f_id,
-    output logic      [   WIN_W-1:0]     f_win,
+    output logic                   decide,
+    output logic                   issue,
+    output logic                   joined,
+    output ring_t                  new_head,
+    output logic                   f_valid,
+    output logic                   f_id,
+    output logic      [ WIN_W-1:0] f_win,
     // Runs of the slot
-    output logic                         slot_active,
-    output logic      [   IDX_W-1:0]     slot_clk,
-    output logic                         d_f_valid,
-    output ring_t                        d_f_entry,
-    output init_e                        d_f_init,
-    output logic                         d_f_par,
-    output logic                         d_q_valid,
-    output ring_t                        d_q_entry,
-    output logic                         d_a_valid,
-    output ring_t                        d_a_entry,
-    output logic                         d_b_valid,
-    output ring_t                        d_b_entry,
-    output init_e                        d_b_init,
-    output logic                         d_b_par,
-    output logic                         d_b_buf,
-    output bwd_info_t                    d_b_info,
+    output logic                   slot_active,
+    output logic      [ IDX_W-1:0] slot_clk,
+    output logic                   d_f_valid,
+    output ring_t                  d_f_entry,
+    output init_e                  d_f_init,
+    output logic                   d_f_par,
+    output logic                   d_q_valid,
+    output ring_t                  d_q_entry,
+    output logic                   d_a_valid,
+    output ring_t                  d_a_entry,
+    output logic                   d_b_valid,
+    output ring_t                  d_b_entry,
+    output init_e                  d_b_init,
+    output logic                   d_b_par,
+    output logic                   d_b_buf,
+    output bwd_info_t              d_b_info,
     // Output word of the next backward run
-    output logic                         alloc_valid,
-    output logic                         alloc_ctx,
-    output logic      [  WORD_W-1:0]     alloc_word,
-    output logic                         alloc_last
+    output logic                   alloc_valid,
+    output logic                   alloc_ctx,
+    output logic      [WORD_W-1:0] alloc_word,
+    output logic                   alloc_last
 );
 
   // A slot is 64 clocks. The forward run takes one window, the acquisition
@@ -59,16 +59,16 @@ module azr_det_slot
   // Window due for its backward run
   // ==========================================================================
 
-  logic             bq_valid;
-  ring_t            bq_entry;
-  init_e            bq_init;
-  logic             bq_par;
-  logic             bq_ctx;
-  logic [WORD_W-1:0] bq_word;
-  logic             bq_last;
-  bwd_info_t        bq_info;
-  logic             par;
-  ring_t            f_entry;
+  logic                   bq_valid;
+  ring_t                  bq_entry;
+  init_e                  bq_init;
+  logic                   bq_par;
+  logic                   bq_ctx;
+  logic      [WORD_W-1:0] bq_word;
+  logic                   bq_last;
+  bwd_info_t              bq_info;
+  logic                   par;
+  ring_t                  f_entry;
 
   // ==========================================================================
   // Readiness of the next slot
@@ -78,20 +78,20 @@ module azr_det_slot
   // forward windows and its pending backward run are not issued.
   // The running job's base and the waiting job's geometry are not needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  slot_ctx_t          f_ctx;
-  slot_ctx_t          p_ctx;
+  slot_ctx_t              f_ctx;
+  slot_ctx_t              p_ctx;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic               f_live;
-  logic               bq_live;
-  logic [WIN_W-1:0]   f_off;
-  logic               f_last;
-  logic               q_need;
-  logic               f_go;
-  logic               p_ready;
-  logic               join_now;
-  logic               a_go;
-  logic               quick_join;
-  logic               ob_ok;
+  logic                   f_live;
+  logic                   bq_live;
+  logic      [ WIN_W-1:0] f_off;
+  logic                   f_last;
+  logic                   q_need;
+  logic                   f_go;
+  logic                   p_ready;
+  logic                   join_now;
+  logic                   a_go;
+  logic                   quick_join;
+  logic                   ob_ok;
 
   assign f_ctx = ctx_info[f_id];
   assign p_ctx = ctx_info[p_id];
@@ -103,7 +103,9 @@ module azr_det_slot
   assign f_last = (f_win + 1'b1) == f_ctx.windows;
   assign q_need = !f_last || f_ctx.has_post;
   assign f_go = f_live && (f_off < f_ctx.alloc) && ent_ok[f_entry] &&
-      (!q_need || (((f_off + 1'b1) < f_ctx.alloc) && ent_ok[ring_inc(f_entry)]));
+      (!q_need || (((f_off + 1'b1) < f_ctx.alloc) && ent_ok[ring_inc(
+      f_entry
+  )]));
   assign p_ready = p_valid && p_ctx.live && (p_ctx.alloc != '0) &&
       (!p_ctx.has_pre || ent_ok[p_ctx.base]);
   assign join_now = p_ready && (!f_live || (f_go && f_last));
@@ -269,7 +271,9 @@ module azr_det_slot
 
   a_slot_length :
   assert property (@(posedge clk) disable iff (!rst_n)
-    slot_active && !decide && !flush |=> slot_active && (slot_clk == $past(slot_clk) + 1'b1))
+    slot_active && !decide && !flush |=> slot_active && (slot_clk == $past(
+      slot_clk
+  ) + 1'b1))
   else $error("azr_det_slot: slot cut short");
   /* verilator lint_on SYNCASYNCNET */
 `endif

@@ -10,37 +10,37 @@ module azr_det_writer
     parameter type job_done_t = azr_job_done_t,
     parameter type led_wr_t   = azr_led_wr_t
 ) (
-    input  logic                         clk,
-    input  logic                         rst_n,
-    input  tgt_vec_t                     tgt,
-    input  logic                         flush,
-    input  logic                         quiet,
-    input  logic                         idle,
+    input  logic                       clk,
+    input  logic                       rst_n,
+    input  tgt_vec_t                   tgt,
+    input  logic                       flush,
+    input  logic                       quiet,
+    input  logic                       idle,
     // Output word of the next backward run
-    input  logic                         alloc_valid,
-    input  logic                         alloc_ctx,
-    input  logic          [  WORD_W-1:0] alloc_word,
-    input  logic                         alloc_last,
-    output logic                         next_buf,
-    output logic                         next_free,
+    input  logic                       alloc_valid,
+    input  logic                       alloc_ctx,
+    input  logic        [  WORD_W-1:0] alloc_word,
+    input  logic                       alloc_last,
+    output logic                       next_buf,
+    output logic                       next_free,
     // Job contexts
-    input  logic                         accept,
-    input  logic                         accept_id,
-    input  logic          [         1:0] ctx_killed,
-    input  job_t          [         1:0] ctx_job,
+    input  logic                       accept,
+    input  logic                       accept_id,
+    input  logic        [         1:0] ctx_killed,
+    input  job_t        [         1:0] ctx_job,
     // Extrinsic values
-    input  logic                         le_valid,
-    input  logic signed   [LE_DET_W-1:0] le,
-    input  le_side_t                     le_side,
+    input  logic                       le_valid,
+    input  logic signed [LE_DET_W-1:0] le,
+    input  le_side_t                   le_side,
     // Writes
-    output logic                         wr_req,
-    output led_wr_t                      wr,
-    output logic                         wr_last,
-    output job_done_t                    wr_done,
-    input  logic                         wr_grant,
-    output logic                         release_valid,
-    output logic                         release_ctx,
-    output logic                         release_last
+    output logic                       wr_req,
+    output led_wr_t                    wr,
+    output logic                       wr_last,
+    output job_done_t                  wr_done,
+    input  logic                       wr_grant,
+    output logic                       release_valid,
+    output logic                       release_ctx,
+    output logic                       release_last
 );
 
   localparam int CLK_W = 16;
@@ -77,9 +77,9 @@ module azr_det_writer
   // Values still in the pipeline when the engine was flushed are dropped.
   // A word of a cancelled job keeps its mark after the job has left its
   // context, because the context can then hold a new job.
-  assign le_take       = le_valid && !quiet;
-  assign next_buf      = ob_next;
-  assign next_free     = (ob_state[ob_next] == OB_FREE);
+  assign le_take   = le_valid && !quiet;
+  assign next_buf  = ob_next;
+  assign next_free = (ob_state[ob_next] == OB_FREE);
 
   always_comb begin
     for (int b = 0; b < 2; b++) begin

@@ -12,36 +12,36 @@ module azr_detector
     parameter type lel_rd_t   = azr_set_addr_t,
     parameter type led_wr_t   = azr_led_wr_t
 ) (
-    input  logic                           clk,
-    input  logic                           rst_n,
+    input  logic                       clk,
+    input  logic                       rst_n,
     // Only the target and the noise predictors are read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                       cfg,
+    input  azr_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Jobs
-    input  logic                           job_valid,
-    output logic                           job_ready,
-    input  job_t                           job,
-    output logic                           job_done_valid,
-    output job_done_t                      job_done,
-    input  logic                           cancel_valid,
-    input  logic          [ SET_SEL_W-1:0] cancel_tag,
+    input  logic                       job_valid,
+    output logic                       job_ready,
+    input  job_t                       job,
+    output logic                       job_done_valid,
+    output job_done_t                  job_done,
+    input  logic                       cancel_valid,
+    input  logic      [ SET_SEL_W-1:0] cancel_tag,
     // Sample array
-    output logic                           smp_rd_valid,
-    input  logic                           smp_rd_ready,
-    output smp_rd_t                        smp_rd,
-    input  logic                           smp_rsp_valid,
-    input  logic          [SMP_WORD_W-1:0] smp_rsp_data,
+    output logic                       smp_rd_valid,
+    input  logic                       smp_rd_ready,
+    output smp_rd_t                    smp_rd,
+    input  logic                       smp_rsp_valid,
+    input  logic      [SMP_WORD_W-1:0] smp_rsp_data,
     // Le_det array
-    output logic                           led_wr_valid,
-    input  logic                           led_wr_ready,
-    output led_wr_t                        led_wr,
+    output logic                       led_wr_valid,
+    input  logic                       led_wr_ready,
+    output led_wr_t                    led_wr,
     // Le_ldpc array
-    output logic                           lel_rd_valid,
-    input  logic                           lel_rd_ready,
-    output lel_rd_t                        lel_rd,
-    input  logic                           lel_rsp_valid,
-    input  logic          [LEL_WORD_W-1:0] lel_rsp_data
+    output logic                       lel_rd_valid,
+    input  logic                       lel_rd_ready,
+    output lel_rd_t                    lel_rd,
+    input  logic                       lel_rsp_valid,
+    input  logic      [LEL_WORD_W-1:0] lel_rsp_data
 );
 
   typedef logic [ENG_W-1:0] eng_t;
@@ -208,7 +208,7 @@ module azr_detector
         .wr_grant     (wr_grant[e])
     );
 
-    assign wr_side[e] = '{last: wr_last, done: wr_done};
+    assign wr_side[e]  = '{last: wr_last, done: wr_done};
     assign wr_drop[e]  = cancel_valid && (wr_payload[e].addr.sel == cancel_tag);
     assign lel_drop[e] = cancel_valid && (lel_addr[e].sel == cancel_tag);
   end
@@ -421,7 +421,9 @@ module azr_detector
   a_lel_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     lel_rd_valid && !lel_rd_ready && !(cancel_valid && (lel_rd.sel == cancel_tag)) |=>
-      lel_rd_valid && $stable(lel_rd))
+      lel_rd_valid && $stable(
+      lel_rd
+  ))
   else $error("azr_detector: a priori read changed before it was taken");
 
   a_wr_stable :

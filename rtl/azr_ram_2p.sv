@@ -63,21 +63,21 @@ module azr_ram_2p #(
     localparam int PAD_W = COLS * TILE_W;
     localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-    logic [         PAD_W-1:0] wr_data_pad;
+    logic [       PAD_W-1:0] wr_data_pad;
     logic [TILE_A+ROW_W-1:0] rd_addr_ext;
     logic [TILE_A+ROW_W-1:0] wr_addr_ext;
-    logic [         ROW_W-1:0] rd_row;
-    logic [         ROW_W-1:0] rd_row_q;
-    logic [         ROW_W-1:0] wr_row;
-    logic [         PAD_W-1:0] row_data    [ROWS];
+    logic [       ROW_W-1:0] rd_row;
+    logic [       ROW_W-1:0] rd_row_q;
+    logic [       ROW_W-1:0] wr_row;
+    logic [       PAD_W-1:0] row_data    [ROWS];
 
     always_comb begin
-      wr_data_pad              = '0;
-      wr_data_pad[WIDTH-1:0]   = wr_data;
-      rd_addr_ext              = '0;
-      rd_addr_ext[ADDR_W-1:0]  = rd_addr;
-      wr_addr_ext              = '0;
-      wr_addr_ext[ADDR_W-1:0]  = wr_addr;
+      wr_data_pad             = '0;
+      wr_data_pad[WIDTH-1:0]  = wr_data;
+      rd_addr_ext             = '0;
+      rd_addr_ext[ADDR_W-1:0] = rd_addr;
+      wr_addr_ext             = '0;
+      wr_addr_ext[ADDR_W-1:0] = wr_addr;
     end
 
     assign rd_row = rd_addr_ext[TILE_A+:ROW_W];

@@ -413,8 +413,9 @@ module azr_detector_tb;
     if (cancel_now >= 0) begin
       cancel_tag <= SET_SEL_W'(cancel_now);
     end
-    if (rst_n && plan.size() > 0 && plan[0].release_at <= cycle && !set_busy(plan[0]) &&
-        plan[0].tag != cancel_now) begin
+    if (rst_n && plan.size() > 0 && plan[0].release_at <= cycle && !set_busy(
+            plan[0]
+        ) && plan[0].tag != cancel_now) begin
       job_valid   <= 1'b1;
       job.tag     <= SET_SEL_W'(plan[0].tag);
       job.smp_sel <= SMP_SEL_W'(plan[0].sel);
@@ -504,15 +505,15 @@ module azr_detector_tb;
 
   // Cancels that meet a live job of another set on one engine, counted
   // inside the engines because the ports do not show which engine ran a job
-  int drops_beside_live;
-  int drops_tail;
-  int stale_responses;
+  int           drops_beside_live;
+  int           drops_tail;
+  int           stale_responses;
 
   // A cancel of a shared engine goes out a few clocks after an engine is
   // seen in its case, or at its time limit if none is. In the first case a
   // loaded job of the cancelled set waits behind a running live job, in the
   // second a live job waits behind a running job of the cancelled set.
-  logic [E-1:0] share_case[2];
+  logic [E-1:0] share_case        [2];
   int           drops_head;
 
   initial begin
