@@ -231,7 +231,8 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 
 The following table compares the register settings at density 1.75 on the
 same 384 sectors at each of two SNRs, as measured by ``make perf-sweep``.
-Only the setting named differs from the defaults of Section 1. The SFR of
+Only the setting named differs from the reference, which is ``LDPC``
+0x89C6 (``CAP_FIRST`` 12) at 4 units per nat. The SFR of
 the full schedule at 14.8 dB is 5.2e-3 or less except at 2 units per nat
 (2.1e-2), ``NORM`` 5 (1.3e-2) and ``NORM`` 7 (7.1e-2). At 14.85 dB it is zero
 except at ``NORM`` 7 (7.8e-3). The table therefore compares the demand and
@@ -242,13 +243,13 @@ failures.
 Setting                  SNR    Passes Iterations First GI Limited
                          (dB)                              SFR
 ======================== ====== ====== ========== ======== ==========
-Defaults                 14.8   2.16   20.2       20 %     2.0e-1
+Reference                14.8   2.16   20.2       20 %     2.0e-1
 3 units per nat          14.8   2.31   21.8       15 %     2.6e-1
 2 units per nat          14.8   2.92   27.4       5 %      5.0e-1
 ``CAP_FIRST`` 10, 3/nat  14.8   2.39   20.4       7 %      2.5e-1
 ``NORM`` 5, 3/nat        14.8   2.91   27.6       3 %      5.0e-1
 ``NORM`` 7, 3/nat        14.8   3.53   32.7       6 %      6.0e-1
-Defaults                 14.85  1.53   14.2       54 %     4.2e-2
+Reference                14.85  1.53   14.2       54 %     4.2e-2
 3 units per nat          14.85  1.63   15.3       44 %     4.4e-2
 2 units per nat          14.85  2.07   19.4       19 %     1.5e-1
 ``CAP_FIRST`` 10, 3/nat  14.85  1.80   14.9       28 %     4.7e-2

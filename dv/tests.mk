@@ -374,7 +374,7 @@ SWEEP_SETS := \
   density=2.5:snr=18.7,18.8,18.9,19.0:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.8,14.85,14.9:llr_units=3:ldpc=0x89c6,0x89a6,0x89c5,0x89c7:sectors=384:failures=24:check=0 \
   density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0 \
-  density=1.75:snr=14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x89c6:sectors=480:failures=24
+  density=1.75:snr=14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x8986,0x89c6,0x8886:sectors=480:failures=24
 
 $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
