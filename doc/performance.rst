@@ -29,19 +29,19 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ============================ ============ =====================================
 
 The first cap is held at 8 by the stop-time bounds of the Interface
-Specification (Section 4.2), although a first cap of 12 would let more
-sectors converge in their first global iteration.
+Specification (Section 4.2). A first cap of 12 would let more sectors
+converge in their first global iteration.
 
-The premise of the scheduling targets is not met. At ``CAP_FIRST`` 12, the
-operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
-sectors at the two points that bracket it. There the mean sector still
-needs 2.3 detector passes and 21.5 LDPC iterations against a supply of 2
-and 16, only 21 % of sectors converge in their first global iteration, and
-22 % fail the limited schedule that a hard sector gets behind an easy one
+The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
+sectors at the two points that bracket it (Section 6). The premise of the
+scheduling targets is not met there. Near the operating SNR the mean sector
+needs 2.45 detector passes and 18.8 LDPC iterations against a supply of 2
+and 16, only 4 % of sectors converge in their first global iteration, and
+20 % fail the limited schedule that a hard sector gets behind an easy one
 (Section 5.4). No point of the sweep meets the premise, and this point is
-the best that it found. At 14.85 dB the demand falls to 1.57 passes and 14.7
-iterations per sector, and 49 % of sectors converge in their first global
-iteration.
+the best that it found within the bounds of Section 4. At 14.85 dB the
+demand falls to 1.97 passes and 14.0 iterations per sector, but only 10 %
+of sectors converge in their first global iteration.
 
 2. Measurement
 ==============
@@ -274,45 +274,53 @@ it is not used.
 
 The density of 1.75 gives the smallest demand at the crossing among the
 densities swept, together with 1.5, and the higher of the two is kept. The
-defaults are those with the smallest demand and the largest share of
-first-iteration convergence within the bounds of Section 4. The following
-table gives the figures of the chosen point on 480 sectors per SNR, as
-measured by ``make perf-sweep``.
+defaults are those with the smallest demand within the bounds of Section 4.
+The following table gives the figures of the chosen point and of two other
+first caps on the same 480 sectors per SNR (192 at 14.7 dB), as measured by
+``make perf-sweep``.
 
-====== ======= ========== ====== ========== ======== ==========
-SNR    Sectors SFR        Passes Iterations First GI Limited
-(dB)                                                 SFR
-====== ======= ========== ====== ========== ======== ==========
-14.7   192     1.6e-1     4.41   41.3       1 %      7.8e-1
-14.75  480     3.5e-2     3.03   28.4       7 %      4.5e-1
-14.8   480     1.3e-2     2.35   22.2       19 %     2.7e-1
-14.85  480     0          1.57   14.7       49 %     3.8e-2
-====== ======= ========== ====== ========== ======== ==========
+========== ====== ========== ====== ========== ======== ==========
+``LDPC``   SNR    SFR        Passes Iterations First GI Limited
+           (dB)                                         SFR
+========== ====== ========== ====== ========== ======== ==========
+0x8986     14.7   1.4e-1     4.47   37.8       0 %      7.7e-1
+0x8986     14.75  4.0e-2     3.07   24.7       0 %      4.6e-1
+0x8986     14.8   1.5e-2     2.52   19.6       3 %      2.6e-1
+0x8986     14.85  0          1.97   14.0       10 %     3.8e-2
+0x8886     14.8   1.9e-2     2.67   19.8       3 %      3.3e-1
+0x8886     14.85  0          2.00   14.1       10 %     6.0e-2
+0x89C6     14.8   1.3e-2     2.35   22.2       19 %     2.7e-1
+0x89C6     14.85  0          1.57   14.7       49 %     3.8e-2
+========== ====== ========== ====== ========== ======== ==========
 
-Interpolated at the crossing of this sample (14.80 dB or less), the chosen
-point needs 2.28 passes and 21.5 iterations per sector, 21 % of sectors
-converge in their first global iteration, and the limited SFR is 2.2e-1.
-The histogram of global iterations at 14.8 dB is given in the following
-table.
+Interpolated at the crossing of this sample (14.81 dB or less), the chosen
+point needs 2.45 passes and 18.8 iterations per sector, 4 % of sectors
+converge in their first global iteration, and the limited SFR is 2.0e-1. A
+``CAP_LATER`` of 9 rather than 8 lowers the limited SFR by about a fifth at
+14.8 dB and by a third at 14.85 dB. A ``CAP_FIRST`` of 12 would raise the
+share converging in the first global iteration from 3 % to 19 % at 14.8 dB
+and from 10 % to 49 % at 14.85 dB, but Section 4.2 excludes it. The
+histogram of global iterations of the chosen point at 14.8 dB is given in
+the following table.
 
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
 SNR    1    2    3    4    5    6    7    8    Never
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
-14.8   90   236  111  17   9    6    2    3    6
+14.8   12   310  112  22   9    3    3    2    7
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
 
 The premise is missed at every point of the sweep. At the crossing the mean
 demand exceeds the supply of two passes and 16 iterations per sector, by
-about 15 % in passes and 35 % in iterations at the chosen point, and only
-about one sector in five converges in its first global iteration. About
-0.05 to 0.1 dB above the crossing the demand is within the supply and about
-half to two thirds of the sectors converge in their first global iteration,
-because the waterfall of the full schedule is only about 0.2 dB wide. The
-figures at the crossing are therefore sensitive to a few hundredths of a dB
-and to the sample of channel instances. At 14.8 dB and 3 units per nat, two
-samples of 480 and 384 sectors gave an SFR of 1.5e-2 and 5.2e-3. At density
-2.25 the sweep ran only 96 sectors per point, and those runs are not in the
-tables.
+about 20 % in both at the chosen point, and almost no sector converges in
+its first global iteration. About 0.05 to 0.1 dB above the crossing the
+demand is close to or within the supply, because the waterfall of the full
+schedule is only about 0.2 dB wide, but even there most sectors need a
+second global iteration at a first cap of 8. The figures at the crossing
+are sensitive to a few hundredths of a dB and to the sample of channel
+instances. At 14.8 dB and 3 units per nat, two samples of 480 and 384
+sectors gave an SFR of 1.5e-2 and 5.2e-3. At density 2.25 the sweep ran
+only 96 sectors per point, and a run of 480 sectors per point was stopped
+before it ended, so that density is not in the tables.
 
 6. Fixed point against floating point
 =====================================
@@ -326,7 +334,7 @@ priori input.
 Quantity                     Fixed point            Floating point
 ============================ ====================== ======================
 Global iterations            Up to 8 (GI_LIMIT)     Up to 8
-LDPC iterations per run      Up to 12 in the first  Up to 12 in the first
+LDPC iterations per run      Up to 8 in the first   Up to 8 in the first
                              (CAP_FIRST), then 9    then 9
                              (CAP_LATER)
 Stop                         Converged run          Zero syndrome
@@ -350,7 +358,7 @@ SNR (dB) Floating point                Fixed point
 ======== ======== ======== ========== ======== ======== ==========
 14.5     96       94       9.8e-1     96       96       1.0
 14.6     96       60       6.3e-1     96       75       7.8e-1
-14.7     960      48       5.0e-2     384      60       1.6e-1
+14.7     960      48       5.0e-2     384      54       1.4e-1
 14.8     960      2        2.1e-3     960      7        7.3e-3
 14.9     960      0        0          960      0        0
 ======== ======== ======== ========== ======== ======== ==========
@@ -367,8 +375,9 @@ Requirement                                  0.3 dB or less
 ============================================ ==========
 
 The requirement is met at the operating point. No fixed-point sector
-converged to a wrong codeword with zero BCH syndromes in the comparison. The run took 1,337 s on
-three threads of a shared machine.
+converged to a wrong codeword with zero BCH syndromes in the comparison.
+The run took 845 s on three threads of a shared machine. An earlier run with
+``CAP_FIRST`` 12 gave the same crossings and gap.
 
 7. Running
 ==========
@@ -383,8 +392,8 @@ been run from start to end, which takes about 40 minutes on a shared
 machine.
 
 ``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
-Section 6 on three threads and writes ``build/perf/perf.log`` in about 22
-minutes. It ends with a
+Section 6 on three threads and writes ``build/perf/perf.log`` in about 15
+minutes on a shared machine. It ends with a
 ``PASS`` or ``FAIL`` line for the gap and exits nonzero on a failure, or when
 the sweep does not bracket an SFR of 1e-2 for both models. ``make
 perf-quick`` decodes 4 sectors at two SNRs to check that the program runs,
