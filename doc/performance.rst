@@ -29,8 +29,8 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ============================ ============ =====================================
 
 The first cap is held at 8 by the stop-time bounds of the Interface
-Specification (Section 4.2). A first cap of 12 would let more sectors
-converge in their first global iteration.
+Specification, Section 6.5, as Section 4.2 below shows. A first cap of 12
+would let more sectors converge in their first global iteration.
 
 The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
 sectors at the two points that bracket it (Section 6). The premise of the
@@ -144,7 +144,9 @@ first pass and preload, so it has 7,650 - 2 x RF clocks for its iterations.
 That is 2,410 clocks (8 iterations) at ``CAP_FIRST`` 8, 1,830 clocks (6
 iterations) at 9 and 90 clocks at 12. Any first cap above 8 therefore cuts
 the first run of almost every sector at line rate, and ``CAP_FIRST`` is
-bounded at 8. The bound of Section 4.1 would allow 12.
+bounded at 8. The same reckoning with the small build's constants allows 9,
+so the large build sets the bound. The bound of Section 4.1 would allow
+12.
 
 4.3 Later cap
 -------------
