@@ -175,9 +175,8 @@ a sector fails it when its information bits are wrong after the second
 global iteration. All settings at one SNR decode the same sectors. Each
 point has up to 480 sectors in blocks of 16 (384 in the register
 comparison), and a setting stops at a point after 24 failures, so the sector
-counts differ between points. Mean passes
-and iterations count every global iteration that the full schedule ran,
-failed sectors included.
+counts differ between points. Mean passes and iterations count every
+global iteration that the full schedule ran, failed sectors included.
 
 5.2 Density
 -----------
@@ -208,8 +207,10 @@ the share converging in the first global iteration rises from 13 % to 68 %.
 The operating SNR therefore lies just where the sectors stop needing later
 global iterations, and every figure at the crossing is sensitive to a few
 hundredths of a dB. Lower densities give a smaller gap between the full
-schedule and the first global iteration, down to 1.75. Density 1.5 is no
-better than 1.75, and the higher density is kept. At the former density of
+schedule and the first global iteration, down to 1.75. Density 1.5 is
+about equal to 1.75 at ``LDPC`` 0x8886 and slightly better at 0x89C6, by less
+than the spread between samples of this size, so the higher density is
+kept. At the former density of
 2.5 almost no sector converges in its first global iteration at the
 crossing, and more than half fail the limited schedule.
 
