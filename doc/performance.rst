@@ -196,6 +196,8 @@ Density ``LDPC``   SNR (dB)  Passes Iterations First GI Limited    Sectors
 1.75    0x89C6     14.81     2.36   22.1       21 %     1.8e-1     480 + 480
 2.0     0x8886     16.01     2.95   21.6       1 %      4.3e-1     480 + 480
 2.0     0x89C6     16.01     2.82   26.0       4 %      4.3e-1     480 + 480
+2.25    0x8886     17.34     2.90   21.0       0 %      4.6e-1     480 + 480
+2.25    0x89C6     17.34     2.79   25.4       1 %      4.2e-1     480 + 480
 2.5     0x8886     18.79     3.13   22.5       0 %      6.3e-1     240 + 480
 2.5     0x89C6     18.80     2.92   26.1       0 %      5.7e-1     480 + 480
 ======= ========== ========= ====== ========== ======== ========== ===========
@@ -225,6 +227,7 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 1.75    0x8886     14.8   4    241  164  25   20   8    5    4    9
 1.75    0x89C6     14.8   64   236  124  18   18   4    8    1    7
 2.0     0x89C6     16.0   9    194  182  57   20   5    4    2    7
+2.25    0x89C6     17.3   1    184  196  55   14   6    4    1    19
 2.5     0x8886     18.8   0    161  217  73   16   4    4    0    5
 2.5     0x89C6     18.8   2    179  204  66   18   2    3    1    5
 ======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
@@ -321,9 +324,7 @@ schedule is only about 0.2 dB wide, but even there most sectors need a
 second global iteration at a first cap of 8. The figures at the crossing
 are sensitive to a few hundredths of a dB and to the sample of channel
 instances. At 14.8 dB and 3 units per nat, two samples of 480 and 384
-sectors gave an SFR of 1.5e-2 and 5.2e-3. At density 2.25 the sweep ran
-only 96 sectors per point, and a run of 480 sectors per point was stopped
-before it ended, so that density is not in the tables.
+sectors gave an SFR of 1.5e-2 and 5.2e-3.
 
 6. Fixed point against floating point
 =====================================

@@ -371,6 +371,7 @@ SWEEP_SETS := \
   density=1.5:snr=13.5,13.6,13.7,13.8:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.6,14.7,14.8,14.9:llr_units=3:ldpc=0x8886,0x88c6,0x8cc6,0x89c6:sectors=480:failures=24 \
   density=2.0:snr=15.8,15.9,16.0,16.1:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
+  density=2.25:snr=17.2,17.3,17.4,17.5:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=2.5:snr=18.7,18.8,18.9,19.0:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.8,14.85,14.9:llr_units=3:ldpc=0x89c6,0x89a6,0x89c5,0x89c7:sectors=384:failures=24:check=0 \
   density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0 \
