@@ -29,19 +29,19 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ============================ ============ =====================================
 
 The first cap is held at 8 by the stop-time bounds of the Interface
-Specification (Section 4.2), although a first cap of 12 would let more
-sectors converge in their first global iteration.
+Specification, Section 6.5, as Section 4.2 below shows. A first cap of 12
+would let more sectors converge in their first global iteration.
 
-The premise of the scheduling targets is not met. At ``CAP_FIRST`` 12, the
-operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
-sectors at the two points that bracket it. There the mean sector still
-needs 2.3 detector passes and 21.5 LDPC iterations against a supply of 2
-and 16, only 21 % of sectors converge in their first global iteration, and
-22 % fail the limited schedule that a hard sector gets behind an easy one
+The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
+sectors at the two points that bracket it (Section 6). The premise of the
+scheduling targets is not met there. Near the operating SNR the mean sector
+needs 2.45 detector passes and 18.8 LDPC iterations against a supply of 2
+and 16, only 4 % of sectors converge in their first global iteration, and
+20 % fail the limited schedule that a hard sector gets behind an easy one
 (Section 5.4). No point of the sweep meets the premise, and this point is
-the best that it found. At 14.85 dB the demand falls to 1.57 passes and 14.7
-iterations per sector, and 49 % of sectors converge in their first global
-iteration.
+the best that it found within the bounds of Section 4. At 14.85 dB the
+demand falls to 1.97 passes and 14.0 iterations per sector, but only 10 %
+of sectors converge in their first global iteration.
 
 2. Measurement
 ==============
@@ -144,7 +144,9 @@ first pass and preload, so it has 7,650 - 2 x RF clocks for its iterations.
 That is 2,410 clocks (8 iterations) at ``CAP_FIRST`` 8, 1,830 clocks (6
 iterations) at 9 and 90 clocks at 12. Any first cap above 8 therefore cuts
 the first run of almost every sector at line rate, and ``CAP_FIRST`` is
-bounded at 8. The bound of Section 4.1 would allow 12.
+bounded at 8. The same reckoning with the small build's constants allows 9,
+so the large build sets the bound. The bound of Section 4.1 would allow
+12.
 
 4.3 Later cap
 -------------
@@ -173,9 +175,8 @@ a sector fails it when its information bits are wrong after the second
 global iteration. All settings at one SNR decode the same sectors. Each
 point has up to 480 sectors in blocks of 16 (384 in the register
 comparison), and a setting stops at a point after 24 failures, so the sector
-counts differ between points. Mean passes
-and iterations count every global iteration that the full schedule ran,
-failed sectors included.
+counts differ between points. Mean passes and iterations count every
+global iteration that the full schedule ran, failed sectors included.
 
 5.2 Density
 -----------
@@ -195,6 +196,8 @@ Density ``LDPC``   SNR (dB)  Passes Iterations First GI Limited    Sectors
 1.75    0x89C6     14.81     2.36   22.1       21 %     1.8e-1     480 + 480
 2.0     0x8886     16.01     2.95   21.6       1 %      4.3e-1     480 + 480
 2.0     0x89C6     16.01     2.82   26.0       4 %      4.3e-1     480 + 480
+2.25    0x8886     17.34     2.90   21.0       0 %      4.6e-1     480 + 480
+2.25    0x89C6     17.34     2.79   25.4       1 %      4.2e-1     480 + 480
 2.5     0x8886     18.79     3.13   22.5       0 %      6.3e-1     240 + 480
 2.5     0x89C6     18.80     2.92   26.1       0 %      5.7e-1     480 + 480
 ======= ========== ========= ====== ========== ======== ========== ===========
@@ -206,8 +209,10 @@ the share converging in the first global iteration rises from 13 % to 68 %.
 The operating SNR therefore lies just where the sectors stop needing later
 global iterations, and every figure at the crossing is sensitive to a few
 hundredths of a dB. Lower densities give a smaller gap between the full
-schedule and the first global iteration, down to 1.75. Density 1.5 is no
-better than 1.75, and the higher density is kept. At the former density of
+schedule and the first global iteration, down to 1.75. Density 1.5 is
+about equal to 1.75 at ``LDPC`` 0x8886 and slightly better at 0x89C6, by less
+than the spread between samples of this size, so the higher density is
+kept. At the former density of
 2.5 almost no sector converges in its first global iteration at the
 crossing, and more than half fail the limited schedule.
 
@@ -222,6 +227,7 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 1.75    0x8886     14.8   4    241  164  25   20   8    5    4    9
 1.75    0x89C6     14.8   64   236  124  18   18   4    8    1    7
 2.0     0x89C6     16.0   9    194  182  57   20   5    4    2    7
+2.25    0x89C6     17.3   1    184  196  55   14   6    4    1    19
 2.5     0x8886     18.8   0    161  217  73   16   4    4    0    5
 2.5     0x89C6     18.8   2    179  204  66   18   2    3    1    5
 ======= ========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
@@ -231,7 +237,8 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 
 The following table compares the register settings at density 1.75 on the
 same 384 sectors at each of two SNRs, as measured by ``make perf-sweep``.
-Only the setting named differs from the defaults of Section 1. The SFR of
+Only the setting named differs from the reference, which is ``LDPC``
+0x89C6 (``CAP_FIRST`` 12) at 4 units per nat. The SFR of
 the full schedule at 14.8 dB is 5.2e-3 or less except at 2 units per nat
 (2.1e-2), ``NORM`` 5 (1.3e-2) and ``NORM`` 7 (7.1e-2). At 14.85 dB it is zero
 except at ``NORM`` 7 (7.8e-3). The table therefore compares the demand and
@@ -242,13 +249,13 @@ failures.
 Setting                  SNR    Passes Iterations First GI Limited
                          (dB)                              SFR
 ======================== ====== ====== ========== ======== ==========
-Defaults                 14.8   2.16   20.2       20 %     2.0e-1
+Reference                14.8   2.16   20.2       20 %     2.0e-1
 3 units per nat          14.8   2.31   21.8       15 %     2.6e-1
 2 units per nat          14.8   2.92   27.4       5 %      5.0e-1
 ``CAP_FIRST`` 10, 3/nat  14.8   2.39   20.4       7 %      2.5e-1
 ``NORM`` 5, 3/nat        14.8   2.91   27.6       3 %      5.0e-1
 ``NORM`` 7, 3/nat        14.8   3.53   32.7       6 %      6.0e-1
-Defaults                 14.85  1.53   14.2       54 %     4.2e-2
+Reference                14.85  1.53   14.2       54 %     4.2e-2
 3 units per nat          14.85  1.63   15.3       44 %     4.4e-2
 2 units per nat          14.85  2.07   19.4       19 %     1.5e-1
 ``CAP_FIRST`` 10, 3/nat  14.85  1.80   14.9       28 %     4.7e-2
@@ -273,45 +280,51 @@ it is not used.
 
 The density of 1.75 gives the smallest demand at the crossing among the
 densities swept, together with 1.5, and the higher of the two is kept. The
-defaults are those with the smallest demand and the largest share of
-first-iteration convergence within the bounds of Section 4. The following
-table gives the figures of the chosen point on 480 sectors per SNR, as
-measured by ``make perf-sweep``.
+defaults are those with the smallest demand within the bounds of Section 4.
+The following table gives the figures of the chosen point and of two other
+first caps on the same 480 sectors per SNR (192 at 14.7 dB), as measured by
+``make perf-sweep``.
 
-====== ======= ========== ====== ========== ======== ==========
-SNR    Sectors SFR        Passes Iterations First GI Limited
-(dB)                                                 SFR
-====== ======= ========== ====== ========== ======== ==========
-14.7   192     1.6e-1     4.41   41.3       1 %      7.8e-1
-14.75  480     3.5e-2     3.03   28.4       7 %      4.5e-1
-14.8   480     1.3e-2     2.35   22.2       19 %     2.7e-1
-14.85  480     0          1.57   14.7       49 %     3.8e-2
-====== ======= ========== ====== ========== ======== ==========
+========== ====== ========== ====== ========== ======== ==========
+``LDPC``   SNR    SFR        Passes Iterations First GI Limited
+           (dB)                                         SFR
+========== ====== ========== ====== ========== ======== ==========
+0x8986     14.7   1.4e-1     4.47   37.8       0 %      7.7e-1
+0x8986     14.75  4.0e-2     3.07   24.7       0 %      4.6e-1
+0x8986     14.8   1.5e-2     2.52   19.6       3 %      2.6e-1
+0x8986     14.85  0          1.97   14.0       10 %     3.8e-2
+0x8886     14.8   1.9e-2     2.67   19.8       3 %      3.3e-1
+0x8886     14.85  0          2.00   14.1       10 %     6.0e-2
+0x89C6     14.8   1.3e-2     2.35   22.2       19 %     2.7e-1
+0x89C6     14.85  0          1.57   14.7       49 %     3.8e-2
+========== ====== ========== ====== ========== ======== ==========
 
-Interpolated at the crossing of this sample (14.80 dB or less), the chosen
-point needs 2.28 passes and 21.5 iterations per sector, 21 % of sectors
-converge in their first global iteration, and the limited SFR is 2.2e-1.
-The histogram of global iterations at 14.8 dB is given in the following
-table.
+Interpolated at the crossing of this sample (14.81 dB or less), the chosen
+point needs 2.45 passes and 18.8 iterations per sector, 4 % of sectors
+converge in their first global iteration, and the limited SFR is 2.0e-1. A
+``CAP_LATER`` of 9 rather than 8 lowers the limited SFR by about a fifth at
+14.8 dB and by a third at 14.85 dB. A ``CAP_FIRST`` of 12 would raise the
+share converging in the first global iteration from 3 % to 19 % at 14.8 dB
+and from 10 % to 49 % at 14.85 dB, but Section 4.2 excludes it. The
+histogram of global iterations of the chosen point at 14.8 dB is given in
+the following table.
 
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
 SNR    1    2    3    4    5    6    7    8    Never
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
-14.8   90   236  111  17   9    6    2    3    6
+14.8   12   310  112  22   9    3    3    2    7
 ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
 
 The premise is missed at every point of the sweep. At the crossing the mean
 demand exceeds the supply of two passes and 16 iterations per sector, by
-about 15 % in passes and 35 % in iterations at the chosen point, and only
-about one sector in five converges in its first global iteration. About
-0.05 to 0.1 dB above the crossing the demand is within the supply and about
-half to two thirds of the sectors converge in their first global iteration,
-because the waterfall of the full schedule is only about 0.2 dB wide. The
-figures at the crossing are therefore sensitive to a few hundredths of a dB
-and to the sample of channel instances. At 14.8 dB and 3 units per nat, two
-samples of 480 and 384 sectors gave an SFR of 1.5e-2 and 5.2e-3. At density
-2.25 the sweep ran only 96 sectors per point, and those runs are not in the
-tables.
+about 20 % in both at the chosen point, and almost no sector converges in
+its first global iteration. About 0.05 to 0.1 dB above the crossing the
+demand is close to or within the supply, because the waterfall of the full
+schedule is only about 0.2 dB wide, but even there most sectors need a
+second global iteration at a first cap of 8. The figures at the crossing
+are sensitive to a few hundredths of a dB and to the sample of channel
+instances. At 14.8 dB and 3 units per nat, two samples of 480 and 384
+sectors gave an SFR of 1.5e-2 and 5.2e-3.
 
 6. Fixed point against floating point
 =====================================
@@ -325,7 +338,7 @@ priori input.
 Quantity                     Fixed point            Floating point
 ============================ ====================== ======================
 Global iterations            Up to 8 (GI_LIMIT)     Up to 8
-LDPC iterations per run      Up to 12 in the first  Up to 12 in the first
+LDPC iterations per run      Up to 8 in the first   Up to 8 in the first
                              (CAP_FIRST), then 9    then 9
                              (CAP_LATER)
 Stop                         Converged run          Zero syndrome
@@ -349,7 +362,7 @@ SNR (dB) Floating point                Fixed point
 ======== ======== ======== ========== ======== ======== ==========
 14.5     96       94       9.8e-1     96       96       1.0
 14.6     96       60       6.3e-1     96       75       7.8e-1
-14.7     960      48       5.0e-2     384      60       1.6e-1
+14.7     960      48       5.0e-2     384      54       1.4e-1
 14.8     960      2        2.1e-3     960      7        7.3e-3
 14.9     960      0        0          960      0        0
 ======== ======== ======== ========== ======== ======== ==========
@@ -366,8 +379,9 @@ Requirement                                  0.3 dB or less
 ============================================ ==========
 
 The requirement is met at the operating point. No fixed-point sector
-converged to a wrong codeword with zero BCH syndromes in the comparison. The run took 1,337 s on
-three threads of a shared machine.
+converged to a wrong codeword with zero BCH syndromes in the comparison.
+The run took 845 s on three threads of a shared machine. An earlier run with
+``CAP_FIRST`` 12 gave the same crossings and gap.
 
 7. Running
 ==========
@@ -382,8 +396,8 @@ been run from start to end, which takes about 40 minutes on a shared
 machine.
 
 ``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
-Section 6 on three threads and writes ``build/perf/perf.log`` in about 22
-minutes. It ends with a
+Section 6 on three threads and writes ``build/perf/perf.log`` in about 15
+minutes on a shared machine. It ends with a
 ``PASS`` or ``FAIL`` line for the gap and exits nonzero on a failure, or when
 the sweep does not bracket an SFR of 1e-2 for both models. ``make
 perf-quick`` decodes 4 sectors at two SNRs to check that the program runs,
