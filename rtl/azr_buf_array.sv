@@ -67,6 +67,8 @@ module azr_buf_array
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("azr_buf_array: two grants in one clock");
@@ -78,6 +80,7 @@ module azr_buf_array
   a_col_range :
   assert property (@(posedge clk) disable iff (!rst_n) sel_valid |-> (int'(sel.col) < DEPTH))
   else $error("azr_buf_array: column %0d beyond depth %0d", sel.col, DEPTH);
+  // verilator coverage_on
 `endif
 
 endmodule

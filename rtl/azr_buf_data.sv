@@ -137,6 +137,8 @@ module azr_buf_data
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_sel_ldpc_dat_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
       ldpc_dat_wr_valid |-> (int'(ldpc_dat_wr.addr.sel) < RESULT_SETS))
@@ -179,6 +181,7 @@ module azr_buf_data
       outer_dat_wr_data
   ))
   else $error("azr_buf_data: outer_dat_wr changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -182,6 +182,8 @@ module azr_buf_led
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_sel_ldpc_led_rd :
   assert property (@(posedge clk) disable iff (!rst_n)
       ldpc_led_rd_valid |-> (int'(ldpc_led_rd.sel) < RESULT_SETS))
@@ -229,6 +231,7 @@ module azr_buf_led
       outer_led_rd
   ))
   else $error("azr_buf_led: outer_led_rd changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

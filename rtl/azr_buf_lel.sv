@@ -176,6 +176,8 @@ module azr_buf_lel
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_sel_ldpc_lel_wr :
   assert property (@(posedge clk) disable iff (!rst_n)
       ldpc_lel_wr_valid |-> (int'(ldpc_lel_wr.addr.sel) < RESULT_SETS))
@@ -223,6 +225,7 @@ module azr_buf_lel
       outer_lel_rd
   ))
   else $error("azr_buf_lel: outer_lel_rd changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

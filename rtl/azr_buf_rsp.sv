@@ -82,6 +82,8 @@ module azr_buf_rsp
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) fire |-> ##BUF_RD_LAT rsp_valid)
   else $error("azr_buf_rsp: response not %0d clocks after the request", BUF_RD_LAT);
@@ -105,6 +107,7 @@ module azr_buf_rsp
       hit_q
   )))
   else $error("azr_buf_rsp: response from no array or several");
+  // verilator coverage_on
 `endif
 
 endmodule

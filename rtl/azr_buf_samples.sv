@@ -110,6 +110,8 @@ module azr_buf_samples
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   logic intake_served;
 
   always_comb begin
@@ -134,6 +136,7 @@ module azr_buf_samples
       det_smp_rd
   ))
   else $error("azr_buf_samples: det_smp_rd changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

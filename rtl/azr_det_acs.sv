@@ -84,6 +84,8 @@ module azr_det_acs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   for (genvar t = 0; t < STATES; t++) begin : g_range
@@ -97,6 +99,7 @@ module azr_det_acs
   assert property (@(posedge clk) disable iff (!rst_n) step |-> !$isunknown(init))
   else $error("azr_det_acs: unknown start selection");
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -97,6 +97,8 @@ module azr_det_alpha_mem
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // A window forwarded for a job that is then cancelled has no backward
   // run, so only the use of the bypass register is checked.
   logic last_ready;
@@ -119,6 +121,7 @@ module azr_det_alpha_mem
   a_bypass_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) use_q |-> last_ready)
   else $error("azr_det_alpha_mem: last position used before the forward run formed it");
+  // verilator coverage_on
 `endif
 
 endmodule

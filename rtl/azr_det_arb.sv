@@ -92,6 +92,8 @@ module azr_det_arb #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   a_power_of_two :
@@ -113,6 +115,7 @@ module azr_det_arb #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(grant))
   else $error("azr_det_arb: more than one grant");
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

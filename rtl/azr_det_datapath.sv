@@ -352,6 +352,8 @@ module azr_det_datapath
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_gamma_aligned :
   assert property (@(posedge clk) disable iff (!rst_n)
     (gamma_valid[PORT_F] == tag_f.valid) && (gamma_valid[PORT_A] == tag_a.valid) &&
@@ -370,6 +372,7 @@ module azr_det_datapath
     && (init_b_q == (tag_b.first ? tag_b.init : INIT_HOLD)))
   else $error("azr_det_datapath: start selection out of step with the tags");
 
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -587,6 +587,8 @@ module azr_det_engine
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   a_accept_free :
@@ -695,6 +697,7 @@ module azr_det_engine
   cover property (@(posedge clk) disable iff (!rst_n)
     (smp_rsp_valid && !smp_rsp_ok) || (lel_rsp_valid && !lel_rsp_ok));
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -102,12 +102,15 @@ module azr_det_ideal
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   a_acc_range :
   assert property (@(posedge clk) disable iff (!rst_n) ((acc >>> 7) < 800) && ((acc >>> 7) > -800))
   else $error("azr_det_ideal: predicted response out of range");
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

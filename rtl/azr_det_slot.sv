@@ -252,6 +252,8 @@ module azr_det_slot
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   a_issue_at_decide :
@@ -276,6 +278,7 @@ module azr_det_slot
   ) + 1'b1))
   else $error("azr_det_slot: slot cut short");
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -127,6 +127,8 @@ module azr_det_winbuf
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   a_smp_entry :
@@ -144,6 +146,7 @@ module azr_det_winbuf
     else $error("azr_det_winbuf: read port %0d at a missing entry", r);
   end
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -338,6 +338,8 @@ module azr_det_writer
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_fill_target :
   assert property (@(posedge clk) disable iff (!rst_n)
     le_take |-> (ob_state[le_side.buf_id] == OB_FILL))
@@ -382,6 +384,7 @@ module azr_det_writer
   assert property (@(posedge clk) disable iff (!rst_n)
     le_take && (le_side.index != IDX_W'(WIN_LEN - 1)) |-> last_index == le_side.index + 1'b1)
   else $error("azr_det_writer: backward run positions out of order");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -371,6 +371,8 @@ module azr_detector
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Reset only switches the checks off, it is not sampled as data.
   /* verilator lint_off SYNCASYNCNET */
   localparam int TAGS = 1 << SET_SEL_W;
@@ -442,6 +444,7 @@ module azr_detector
     job_valid && job_ready && (|(can_accept & idle)) |-> pick_idle)
   else $error("azr_detector: busy engine picked while one is idle");
   /* verilator lint_on SYNCASYNCNET */
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -69,6 +69,8 @@ module azr_fifo #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!rst_n) push |-> !full || pop)
   else $error("azr_fifo: push while full");
@@ -76,6 +78,7 @@ module azr_fifo #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("azr_fifo: pop while empty");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -73,9 +73,12 @@ module azr_gf_exp
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_nonzero :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> out_value != '0)
   else $error("azr_gf_exp: power of alpha is zero");
+  // verilator coverage_on
 `endif
 
 endmodule

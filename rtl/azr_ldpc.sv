@@ -637,6 +637,8 @@ module azr_ldpc
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_led_rsp_expected :
   assert property (@(posedge clk) disable iff (!rst_n)
       (led_rd_valid && led_rd_ready) |-> ##2 led_rsp_valid)
@@ -660,6 +662,7 @@ module azr_ldpc
       memory
   )))
   else $error("azr_ldpc: read data taken from the wrong memory");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -101,9 +101,12 @@ module azr_ldpc_bch
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_column_count :
   assert property (@(posedge clk) disable iff (!rst_n) part_valid |-> (int'(count) < INFO_COLS))
   else $error("azr_ldpc_bch: more than %0d information columns", INFO_COLS);
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -175,6 +175,8 @@ module azr_ldpc_cmem
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_sign_port_clash :
   assert property (@(posedge clk) disable iff (!rst_n)
       ((|sign_rd_valid) && (|sign_wr_valid)) |-> ((sign_rd_iteration_parity != sign_wr_iteration_parity) || (sign_rd_layer_parity != sign_wr_layer_parity)))
@@ -193,6 +195,7 @@ module azr_ldpc_cmem
   a_sign_wr_range :
   assert property (@(posedge clk) disable iff (!rst_n) (|sign_wr_valid) |-> (int'(sign_wr_addr) < SIGN_DEPTH))
   else $error("azr_ldpc_cmem: sign write address out of range");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -159,6 +159,8 @@ module azr_ldpc_cnu
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_full_at_finish :
   assert property (@(posedge clk) disable iff (!rst_n)
       last_q |-> ((acc_m1[0] != EMPTY) && (acc_m2[0] != EMPTY)))
@@ -167,6 +169,7 @@ module azr_ldpc_cnu
   a_first_has_input :
   assert property (@(posedge clk) disable iff (!rst_n) (in_first || in_last) |-> (|in_valid))
   else $error("azr_ldpc_cnu: layer boundary without a message");
+  // verilator coverage_on
 `endif
 
 endmodule

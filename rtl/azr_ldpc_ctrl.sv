@@ -104,6 +104,8 @@ module azr_ldpc_ctrl
   typedef logic [NUM_LAYERS-1:0][SIGN_ADDR_W-1:0] layer_addr_t;
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic layer_addr_t build_sign_base();
     layer_addr_t base;
     int          sum  [2];
@@ -115,7 +117,10 @@ module azr_ldpc_ctrl
     end
     return base;
   endfunction
+  // verilator coverage_on
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic layer_beats_t build_last_beat();
     layer_beats_t last;
     for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -123,6 +128,7 @@ module azr_ldpc_ctrl
     end
     return last;
   endfunction
+  // verilator coverage_on
 
   localparam layer_addr_t SIGN_BASE = build_sign_base();
   localparam layer_beats_t LAST_BEAT = build_last_beat();
@@ -656,6 +662,8 @@ module azr_ldpc_ctrl
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_pending_interlock :
     assert property (@(posedge clk) disable iff (!rst_n) issue[s] |-> !pending[candidate_col[s]])
@@ -726,6 +734,7 @@ module azr_ldpc_ctrl
   assert property (@(posedge clk) disable iff (!rst_n)
       !((context_state[0] == CTX_ISSUE) && (context_state[1] == CTX_ISSUE)))
   else $error("azr_ldpc_ctrl: two runs issue at once");
+  // verilator coverage_on
 `endif
 
 endmodule

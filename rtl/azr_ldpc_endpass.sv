@@ -209,6 +209,8 @@ module azr_ldpc_endpass
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_rsp_timing :
   assert property (@(posedge clk) disable iff (!rst_n) v2 |-> led_rsp_valid)
   else $error("azr_ldpc_endpass: Le_det response missing two clocks after the request");
@@ -237,6 +239,7 @@ module azr_ldpc_endpass
       dat_wr
   )))
   else $error("azr_ldpc_endpass: data write changed before it was taken");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -46,6 +46,8 @@ module azr_ldpc_pmem
   typedef logic [COL_RANGE-1:0][BANK_W-1:0] bank_map_t;
   typedef logic [COL_RANGE-1:0][7:0] addr_map_t;
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic bank_map_t build_bank_map();
     bank_map_t map;
     int        partner [NUM_COLS*4];
@@ -90,7 +92,10 @@ module azr_ldpc_pmem
     end
     return map;
   endfunction
+  // verilator coverage_on
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic addr_map_t build_addr_map(bank_map_t map);
     addr_map_t addr;
     int        count[BANKS];
@@ -104,7 +109,10 @@ module azr_ldpc_pmem
     end
     return addr;
   endfunction
+  // verilator coverage_on
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic int map_depth(bank_map_t map);
     int count [BANKS];
     int depth;
@@ -120,6 +128,7 @@ module azr_ldpc_pmem
     end
     return depth;
   endfunction
+  // verilator coverage_on
 
   localparam bank_map_t BANK_MAP = build_bank_map();
   localparam addr_map_t ADDR_MAP = build_addr_map(BANK_MAP);
@@ -319,6 +328,8 @@ module azr_ldpc_pmem
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot_checks
     a_read_reserved :
     assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> reserved[BANK_MAP[rd_col[s]]])
@@ -353,6 +364,7 @@ module azr_ldpc_pmem
     assert property (@(posedge clk) disable iff (!rst_n) !(g_bank[b].ram_re && g_bank[b].ram_we))
     else $error("azr_ldpc_pmem: bank %0d read and written in one clock", b);
   end
+  // verilator coverage_on
 `endif
 
 endmodule

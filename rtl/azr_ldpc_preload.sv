@@ -105,6 +105,8 @@ module azr_ldpc_preload
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_response_in_time :
   assert property (@(posedge clk) disable iff (!rst_n) in_flight[BUF_RD_LAT] |-> led_rsp_valid)
   else $error("azr_ldpc_preload: Le_det response missing");
@@ -123,6 +125,7 @@ module azr_ldpc_preload
   a_col_range :
   assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (int'(wr_col) < BLOCK_COLS))
   else $error("azr_ldpc_preload: column out of range");
+  // verilator coverage_on
 `endif
 
 endmodule

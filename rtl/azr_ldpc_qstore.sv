@@ -79,6 +79,8 @@ module azr_ldpc_qstore #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_no_port_clash :
   assert property (@(posedge clk) disable iff (!rst_n) (rd_valid && (|wr_valid)) |-> (rd_buf != wr_buf))
   else $error("azr_ldpc_qstore: read and write of buffer %0d in one clock", rd_buf);
@@ -98,6 +100,7 @@ module azr_ldpc_qstore #(
   a_rd_addr_range :
   assert property (@(posedge clk) disable iff (!rst_n) rd_valid |-> (int'(rd_addr) < DEPTH))
   else $error("azr_ldpc_qstore: read address %0d out of range", rd_addr);
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -279,6 +279,8 @@ module azr_ldpc_runs
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_run_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       (run_valid && !run_ready) |=> (run_valid && $stable(
@@ -307,6 +309,7 @@ module azr_ldpc_runs
   a_stopped_is_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) run_done_valid |-> (run_done.iters != '0))
   else $error("azr_ldpc_runs: run reported without an iteration");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -14,6 +14,8 @@ package azr_ldpc_table_pkg;
 
   // The circulant tables cover the whole index range, zero past the last
   // circulant, so no lookup can fall off the end of the package table.
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic circ_col_t build_circ_col();
     circ_col_t table_col;
     table_col = '0;
@@ -22,7 +24,10 @@ package azr_ldpc_table_pkg;
     end
     return table_col;
   endfunction
+  // verilator coverage_on
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic circ_shift_t build_circ_shift();
     circ_shift_t table_shift;
     table_shift = '0;
@@ -31,6 +36,7 @@ package azr_ldpc_table_pkg;
     end
     return table_shift;
   endfunction
+  // verilator coverage_on
 
   localparam circ_col_t CIRC_COL = build_circ_col();
   localparam circ_shift_t CIRC_SHIFT = build_circ_shift();

@@ -51,6 +51,8 @@ module azr_ldpc_writeback
 
   typedef logic [NUM_LAYERS-1:0][BEAT_W-1:0] layer_beats_t;
 
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic layer_beats_t build_last_beat();
     layer_beats_t last;
     for (int l = 0; l < NUM_LAYERS; l++) begin
@@ -58,6 +60,7 @@ module azr_ldpc_writeback
     end
     return last;
   endfunction
+  // verilator coverage_on
 
   localparam layer_beats_t LAST_BEAT = build_last_beat();
 
@@ -217,6 +220,8 @@ module azr_ldpc_writeback
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_write_circ_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       write_stage[1].valid |-> (int'(write_stage[1].g) <= NUM_CIRC - SLOTS))
@@ -234,6 +239,7 @@ module azr_ldpc_writeback
   a_skip_whole_layer :
   assert property (@(posedge clk) disable iff (!rst_n) skip |-> (writeback_beat == '0))
   else $error("azr_ldpc_writeback: layer of a finished run dropped after part of it was written");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -345,6 +345,8 @@ module azr_outer
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_syn_tag :
   assert property (@(posedge clk) disable iff (!rst_n) syn_valid |-> syn.tag < SET_SEL_W'(SETS))
   else $error("azr_outer: syndrome for a result set that does not exist");
@@ -384,6 +386,7 @@ module azr_outer
   assert property (@(posedge clk) disable iff (!rst_n)
       (state_q == OD_IDLE) || (state_q == OD_FRAME) |-> !fetch_rsp_valid)
   else $error("azr_outer: read response with no pass running");
+  // verilator coverage_on
 `endif
 
 endmodule

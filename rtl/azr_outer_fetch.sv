@@ -136,6 +136,8 @@ module azr_outer_fetch
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
       req_valid && !req_ready |=> req_valid && $stable(
@@ -156,6 +158,7 @@ module azr_outer_fetch
   a_side_present :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !side_empty)
   else $error("azr_outer_fetch: response without its request");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -203,6 +203,8 @@ module azr_outer_lrp
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   logic list_sorted;
 
   always_comb begin
@@ -226,6 +228,7 @@ module azr_outer_lrp
   a_base_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_base[LANE_W-1:0] == '0)
   else $error("azr_outer_lrp: word base not on a word boundary");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -328,6 +328,8 @@ module azr_outer_read
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_word_order :
   assert property (@(posedge clk) disable iff (!rst_n) w1_valid_q && $past(
       w1_valid_q
@@ -363,6 +365,7 @@ module azr_outer_read
       req
   ))
   else $error("azr_outer_read: read request changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

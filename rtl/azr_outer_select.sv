@@ -449,6 +449,8 @@ module azr_outer_select
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Syndromes of the chosen positions, from the positions themselves
   function automatic logic [GF_M-1:0] alpha_power(int exponent);
     logic [GF_M-1:0] result;
@@ -524,6 +526,7 @@ module azr_outer_select
       req_side
   ))
   else $error("azr_outer_select: read request changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

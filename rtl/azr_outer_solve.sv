@@ -369,6 +369,8 @@ module azr_outer_solve
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_logs_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) log_a_valid == log_b_valid)
   else $error("azr_outer_solve: logarithm pipelines out of step");
@@ -395,6 +397,7 @@ module azr_outer_solve
   a_no_restart :
   assert property (@(posedge clk) disable iff (!rst_n) start |-> !feed_q)
   else $error("azr_outer_solve: started while entries were left");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -407,6 +407,8 @@ module azr_output
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   logic              sector_seen;
   logic [ SEQ_W-1:0] sector_last_seq;
   logic              llr_seen;
@@ -540,6 +542,7 @@ module azr_output
       lel_rd
   ))
   else $error("azr_output: Le_ldpc read changed while waiting");
+  // verilator coverage_on
 `endif
 
 endmodule

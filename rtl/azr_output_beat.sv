@@ -154,6 +154,8 @@ module azr_output_beat
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_corr_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       produce && header && (desc.kind == FRM_SECTOR) && (desc.status.outcome == OUT_CORRECTED)
@@ -169,6 +171,7 @@ module azr_output_beat
   assert property (@(posedge clk) disable iff (!rst_n)
       produce && (desc.kind == FRM_STATUS) |-> beat.user && beat.last)
   else $error("azr_output_beat: status-only frame without TUSER and TLAST");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -121,6 +121,8 @@ module azr_ram_2p #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Neither the behavioural array nor the macro is relied on for a read and
   // a write of one address in one clock.
   a_no_collision :
@@ -134,6 +136,7 @@ module azr_ram_2p #(
   a_wr_range :
   assert property (@(posedge clk) wr_en |-> (int'(wr_addr) < DEPTH))
   else $error("azr_ram_2p: write address %0d beyond depth %0d", wr_addr, DEPTH);
+  // verilator coverage_on
 `endif
 
 endmodule

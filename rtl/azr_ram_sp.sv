@@ -209,9 +209,12 @@ module azr_ram_sp #(
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_addr_range :
   assert property (@(posedge clk) en |-> (int'(addr) < DEPTH))
   else $error("azr_ram_sp: address %0d beyond depth %0d", addr, DEPTH);
+  // verilator coverage_on
 `endif
 
 endmodule

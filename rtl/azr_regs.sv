@@ -431,6 +431,8 @@ module azr_regs
   assign prdata = rd_access ? rd_word : '0;
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
 
   // ==========================================================================
   // Assertions
@@ -490,6 +492,7 @@ module azr_regs
   a_irq_set :
   assert property (@(posedge clk) disable iff (!rst_n) |irq_set |=> &(irq_status_q | ~irq_set_q));
 
+  // verilator coverage_on
 `endif
 
 endmodule

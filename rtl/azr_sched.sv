@@ -70,6 +70,8 @@ module azr_sched
 
   // Words that must be stored before a segment's first-pass job can start:
   // the segment and 32 positions after it, or the whole sector for the last.
+  // Elaboration-time table, no logic of its own
+  // verilator coverage_off
   function automatic seg_table_t seg_ready_table();
     seg_table_t table_words;
     int end_words;
@@ -87,6 +89,7 @@ module azr_sched
     end
     return table_words;
   endfunction
+  // verilator coverage_on
 
   localparam seg_table_t SEG_READY_WORDS = seg_ready_table();
 
@@ -693,6 +696,8 @@ module azr_sched
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Shadow counts of sectors and jobs
   logic [     31:0] accepted_count;
   logic [     31:0] handed_count;
@@ -857,6 +862,7 @@ module azr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       set_free_valid |-> sect_view[set_free_tag].state == SECT_OUTPUT)
   else $error("azr_sched: result set returned that was not sent");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -189,6 +189,8 @@ module azr_sched_arrival
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_alloc_free_array :
   assert property (@(posedge clk) disable iff (!rst_n)
       marker && !untracked && !trunc_hit && free_array_any |-> !array_taken[new_array])
@@ -212,6 +214,7 @@ module azr_sched_arrival
   a_rx_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid_q |-> rx_tag_q < SET_SEL_W'(SETS))
   else $error("azr_sched_arrival: sector being received beyond the table");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -129,6 +129,8 @@ module azr_sched_credit
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Shadow of the pool without the limit, to check the arithmetic
   engine_t  engine_shadow;
   decoder_t decoder_shadow;
@@ -184,6 +186,7 @@ module azr_sched_credit
   a_engine_range :
   assert property (@(posedge clk) disable iff (!rst_n) engine_q > engine_t'(-(2 ** 22)))
   else $error("azr_sched_credit: engine credit underflow");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -176,6 +176,8 @@ module azr_sched_dispatch
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> $onehot(pick))
   else $error("azr_sched_dispatch: job pick is not one-hot");
@@ -220,6 +222,7 @@ module azr_sched_dispatch
   assert property (@(posedge clk) disable iff (!rst_n)
       cancel_valid |-> cancel_tag < SET_SEL_W'(SETS))
   else $error("azr_sched_dispatch: cancel of a tag out of range");
+  // verilator coverage_on
 `endif
 
 endmodule

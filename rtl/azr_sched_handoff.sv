@@ -131,6 +131,8 @@ module azr_sched_handoff
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   a_head_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(head_oh))
   else $error("azr_sched_handoff: two heads of the sequence");
@@ -151,6 +153,7 @@ module azr_sched_handoff
       handoff_valid && !handoff.status_only && handoff.status.reason != RSN_LATENCY
       |-> handoff.seg_mask == '1)
   else $error("azr_sched_handoff: segment mask cut without a stop");
+  // verilator coverage_on
 `endif
 
 endmodule

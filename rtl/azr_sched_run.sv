@@ -161,6 +161,8 @@ module azr_sched_run
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   set_mask_t run_busy;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -213,6 +215,7 @@ module azr_sched_run
   a_run_cap :
   assert property (@(posedge clk) disable iff (!rst_n) run_valid |-> run.cap != '0)
   else $error("azr_sched_run: run with a cap of 0");
+  // verilator coverage_on
 `endif
 
 endmodule

@@ -268,6 +268,8 @@ module azr_sched_stop
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   for (genvar i = 0; i < SETS; i++) begin : g_checks
     budget_t slack_past;
     logic    cand_past;
@@ -297,6 +299,7 @@ module azr_sched_stop
   a_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_tag < SET_SEL_W'(SETS))
   else $error("azr_sched_stop: tag of the sector being received out of range");
+  // verilator coverage_on
 `endif
 
 endmodule

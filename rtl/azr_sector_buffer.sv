@@ -196,6 +196,8 @@ module azr_sector_buffer
   // ==========================================================================
 
 `ifndef SYNTHESIS
+  // Kept out of coverage, because these are checks and not design
+  // verilator coverage_off
   // Clocks since reset, so that a read cut off by reset is not checked
   logic [1:0] settled_q;
 
@@ -263,6 +265,7 @@ module azr_sector_buffer
       outer_lel_rd_valid && outer_lel_rd_ready, BUF_RD_LAT
   ))
   else $error("azr_sector_buffer: outer_lel_rd response out of step");
+  // verilator coverage_on
 `endif
 
 endmodule
