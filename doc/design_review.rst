@@ -109,9 +109,53 @@ following table. Each held for the plan as written.
      - medium
      - Sixteen layered iterations with per-run overhead take about 5,170 clocks against a sector time of 4,640, so the LDPC delivers about 14 iterations per sector time.
      - Layers hold an even number of circulants, so an iteration takes 290 clocks. Overlapping one sector's end pass with the next run needs a second posterior memory, which is not built.
-     - ``make test-ldpc`` (292 clocks per iteration) and ``make test-throughput``; the per-run overhead remains open
+     - ``make test-ldpc`` (292 clocks per iteration) and ``make test-throughput``. The second posterior memory of Section 3 closes the per-run overhead (DR-18)
    * - DR-15
      - low
      - With column weight 4 the rows of H sum to zero, so full rank is impossible and the parity part cannot be inverted.
      - H is required to have rank 4,095, and so are the parity columns. The encoder sets one specified parity position to zero.
      - ``make gen``, which checks both ranks
+
+3. Review of the line-rate rework
+=================================
+
+The stop time that replaced the latency guard, the second posterior memory,
+the forward-metric stores on register-file macros, the BCH coset with the
+check count, and the operating point chosen by a model sweep were reviewed in
+the same way before their design. The findings are given in the following
+table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 32 32 23
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test
+   * - DR-16
+     - high
+     - With the oldest sector's later pass ahead of first-pass jobs, an arriving sector's last segments wait for 32 later jobs, its first pass ends late, and the stop time it sets cuts the older sector's second run after about one iteration whether or not it converges.
+     - First-pass jobs and first runs go ahead of later work, and the older sector's later pass runs on the spare engines.
+     - Top cases ``line_rate`` and ``small_line_rate``. Both are known issues: the bounds of the stop time (Interface Specification, Section 6.5) still cut the hard sector's second run to one iteration (README, known issues)
+   * - DR-17
+     - high
+     - A cut in mid-pass leaves Le_det mixed between two passes at positions set by dispatch timing, so the model cannot replay the sector.
+     - Started jobs finish, the rest are dropped, and the schedule beat carries the mask of the segments the cut pass completed. A stopped run ends after its current iteration with its end pass. A later pass starts only if it ends before its sector can lose its sample array, so a buffer-full marker never cuts a pass.
+     - Top cases ``stop_pass``, ``stop_run`` and ``buffer_passes``, every beat bit-exact with the model's replay; the scheduler's assertion that no job reads a sample array after its hand-over
+   * - DR-18
+     - high
+     - The mean demand of 4.4 global iterations against 2.00 passes per sector time needs most sectors to converge in their first global iteration, and first-touch stalls put two runs of 8 iterations above one sector time.
+     - The operating point is chosen from a model sweep (Performance, Section 5), and the idle posterior memory is preloaded so runs start without first-touch stalls.
+     - ``make perf-sweep`` and ``make perf`` (no swept point meets the premise, Performance, Section 1), ``make test-ldpc`` (4 clocks between runs), ``make test-throughput`` and ``make test-long``
+   * - DR-19
+     - medium
+     - The count of unsatisfied checks that confirms a BCH candidate cannot be set from first principles.
+     - The count is a validity test like the range test, and its default comes from the model over unconverged sectors.
+     - ``make test-outer`` (1,000 unconverged sectors, correct corrections rejected and false ones admitted printed) and ``make test-outer-limit``
+   * - DR-20
+     - medium
+     - A forward store written one clock after each read cannot serve a window's last position in the clock after it is formed without a read during write or a bubble.
+     - The last position's metrics reach the backward recursion through a bypass register.
+     - ``make test-det``, back-to-back windows and jobs bit-exact; the wrapper's assertion that no read and write meet on one address in one clock

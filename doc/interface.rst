@@ -37,6 +37,15 @@ Sector time, full line rate    4,640 clk   9,280 clk
 Latency allowance default      6,960 clk   13,920 clk
 ============================== =========== ===========
 
+1.2 Operating point
+-------------------
+
+The block is specified for a Lorentzian read channel at a user density of
+1.75, with branch metrics programmed at 4 units per nat. The reset values of
+``LDPC`` and ``ADAPT`` (Section 7) are chosen for that point, at which the
+fixed-point decoder reaches a sector failure rate of 1e-2 at about 14.8 dB
+with the full schedule (Azumaya-RDC Performance, Section 1).
+
 2. Ports
 ========
 
