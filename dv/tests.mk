@@ -80,10 +80,10 @@ PYTHON_GALOIS ?= $(BUILD)/pyenv/bin/python
 # Operating point of the check-limit measurement, the sectors that must be
 # unconverged after their first global iteration, and the global iterations
 # whose unconverged states are measured
-OUTER_SNR       ?= 18.85
-OUTER_DENSITY   ?= 2.5
-OUTER_LLR_UNITS ?= 2
-OUTER_LDPC      ?= 0x8886
+OUTER_SNR       ?= 14.79
+OUTER_DENSITY   ?= 1.75
+OUTER_LLR_UNITS ?= 4
+OUTER_LDPC      ?= 0x8986
 OUTER_SECTORS   ?= 1000
 OUTER_GI        ?= 2
 OUTER_THREADS   ?= 2

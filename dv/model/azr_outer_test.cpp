@@ -783,10 +783,10 @@ void test_corners(std::mt19937 &rng) {
 // ============================================================================
 
 struct OperatingPoint {
-  double   snr       = 18.85;
-  double   density   = 2.5;
-  double   llr_units = 2.0;
-  uint32_t ldpc      = 0x8886;
+  double   snr       = 14.79;
+  double   density   = 1.75;
+  double   llr_units = 4.0;
+  uint32_t ldpc      = 0x8986;
   int      sectors   = 1000;   // unconverged after the first global iteration, at least
   int      gi        = 2;      // global iterations whose unconverged states are measured
   int      threads   = 2;
