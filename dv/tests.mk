@@ -98,11 +98,18 @@ $(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_
 test-outer: $(BUILD)/model/azr_outer_test
 	$< $(OUTER_POINT) --gi $(OUTER_GI)
 
-# Every global iteration up to GI_LIMIT, outside CI for its run time, and
-# sectors read with the equalizer and NP registers of another channel
+# Every global iteration up to GI_LIMIT, outside CI for its run time, at the
+# operating SNR and just above it, and sectors read with the equalizer and NP
+# registers of another channel
+OUTER_LIMIT_SNR ?= $(OUTER_SNR) 14.85
+
 test-outer-limit: $(BUILD)/model/azr_outer_test
-	$< --limit-only $(OUTER_POINT) --gi 8
-	$< --limit-only $(OUTER_POINT) --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN)
+	status=0; \
+	for snr in $(OUTER_LIMIT_SNR); do \
+	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 || status=1; \
+	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN) || status=1; \
+	done; \
+	exit $$status
 
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test
