@@ -80,10 +80,10 @@ PYTHON_GALOIS ?= $(BUILD)/pyenv/bin/python
 # Operating point of the check-limit measurement, the sectors that must be
 # unconverged after their first global iteration, and the global iterations
 # whose unconverged states are measured
-OUTER_SNR       ?= 18.85
-OUTER_DENSITY   ?= 2.5
-OUTER_LLR_UNITS ?= 2
-OUTER_LDPC      ?= 0x8886
+OUTER_SNR       ?= 14.79
+OUTER_DENSITY   ?= 1.75
+OUTER_LLR_UNITS ?= 4
+OUTER_LDPC      ?= 0x8986
 OUTER_SECTORS   ?= 1000
 OUTER_GI        ?= 2
 OUTER_THREADS   ?= 2
@@ -98,11 +98,18 @@ $(BUILD)/model/azr_outer_test: dv/model/azr_outer_test.cpp $(MODEL_SRC) $(MODEL_
 test-outer: $(BUILD)/model/azr_outer_test
 	$< $(OUTER_POINT) --gi $(OUTER_GI)
 
-# Every global iteration up to GI_LIMIT, outside CI for its run time, and
-# sectors read with the equalizer and NP registers of another channel
+# Every global iteration up to GI_LIMIT, outside CI for its run time, at the
+# operating SNR and just above it, and sectors read with the equalizer and NP
+# registers of another channel
+OUTER_LIMIT_SNR ?= $(OUTER_SNR) 14.85
+
 test-outer-limit: $(BUILD)/model/azr_outer_test
-	$< --limit-only $(OUTER_POINT) --gi 8
-	$< --limit-only $(OUTER_POINT) --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN)
+	status=0; \
+	for snr in $(OUTER_LIMIT_SNR); do \
+	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 || status=1; \
+	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN) || status=1; \
+	done; \
+	exit $$status
 
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test
