@@ -31,17 +31,6 @@ module azr_ldpc_tb;
 
   localparam int TIMEOUT = 400000;
 
-  // The model does not remove the BCH coset yet, so its syndromes differ from
-  // the decoder's by those of the coset word. Define AZR_MODEL_COSET once the
-  // model removes it.
-`ifdef AZR_MODEL_COSET
-  localparam logic [GF_M-1:0] COSET_S1 = '0;
-  localparam logic [GF_M-1:0] COSET_S3 = '0;
-`else
-  localparam logic [GF_M-1:0] COSET_S1 = azr_gf_pkg::BCH_COSET_S1;
-  localparam logic [GF_M-1:0] COSET_S3 = azr_gf_pkg::BCH_COSET_S3;
-`endif
-
   // ==========================================================================
   // Stimulus generator
   // ==========================================================================
@@ -367,8 +356,8 @@ module azr_ldpc_tb;
     azr_u_ldpc_run(cap, tag_norm[tag]);
     exp_iters = azr_u_ldpc_iters();
     exp_conv  = azr_u_ldpc_converged();
-    exp_s1    = GF_M'(azr_u_bch_s1()) ^ COSET_S1;
-    exp_s3    = GF_M'(azr_u_bch_s3()) ^ COSET_S3;
+    exp_s1    = GF_M'(azr_u_bch_s1());
+    exp_s3    = GF_M'(azr_u_bch_s3());
 
     if (int'(done.iters) != exp_iters || int'(done.converged) != exp_conv) begin
       $error("%s: iterations %0d converged %0d, expected %0d and %0d", name, done.iters,

@@ -29,32 +29,39 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   and drop-out detector with guards before and after a span, marker
   acceptance, truncation, and 64-position word writes.
 * Sector buffer of single-port RAMs behind `azr_ram_sp`: four sample arrays
-  and five result sets (Le_det, Le_ldpc, data area), narrow and wide
-  accesses, fixed-priority arbiters. With `AZR_SYNTH_MACROS` the wrapper tiles
-  arrays over 4,096 bits onto the ASAP7 fakeram macros, whose simulation
-  models are in `dv/ram/`.
+  and five result sets (Le_det, Le_ldpc, data area), one unit per array
+  kind, narrow and wide accesses, fixed-priority arbiters. With
+  `AZR_SYNTH_MACROS` the wrappers tile arrays over 4,096 bits onto the ASAP7
+  fakeram and fakeregfile macros, whose simulation models are in `dv/ram/`.
 * Detector with E window engines (16 large, 8 small): PDNP branch metrics
   with 8 pattern filters and 32 ideal values, forward recursion and
   per-window backward recursion with 32-step acquisition, normalized path
-  metrics, 7-bit extrinsic, word-aligned segment jobs, hidden acquisition of
-  the next job, job cancel, first-pass streaming, a priori input on later
-  passes, erasures, and the LMS gradient sums.
+  metrics, forward metrics in two-port register files behind `azr_ram_2p`
+  with a bypass for each window's last position, 7-bit extrinsic,
+  word-aligned segment jobs, hidden acquisition of the next job, job cancel
+  that frees the engine within 65 clocks, first-pass streaming, a priori
+  input on later passes, erasures, and the LMS gradient sums.
 * LDPC decoder, layered normalized min-sum with 6-bit messages, two
-  circulants per clock (one small), banked posterior memory with write buffer
-  and bypass, write-pending interlock, compressed check memory, first-touch
-  reads of Le_det, early stop, iteration caps, run stop, and an end pass
-  writing Le_ldpc, hard decisions and the BCH syndromes.
+  circulants per clock (one small), two banked posterior memories used by
+  consecutive runs, the next run's Le_det preloaded into the idle one, end
+  pass and drain overlapped with the next run, write buffer and bypass,
+  write-pending interlock, compressed check memory, early stop, iteration
+  caps, stop after the current iteration, and an end pass writing Le_ldpc,
+  hard decisions and the BCH syndromes of the word less the coset.
 * Code of 16 x 145 circulants of 256, column weight 4, girth 8, designed and
   proved by `scripts/azr_gen_ldpc.py` (`doc/ldpc_code.rst`).
-* Global scheduler: sector table, job dispatch order, LDPC runs oldest first
-  with separate first and later caps, credit pool, global iteration limit,
-  latency guard, buffer rule, and every retirement and error outcome of the
-  specification, with a 16-entry status queue.
+* Global scheduler: sector table, first-pass jobs and first runs ahead of
+  later work, separate first and later caps, credit pool, global iteration
+  limit, stop times set by younger sectors from guaranteed clock bounds,
+  cut passes reported by their segment mask, a per-sector buffer rule, and
+  every retirement and error outcome of the specification, with a 16-entry
+  status queue.
 * Outer decoder: 64-position read pass with syndromes, the set of
   unsatisfied LDPC checks and an exact rank-based 16-least-reliable list,
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
-  logarithm, the first ranked candidate that leaves at most CHECK_LIMIT
-  unsatisfied LDPC checks applied in the sector frame.
+  logarithm, the BCH word stored as a fixed coset, the first ranked candidate
+  that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks applied in the
+  sector frame.
 * Output framer with sector frames (status, schedule and data beats) on
   TDEST 0 and LLR frames on TDEST 1, in sequence order, under backpressure.
 * APB4 register block with locking, PSLVERR, counters and a level interrupt.
