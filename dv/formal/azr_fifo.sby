@@ -3,6 +3,7 @@
 # ============================================================================
 
 [tasks]
+depth2
 depth3
 depth4
 
@@ -14,6 +15,7 @@ timeout 300
 abc pdr
 
 [script]
+depth2: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=2 azr_fifo.sv azr_fifo_formal.sv --top azr_fifo_formal
 depth3: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=3 azr_fifo.sv azr_fifo_formal.sv --top azr_fifo_formal
 depth4: read_slang -D SYNTHESIS -D FORMAL -G DEPTH=4 azr_fifo.sv azr_fifo_formal.sv --top azr_fifo_formal
 prep -top azr_fifo_formal
