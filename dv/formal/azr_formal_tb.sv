@@ -2,7 +2,9 @@
 // azr_formal_tb.sv : random stimulus for the formal wrappers
 // ============================================================================
 
-module azr_formal_tb;
+module azr_formal_tb
+  import azr_pkg::*;
+();
 
   localparam int CYCLES = 20000;
 
@@ -36,6 +38,25 @@ module azr_formal_tb;
   int unsigned       full_seen     [2];
   int unsigned       rsp_seen;
 
+  // Output framer stimulus, reset only at the start and in the middle so
+  // that whole LLR frames leave
+  logic                  out_rst_n;
+  azr_cfg_t              out_cfg;
+  logic                  out_req_valid;
+  azr_frame_req_t        out_req;
+  logic                  out_pick;
+  logic            [2:0] out_rd_ready;
+  logic [DAT_WIDE_W-1:0] out_dat_data;
+  logic [LED_WORD_W-1:0] out_led_data;
+  logic [LEL_WORD_W-1:0] out_lel_data;
+  logic                  out_tready;
+  logic                  out_started;
+  logic                  out_ended;
+  logic                  out_tracked_done;
+  int unsigned           out_starts;
+  int unsigned           out_frames;
+  int unsigned           out_tracked;
+
   // Outputs checked inside the wrappers
   /* verilator lint_off UNUSEDSIGNAL */
   logic              fifo_empty    [2];
@@ -56,6 +77,29 @@ module azr_formal_tb;
     rsp_sel   = 3'($urandom);
     rsp_sb    = 2'($urandom);
     rsp_rdata = rdata_t'({$urandom, $urandom});
+    out_cfg = '0;
+    out_req_valid = ($urandom % 100) < 40;
+    out_req = '0;
+    for (int b = 0; b < $bits(azr_frame_req_t); b += 32) begin
+      out_req = (out_req << 32) | azr_frame_req_t'($urandom);
+    end
+    for (int q = 0; q < 3; q++) begin
+      out_req.status.corr_pos[q] = 16'($urandom % K_BITS);
+    end
+    out_req.status_only = ($urandom % 100) < 25;
+    out_req.llr_frame = ($urandom % 100) < 50;
+    out_pick = ($urandom % 100) < 10;
+    out_rd_ready = 3'($urandom) | 3'($urandom);
+    for (int b = 0; b < DAT_WIDE_W; b += 32) begin
+      out_dat_data = (out_dat_data << 32) | DAT_WIDE_W'($urandom);
+    end
+    for (int b = 0; b < LED_WORD_W; b += 32) begin
+      out_led_data = (out_led_data << 32) | LED_WORD_W'($urandom);
+    end
+    for (int b = 0; b < LEL_WORD_W; b += 32) begin
+      out_lel_data = (out_lel_data << 32) | LEL_WORD_W'($urandom);
+    end
+    out_tready = ($urandom % 100) < 80;
   endtask
 
   initial begin
@@ -65,16 +109,34 @@ module azr_formal_tb;
     void'($urandom(seed));
     full_seen = '{0, 0};
     rsp_seen  = 0;
+    out_starts = 0;
+    out_frames = 0;
+    out_tracked = 0;
+    out_dat_data = '0;
+    out_led_data = '0;
+    out_lel_data = '0;
     rst_n     = 1'b0;
+    out_rst_n = 1'b0;
     draw();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    out_rst_n = 1'b1;
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       @(posedge clk);
       #1;
       // Reset now and then, as in the proofs
       rst_n = ($urandom % 1000) != 0;
+      out_rst_n = (cycle != CYCLES / 2);
       draw();
+      if (out_started) begin
+        out_starts++;
+      end
+      if (out_ended) begin
+        out_frames++;
+      end
+      if (out_tracked_done) begin
+        out_tracked++;
+      end
       for (int i = 0; i < 2; i++) begin
         if (fifo_full[i]) begin
           full_seen[i]++;
@@ -87,7 +149,11 @@ module azr_formal_tb;
     if (full_seen[0] == 0 || full_seen[1] == 0 || rsp_seen == 0) begin
       $error("azr_formal_tb: stimulus never filled a FIFO or never returned a response");
     end
-    $display("PASS seed %0d cycles %0d", seed, CYCLES);
+    if (out_starts == 0 || out_frames == 0 || out_tracked == 0) begin
+      $error("azr_formal_tb: no frame or no tracked request left the framer");
+    end
+    $display("PASS seed %0d cycles %0d framer frames %0d tracked %0d", seed, CYCLES, out_frames,
+             out_tracked);
     $finish;
   end
 
@@ -187,6 +253,25 @@ module azr_formal_tb;
       .rdata_flat(rsp_rdata[3:0]),
       .rsp_valid (rsp_valid[2]),
       .rsp_data  (rsp_data_smp)
+  );
+
+  azr_output_formal u_output (
+      .clk          (clk),
+      .rst_n        (out_rst_n),
+      .cfg          (out_cfg),
+      .req_valid    (out_req_valid),
+      .req          (out_req),
+      .pick         (out_pick),
+      .dat_rd_ready (out_rd_ready[0]),
+      .led_rd_ready (out_rd_ready[1]),
+      .lel_rd_ready (out_rd_ready[2]),
+      .dat_rsp_data (out_dat_data),
+      .led_rsp_data (out_led_data),
+      .lel_rsp_data (out_lel_data),
+      .m_axis_tready(out_tready),
+      .frame_started(out_started),
+      .frame_ended  (out_ended),
+      .tracked_done (out_tracked_done)
   );
 
 endmodule
