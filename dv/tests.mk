@@ -308,10 +308,10 @@ formal-sim-seed%:
 
 formal-top-%:
 	mkdir -p $(FORMAL_DIR)/sim
-	$(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f dv/formal/azr_sched_own.sv $(MODEL_DPI) -I dv/model \
+	$(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f dv/formal/azr_sched_own.sv dv/formal/azr_sched_stop_check.sv $(MODEL_DPI) -I dv/model \
 	  $(SIM_TOP) azr_tb +case=dv/tests/cases/$*.txt \
 	  > $(FORMAL_DIR)/sim/top-$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$*.log; exit 1; }
-	echo "simulator $* with the ownership checker: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
+	echo "simulator $* with the ownership and stop-time checkers: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
 
 .PHONY: formal formal-prove formal-sim
 
