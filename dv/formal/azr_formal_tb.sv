@@ -23,46 +23,46 @@ module azr_formal_tb
   typedef logic [2:0][2:0] arb_data_t;
   typedef logic [4:0][3:0][1:0] rdata_t;
 
-  logic              fifo_push     [2];
-  logic              fifo_pop      [2];
-  logic        [1:0] fifo_data     [2];
-  logic              fifo_full     [2];
-  logic        [2:0] arb_valid;
-  arb_data_t         arb_data;
-  logic              rsp_fire;
-  logic        [2:0] rsp_sel;
-  logic        [1:0] rsp_sb;
-  rdata_t            rsp_rdata;
-  logic              rsp_valid     [3];
-  int                seed;
-  int unsigned       full_seen     [2];
-  int unsigned       rsp_seen;
+  logic                            fifo_push        [2];
+  logic                            fifo_pop         [2];
+  logic           [           1:0] fifo_data        [2];
+  logic                            fifo_full        [2];
+  logic           [           2:0] arb_valid;
+  arb_data_t                       arb_data;
+  logic                            rsp_fire;
+  logic           [           2:0] rsp_sel;
+  logic           [           1:0] rsp_sb;
+  rdata_t                          rsp_rdata;
+  logic                            rsp_valid        [3];
+  int                              seed;
+  int unsigned                     full_seen        [2];
+  int unsigned                     rsp_seen;
 
   // Output framer stimulus, reset only at the start and in the middle so
   // that whole LLR frames leave
-  logic                  out_rst_n;
-  azr_cfg_t              out_cfg;
-  logic                  out_req_valid;
-  azr_frame_req_t        out_req;
-  logic                  out_pick;
-  logic            [2:0] out_rd_ready;
-  logic [DAT_WIDE_W-1:0] out_dat_data;
-  logic [LED_WORD_W-1:0] out_led_data;
-  logic [LEL_WORD_W-1:0] out_lel_data;
-  logic                  out_tready;
-  logic                  out_started;
-  logic                  out_ended;
-  logic                  out_tracked_done;
-  int unsigned           out_starts;
-  int unsigned           out_frames;
-  int unsigned           out_tracked;
+  logic                            out_rst_n;
+  azr_cfg_t                        out_cfg;
+  logic                            out_req_valid;
+  azr_frame_req_t                  out_req;
+  logic                            out_pick;
+  logic           [           2:0] out_rd_ready;
+  logic           [DAT_WIDE_W-1:0] out_dat_data;
+  logic           [LED_WORD_W-1:0] out_led_data;
+  logic           [LEL_WORD_W-1:0] out_lel_data;
+  logic                            out_tready;
+  logic                            out_started;
+  logic                            out_ended;
+  logic                            out_tracked_done;
+  int unsigned                     out_starts;
+  int unsigned                     out_frames;
+  int unsigned                     out_tracked;
 
   // Outputs checked inside the wrappers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic              fifo_empty    [2];
-  logic        [7:0] rsp_data_wide;
-  logic        [1:0] rsp_data_sets;
-  logic        [1:0] rsp_data_smp;
+  logic                            fifo_empty       [2];
+  logic           [           7:0] rsp_data_wide;
+  logic           [           1:0] rsp_data_sets;
+  logic           [           1:0] rsp_data_smp;
   /* verilator lint_on UNUSEDSIGNAL */
 
   task automatic draw();
@@ -107,16 +107,16 @@ module azr_formal_tb
       seed = 1;
     end
     void'($urandom(seed));
-    full_seen = '{0, 0};
-    rsp_seen  = 0;
-    out_starts = 0;
-    out_frames = 0;
-    out_tracked = 0;
+    full_seen    = '{0, 0};
+    rsp_seen     = 0;
+    out_starts   = 0;
+    out_frames   = 0;
+    out_tracked  = 0;
     out_dat_data = '0;
     out_led_data = '0;
     out_lel_data = '0;
-    rst_n     = 1'b0;
-    out_rst_n = 1'b0;
+    rst_n        = 1'b0;
+    out_rst_n    = 1'b0;
     draw();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;

@@ -6,22 +6,22 @@ module azr_output_formal
   import azr_pkg::*;
   import azr_output_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  azr_cfg_t              cfg,
-    input  logic                  req_valid,
-    input  azr_frame_req_t        req,
-    input  logic                  pick,
-    input  logic                  dat_rd_ready,
-    input  logic                  led_rd_ready,
-    input  logic                  lel_rd_ready,
-    input  logic [DAT_WIDE_W-1:0] dat_rsp_data,
-    input  logic [LED_WORD_W-1:0] led_rsp_data,
-    input  logic [LEL_WORD_W-1:0] lel_rsp_data,
-    input  logic                  m_axis_tready,
-    output logic                  frame_started,
-    output logic                  frame_ended,
-    output logic                  tracked_done
+    input  logic                            clk,
+    input  logic                            rst_n,
+    input  azr_cfg_t                        cfg,
+    input  logic                            req_valid,
+    input  azr_frame_req_t                  req,
+    input  logic                            pick,
+    input  logic                            dat_rd_ready,
+    input  logic                            led_rd_ready,
+    input  logic                            lel_rd_ready,
+    input  logic           [DAT_WIDE_W-1:0] dat_rsp_data,
+    input  logic           [LED_WORD_W-1:0] led_rsp_data,
+    input  logic           [LEL_WORD_W-1:0] lel_rsp_data,
+    input  logic                            m_axis_tready,
+    output logic                            frame_started,
+    output logic                            frame_ended,
+    output logic                            tracked_done
 );
 
   localparam int FRAME_IDX_W = BEAT_W;
@@ -48,9 +48,9 @@ module azr_output_formal
   logic                        set_free_valid;
 
   always_comb begin
-    frame              = req;
-    frame.status.seq   = in_seq_q;
-    frame.llr_frame    = req.llr_frame && !req.status_only;
+    frame            = req;
+    frame.status.seq = in_seq_q;
+    frame.llr_frame  = req.llr_frame && !req.status_only;
   end
 
   assign frame_valid = req_valid && (req.status_only || (held_q != HELD_MAX));
@@ -74,9 +74,9 @@ module azr_output_formal
 
   // The sector buffer answers every read 2 clocks after it is taken, with
   // data left free.
-  logic               dat_rd_valid;
-  logic               led_rd_valid;
-  logic               lel_rd_valid;
+  logic                  dat_rd_valid;
+  logic                  led_rd_valid;
+  logic                  lel_rd_valid;
   logic [BUF_RD_LAT-1:0] dat_pipe_q;
   logic [BUF_RD_LAT-1:0] led_pipe_q;
   logic [BUF_RD_LAT-1:0] lel_pipe_q;
@@ -97,19 +97,19 @@ module azr_output_formal
   // Framer
   // ==========================================================================
 
-  logic           m_axis_tvalid;
-  logic   [127:0] m_axis_tdata;
-  logic           m_axis_tlast;
-  logic           m_axis_tuser;
-  logic           m_axis_tdest;
+  logic                               m_axis_tvalid;
+  logic               [        127:0] m_axis_tdata;
+  logic                               m_axis_tlast;
+  logic                               m_axis_tuser;
+  logic                               m_axis_tdest;
   // Outputs outside the properties
   /* verilator lint_off UNUSEDSIGNAL */
-  azr_set_wide_addr_t dat_rd;
-  azr_set_addr_t      led_rd;
-  azr_set_addr_t      lel_rd;
-  logic [SET_SEL_W-1:0] set_free_tag;
-  azr_events_t        events;
-  logic               busy;
+  azr_set_wide_addr_t                 dat_rd;
+  azr_set_addr_t                      led_rd;
+  azr_set_addr_t                      lel_rd;
+  logic               [SET_SEL_W-1:0] set_free_tag;
+  azr_events_t                        events;
+  logic                               busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   azr_output u_output (
@@ -190,7 +190,7 @@ module azr_output_formal
   logic                   llr_seen_q;
   logic [      SEQ_W-1:0] llr_last_q;
   logic                   stall_q;
-  logic   [127:0]         data_q;
+  logic [          127:0] data_q;
   logic                   last_q;
   logic                   user_q;
   logic                   dest_q;
@@ -261,12 +261,12 @@ module azr_output_formal
 
   // Frame lengths are counted where the beats are made. The stream queue
   // behind is an azr_fifo, whose order is proved on its own.
-  logic                   produce;
+  logic                    produce;
   // Only the flags of a made beat count
   /* verilator lint_off UNUSEDSIGNAL */
-  beat_t                  made;
+  beat_t                   made;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [FRAME_IDX_W-1:0] made_q;
+  logic  [FRAME_IDX_W-1:0] made_q;
 
   assign produce = u_output.produce;
   assign made    = u_output.beat;
@@ -310,7 +310,9 @@ module azr_output_formal
   assign p_llr_requested = !(start && m_axis_tdest) || older(seq, in_seq_q);
   assign p_llr_tracked = !(start && m_axis_tdest && is_s) || (s_llr_q && s_out0_q && !s_out1_q);
   assign p_llr_no_skip = !(start && m_axis_tdest && tracked_q && s_llr_q && !s_out1_q && !is_s)
-      || older(seq, s_seq_q);
+      || older(
+      seq, s_seq_q
+  );
 
   assign p_sector_last = !(take && !m_axis_tdest)
       || ((idx <= SECTOR_END) && (m_axis_tlast == (idx == SECTOR_END) || (idx == '0)));

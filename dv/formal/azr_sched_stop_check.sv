@@ -8,12 +8,12 @@ module azr_sched_stop_check
 #(
     parameter int COST_W = 17
 ) (
-    input logic                                     clk,
-    input logic                                     rst_n,
-    input set_mask_t                                cand_c,
-    input logic signed [BUDGET_W-1:0]               slack_c [SETS],
-    input logic        [  COST_W-1:0]               cost_p  [SETS][SETS],
-    input set_mask_t                                stop_due
+    input logic                       clk,
+    input logic                       rst_n,
+    input set_mask_t                  cand_c,
+    input logic signed [BUDGET_W-1:0] slack_c [SETS],
+    input logic        [  COST_W-1:0] cost_p  [SETS][SETS],
+    input set_mask_t                  stop_due
 );
 
   localparam int WIDE_W = BUDGET_W + COST_W + 2;
@@ -29,10 +29,10 @@ module azr_sched_stop_check
   // The second follows from the first while that cost holds, and is checked
   // in simulation only because proving the subtraction by bit-level
   // induction does not finish.
-  set_mask_t                  cand_past_q;
-  wide_t                      slack_past_q [SETS];
-  logic         [COST_W-1:0]  cost_past_q  [SETS][SETS];
-  set_mask_t                  stopped_q;
+  set_mask_t              cand_past_q;
+  wide_t                  slack_past_q[SETS];
+  logic      [COST_W-1:0] cost_past_q [SETS] [SETS];
+  set_mask_t              stopped_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
