@@ -1,5 +1,5 @@
 .. ============================================================================
-.. formal.rst : formal proofs of the buffer and scheduler units
+.. formal.rst : formal proofs of buffer, scheduler and framer units
 .. ============================================================================
 
 =========================
@@ -10,8 +10,9 @@ Azumaya-RDC Formal Proofs
 ========
 
 Formal proofs cover the units whose faults random simulation finds late: the
-generic FIFO, the array arbiter, the read response path of the sector buffer
-and the ownership of sample arrays in the scheduler. Each proof runs
+generic FIFO, the array arbiter, the read response path of the sector buffer,
+the ownership of sample arrays and the stop times in the scheduler, and the
+output framer. Each proof runs
 SymbiYosys on the RTL as it is, read by Yosys with ``read_slang``, inside a
 wrapper in ``dv/formal``. The wrappers add a reference model and the
 properties and leave the RTL unchanged. ``SYNTHESIS`` is defined for the
@@ -27,7 +28,7 @@ inputs of each wrapper are free, except for the limits listed with each unit.
 2.1 FIFO
 --------
 
-``azr_fifo`` with 2-bit entries at depths 3 and 4, against a shift-register
+``azr_fifo`` with 2-bit entries at depths 2, 3 and 4, against a shift-register
 reference. The wrapper masks a pop when empty and a push when full without a
 pop, which the FIFO's own assertions forbid its users.
 
@@ -101,6 +102,87 @@ a_rx_owner           While a sector is received, the array the intake writes
                      is held by that sector.
 ==================== ==========================================================
 
+2.5 Output framer
+-----------------
+
+``azr_output`` at its full size, with the frame lengths of the package
+(260-beat sector frames, 2,065-beat LLR frames), since the framer has no
+parameter to shorten them. The wrapper drives the requests and stands in for
+the sector buffer, as listed below.
+
+* Requests carry consecutive sequence numbers from 0 after reset. The other
+  fields are free, except that a status-only request asks for no LLR frame.
+* A request other than a status-only one holds a result set until the framer
+  frees it, and at most 5 are held at a time.
+* Every read taken is answered 2 clocks later, with free data. The read
+  readies and TREADY are free.
+
+One request, chosen by a free input among all accepted ones, is followed
+through the framer. Because any request may be chosen, a property of the
+chosen request holds for every request. The frame lengths are counted where
+the beats are made, ahead of the two-entry stream queue, which is an
+``azr_fifo`` of depth 2 (Section 2.1).
+
+The following table lists the properties of the ``order`` and ``length``
+tasks.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_axis_hold          While TVALID is high and TREADY low, TVALID stays high and
+                     TDATA, TLAST, TUSER and TDEST hold in the next clock.
+a_sector_seq         Each TDEST 0 frame starts with the sequence number of the
+                     oldest request without one, so every request makes
+                     exactly one TDEST 0 frame, in request order.
+a_tracked_last       The chosen request's TDEST 0 frame ends on its first beat
+                     exactly when the request is status-only.
+a_llr_tracked        An LLR frame of the chosen request starts only if it asked
+                     for one, only after its TDEST 0 frame started, and once.
+a_llr_no_skip        While the chosen request's LLR frame is owed and its
+                     TDEST 0 frame has started, no LLR frame of a later request
+                     starts.
+a_llr_order          LLR frames start in increasing sequence order.
+a_llr_requested      An LLR frame carries the sequence number of an accepted
+                     request.
+a_no_interleave      TDEST does not change within a frame.
+a_first_user         The first beat of every frame has TUSER set.
+a_free_held          A result set is freed only while one is held.
+a_made_length        A TDEST 1 frame is made with TLAST exactly on beat 2,064.
+                     A TDEST 0 frame is made with TLAST on beat 0 or 259 and no
+                     later beat.
+a_made_count         Lemma: the count of beats made agrees with the beat
+                     maker's own count.
+a_made_frame         Lemma: a frame in progress has its descriptor at the head
+                     of the descriptor queue.
+a_desc_queue         Lemma: the descriptor queue's count agrees with its
+                     pointers.
+==================== ==========================================================
+
+The ``reach`` task covers a stalled beat, a status-only and a full sector
+frame of the chosen request.
+
+2.6 Stop time
+-------------
+
+``azr_sched_stop`` alone at its full size (5 result sets), with every input
+free, and the checker ``azr_sched_stop_check`` bound into it. A candidate's
+stop time is an absolute clock, held in the unit as the clocks left to it.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_candidate          While a sector stays a candidate, the clocks left to its
+                     stop time fall by one per clock at most, so the stop time
+                     never moves earlier once set.
+==================== ==========================================================
+
+The stop time the candidate sets for an older sector is its own, earlier by
+the cost of the frames between the two. The checker states that it never
+moves earlier while that cost holds (``a_older``), in simulation only,
+because the bit-level induction of the subtraction did not finish within
+three minutes. The ``reach`` task covers a candidate whose stop time is
+kept, one whose stop time moves later and a stop.
+
 3. Results
 ==========
 
@@ -111,14 +193,40 @@ it, and so does a task without a status.
 =============== ===================== ============= ========================= ======
 Job             Task                  Engine        Kind                      Result
 =============== ===================== ============= ========================= ======
-azr_fifo        depth3, depth4        abc pdr       unbounded proof           PASS
+azr_fifo        depth2, depth3,       abc pdr       unbounded proof           PASS
+                depth4
 azr_buf_arb     agents2, agents3      abc pdr       unbounded proof           PASS
 azr_buf_rsp     sets_narrow,          abc pdr       unbounded proof           PASS
                 sets_wide,
                 samples_narrow
 azr_sched       exclusive             smtbmc yices  bounded, 14 clocks        PASS
 azr_sched       rx_owner              smtbmc yices  bounded, 14 clocks        PASS
+azr_sched_stop  prove                 smtbmc yices  unbounded, 2-induction    PASS
+azr_sched_stop  reach                 smtbmc yices  cover, 8 clocks           PASS
+azr_output      order                 abc bmc3      bounded, 14 clocks        PASS
+azr_output      length                smtbmc yices  unbounded, 2-induction    PASS
+azr_output      reach                 smtbmc yices  cover, 7 clocks           PASS
 =============== ===================== ============= ========================= ======
+
+The framer's order properties are proved to a bound of 14 clocks after
+reset only. That bound holds status-only frames and the first beats of full
+frames, but no whole full frame, which needs 260 beats, and no LLR frame.
+An unbounded proof with abc pdr was stopped undecided after ten minutes with
+2 of its 10 properties proved, and the bounded steps take longer each time
+(87 s for step 13), so the bound was set at 14 clocks. The frame lengths
+are proved without bound by the ``length`` task, and random simulation runs
+the order properties over whole frames (Section 4). A steady stream of
+status-only frames can hold back an LLR frame without limit, since a sector
+frame starts first. Past 2,048 requests the 12-bit sequence numbers of
+``a_llr_order`` and ``a_llr_requested`` would then wrap, which is one more
+reason why the order properties are not stated without bound.
+
+Two properties of the stop time and of ownership are not proved. That a
+sector stopped in mid-pass carries in its hand-off the mask of the segments
+whose jobs completed in that pass needs the whole scheduler, and no job for
+it was written. The ownership of result sets and of sample arrays at a
+reduced size, by induction, was not attempted, and the ``azr_sched`` bound
+of 14 clocks above stands.
 
 The scheduler's two properties are proved to a bound of 14 clocks after
 reset, which covers every input sequence of that length, including markers
@@ -148,9 +256,14 @@ formal`` runs them as follows.
 
 * ``azr_formal_tb`` drives the FIFO, arbiter and response wrappers with random
   stimulus and occasional resets for 20,000 clocks on seeds 1 to 3, in
-  Verilator and in the simulator.
-* ``azr_sched_own`` is bound into ``azr_sched`` of the top-level testbench,
-  which runs the ``truncation`` and ``random`` cases in the simulator.
+  Verilator and in the simulator. It drives the framer wrapper too, reset
+  only at the start and halfway, so that whole sector and LLR frames leave
+  and the stream-side lengths (``a_sector_last``, ``a_llr_last``, in
+  simulation only) are checked on them. It fails unless frames
+  end and a chosen request leaves whole.
+* ``azr_sched_own`` and ``azr_sched_stop_check`` are bound into the
+  scheduler of the top-level testbench, which runs the ``truncation`` and
+  ``random`` cases in the simulator.
 
 The RTL's own assertions state part of the same rules and run in every test:
 ``a_no_overflow`` and ``a_no_underflow`` (``azr_fifo``), ``a_one_grant`` and
