@@ -158,8 +158,8 @@ a_desc_queue         Lemma: the descriptor queue's count agrees with its
                      pointers.
 ==================== ==========================================================
 
-The ``reach`` task covers a stalled beat, a status-only and a full sector
-frame of the chosen request.
+The ``reach`` task covers a stalled beat, the status-only frame of the
+chosen request and the first beat of its full sector frame.
 
 2.6 Stop time
 -------------
