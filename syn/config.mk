@@ -21,12 +21,13 @@ export SDC_FILE        = $(AZR_ROOT)/syn/azr.sdc
 # Macros
 # ============================================================================
 
-# Every macro that azr_ram_sp can place under AZR_SYNTH_MACROS
+# Every macro that azr_ram_sp and azr_ram_2p can place under AZR_SYNTH_MACROS
 AZR_MACROS = fakeram7_256x256 \
              fakeram_256x128 \
              fakeram_256x64 \
              fakeram7_256x32 \
-             fakeram7_2048x39
+             fakeram7_2048x39 \
+             fakeregfile_64x64
 
 export ADDITIONAL_LEFS = $(foreach macro,$(AZR_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(AZR_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
