@@ -53,9 +53,10 @@ The forward metrics of each window engine (64 words of 224 bits) sit in
 bits, one read and one write port) side by side. The store is written one
 clock after each read of the same address, so no read-during-write
 behaviour of the macro is relied on. Synthesis admits flip-flop memories of
-up to 4,096 bits, and a larger one stops the run. The macros that each
-build uses are listed in Section 2. The single-port wrapper can also place
-fakeram7_256x32 and fakeram7_2048x39, which neither build uses at present.
+up to 4,096 bits, and a larger one stops the run. No array of either build
+exceeds that limit. The macros that each build uses are listed in Section 2.
+The single-port wrapper can also place fakeram7_256x32 and fakeram7_2048x39,
+which neither build uses at present.
 
 2. Results
 ==========
@@ -65,44 +66,44 @@ following table. The estimated slack is that of the synthesis estimate of
 the layout, which counts wires, the clock tree and the buffers that layout
 adds on wide nets. The netlist slack is the timing of the written netlist
 with ideal clocks and wires by fan-out alone, before any buffer is added.
+CPU time and peak memory are those that synthesis reports for its own run.
 
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,495,399      2,055,977
-Registers (bits)                    694,154        406,541
-Area (um^2)                         1,429,391      1,020,734
-Macros                              396            320
-Estimated worst slack (ps)          +3.3           +10.7
-Netlist worst slack (ps)            -2568          -2229
-Netlist total negative slack (ns)   -3,488         -2,220
-CPU time                            11 min         5.4 min
-Peak memory                         13.1 GB        7.5 GB
+Cells, macros included              3,332,598      2,001,322
+Registers (bits)                    520,330        341,120
+Area (um^2)                         1,615,577      1,120,946
+Macros                              540            392
+Estimated worst slack (ps)          +5.5           +13.0
+Netlist worst slack (ps)            -2769          -2298
+Netlist total negative slack (ns)   -3,303         -2,445
+CPU time                            22.7 min       12.2 min
+Peak memory                         11,705 MB      7,209 MB
 =================================== ============== ==============
 
-Both builds meet the clock by the estimate (Section 3). A full-size run is
-therefore feasible on this machine, and no unit had to be synthesized alone.
+Both builds meet the clock by the estimate, so no path fails at 360 MHz
+(Section 3). A full-size run is therefore
+feasible on this machine, and no unit had to be synthesized alone. The
+registers are fewer than in the previous run, because the forward-metric
+stores moved from flip-flops onto the register-file macros, while the area
+is larger, mainly because the LDPC decoder's second posterior memory adds
+80 fakeram7_256x256 macros to the large build.
 
-The macros of each build are counted by type in the following table.
+The macros of each build are counted by type in the following table
+(``make synth``).
 
 =================== ========== ========== ============================================
 Macro               Large      Small      Arrays
 =================== ========== ========== ============================================
-fakeram7_256x256    320        244        Sample, Le_det and Le_ldpc arrays of the
-                                          sector buffer, LDPC check, posterior and
-                                          message stores
+fakeram7_256x256    400        284        Sample, Le_det and Le_ldpc arrays of the
+                                          sector buffer, LDPC check store and both
+                                          posterior memories
 fakeram_256x128     36         36         Sample and Le_det arrays
 fakeram_256x64      40         40         Le_det and decision arrays
 fakeregfile_64x64   64         32         Forward-metric stores of the window
-                                          engines, four per engine (not yet
-                                          synthesized, see below)
+                                          engines, four per engine
 =================== ========== ========== ============================================
-
-The fakeregfile_64x64 counts follow from the wrapper's tiling and are not
-figures of ``make synth``, which has not been run since the forward-metric
-stores moved onto these macros. The other rows of this section, and the
-detector row of Section 2.1, come from the run before that change, when
-the stores were built from flip-flops.
 
 2.1 Units
 ---------
@@ -114,15 +115,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,778     0        +38        18,278     0        -399
-Sector buffer     60,742     168      -1519      60,710     168      -1421
-Detector          2,414,796  0        -920       1,220,780  0        -873
-LDPC decoder      789,606    228      -2568      550,369    152      -2229
-Scheduler         8,717      0        -383       8,668      0        +56
-Outer decoder     155,717    0        -583       157,056    0        -1104
-Output            18,473     0        +102       18,417     0        -240
-Registers         3,054      0        -538       3,048      0        -390
-Whole design      3,495,399  396      -2568      2,055,977  320      -2229
+Intake            25,774     0        -137       18,355     0        +114
+Sector buffer     60,072     168      -1159      60,055     168      -1329
+Detector          1,838,791  64       -907       923,825    32       -646
+LDPC decoder      1,183,066  308      -2769      769,112    192      -2298
+Scheduler         13,754     0        -101       13,495     0        -173
+Outer decoder     170,127    0        -806       175,732    0        -970
+Output            18,897     0        -87        18,820     0        -576
+Registers         3,050      0        +36        3,087      0        -396
+Whole design      3,332,598  540      -2769      2,001,322  392      -2298
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -131,58 +132,94 @@ picoseconds.
 3. Critical paths
 =================
 
-The ten worst endpoints of every unit, with one path each, are written to
-``build/synth-<build>/paths_<instance>.rpt``. The two tables of this section
-come from the run before the iterative scheduler, the erasure detector and
-the adaptation unit were added, whereas Section 2 gives the current design.
-In the current design the latest path of the large build by the estimate
-runs from the LDPC layer schedule into the change flag (+3.3 ps). The worst path of each unit
-is summarized in the following table for the large build
-(``make synth``).
-
-============== ================================= ===================================== ==========
-Unit           Start register                    End                                   Slack (ps)
-============== ================================= ===================================== ==========
-Intake         ``u_intake/in_data_q``            ``u_intake/u_fir.prod_q``             -100
-Sector buffer  ``u_ldpc/u_ctrl.wbq_head``        Le_det bank row register              -1324
-Detector       ``u_engine.init_f_q``             ``u_engine.u_fwd.metric``             -971
-LDPC decoder   ``u_ldpc/u_ctrl.r``               Check store macro address             -2225
-Scheduler      ``u_sched/sect_q``                ``u_sched/handoff_q``                 +509
-Outer decoder  ``u_select.conf_index_q``         ``u_select.k1_check_q``               -603
-Output         ``u_ldpc/u_endpass.tag_q``        ``u_output/lel_word_q``               -408
-Registers      ``u_regs/counter_q``              ``u_regs/counter_q``                  -510
-============== ================================= ===================================== ==========
+No path fails at 360 MHz by the estimate in either build. The latest
+path of the large build has 5.5 ps to spare and that of the small build
+13.0 ps. The negative netlist slacks of Section 2 are timed without the
+buffers that layout adds, and they are listed by unit at the end of this
+section.
 
 The latest paths by the estimate are listed in the following table
 (``make synth``). Synthesis spends any time that a path has to spare on
 area, so every path of a build that meets the clock ends up close to zero
 slack, and the table shows which kinds of path are the first to miss.
 
-============= ========================================= ========================= ==========
-Build         Path                                      Unit                      Slack (ps)
-============= ========================================= ========================= ==========
-Large         Cyclic shifter, upper shift stage         LDPC decoder              +4.1
-Large         Layer schedule into the change flag       LDPC decoder              +6.1
-Large         Add-compare-select loop                   Detector                  +26.3
-Large         ``paddr`` to ``prdata``                   Registers                 +149.8
-Small         Add-compare-select loop                   Detector                  +15.4
-Small         ``paddr`` to ``prdata``                   Registers                 +30.5
-============= ========================================= ========================= ==========
+============= ============================================== ================ ==========
+Build         Path                                           Unit             Slack (ps)
+============= ============================================== ================ ==========
+Large         Slot clock select into the window-buffer read  Detector         +5.5
+              position (``u_slot.slot_clk`` to
+              ``u_winbuf.rd_pos``)
+Large         Candidate column into the bypass data of       LDPC decoder     +10.4
+              posterior memory 0 (``u_ctrl.candidate_col``
+              to ``u_pmem.bypass_data_q``)
+Large         Write-back stage into the posterior update     LDPC decoder     +10.9
+              (``u_writeback.write_stage`` to
+              ``post_update``)
+Large         ``paddr`` to ``prdata``                        Registers        +25.9
+Small         Selection state into the first confirmation    Outer decoder    +13.0
+              stage (``u_select.state_q`` to
+              ``u_select.l1_check_q``)
+Small         Run tag into the acquisition forward metric    Detector         +26.1
+              (``u_datapath.tag_q`` to ``u_acq_fwd.metric``)
+Small         Write-back queue head into the write data of   LDPC decoder     +31.1
+              a posterior bank macro
+              (``u_writeback.queue_head``)
+Small         ``paddr`` to ``prdata``                        Registers        +39.7
+============= ============================================== ================ ==========
 
-The add-compare-select loop of each recursion is entered through the
-selection of the recursion start, which steers all 224 metric multiplexers.
-That selection is decoded from the run tag one stage early and held in a
-register (``init_f_q``, ``init_a_q``, ``init_b_q``), so the loop starts at a
-register that decodes nothing. In the large build the latest path lies in
-the upper stage of the LDPC cyclic shifter, where each of the four shift
-bits steers 2,560 multiplexers through one buffer tree.
+The worst netlist path of each unit is summarized in the following table
+(``make synth``), with the slack of the netlist timing. The ten worst
+endpoints of every unit, with one path each, are written to
+``build/synth-<build>/paths_<instance>.rpt``.
+
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Unit          | Build | Start                              | End                                | Slack (ps) |
++===============+=======+====================================+====================================+============+
+| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -137       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | +114       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Sector buffer | Large | ``u_ldpc/u_endpass.issue_col``     | Address of an Le_det bank macro    | -1159      |
+|               |       |                                    | (``u_led``)                        |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Sector buffer | Small | ``u_intake/wr_valid_q``            | Address of a sample bank macro     | -1329      |
+|               |       |                                    | (``u_samples``)                    |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Detector      | Large | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 1       | -907       |
+|               |       | 1                                  |                                    |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Detector      | Small | ``u_slot.f_id`` of engine 2        | ``lel_ptr`` of engine 2            | -646       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2769      |
+|               |       |                                    | macro (``u_cmem``)                 |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2298      |
+|               |       |                                    | (``u_cmem``)                       |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Scheduler     | Large | ``u_sched/u_credit.run_charge_q``  | ``u_sched/u_credit.decoder_q``     | -101       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Scheduler     | Small | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -173       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Outer decoder | Large | ``u_outer/u_select.lookup_cand_q`` | ``u_outer/u_select.l1_check_q``    | -806       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Outer decoder | Small | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -970       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Output        | Large | ``u_ldpc/u_endpass.q_head``        | ``u_output/dat_used_q``            | -87        |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Output        | Small | ``u_ldpc/u_endpass.tag_q``         | ``u_output/lel_word_q``            | -576       |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | +36        |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Registers     | Small | Port ``paddr``                     | ``u_regs/cfg_q``                   | -396       |
++---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
-buffers yet. Most of the negative figures come from single cells that drive
-the address and enable pins of tens of macros (LDPC check memories, sector
-buffer), or the 224 multiplexers of one recursion. Their logic depth is
-short, and the buffer trees that layout inserts on them are part of the
-estimate.
+buffers yet. The worst of them in both builds starts at the layer-done
+flag of the LDPC check-node unit, which drives the address and row
+registers of every check-store macro, and the sector buffer's worst paths
+drive the address pins of tens of sample or Le_det macros. Their logic
+depth is short, and the buffer trees that layout inserts on them are part
+of the estimate.
 
 4. Known issues
 ===============
@@ -199,51 +236,108 @@ Layout (``make pnr``) not run                   Past 40,000 cells it must run un
                                                 reduced size. Neither has been set up yet.
 Reset timing not checked                        ``rst_n`` is a false path before placement
                                                 (Section 1.1).
-Forward-metric stores on macros not            ``make synth`` has not been run since the stores
-synthesized                                     moved onto fakeregfile_64x64 macros (Section 1.2),
-                                                so the detector's cells, area and slack with the
-                                                macros are not known.
-Reads that can pass the end of an array         Synthesis warns of indexes that can exceed arrays
-                                                whose depth is no power of two. The window buffer
-                                                ring is handled in Section 4.1. The LDPC schedule
-                                                and posterior tables and the scheduler sector
-                                                table have not been checked here.
-LDPC schedule and posterior tables              The circulant tables, the bank and address maps
-                                                and the write-pending marks now cover the whole
-                                                range of their index, and the LDPC's sign, Q store
-                                                and posterior RAMs span their whole address range
-                                                (microarchitecture, Section 8.6). The elaboration
-                                                check of ``make elab``, run on ``azr_ldpc`` alone
-                                                in both builds, reports no such read. Counters and
-                                                addresses keep range assertions that
-                                                ``make test-ldpc`` exercises.
-LDPC figures predate the second posterior       The LDPC cells, macros and slack above were taken
-memory                                          before the decoder gained a second posterior
-                                                memory, the preload and the run slots. The macro
-                                                count of the posterior memory doubles. Synthesis
-                                                has not been rerun since.
-Shifter select fan-out                          Each upper shift bit of the LDPC cyclic shifter
-                                                drives 2,560 multiplexers and sets the latest
-                                                path of the large build (+4.1 ps estimated).
-                                                Layout will show whether its buffer tree holds.
+Small margin of the estimate                    The latest path has 5.5 ps to spare in the large
+                                                build and 13.0 ps in the small one by the
+                                                estimate (Section 3). Layout will show whether
+                                                the buffer trees on the slot clock select, the
+                                                LDPC candidate column and the outer decoder's
+                                                selection state hold.
+Reads that can pass the end of an array         Synthesis still warns of 34 such reads in each
+                                                build. Every array is listed in Section 4.1. The
+                                                indexes of the LMS result-set state are asserted
+                                                only in the scheduler, and the stop-time bounds,
+                                                candidate table, code tables and FIFO words of
+                                                the LLR queue have no range assertion.
 =============================================== ==================================================
 
 4.1 Index ranges
 ----------------
 
-The arrays whose depth is no power of two and whose indexes have been
-checked are listed in the following table. Each index is held in range by
-a concurrent assertion that every detector test runs (``make test-det`` and
-the top-level tests).
+Synthesis warns of every array whose depth is no power of two and whose
+index has enough bits to pass its end. In the netlist such a read returns
+any value, so each index must be held in range by the design. The log of
+``make synth`` shows the first 20 of these warnings. All of them (34 in
+each build, the same arrays in both) were listed by running the
+elaboration check of ``make elab`` on each unit alone, with the macro
+define of synthesis and empty stand-ins for the macros. That listing is
+not a make target.
 
-=================================== ====== ======== ================================================
-Array                               Depth  Index    Outcome
-=================================== ====== ======== ================================================
-Window buffer words                 6      3 bits   In range. ``a_read_entry`` and the fill checks
-(``azr_det_winbuf``)                                of ``azr_det_winbuf`` assert every read and
-                                                    write entry below 6.
-Ring entry state (``ent_word``,     6      3 bits   In range. ``a_ring_index`` and
-``ent_tag`` and the entry flags                     ``a_response_index`` of ``azr_det_engine`` and
-of ``azr_det_engine``)                              ``a_ring_index`` of ``azr_det_slot`` assert
-                                                    every ring pointer and response entry below 6.
-=================================== ====== ======== ================================================
+The outcome for each warned array is given in the following table. An
+assertion named there runs in every simulation that contains its module,
+the unit tests of that unit and the top-level tests, and none of these
+tests was run for this document. "By construction" means that the index
+was shown to stay in range by reading the RTL, and that no assertion
+checks it.
+
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Array (module)                 | Depth | Outcome                | How it is checked                              |
++================================+=======+========================+================================================+
+| Window buffer words            | 6     | Held by an assertion   | ``a_read_entry`` of ``azr_det_winbuf`` asserts |
+| (``sample_mem``,               |       |                        | every read entry below 6.                      |
+| ``erased_mem``, ``la_mem``,    |       |                        |                                                |
+| ``la_zero``, ``sign_mem`` of   |       |                        |                                                |
+| ``azr_det_winbuf``)            |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Ring entry state (``ent_ctx``, | 6     | Held by an assertion   | ``a_ring_index`` of ``azr_det_engine`` asserts |
+| ``ent_gen``, ``ent_first``,    |       |                        | ``head``, ``tail`` and ``lel_ptr`` below 6.    |
+| ``ent_tag``, ``ent_word`` of   |       |                        |                                                |
+| ``azr_det_engine``)            |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Entry ready flags (``ent_ok``  | 6     | Held by an assertion   | ``a_ring_index`` of ``azr_det_slot`` asserts   |
+| of ``azr_det_slot``)           |       |                        | ``f_entry`` below 6.                           |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Tile rows of ``azr_ram_2p``    | 1     | Held by an assertion   | ``a_rd_range`` asserts every read address      |
+| (``row_data``, forward-metric  |       |                        | below the depth, which lies within one tile,   |
+| stores)                        |       |                        | so the row index is 0.                         |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Tile rows of ``azr_ram_sp``    | 1     | Held by an assertion   | ``a_addr_range`` asserts every address below   |
+| (``row_data``, sector buffer   |       |                        | the depth, which lies within one tile, so the  |
+| and LDPC stores of one tile    |       |                        | row index is 0.                                |
+| row)                           |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Result-set state of            | 5     | Asserted only at the   | The indexes are the job-done and cancel tags   |
+| ``azr_lms`` (``active_q``,     |       | scheduler              | of the scheduler and registered copies of      |
+| ``pend_cancel_q``, ``jobs_q``, |       |                        | them. ``a_job_done_tag_range`` and             |
+| ``grad_q``, ``head_valid_q``,  |       |                        | ``a_cancel_onehot`` of ``azr_sched_dispatch``  |
+| ``head_mem_q``,                |       |                        | assert those nets below 5. ``azr_lms`` has no  |
+| ``tail_valid_q``,              |       |                        | assertion of its own, so a test without the    |
+| ``tail_mem_q``)                |       |                        | scheduler does not check them.                 |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Dispatch flags (``withdraw``,  | 5     | Held by an assertion   | ``a_job_tag_range`` and                        |
+| ``need_cancel_q`` of           |       |                        | ``a_job_done_tag_range`` of                    |
+| ``azr_sched_dispatch``)        |       |                        | ``azr_sched_dispatch`` assert both tags below  |
+|                                |       |                        | 5.                                             |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Stop-time bounds               | 5     | In range by            | The index is the count of other sectors ahead  |
+| (``in_run_q``,                 |       | construction, no       | of a candidate, at most 4 of the 5 result      |
+| ``before_run_q`` of            |       | assertion              | sets. Found by reading the RTL.                |
+| ``azr_sched_stop``)            |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Syndrome-zero flags            | 5     | Held by an assertion   | ``a_handoff_tag`` of ``azr_outer`` asserts the |
+| (``syn_zero_q`` of             |       |                        | tag below 5 for every hand-off that is not     |
+| ``azr_outer``)                 |       |                        | status-only, and only those read the flags.    |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Candidate table (``table_q``,  | 17    | Read past the end only | ``lookup_feed``, ``req_needed`` and            |
+| ``live``, ``root_mag_q``,      |       | where the value is     | ``conf_feed`` compare their index with 17, and |
+| ``member_q`` of                |       | unused, no assertion   | a value read at 17 or above enters no valid    |
+| ``azr_outer_select``)          |       |                        | stage. Found by reading the RTL.               |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| Code tables (``COL_LAYERS``    | 145,  | Defined past the end,  | The tables are two-state constants, so a read  |
+| and ``CIRC_SHIFT``, read by    | 580   | no assertion           | past the end gives 0 in the netlist and in     |
+| ``circ_row`` and               |       |                        | simulation alike. No assertion holds the       |
+| ``circ_shift`` of              |       |                        | column of a candidate position below 145.      |
+| ``azr_outer_pkg``)             |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
+| FIFO words (``mem`` of         | 5     | In range by            | Both pointers start at 0 and wrap at entry 4.  |
+| ``azr_fifo``, LLR queue of     |       | construction, no       | The FIFO asserts only overflow and underflow.  |
+| ``azr_output``)                |       | assertion              | Found by reading the RTL.                      |
++--------------------------------+-------+------------------------+------------------------------------------------+
+
+
+Arrays that are sized to the whole range of their index no longer appear
+in the log. These are the LDPC schedule and posterior tables, whose
+counters and addresses keep range assertions (Azumaya-RDC
+Microarchitecture, Section 8.6), and the scheduler's sector table, which is
+read through an eight-entry view whose entries 5 to 7 are zero, with its
+tags asserted by ``a_tags_in_range`` and ``a_alloc_free_tag`` of
+``azr_sched``.
