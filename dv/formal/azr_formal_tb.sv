@@ -115,6 +115,10 @@ module azr_formal_tb
     out_dat_data = '0;
     out_led_data = '0;
     out_lel_data = '0;
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n        = 1'b1;
+    out_rst_n    = 1'b1;
+    #0;
     rst_n        = 1'b0;
     out_rst_n    = 1'b0;
     draw();

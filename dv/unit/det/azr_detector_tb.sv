@@ -597,6 +597,9 @@ module azr_detector_tb;
       seed = $urandom;
     end
     rng            = new(seed);
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n          = 1'b1;
+    #0;
     rst_n          = 1'b0;
     cycle          = 0;
     errors         = 0;

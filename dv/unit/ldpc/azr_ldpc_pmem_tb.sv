@@ -189,6 +189,9 @@ module azr_ldpc_pmem_tb;
     for (int n = 0; n < 4; n++) begin
       recent[n] = COL_W'(rnd(BLOCK_COLS));
     end
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n = 1'b1;
+    #0;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
     @(negedge clk);

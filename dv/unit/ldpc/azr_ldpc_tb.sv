@@ -533,6 +533,9 @@ module azr_ldpc_tb;
       tag_syn_seen[t]  = 1'b0;
       tag_stop_sent[t] = 1'b0;
     end
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n = 1'b1;
+    #0;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     @(negedge clk);

@@ -310,6 +310,9 @@ module azr_outer_tb;
     tag_now       = '0;
     cfg           = '0;
     cfg.llr_mode  = LLR_FAILED;
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n         = 1'b1;
+    #0;
     rst_n         = 1'b0;
     syn_valid     = 1'b0;
     syn           = '0;

@@ -383,6 +383,9 @@ module azr_output_tb;
     beats_taken   = 0;
     for (int s = 0; s < SETS; s++) holders[s] = 0;
     cfg           = '0;
+    // Falling edge at time 0, so a random start state is reset at once
+    rst_n         = 1'b1;
+    #0;
     rst_n         = 1'b0;
     frame_valid   = 1'b0;
     frame         = '0;
