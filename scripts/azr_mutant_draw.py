@@ -112,18 +112,25 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="azumaya-rdc-mutants")
     parser.add_argument("--out", default="dv/mutants/mutants.tsv")
-    parser.add_argument("--files", default="", help="draw only from these files")
+    parser.add_argument("--files", default="",
+                        help="draw only from these files, NAME:REGEX keeps the lines matching REGEX")
     parser.add_argument("--append", action="store_true", help="add rows after the table's last")
     args = parser.parse_args()
 
+    selected = {}
+    for entry in args.files.split():
+        name, _, pattern = entry.partition(":")
+        selected[name] = re.compile(pattern, re.IGNORECASE) if pattern else None
     pools = {}
     for name in sorted(os.listdir(args.rtl)):
         if not name.endswith(".sv") or name in SKIP_FILES:
             continue
-        if args.files and name not in args.files.split():
+        if selected and name not in selected:
             continue
         unit = unit_of(name)
         for number, text in logic_lines(os.path.join(args.rtl, name)):
+            if selected.get(name) and not selected[name].search(text.split("//")[0]):
+                continue
             kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
             if mutate(text, 0) is not None:
                 pools.setdefault((unit, kind), []).append(f"{name}:{number}")
@@ -172,10 +179,13 @@ def main():
             rows.append((kind, name, int(number), text))
 
     os.makedirs(os.path.dirname(args.out), exist_ok=True)
+    # Removed rows keep their numbers, so new rows follow the highest
     first = 1
     if args.append:
         with open(args.out) as handle:
-            first = sum(1 for line in handle if line.strip())
+            ids = [int(line.split("\t")[0][1:]) for line in handle
+                   if re.match(r"M\d+\t", line)]
+        first = max(ids, default=0) + 1
     with open(args.out, "a" if args.append else "w") as handle:
         if not args.append:
             handle.write("id\tunit\tkind\tfile\tline\toperator\told\tnew\ttest\n")
