@@ -76,107 +76,110 @@ cover them in `doc/design_review.rst`.
 The test command, which CI runs through `.ci/run`, is
 
 ```
-make lint test elab mutants coverage formal
+make -k lint test elab mutants coverage formal
 ```
 
 `make lint` runs Verilator `-Wall` and slang on both builds, with the waivers
 and their reasons in `rtl/azr_lint.vlt`. `make test` runs the model
 self-tests, the galois check of GF(2^16) and BCH decoding, the detector,
-LDPC and outer decoder unit testbenches, and the top-level cases of
-`dv/tests/cases` in the simulator and in Verilator for both builds
-(`dv/tests/README.rst`). `make
-elab` reads the whole design through synthesis with latches, combinational
-loops, undriven and multiply driven nets refused. `make mutants` runs the
-mutant table of `dv/mutants`, `make coverage` measures line and branch
-coverage (`doc/coverage.rst`) and `make formal` runs the proofs
-(`doc/formal.rst`). Outside CI, `make synth` synthesizes both builds
-(`doc/synthesis.rst`), `make perf` compares the fixed-point and
-floating-point decoders (`doc/performance.rst`), and `make test-long` and
-`make test-throughput` run the 200-sector and full-load measurements. `make
-gen` regenerates the constant tables. The tools behind each target and their
+LDPC, posterior-memory, outer decoder and output unit testbenches, and the
+top-level cases of `dv/tests/cases` in the simulator and in Verilator for
+both builds, every run from a random initial state (`dv/tests/README.rst`).
+`make elab` reads the whole design through synthesis with latches,
+combinational loops, undriven and multiply driven nets refused. `make
+mutants` runs the mutant table of `dv/mutants`, `make coverage` merges the
+line and branch coverage of the Verilator runs (`doc/coverage.rst`) and
+`make formal` runs the proofs (`doc/formal.rst`). Every case, seed and
+mutant is a make target of its own, so the whole suite shares the machine's
+cores. Outside CI, `make synth` synthesizes both builds
+(`doc/synthesis.rst`), `make perf` and `make perf-sweep` compare the
+fixed-point and floating-point decoders and sweep the operating point
+(`doc/performance.rst`), `make test-outer-limit` measures the check limit
+over every global iteration, and `make test-long` and `make
+test-throughput` run the 200-sector and full-load measurements. `make gen`
+regenerates the constant tables. The tools behind each target and their
 versions are listed in `tools/README.rst`.
 
 ## Measured results
 
 The figures in the following table were measured on this repository by the
 make target named with each. Targets that the requirements set are given
-beside the figure.
+beside the figure. The operating point is a user density of 1.75 with
+4 metric units per nat and the reset value of `LDPC` (0x00008986).
 
 | Result | Figure | Target | Make target |
 |---|---|---|---|
 | Lint, both builds | clean beyond the waivers | | `make lint` |
 | Synthesis read, both builds | no latch, loop, undriven or multiply driven net | | `make elab` |
-| Top level, both builds, both simulators | status, data and LLR beats of every sector equal to the model in every case | bit-exact | `make test-top` |
-| Detector and LDPC units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
-| Outer decoder unit, both simulators | OUT, BCH, CORR and every decision word equal to the model, 300 sectors per seed | bit-exact | `make test-outer-unit` |
-| LDPC clocks per iteration | 292 large, 582 small | about 290 | `make test-ldpc` |
+| Top level, both builds, both simulators | status, schedule, data and LLR beats of every sector equal to the model in every case but the known issues below | bit-exact | `make test-top` |
+| Detector, LDPC and posterior-memory units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
+| Outer decoder and output units, both simulators | every output equal to the model or to the frame rules | bit-exact | `make test-outer-unit`, `make test-output-unit` |
+| LDPC clocks per iteration | 291 large, 581 small | about 290 | `make test-ldpc` |
+| LDPC clocks from one run's last read to the next run's first | 4 | | `make test-ldpc` |
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
 | BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, hopeless sectors delivered as corrected | 0 of 400 | | `make test-outer` |
-| Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.11 dB (18.86 against 18.74 dB) | 0.3 dB | `make perf` |
-| 200 sectors at 18.85 dB, retired for budget and decodable with the full budget | 189 large (after the guard rework), 177 small (before it) | 0 | `make test-long` |
-| 200 sectors, latency of sectors converging in their first global iteration | no such sector at 18.85 dB | 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | 1.44 and 10.0 large, 1.47 and 11.0 small | 2 and 16 | `make test-throughput` |
-| Line and branch coverage of the RTL | 98.5 % and 98.0 % | 90 % | `make coverage` |
-| Proofs | FIFO, arbiter and response timing unbounded; scheduler ownership bounded at 14 clocks | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,495,399 cells, 396 macros, +3.3 ps estimated, -2,568 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 2,055,977 cells, 320 macros, +10.7 ps estimated, -2,229 ps before buffering | 360 MHz | `make synth` |
-| Mutants | see `dv/mutants/README.rst` | | `make mutants` |
+| Check limit 4, 1,000 unconverged sectors at 14.79 dB | 0 correct corrections rejected, 0 false corrections admitted | 0 false | `make test-outer` |
+| Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
+| Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
+| 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | LONG_LARGE_BUDGET large, LONG_SMALL_BUDGET small | 0 | `make test-long` |
+| 200 sectors, worst latency of sectors converging in their first global iteration | LONG_LATENCY | 1.5 sector times | `make test-long` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | THROUGHPUT | 2 and 16 | `make test-throughput` |
+| Line and branch coverage of the RTL | COVERAGE | 90 % | `make coverage` |
+| Proofs | FORMAL | | `make formal` |
+| Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
+| Mutants | 40 killed, 5 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit and
 `doc/coverage.rst` the coverage per file.
 
 ## Known issues
 
-* The budget target of the 200-sector run is missed after two attempts at
-  the latency guard. The guard now follows the overlapped timeline and grants
-  half of the sectors a second global iteration at a cap of 1 in the large
-  build, but 189 of 200 sectors are still retired for budget although the
-  model decodes them with the full budget. A later pass takes about 3,620
-  clocks at full line rate, because the younger sector's first-pass jobs
-  share the engines, so no larger cap fits the younger sector's deadline. The
-  small build was measured before the rework (177). At 18.85 dB no sector
-  converged in its first global iteration, so the latency target was not
-  measured, and the guard's constants come from back-to-back runs only. The
-  SNR comes from a 400-sector sweep per point, and the failure rate varies
-  with the channel instance.
-* Full-load throughput is below the architecture's 2 passes and about 14
-  LDPC iterations per sector time (table above). Most of the loss comes from
-  the buffer rule, which retires the oldest sector (RSN 4) whenever its later
-  pass could not end before the sector being received, and part from the
-  start and end of the 12-sector run. The LDPC structure itself
-  gives about 14 iterations per sector time against 16 nominal, because the
-  end pass and first-touch stalls are not overlapped with another sector's
-  run (DR-14). A second posterior memory is not built.
+* No point of the operating-point sweep meets the premise of the scheduling
+  targets, that the common sector converges in its first global iteration
+  and the mean demand fits two passes and 16 LDPC iterations. At the chosen
+  point the mean sector needs 2.45 passes and 18.8 iterations, and 4 % of
+  sectors converge in their first global iteration (`doc/performance.rst`,
+  Section 1). The figures at the crossing move by a few hundredths of a dB.
+* The 200-sector budget target is missed after the stop-time rework, the
+  second attempt at it. LONG_TEXT
+* The stop-time bounds of the specification (Section 6.5) are conservative.
+  A hard sector followed by an easy one gets its second pass on the spare
+  engines, but the stop time that the easy sector sets cuts the hard
+  sector's second run to about one iteration, against the full later cap
+  that DR-16 asks for. The cases `line_rate`, `small_line_rate` and
+  `stop_hard` fail on this and are listed in `TOP_KNOWN`. With a nonzero
+  `LLR_MODE` every older sector is charged an LLR frame of 2,065 clocks, so
+  older sectors are stopped earlier still.
+* THROUGHPUT_TEXT
+* The stop-time check of the testbench is a lower bound taken from the
+  status beats. A late stop, or an early one hidden by the drain, is not
+  caught at the top level. The stop time of a candidate is proved never to
+  move earlier, but the rule for the older sector it stops is checked in
+  simulation only.
+* FORMAL_TEXT
 * Layout, equivalence checks and gate-level simulation have not been run.
   Synthesis meets 360 MHz by its estimate of the layout only, the netlist
-  before buffering has negative slack on wide-fan-out nets, and recovery and
-  removal of `rst_n` are unchecked. Synthesis warns of reads past the end of
-  arrays whose depth is not a power of two, which have not been checked.
-* The window engines keep their forward metrics in flip-flops (229 Kb in the
-  large build), because the array is read in the clock it is rewritten.
-* A cancelled detector job that shares an engine with a live job of another
-  sector runs to its end with its writes dropped.
+  before buffering has negative slack on wide-fan-out nets (worst from the
+  LDPC check-node unit to the check-store macros), and recovery and removal
+  of `rst_n` are unchecked. Five groups of arrays read past their end in
+  the netlist without an assertion in their own module
+  (`doc/synthesis.rst`, Section 4.1).
+* Mutants M34, M35, M38, M43 and M49 survive their tests and are listed in
+  `dv/mutants/README.rst`. None is proved equivalent.
 * The outer decoder handles one sector at a time, so a converged sector can
-  wait about 750 clocks behind an unconverged one. A wrong LDPC parity bit
-  makes a sector uncorrectable even when every information bit is right. A
-  converged wrong codeword (RSN 7) and a nonzero BCH bias are exercised by the
-  model tests only.
-* The LLR frame of a sector whose later pass was cancelled part way, and the
-  data beats of a sector with no completed end pass, are undefined by the
-  specification.
-* A sector whose samples carry no information (Le_det all zero, for example
-  fully erased) decodes to the all-zero codeword, which both syndromes accept,
-  so it leaves as clean.
-* `azr_sched.sv`, `azr_ldpc_ctrl.sv`, `azr_sector_buffer.sv`,
-  `azr_det_engine.sv` and `azr_output.sv` are longer than the 600-line guide.
-* The LDPC write buffer's merge of a second write to one column is never
-  exercised. The testbench leaves a clock between APB accesses, so
-  back-to-back APB accesses are not tested.
-* Mutants M34, M35 and M38 survive their tests and are listed in
-  `dv/mutants/README.rst`. Each looks equivalent, but none is proved.
-* The scheduler's ownership properties are proved only to 14 clocks after
-  reset, because each further bounded step doubles in time on the scheduler
-  with its credit pool and guard, and its unbounded proof did not finish. The
-  output framer's ordering has no proof.
+  wait about 770 clocks behind an unconverged one. A correct correction that
+  leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
+  two wrong parity bits, is rejected, so such a sector fails with every
+  information bit right (5 of 1,155 at 14.85 dB in `make test-outer-limit`).
+* A detector job that follows a dropped job on one engine is charged the
+  dropped job's clocks as well (up to 2,519 clocks seen). The parity check
+  that discards a late read response of a dropped job has not been reached
+  by any test.
+* The end pass of a stopped run of an overrun sector writes into the result
+  set that has gone to the new sector. The new sector overwrites or ignores
+  those values before it reads them, which was reasoned but not tested.
+* `azr_sched.sv` is longer than the 600-line guide (862 lines, about 180 of
+  them assertions).
