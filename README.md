@@ -123,8 +123,8 @@ beside the figure. The operating point is a user density of 1.75 with
 | Check limit 4, 1,000 unconverged sectors at 14.79 dB | 0 correct corrections rejected, 0 false corrections admitted | 0 false | `make test-outer` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
-| 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | LONG_LARGE_BUDGET large, LONG_SMALL_BUDGET small | 0 | `make test-long` |
-| 200 sectors, worst latency of sectors converging in their first global iteration | LONG_LATENCY | 1.5 sector times | `make test-long` |
+| 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
+| 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | THROUGHPUT | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | COVERAGE | 90 % | `make coverage` |
 | Proofs | FORMAL | | `make formal` |
@@ -144,7 +144,15 @@ beside the figure. The operating point is a user density of 1.75 with
   sectors converge in their first global iteration (`doc/performance.rst`,
   Section 1). The figures at the crossing move by a few hundredths of a dB.
 * The 200-sector budget target is missed after the stop-time rework, the
-  second attempt at it. LONG_TEXT
+  second attempt at it. At 14.79 dB with asperities in 10 % of the sectors,
+  192 sectors of the large build and 199 of the small build are retired
+  with RSN 3 or 2, of which the model decodes 184 and 170 with the full
+  budget. Only one sector (large) converged in its first global iteration,
+  and it left within 4,718 clocks of its last sample, so the latency target
+  was met where it was measured but was not measured in the small build.
+  The large build used 1.49 passes and 7.95 LDPC iterations per sector time
+  and the small build 1.98 and 11.91, so most of the loss comes from the
+  stop times and not from the engines or the decoder.
 * The stop-time bounds of the specification (Section 6.5) are conservative.
   A hard sector followed by an easy one gets its second pass on the spare
   engines, but the stop time that the easy sector sets cuts the hard
