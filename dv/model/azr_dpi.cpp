@@ -91,6 +91,7 @@ const std::map<std::string, double> kDefaults = {
     {"expect_buffer_full", 0},  // least number of RSN 4 frames
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
+    {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };
 
 std::map<std::string, double> settings = kDefaults;

@@ -80,6 +80,8 @@ module azr_tb;
 
   localparam int PRINT_LIMIT = 4;
   localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
+  localparam int PASS_TARGET = 2;
+  localparam int ITER_TARGET = 16;
   localparam logic [31:0] LDPC_RESET = 32'h0000_8986;
 
   // Stop-time bounds
@@ -253,6 +255,9 @@ module azr_tb;
   int             cut_run_frames;
   int             no_end_pass_frames;
   int             stale_set_frames;
+  longint         steady_passes;
+  longint         steady_iters;
+  int             steady_frames;
 
   // ==========================================================================
   // Reporting
@@ -382,6 +387,52 @@ module azr_tb;
     return earliest;
   endfunction
 
+  // Sequence numbers away from both ends of the stream
+  function automatic bit steady_counted(input int seq);
+    int skip;
+    int sectors;
+
+    skip    = int'(azr_tb_case_get("steady_skip"));
+    sectors = int'(azr_tb_case_get("sectors"));
+    return skip > 0 && seq >= skip && seq < sectors - skip;
+  endfunction
+
+  // Steady-state passes and iterations per sector time. The window runs
+  // from the marker of the first counted sector to the marker after the
+  // last one, one sector time per counted sector.
+  task automatic steady_summary();
+    int     skip;
+    int     sectors;
+    int     counted;
+    longint window;
+
+    skip    = int'(azr_tb_case_get("steady_skip"));
+    sectors = int'(azr_tb_case_get("sectors"));
+    if (skip <= 0) return;
+    counted = sectors - 2 * skip;
+    if (counted < 1 || !marker_cycle.exists(skip) || !marker_cycle.exists(sectors - skip)) begin
+      fail($sformatf("steady_skip %0d leaves no window in %0d sectors", skip, sectors));
+      return;
+    end
+    if (steady_frames != counted) begin
+      fail($sformatf("%0d of the %0d counted sectors left a frame", steady_frames, counted));
+      return;
+    end
+    window = marker_cycle[sectors-skip] - marker_cycle[skip];
+    $display(
+        "summary: steady state, sectors %0d to %0d over %0d clocks: %0d detector passes and %0d LDPC iterations, %.2f passes and %.2f iterations per sector time against %0d and %0d",
+        skip,
+        sectors - skip - 1,
+        window,
+        steady_passes,
+        steady_iters,
+        real'(steady_passes) * real'(SECTOR_CLOCKS) / real'(window),
+        real'(steady_iters) * real'(SECTOR_CLOCKS) / real'(window),
+        PASS_TARGET,
+        ITER_TARGET
+    );
+  endtask
+
   // Scheduler rules seen in one status beat, independent of the model
   function automatic void schedule_checks(input int seq, input logic [127:0] status,
                                           input logic [31:0] segmask);
@@ -498,6 +549,13 @@ module azr_tb;
       decoded_frames++;
       total_passes += longint'(gi);
       for (int g = 0; g < gi && g < GI_MAX; g++) total_iters += longint'(status[23+4*g+:4]);
+    end
+    if (steady_counted(seq)) begin
+      steady_frames++;
+      if (outcome != OUT_STATUS_ONLY) begin
+        steady_passes += longint'(gi);
+        for (int g = 0; g < gi && g < GI_MAX; g++) steady_iters += longint'(status[23+4*g+:4]);
+      end
     end
     last_status_cycle = cycle;
     frame_latency_due = outcome != OUT_STATUS_ONLY && converged && gi == 1;
@@ -1249,6 +1307,7 @@ module azr_tb;
           real'(total_passes) * real'(SECTOR_CLOCKS) / real'(last_status_cycle - first_marker_cycle),
           real'(total_iters) * real'(SECTOR_CLOCKS) / real'(last_status_cycle - first_marker_cycle)
       );
+    steady_summary();
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
       $finish;
@@ -1344,6 +1403,9 @@ module azr_tb;
     cut_run_frames     = 0;
     no_end_pass_frames = 0;
     stale_set_frames   = 0;
+    steady_passes      = 0;
+    steady_iters       = 0;
+    steady_frames      = 0;
     program_addr.delete();
     program_data.delete();
     scoreboard_clear();
