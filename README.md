@@ -125,7 +125,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | THROUGHPUT | 2 and 16 | `make test-throughput` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | COVERAGE | 90 % | `make coverage` |
 | Proofs | FORMAL | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
@@ -161,7 +161,18 @@ beside the figure. The operating point is a user density of 1.75 with
   `stop_hard` fail on this and are listed in `TOP_KNOWN`. With a nonzero
   `LLR_MODE` every older sector is charged an LLR frame of 2,065 clocks, so
   older sectors are stopped earlier still.
-* THROUGHPUT_TEXT
+* Full-load throughput of the LDPC in the large build is 14.41 iterations
+  per sector time against 16 (`make test-throughput`, counted over sectors 8
+  to 39 of 48). The detector reaches its 2.00 passes in both builds and the
+  small build's decoder its 16. The count takes each counted sector's work
+  from its status beat, so work that spills over the ends of the window is
+  counted with the sector that did it.
+* No sector leaves without a completed end pass at the top level. The case
+  `stale_set`, which needs one from a result set that held another sector,
+  does not reach that state, because a sector's first run is started before
+  a stop time can drop it, and it is listed in `TOP_KNOWN`. The values of
+  such a sector (Le_det alone) are checked by the model tests and the output
+  unit test.
 * The stop-time check of the testbench is a lower bound taken from the
   status beats. A late stop, or an early one hidden by the drain, is not
   caught at the top level. The stop time of a candidate is proved never to
