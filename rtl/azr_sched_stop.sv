@@ -163,6 +163,9 @@ module azr_sched_stop
   // Candidate stage B: clocks from now to the candidate's own stop time
   // ==========================================================================
 
+  // A marker can give a retired entry's set to a new sector in the same
+  // clock, so each stage drops the entries being reallocated. Otherwise a
+  // candidate or a stop of the previous occupant would apply to the new one.
   budget_t   slack_b[SETS];
   set_mask_t cand_b;
 
@@ -184,7 +187,7 @@ module azr_sched_stop
         end
         slack_b[i] <= left_a[i] - bound;
       end
-      cand_b <= cand_a;
+      cand_b <= cand_a & ~fresh;
     end
   end
 
@@ -209,7 +212,7 @@ module azr_sched_stop
           slack_c[i] <= slack_b[i];
         end
       end
-      cand_c <= cand_b & candidate;
+      cand_c <= cand_b & candidate & ~fresh;
     end
   end
 
@@ -238,7 +241,7 @@ module azr_sched_stop
           distance_p[o][y] <= (diff > SEQ_W'(DISTANCE_MAX)) ? distance_t'(DISTANCE_MAX)
               : distance_t'(diff);
           cost_p[o][y] <= COST_W'(distance_p[o][y]) * COST_W'(unit_q);
-          hit_p[o][y] <= (o != y) && older[o][y] && decoding[o] && cand_c[y]
+          hit_p[o][y] <= (o != y) && older[o][y] && decoding[o] && !fresh[o] && cand_c[y]
               && (slack_c[y] <= budget_t'(cost_p[o][y]));
         end
       end
@@ -256,7 +259,7 @@ module azr_sched_stop
       stop_q <= '0;
     end else begin
       for (int o = 0; o < SETS; o++) begin
-        stop_q[o] <= (|hit_p[o]) && decoding[o];
+        stop_q[o] <= (|hit_p[o]) && decoding[o] && !fresh[o];
       end
     end
   end
