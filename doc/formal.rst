@@ -200,7 +200,7 @@ azr_buf_rsp     sets_narrow,          abc pdr       unbounded proof           PA
                 sets_wide,
                 samples_narrow
 azr_sched       exclusive             smtbmc yices  bounded, 14 clocks        PASS
-azr_sched       rx_owner              smtbmc yices  bounded, 14 clocks        FAIL
+azr_sched       rx_owner              smtbmc yices  bounded, 14 clocks        PASS
 azr_sched_stop  prove                 smtbmc yices  unbounded, 2-induction    PASS
 azr_sched_stop  reach                 smtbmc yices  cover, 8 clocks           PASS
 azr_output      order                 abc bmc3      bounded, 14 clocks        PASS
@@ -221,15 +221,12 @@ frame starts first. Past 2,048 requests the 12-bit sequence numbers of
 ``a_llr_order`` and ``a_llr_requested`` would then wrap, which is one more
 reason why the order properties are not stated without bound.
 
-On the scheduler as it now stands, ``a_rx_owner`` fails at step 13. In the
-counterexample the only sector holding a sample array is the one being
-received, and it loses the array while the intake still writes to it. Set
-returns of a sector being received are free in the wrapper, but the
-scheduler ignores a return of a set that is not in output. A word count that
-falls within a sector is allowed too, and forbidding it gave the same
-failure at the same step. Whether the fault lies in the wrapper's
-environment or in the scheduler has not been settled, so ``make formal``
-fails on this task.
+The first run of ``rx_owner`` on the reworked scheduler failed at step 13.
+A marker with no free result set had given the set of an overrun victim to
+the new sector in the same clock, and a stop computed in the stop-time
+pipeline for the victim then stopped the new sector, the one being
+received, which gave back its array. Each stage of that pipeline now drops
+the entries that a marker reallocates, and the task passes.
 
 Two properties of the stop time and of ownership are not proved. That a
 sector stopped in mid-pass carries in its hand-off the mask of the segments
