@@ -127,7 +127,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL | COVERAGE | 90 % | `make coverage` |
-| Proofs | FORMAL | | `make formal` |
+| Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
 | Mutants | 40 killed, 5 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
@@ -178,7 +178,13 @@ beside the figure. The operating point is a user density of 1.75 with
   caught at the top level. The stop time of a candidate is proved never to
   move earlier, but the rule for the older sector it stops is checked in
   simulation only.
-* FORMAL_TEXT
+* The scheduler's ownership properties are proved only to 14 clocks after
+  reset, which does not reach one sector's lifetime, and the proof at a
+  reduced size by induction was not attempted, because the scheduler takes
+  its sizes from the package and has no parameters to shrink it. The output
+  framer's order is proved to 14 clocks only, which covers no whole frame,
+  and runs over whole frames in simulation. The segment mask of a sector
+  stopped in mid-pass is checked in simulation only.
 * Layout, equivalence checks and gate-level simulation have not been run.
   Synthesis meets 360 MHz by its estimate of the layout only, the netlist
   before buffering has negative slack on wide-fan-out nets (worst from the
