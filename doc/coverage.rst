@@ -43,28 +43,33 @@ of every figure. The exclusions are listed in the following table.
 =============================== =================================================
 Region                          Reason
 =============================== =================================================
-Assertion sections              Assertions and their helper logic are checks and
-                                are not part of the design. Marked in
-                                ``azr_intake.sv``, ``azr_fir.sv``,
-                                ``azr_lms.sv``, ``azr_gf_inv.sv`` and
-                                ``azr_gf_log.sv``.
+Assertion sections              Assertions, cover points and their helper logic
+                                are checks and are not part of the design. Marked
+                                in every RTL file that has an assertion section.
+Elaboration-time tables         Constant functions that only compute localparams
+                                (``seg_ready_table`` in the scheduler,
+                                ``build_bank_map``, ``build_addr_map`` and
+                                ``map_depth`` in the LDPC posterior memory,
+                                ``build_sign_base`` and ``build_last_beat`` in the
+                                LDPC control and write-back, ``build_circ_col``
+                                and ``build_circ_shift`` in the LDPC table
+                                package) have no logic of their own.
 =============================== =================================================
 
-The assertion sections of the other RTL files and the constant functions
-that only compute localparams (``seg_ready_table`` in the scheduler,
-``build_bank_map``, ``build_addr_map`` and ``map_depth`` in the LDPC posterior
-memory, ``build_first_read``, ``build_sign_base`` and ``build_last_beat`` in
-the LDPC control) are not marked yet, so the figures below still count them.
+The cover points of the assertion sections stay counted, because the
+exclusion covers line and branch points only. One of them,
+``c_stale_response`` of ``azr_det_engine``, is never hit, and it is listed in
+``COV_KNOWN`` of ``dv/tests.mk`` (once for each testbench hierarchy). The
+script fails when the cover points never hit differ from that list.
 
 3. Results
 ==========
 
-The figures below were measured by ``make coverage`` from 25 of the 36
-Verilator runs of ``make test``. The other 11 runs stop at the first clock
-edge or at the ``ADAPT`` reset value, as section 9 of the test plan
-describes, and wrote no coverage data, so the target failed on them. The
-totals of those 25 runs are 93.3 % of the line points (1,610 of 1,725),
-94.4 % of the branch points (2,173 of 2,302) and 9 of 9 cover points.
+The figures below were measured by ``make coverage`` from every Verilator run
+of ``make test`` but the four top-level cases listed as known issues, which
+stop at their first mismatch and write no coverage file. The totals are
+98.4 % of the line points (1,752 of 1,780), 97.5 % of the branch points
+(2,585 of 2,652) and 13 of 15 cover points.
 
 The figures of each module, as the tool reports them, are given in the
 following table.
@@ -72,110 +77,153 @@ following table.
 ======================================== ============= ======= ============= =======
 Design unit                              Lines         %       Branches      %
 ======================================== ============= ======= ============= =======
-azr_buf_arb__A3_Tz2                      4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__A4_Tz2                      4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__Tz2                         4 / 4         100.0   2 / 2         100.0
-azr_buf_rsp__A4_S2_W280                  10 / 10       100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W1c0                  10 / 10       100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W1c0_WBz3             10 / 10       100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W200                  10 / 10       100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W40_WBz3              10 / 10       100.0   7 / 8         87.5
+azr_buf_arb__A3_Tz19                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz16                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz18                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__Tz15                        4 / 4         100.0   2 / 2         100.0
+azr_buf_data\_                           6 / 6         100.0   8 / 8         100.0
+azr_buf_led\_                            5 / 5         100.0   8 / 8         100.0
+azr_buf_lel\_                            5 / 5         100.0   8 / 8         100.0
+azr_buf_rsp__A4_S2_W280                  8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0                  8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0_WBz17            8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W200                  8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W40_WBz17             8 / 8         100.0   7 / 8         87.5
+azr_buf_samples\_                        5 / 5         100.0   2 / 2         100.0
 azr_det_acs                              16 / 16       100.0   10 / 12       83.3
-azr_det_acs__Bz3                         8 / 8         100.0   5 / 6         83.3
+azr_det_acs__Bz17                        8 / 8         100.0   5 / 6         83.3
 azr_det_acs__Bz6                         8 / 8         100.0   5 / 6         83.3
-azr_det_alpha_mem                        2 / 2         100.0   4 / 4         100.0
-azr_det_app__Tz22                        14 / 14       100.0   4 / 4         100.0
+azr_det_alpha_mem                        8 / 8         100.0   20 / 20       100.0
+azr_det_app__Tz25                        14 / 14       100.0   4 / 4         100.0
 azr_det_app__Tz7                         14 / 14       100.0   4 / 4         100.0
 azr_det_arb__N8_I3_Tz1_TBz2              6 / 6         100.0   11 / 12       91.7
-azr_det_arb__N8_I3_Tz3_TBz2              6 / 6         100.0   11 / 12       91.7
-azr_det_arb__N8_I3_Tz4_TBz5              12 / 12       100.0   21 / 24       87.5
-azr_det_arb__N8_I3_Tz6_TBz5              6 / 6         100.0   10 / 12       83.3
-azr_det_arb__N8_I3_Tz7_TBz8              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz2_TBz3              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz3_TBz2              6 / 6         100.0   12 / 12       100.0
+azr_det_arb__N8_I3_Tz4_TBz3              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz4_TBz5              6 / 6         100.0   12 / 12       100.0
+azr_det_arb__N8_I3_Tz5_TBz6              6 / 6         100.0   10 / 12       83.3
 azr_det_arb__Tz1_TBz2                    6 / 6         100.0   11 / 12       91.7
-azr_det_arb__Tz3_TBz2                    6 / 6         100.0   11 / 12       91.7
-azr_det_arb__Tz4_TBz5                    12 / 12       100.0   22 / 24       91.7
-azr_det_arb__Tz6_TBz5                    6 / 6         100.0   10 / 12       83.3
-azr_det_arb__Tz7_TBz8                    6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz2_TBz3                    6 / 6         100.0   11 / 12       91.7
+azr_det_arb__Tz3_TBz2                    6 / 6         100.0   12 / 12       100.0
+azr_det_arb__Tz4_TBz3                    6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz4_TBz5                    6 / 6         100.0   12 / 12       100.0
+azr_det_arb__Tz5_TBz6                    6 / 6         100.0   10 / 12       83.3
 azr_det_bmu                              38 / 38       100.0   20 / 20       100.0
 azr_det_datapath                         22 / 22       100.0   24 / 24       100.0
-azr_det_engine                           66 / 66       100.0   104 / 104     100.0
+azr_det_engine\_                         58 / 58       100.0   86 / 92       93.5
 azr_det_ideal                            12 / 12       100.0   8 / 8         100.0
+azr_det_slot                             22 / 22       100.0   48 / 48       100.0
 azr_det_winbuf                           30 / 30       100.0   28 / 28       100.0
-azr_det_writer                           44 / 44       100.0   60 / 64       93.8
-azr_detector                             30 / 30       100.0   44 / 44       100.0
-azr_fifo__Tz10_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz11                           3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz12_D5                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz13                           3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz14_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz15_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz16_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz17                           3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz18                           3 / 3         100.0   14 / 14       100.0
+azr_det_writer\_                         48 / 48       100.0   68 / 72       94.4
+azr_detector                             13 / 13       100.0   16 / 16       100.0
+azr_detector\_                           13 / 13       100.0   16 / 16       100.0
+azr_fifo__Tz1                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz10                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz11_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz12_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz13_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz14                           3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz1_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz20_D10                       3 / 3         100.0   12 / 14       85.7
+azr_fifo__Tz21                           3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz2_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz2_D5                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz3                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz3_D4                         3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz4                            3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz9_D10                        3 / 3         100.0   12 / 14       85.7
+azr_fifo__Tz4_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz5_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz6_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz7                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz7_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz8                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz9_D5                         3 / 3         100.0   14 / 14       100.0
 azr_fir__S4_Tz1                          15 / 17       88.2    16 / 16       100.0
 azr_fir__S8_Tz1                          15 / 17       88.2    16 / 16       100.0
-azr_gf_exp__Tz19                         6 / 6         100.0   4 / 4         100.0
+azr_gf_exp__Tz22                         6 / 6         100.0   4 / 4         100.0
 azr_gf_exp__Tz5                          6 / 6         100.0   4 / 4         100.0
-azr_gf_inv__Tz20                         3 / 3         100.0   2 / 2         100.0
+azr_gf_inv__Tz23                         3 / 3         100.0   2 / 2         100.0
 azr_gf_inv__Tz6                          3 / 3         100.0   2 / 2         100.0
 azr_gf_log\_                             12 / 18       66.7    8 / 8         100.0
-azr_gf_log__Tz21                         6 / 9         66.7    4 / 4         100.0
+azr_gf_log__Tz24                         6 / 9         66.7    4 / 4         100.0
 azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
 azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0
-azr_intake                               35 / 36       97.2    63 / 70       90.0
-azr_ldpc                                 40 / 40       100.0   28 / 28       100.0
+azr_intake                               36 / 36       100.0   70 / 70       100.0
+azr_ldpc                                 36 / 36       100.0   44 / 44       100.0
 azr_ldpc_bch                             24 / 24       100.0   24 / 24       100.0
-azr_ldpc_cmem__N1_S148                   14 / 14       100.0   24 / 24       100.0
-azr_ldpc_cmem__Sa4                       14 / 14       100.0   24 / 24       100.0
-azr_ldpc_cnu                             18 / 18       100.0   57 / 60       95.0
-azr_ldpc_cnu__N1                         18 / 18       100.0   55 / 60       91.7
-azr_ldpc_ctrl__N1_NB10_B6                108 / 124     87.1    143 / 152     94.1
-azr_ldpc_ctrl__NB10                      109 / 124     87.9    145 / 152     95.4
-azr_ldpc_endpass                         18 / 18       100.0   48 / 48       100.0
-azr_ldpc_pmem__N1_NB10                   54 / 80       67.5    50 / 68       73.5
-azr_ldpc_pmem__NB10                      54 / 80       67.5    50 / 68       73.5
+azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   24 / 24       100.0
+azr_ldpc_cmem__SBa4                      14 / 14       100.0   24 / 24       100.0
+azr_ldpc_cnu                             18 / 18       100.0   56 / 60       93.3
+azr_ldpc_cnu__S1                         18 / 18       100.0   54 / 60       90.0
+azr_ldpc_ctrl__B10                       74 / 76       97.4    122 / 124     98.4
+azr_ldpc_ctrl__S1_B10_BB6                74 / 76       97.4    122 / 124     98.4
+azr_ldpc_endpass\_                       18 / 18       100.0   48 / 48       100.0
+azr_ldpc_pmem__B10                       81 / 81       100.0   77 / 78       98.7
+azr_ldpc_pmem__S1_B10                    81 / 81       100.0   77 / 78       98.7
+azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
 azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
-azr_ldpc_qstore__N1_D26                  8 / 8         100.0   12 / 12       100.0
+azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
+azr_ldpc_runs\_                          38 / 38       100.0   77 / 84       91.7
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
-azr_lms                                  20 / 21       95.2    89 / 96       92.7
-azr_outer                                34 / 38       89.5    52 / 56       92.9
+azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
+azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
+azr_lms                                  21 / 21       100.0   94 / 96       97.9
+azr_outer                                35 / 38       92.1    53 / 56       94.6
 azr_outer_fetch__Tz1                     1 / 1         100.0   2 / 2         100.0
-azr_outer_fetch__Tz10                    1 / 1         100.0   2 / 2         100.0
-azr_outer_lrp                            50 / 50       100.0   32 / 32       100.0
-azr_outer_read                           62 / 62       100.0   52 / 52       100.0
-azr_outer_select                         70 / 70       100.0   107 / 108     99.1
-azr_outer_solve                          44 / 44       100.0   51 / 52       98.1
-azr_output                               28 / 28       100.0   29 / 30       96.7
-azr_ram_sp__D13_Wa00                     2 / 2         100.0   8 / 8         100.0
-azr_ram_sp__D13_Wc00                     2 / 2         100.0   8 / 8         100.0
-azr_ram_sp__D148_W100                    2 / 2         100.0   8 / 8         100.0
-azr_ram_sp__D25_Wa00                     2 / 2         100.0   8 / 8         100.0
-azr_ram_sp__D26_Wc00                     2 / 2         100.0   8 / 8         100.0
+azr_outer_fetch__Tz7                     1 / 1         100.0   2 / 2         100.0
+azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
+azr_outer_read\_                         44 / 44       100.0   48 / 48       100.0
+azr_outer_select\_                       80 / 80       100.0   119 / 120     99.2
+azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
+azr_output                               14 / 14       100.0   32 / 32       100.0
+azr_output_beat                          38 / 38       100.0   20 / 20       100.0
+azr_ram_2p__We0                          2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D200_W100                    2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D20_Wa00                     3 / 3         100.0   12 / 12       100.0
+azr_ram_sp__D20_Wc00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D40_Wa00                     3 / 3         100.0   12 / 12       100.0
+azr_ram_sp__D40_Wc00                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D81                          1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__D8_W1100                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D91_W1c0                     1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__D91_W200                     1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__D91_W280                     1 / 1         100.0   4 / 4         100.0
-azr_ram_sp__Da4_W100                     2 / 2         100.0   8 / 8         100.0
-azr_regs                                 76 / 81       93.8    22 / 24       91.7
-azr_sched                                42 / 47       89.4    95 / 104      91.3
-azr_sched_dispatch                       7 / 7         100.0   8 / 8         100.0
-azr_sched_guard                          24 / 24       100.0   35 / 40       87.5
-azr_sector_buffer                        23 / 23       100.0   26 / 26       100.0
+azr_ram_sp__W100                         2 / 2         100.0   8 / 8         100.0
+azr_regs                                 77 / 79       97.5    21 / 22       95.5
+azr_sched\_                              28 / 31       90.3    62 / 64       96.9
+azr_sched_arrival\_                      13 / 13       100.0   22 / 22       100.0
+azr_sched_credit                         4 / 4         100.0   12 / 12       100.0
+azr_sched_dispatch\_                     10 / 10       100.0   12 / 12       100.0
+azr_sched_handoff\_                      4 / 4         100.0   10 / 10       100.0
+azr_sched_run\_                          8 / 8         100.0   18 / 18       100.0
+azr_sched_stop                           28 / 28       100.0   27 / 28       96.4
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
 ========================
 
-The modules below 90 % in either figure are ``azr_ldpc_pmem`` (67.5 % of
-lines, 73.5 % of branches), whose three constant functions are not excluded
-yet, ``azr_gf_log`` (66.7 % of lines), and
-``azr_det_acs``, ``azr_det_arb``, ``azr_buf_rsp``, ``azr_fifo`` (one parameter
-set), ``azr_sched_guard``, ``azr_fir``, ``azr_ldpc_ctrl``, ``azr_outer`` and
-``azr_sched``, each between 83 % and 90 % in one figure. The code they miss
-has not been examined on these figures.
+The modules below 90 % in either figure are listed in the following table. The code they miss has not been examined on these figures.
+
+======================================== ======= =======
+Module                                   Lines   Branches
+======================================== ======= =======
+azr_buf_rsp__A4_S2_W280                  100.0   87.5
+azr_buf_rsp__A5_S3_W1c0                  100.0   87.5
+azr_buf_rsp__A5_S3_W1c0_WBz17            100.0   87.5
+azr_buf_rsp__A5_S3_W200                  100.0   87.5
+azr_buf_rsp__A5_S3_W40_WBz17             100.0   87.5
+azr_det_acs                              100.0   83.3
+azr_det_acs__Bz17                        100.0   83.3
+azr_det_acs__Bz6                         100.0   83.3
+azr_det_arb__N8_I3_Tz2_TBz3              100.0   83.3
+azr_det_arb__N8_I3_Tz4_TBz3              100.0   83.3
+azr_det_arb__N8_I3_Tz5_TBz6              100.0   83.3
+azr_det_arb__Tz4_TBz3                    100.0   83.3
+azr_det_arb__Tz5_TBz6                    100.0   83.3
+azr_fifo__Tz20_D10                       100.0   85.7
+azr_fir__S4_Tz1                          88.2    100.0
+azr_fir__S8_Tz1                          88.2    100.0
+azr_gf_log_                              66.7    100.0
+azr_gf_log__Tz24                         66.7    100.0
+azr_gf_log__Tz7                          66.7    100.0
+======================================== ======= =======

@@ -248,6 +248,10 @@ test-throughput: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb
 # left out by dv/coverage/azr_cov.vlt, and the exclusions in the RTL are
 # marked where they stand. A case listed in TOP_KNOWN may end without data.
 COV_TARGET   := 90
+
+# Cover points never hit, listed as known issues in the README: the
+# detector engine's c_stale_response, once in each testbench hierarchy
+COV_KNOWN    := azr_det_engine_=2
 COV_EXPECTED  = $(foreach b,$(BUILDS),$(foreach c,$(TOP_CASES_$(b)),$(COV_DATA)/top-$(b)-$(c).dat)) \
                 $(UNIT_COV_DATA)
 
@@ -264,7 +268,8 @@ coverage: test-vlt
 	rm -rf $(COV_DIR)/annotated
 	verilator_coverage --annotate $(COV_DIR)/annotated --annotate-min 1 $(COV_DIR)/merged.dat \
 	  > $(COV_DIR)/annotate.log
-	python3 scripts/azr_cov_report.py $(COV_DIR)/merged.dat --target $(COV_TARGET) --report $(COV_DIR)/report.txt
+	python3 scripts/azr_cov_report.py $(COV_DIR)/merged.dat --target $(COV_TARGET) --report $(COV_DIR)/report.txt \
+	  --known $(COV_KNOWN)
 
 .PHONY: coverage
 

@@ -47,7 +47,15 @@ def main():
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--target", type=float, required=True, help="required percentage")
     parser.add_argument("--report", required=True, help="report written here")
+    parser.add_argument("--known", nargs="*", default=[],
+                        help="UNIT=N, design units with N cover points listed as never hit")
     args = parser.parse_args()
+    known = {}
+    for entry in args.known:
+        name, _, count = entry.partition("=")
+        if not count.isdigit():
+            sys.exit(f"coverage: FAIL: known cover points '{entry}' are not UNIT=N")
+        known[name] = int(count)
     total, units = read_summary(args.data)
 
     # Design units with line or branch points, as the tool names them
@@ -72,10 +80,20 @@ def main():
             continue
         pct, hit, count = total[kind]
         out.append(f"{kind:7s} {pct:5.1f} % ({hit} / {count})")
-        if kind == "user" and hit < count:
+        if kind == "user" and hit < count - sum(known.values()):
             verdict.append(f"{count - hit} cover points never hit")
         elif kind != "user" and pct < args.target:
             verdict.append(f"{kind} {pct:.1f} % below {args.target:.0f} %")
+
+    # Cover points listed as known issues must be exactly those never hit
+    for name, count in sorted(known.items()):
+        if name not in units or "user" not in units[name]:
+            verdict.append(f"no cover points of {name} in the tool's summary")
+            continue
+        _, hit, total = units[name]["user"]
+        out.append(f"known   {name} {total - hit} of {total} cover points never hit, {count} listed")
+        if total - hit != count:
+            verdict.append(f"{name} has {total - hit} cover points never hit, {count} listed")
 
     out.append("coverage: " + ("FAIL: " + ", ".join(verdict) if verdict else f"PASS, target {args.target:.0f} %"))
     text = "\n".join(out) + "\n"

@@ -126,7 +126,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
-| Line and branch coverage of the RTL | COVERAGE | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 98.4 % and 97.5 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
@@ -202,7 +202,9 @@ beside the figure. The operating point is a user density of 1.75 with
 * A detector job that follows a dropped job on one engine is charged the
   dropped job's clocks as well (up to 2,519 clocks seen). The parity check
   that discards a late read response of a dropped job has not been reached
-  by any test.
+  by any test, so the engine's cover point `c_stale_response` is never hit.
+  It is listed in `COV_KNOWN` of `dv/tests.mk`, and `make coverage` fails
+  if any other cover point is missed.
 * The end pass of a stopped run of an overrun sector writes into the result
   set that has gone to the new sector. The new sector overwrites or ignores
   those values before it reads them, which was reasoned but not tested.
