@@ -130,7 +130,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
-| Mutants | 40 killed, 5 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
+| Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit and
 `doc/coverage.rst` the coverage per file.
@@ -192,8 +192,10 @@ beside the figure. The operating point is a user density of 1.75 with
   of `rst_n` are unchecked. Five groups of arrays read past their end in
   the netlist without an assertion in their own module
   (`doc/synthesis.rst`, Section 4.1).
-* Mutants M34, M35, M38, M43 and M49 survive their tests and are listed in
-  `dv/mutants/README.rst`. None is proved equivalent.
+* Mutants M34, M35, M38, M43, M49 and M50 survive their tests and are
+  listed in `dv/mutants/README.rst`. None is proved equivalent. M50 hangs
+  the LDPC, and its test's cycle watchdog is not reached within the
+  runner's wall-clock limit.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one. A correct correction that
   leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
