@@ -17,6 +17,7 @@
 #include "azr_channel.h"
 #include "azr_m_float.h"
 #include "azr_m_units.h"
+#include "azr_program.h"
 
 namespace {
 
@@ -150,23 +151,6 @@ double seconds_since(std::chrono::steady_clock::time_point t0) {
   return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
 }
 
-uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
-
-// Registers as the testbench programs them from the channel's design
-void program(const azr_eq_design &d, long ldpc, azr::Config &cfg) {
-  azr::config_reset(cfg, false);
-  azr::config_write(cfg, 0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) |
-                                    byte_of(d.fir[3], 3));
-  azr::config_write(cfg, 0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) |
-                                    byte_of(d.fir[7], 3));
-  azr::config_write(cfg, 0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1));
-  azr::config_write(cfg, 0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2));
-  for (int p = 0; p < 8; ++p)
-    azr::config_write(cfg, 0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
-                                              byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
-}
-
 // Global iterations as the block runs them: detector pass, then an LDPC run
 // capped at CAP_FIRST or CAP_LATER, until convergence or GI_LIMIT
 bool fixed_decode(const azr::Config &cfg, const int *y, std::vector<int> &hd, int &gi_done) {
@@ -220,7 +204,7 @@ Tally run_block(const Settings &s, double snr, uint64_t seed, long count, bool f
 
   // Fixed-point equalizer over the whole stream
   azr::Config cfg;
-  program(d, s.ldpc, cfg);
+  azr_program(d, s.ldpc, cfg);
   azr::Equalizer   eq;
   std::vector<int> y_fixed(total);
   eq.reset();

@@ -13,6 +13,7 @@
 
 #include "azr_channel.h"
 #include "azr_m_units.h"
+#include "azr_program.h"
 
 namespace {
 
@@ -135,22 +136,6 @@ struct Tally {
   }
 };
 
-uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
-
-void program(const azr_eq_design &d, long ldpc, azr::Config &cfg) {
-  azr::config_reset(cfg, false);
-  azr::config_write(cfg, 0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) |
-                                    byte_of(d.fir[3], 3));
-  azr::config_write(cfg, 0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) |
-                                    byte_of(d.fir[7], 3));
-  azr::config_write(cfg, 0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1));
-  azr::config_write(cfg, 0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2));
-  for (int p = 0; p < 8; ++p)
-    azr::config_write(cfg, 0x040 + 4 * p, byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) |
-                                              byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
-}
-
 bool info_wrong(const std::vector<int> &hd, const uint8_t *codeword) {
   for (int v = 0; v < kK; ++v)
     if (hd[v] != codeword[v]) return true;
@@ -220,7 +205,7 @@ void run_block(const Settings &s, double density, double llr_units, double snr, 
   ch.render(adc);
 
   azr::Config cfg;
-  program(ch.design(), s.ldpc[0], cfg);
+  azr_program(ch.design(), s.ldpc[0], cfg);
   azr::Equalizer   eq;
   std::vector<int> y(adc.size());
   eq.reset();
@@ -229,7 +214,7 @@ void run_block(const Settings &s, double density, double llr_units, double snr, 
   out.assign(s.ldpc.size(), Tally());
   for (size_t k = 0; k < s.ldpc.size(); ++k) {
     if (!active[k]) continue;
-    program(ch.design(), s.ldpc[k], cfg);
+    azr_program(ch.design(), s.ldpc[k], cfg);
     for (long i = 0; i < count; ++i) decode(cfg, s.limited, y.data() + first[i], written[i].data(), out[k]);
   }
 }

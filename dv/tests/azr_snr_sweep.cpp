@@ -13,6 +13,7 @@
 
 #include "azr_channel.h"
 #include "azr_m_units.h"
+#include "azr_program.h"
 
 namespace {
 
@@ -31,21 +32,6 @@ struct Point {
   long   passes   = 0;
 };
 
-uint32_t byte_of(int value, int lane) { return (static_cast<uint32_t>(value) & 0xffu) << (8 * lane); }
-
-// Registers as the testbench programs them
-void program(azr::Config &cfg, const azr_eq_design &d, long ldpc) {
-  azr::config_reset(cfg, false);
-  azr::config_write(cfg, 0x020, byte_of(d.fir[0], 0) | byte_of(d.fir[1], 1) | byte_of(d.fir[2], 2) | byte_of(d.fir[3], 3));
-  azr::config_write(cfg, 0x024, byte_of(d.fir[4], 0) | byte_of(d.fir[5], 1) | byte_of(d.fir[6], 2) | byte_of(d.fir[7], 3));
-  azr::config_write(cfg, 0x028, byte_of(d.fir[8], 0) | byte_of(d.fir[9], 1));
-  azr::config_write(cfg, 0x030, byte_of(d.target[0], 0) | byte_of(d.target[1], 1) | byte_of(d.target[2], 2));
-  for (int p = 0; p < 8; ++p)
-    azr::config_write(cfg, 0x040 + 4 * p,
-                      byte_of(d.np_a1[p], 0) | byte_of(d.np_a2[p], 1) | byte_of(d.np_weight[p], 2) | byte_of(d.np_offset[p], 3));
-  azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
-}
-
 // One worker: its own channel and sectors, decoded with eight global
 // iterations at the register caps
 void run_worker(const Channel &channel, double snr, uint64_t seed, int sectors, Point &point) {
@@ -57,7 +43,7 @@ void run_worker(const Channel &channel, double snr, uint64_t seed, int sectors, 
   azr_channel ch(ch_cfg);
 
   azr::Config cfg;
-  program(cfg, ch.design(), channel.ldpc);
+  azr_program(ch.design(), channel.ldpc, cfg);
 
   // Stream with back-to-back sectors
   std::vector<long>    first(sectors);
