@@ -6,67 +6,99 @@ module azr_sched
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter type evt_t      = azr_intake_evt_t,
-    parameter type job_t      = azr_job_t,
-    parameter type job_done_t = azr_job_done_t,
-    parameter type run_t      = azr_run_t,
-    parameter type run_done_t = azr_run_done_t,
-    parameter type handoff_t  = azr_handoff_t
+    parameter  type evt_t      = azr_intake_evt_t,
+    parameter  type job_t      = azr_job_t,
+    parameter  type job_done_t = azr_job_done_t,
+    parameter  type run_t      = azr_run_t,
+    parameter  type run_done_t = azr_run_done_t,
+    parameter  type handoff_t  = azr_handoff_t,
+    parameter  int  ARRAYS     = SAMPLE_ARRAYS,
+    parameter  int  SETS       = RESULT_SETS,
+    parameter  int  SECTOR_LEN = SECTOR_CLOCKS,
+    localparam int  ARRAY_W    = $clog2(ARRAYS),
+    localparam int  TAG_W      = $clog2(SETS),
+    localparam int  WORDS      = SECTOR_LEN / WORD_CLOCKS,
+    localparam int  WORDS_W    = $clog2(WORDS + 1),
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                        clk,
-    input  logic                        rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // Every unit takes the whole configuration and reads its own fields only.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                    cfg,
+    input  azr_cfg_t                  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  evt_t                        evt,
-    output logic        [SMP_SEL_W-1:0] smp_sel,
-    output logic                        job_valid,
-    input  logic                        job_ready,
-    output job_t                        job,
-    input  logic                        job_done_valid,
+    input  evt_t                      evt,
+    output logic        [ARRAY_W-1:0] smp_sel,
+    output logic                      job_valid,
+    input  logic                      job_ready,
+    output job_t                      job,
+    input  logic                      job_done_valid,
     // Only the tag, segment and clocks of a report are needed.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  job_done_t                   job_done,
+    input  job_done_t                 job_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        cancel_valid,
-    output logic        [SET_SEL_W-1:0] cancel_tag,
-    output logic                        run_valid,
-    input  logic                        run_ready,
-    output run_t                        run,
-    input  logic                        run_done_valid,
+    output logic                      cancel_valid,
+    output logic        [  TAG_W-1:0] cancel_tag,
+    output logic                      run_valid,
+    input  logic                      run_ready,
+    output run_t                      run,
+    input  logic                      run_done_valid,
     // A stopped run still reports its iterations and end pass like any other.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_done_t                   run_done,
+    input  run_done_t                 run_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                        stop_valid,
-    output logic        [SET_SEL_W-1:0] stop_tag,
-    output logic                        handoff_valid,
-    input  logic                        handoff_ready,
-    output handoff_t                    handoff,
-    input  logic                        set_free_valid,
-    input  logic        [SET_SEL_W-1:0] set_free_tag,
-    output logic                        idle,
-    output logic                        receiving,
-    output logic        [          3:0] held,
-    output azr_events_t                 events,
-    input  logic                        output_busy,
-    output logic                        alloc_valid,
-    output logic        [SET_SEL_W-1:0] alloc_tag,
-    input  logic                        lms_valid,
-    input  logic        [    SEQ_W-1:0] lms_source
+    output logic                      stop_valid,
+    output logic        [  TAG_W-1:0] stop_tag,
+    output logic                      handoff_valid,
+    input  logic                      handoff_ready,
+    output handoff_t                  handoff,
+    input  logic                      set_free_valid,
+    input  logic        [  TAG_W-1:0] set_free_tag,
+    output logic                      idle,
+    output logic                      receiving,
+    output logic        [        3:0] held,
+    output azr_events_t               events,
+    input  logic                      output_busy,
+    output logic                      alloc_valid,
+    output logic        [  TAG_W-1:0] alloc_tag,
+    input  logic                      lms_valid,
+    input  logic        [  SEQ_W-1:0] lms_source
 );
 
-  localparam int SHORT_WORDS = SEG_SHORT / WORD_POS;
-  localparam int LONG_WORDS = SEG_LONG / WORD_POS;
+  localparam int TAGS = 1 << TAG_W;  // index range of a tag
+  localparam int SHORT_WORDS = WORDS / SEGMENTS;
+  localparam int LONG_WORDS = SHORT_WORDS + 1;
+  localparam int SHORT_SEGMENTS = SEGMENTS - WORDS % SEGMENTS;
   localparam int ACQ_WORDS = (ACQ_LEN + WORD_POS - 1) / WORD_POS;
   localparam logic [SEG_W:0] JOBS_ALL = (SEG_W + 1)'(SEGMENTS);
 
-  typedef logic [SEGMENTS-1:0][WORD_IDX_W-1:0] seg_table_t;
+  typedef logic [SEGMENTS-1:0][WORDS_W-1:0] seg_table_t;
+
+  // Table entries and the request structs keep the build's field widths.
+  if ((ARRAY_W > SMP_SEL_W) || (TAG_W > SET_SEL_W) || (WORDS_W > WORD_IDX_W)) begin : g_size_error
+    $error("azr_sched: sizes beyond the fields of the table and request structs");
+  end
 
   // ==========================================================================
   // Helpers
   // ==========================================================================
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
+    set_mask_t result;
+    for (int i = 0; i < SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
 
   // Words that must be stored before a segment's first-pass job can start:
   // the segment and 32 positions after it, or the whole sector for the last.
@@ -76,15 +108,15 @@ module azr_sched
     seg_table_t table_words;
     int end_words;
     for (int seg = 0; seg < SEGMENTS; seg++) begin
-      if (seg < SHORT_SEGS) begin
+      if (seg < SHORT_SEGMENTS) begin
         end_words = SHORT_WORDS * (seg + 1);
       end else begin
-        end_words = SHORT_WORDS * SHORT_SEGS + LONG_WORDS * (seg - SHORT_SEGS + 1);
+        end_words = SHORT_WORDS * SHORT_SEGMENTS + LONG_WORDS * (seg - SHORT_SEGMENTS + 1);
       end
       if (seg == SEGMENTS - 1) begin
-        table_words[seg] = WORD_IDX_W'(SECTOR_WORDS);
+        table_words[seg] = WORDS_W'(WORDS);
       end else begin
-        table_words[seg] = WORD_IDX_W'(end_words + ACQ_WORDS);
+        table_words[seg] = WORDS_W'(end_words + ACQ_WORDS);
       end
     end
     return table_words;
@@ -104,15 +136,20 @@ module azr_sched
   set_mask_t   [      SETS-1:0] older_d;
   logic        [     SEQ_W-1:0] seq_next_q;
   logic                         rx_valid_q;
-  logic        [ SET_SEL_W-1:0] rx_tag_q;
+  logic        [     TAG_W-1:0] rx_tag_q;
   logic                         receiving_q;
-  logic        [WORD_IDX_W-1:0] rx_words_q;
-  logic        [ SMP_SEL_W-1:0] smp_sel_q;
+  logic        [   WORDS_W-1:0] rx_words_q;
+  logic        [   ARRAY_W-1:0] smp_sel_q;
   logic                         idle_q;
   logic        [           3:0] held_q;
   azr_events_t                  events_q;
   logic        [DECIDE_LAT-1:0] decide_pipe_q;
-  logic        [ SET_SEL_W-1:0] decide_tag_q  [DECIDE_LAT];
+  logic        [     TAG_W-1:0] job_done_tag;
+  logic        [     TAG_W-1:0] run_done_tag;
+  logic        [     TAG_W-1:0] decide_tag_q  [DECIDE_LAT];
+
+  assign job_done_tag = TAG_W'(job_done.tag);
+  assign run_done_tag = TAG_W'(run_done.tag);
 
   // Reads by tag go through a view sized to the tag's range, so no index
   // can fall past the end of the table.
@@ -128,32 +165,32 @@ module azr_sched
   // Entry classes
   // ==========================================================================
 
-  set_mask_t                     free_mask;
-  set_mask_t                     pending_mask;
-  set_mask_t                     holder_mask;
-  set_mask_t                     ran_mask;
-  set_mask_t                     first_wait;
-  set_mask_t                     later_wait;
-  set_mask_t                     first_ready;
-  set_mask_t                     later_in_pass;
-  set_mask_t                     later_ready;
-  set_mask_t                     urgent;
-  set_mask_t                     cancel_pending;
-  set_mask_t                     loop_oldest;
-  set_mask_t                     run_offered;
-  set_mask_t                     first_open;
-  set_mask_t                     first_run;
-  set_mask_t                     first_lead;
-  set_mask_t                     converged_wait;
-  set_mask_t                     candidate;
-  set_mask_t                     decoding;
-  set_mask_t                     withdraw;
-  logic      [SAMPLE_ARRAYS-1:0] array_taken;
-  logic                          arrays_full;
-  logic                          rx_pass_ok;
-  logic      [    SMP_SEL_W-1:0] entry_smp      [SETS];
-  logic      [        SEG_W-1:0] entry_seg      [SETS];
-  logic      [        SEQ_W-1:0] entry_seq      [SETS];
+  set_mask_t               free_mask;
+  set_mask_t               pending_mask;
+  set_mask_t               holder_mask;
+  set_mask_t               ran_mask;
+  set_mask_t               first_wait;
+  set_mask_t               later_wait;
+  set_mask_t               first_ready;
+  set_mask_t               later_in_pass;
+  set_mask_t               later_ready;
+  set_mask_t               urgent;
+  set_mask_t               cancel_pending;
+  set_mask_t               loop_oldest;
+  set_mask_t               run_offered;
+  set_mask_t               first_open;
+  set_mask_t               first_run;
+  set_mask_t               first_lead;
+  set_mask_t               converged_wait;
+  set_mask_t               candidate;
+  set_mask_t               decoding;
+  set_mask_t               withdraw;
+  logic      [ ARRAYS-1:0] array_taken;
+  logic                    arrays_full;
+  logic                    rx_pass_ok;
+  logic      [ARRAY_W-1:0] entry_smp      [SETS];
+  logic      [  SEG_W-1:0] entry_seg      [SETS];
+  logic      [  SEQ_W-1:0] entry_seq      [SETS];
 
   always_comb begin
     array_taken = '0;
@@ -161,7 +198,7 @@ module azr_sched
       logic rx_here;
       logic in_pass;
       logic active;
-      rx_here = rx_valid_q && (rx_tag_q == SET_SEL_W'(i));
+      rx_here = rx_valid_q && (rx_tag_q == TAG_W'(i));
       active = (sect_q[i].state == SECT_PASS) || (sect_q[i].state == SECT_WAIT_RUN)
           || (sect_q[i].state == SECT_RUN);
       in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
@@ -187,11 +224,11 @@ module azr_sched
           && !sect_q[i].buf_full;
       withdraw[i] = sect_q[i].stopped || sect_q[i].buf_full || cancel_pending[i]
           || (sect_q[i].state != SECT_PASS);
-      entry_smp[i] = sect_q[i].smp;
+      entry_smp[i] = ARRAY_W'(sect_q[i].smp);
       entry_seg[i] = sect_q[i].jobs_issued[SEG_W-1:0];
       entry_seq[i] = sect_q[i].seq;
       if (sect_q[i].has_smp) begin
-        array_taken[sect_q[i].smp] = 1'b1;
+        array_taken[ARRAY_W'(sect_q[i].smp)] = 1'b1;
       end
     end
   end
@@ -222,19 +259,22 @@ module azr_sched
   // Markers
   // ==========================================================================
 
-  logic                        marker;
-  set_mask_t                   trunc_oh;
-  set_mask_t                   victim_oh;
-  set_mask_t                   buf_full_oh;
-  logic                        untracked;
-  set_mask_t                   new_oh;
-  logic        [SET_SEL_W-1:0] new_tag;
-  logic        [SMP_SEL_W-1:0] new_array;
-  logic                        status_push_due;
-  azr_status_t                 status_push_data;
+  logic                      marker;
+  set_mask_t                 trunc_oh;
+  set_mask_t                 victim_oh;
+  set_mask_t                 buf_full_oh;
+  logic                      untracked;
+  set_mask_t                 new_oh;
+  logic        [  TAG_W-1:0] new_tag;
+  logic        [ARRAY_W-1:0] new_array;
+  logic                      status_push_due;
+  azr_status_t               status_push_data;
 
   azr_sched_arrival #(
-      .evt_t(evt_t)
+      .evt_t     (evt_t),
+      .ARRAYS    (ARRAYS),
+      .SETS      (SETS),
+      .SECTOR_LEN(SECTOR_LEN)
   ) u_arrival (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -287,7 +327,9 @@ module azr_sched
   end
 
   azr_sched_dispatch #(
-      .job_t(job_t)
+      .job_t (job_t),
+      .ARRAYS(ARRAYS),
+      .SETS  (SETS)
   ) u_dispatch (
       .clk           (clk),
       .rst_n         (rst_n),
@@ -305,7 +347,7 @@ module azr_sched
       .job_ready     (job_ready),
       .job           (job),
       .job_done_valid(job_done_valid),
-      .job_done_tag  (job_done.tag),
+      .job_done_tag  (job_done_tag),
       .cancel_valid  (cancel_valid),
       .cancel_tag    (cancel_tag),
       .job_load      (job_load),
@@ -316,7 +358,7 @@ module azr_sched
       .cancel_pending(cancel_pending)
   );
 
-  assign job_done_take = job_done_live && (sect_view[job_done.tag].state == SECT_PASS);
+  assign job_done_take = job_done_live && (sect_view[job_done_tag].state == SECT_PASS);
 
   // ==========================================================================
   // Credit pool and stop times
@@ -333,7 +375,9 @@ module azr_sched
     end
   end
 
-  azr_sched_credit u_credit (
+  azr_sched_credit #(
+      .SECTOR_LEN(SECTOR_LEN)
+  ) u_credit (
       .clk             (clk),
       .rst_n           (rst_n),
       .cfg             (cfg),
@@ -348,7 +392,10 @@ module azr_sched
       .rx_pass_ok      (rx_pass_ok)
   );
 
-  azr_sched_stop u_stop (
+  azr_sched_stop #(
+      .SETS      (SETS),
+      .SECTOR_LEN(SECTOR_LEN)
+  ) u_stop (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
@@ -369,11 +416,11 @@ module azr_sched
   );
 
   // Decision on another global iteration, DECIDE_LAT clocks after the run
-  logic                 decide_now;
-  logic [SET_SEL_W-1:0] decide_tag;
-  logic [          3:0] gi_limit_eff;
-  logic [   ITER_W-1:0] cap_first_eff;
-  logic [   ITER_W-1:0] cap_later_eff;
+  logic              decide_now;
+  logic [ TAG_W-1:0] decide_tag;
+  logic [       3:0] gi_limit_eff;
+  logic [ITER_W-1:0] cap_first_eff;
+  logic [ITER_W-1:0] cap_later_eff;
 
   assign decide_now = decide_pipe_q[DECIDE_LAT-1];
   assign decide_tag = decide_tag_q[DECIDE_LAT-1];
@@ -404,7 +451,8 @@ module azr_sched
 
   azr_sched_run #(
       .run_t     (run_t),
-      .run_done_t(run_done_t)
+      .run_done_t(run_done_t),
+      .SETS      (SETS)
   ) u_run (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -444,7 +492,8 @@ module azr_sched
   logic      status_empty;
 
   azr_sched_handoff #(
-      .handoff_t(handoff_t)
+      .handoff_t(handoff_t),
+      .SETS     (SETS)
   ) u_handoff (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -484,7 +533,7 @@ module azr_sched
       drained = (sect_q[i].jobs_done == sect_q[i].jobs_started) && !job_offered[i] && !job_start[i];
 
       // Frames sent
-      if (set_free_valid && (set_free_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_OUTPUT)) begin
+      if (set_free_valid && (set_free_tag == TAG_W'(i)) && (sect_q[i].state == SECT_OUTPUT)) begin
         sect_d[i].state = SECT_FREE;
       end
 
@@ -500,7 +549,7 @@ module azr_sched
       if (job_start[i]) begin
         sect_d[i].jobs_started = sect_q[i].jobs_started + 1'b1;
       end
-      if (job_done_take && (job_done.tag == SET_SEL_W'(i))) begin
+      if (job_done_take && (job_done_tag == TAG_W'(i))) begin
         sect_d[i].jobs_done = sect_q[i].jobs_done + 1'b1;
         sect_d[i].seg_done[job_done.seg] = 1'b1;
         if (sect_d[i].jobs_done == JOBS_ALL) begin
@@ -529,7 +578,7 @@ module azr_sched
       end
       if (run_take_oh[i]) begin
         sect_d[i].behind = run_take_behind;
-      end else if (run_done_valid && (run_done.tag != SET_SEL_W'(i))) begin
+      end else if (run_done_valid && (run_done_tag != TAG_W'(i))) begin
         sect_d[i].behind = 1'b0;
       end
       if (run_done_oh[i]) begin
@@ -548,7 +597,7 @@ module azr_sched
       end
 
       // Another global iteration, or retirement with its reason
-      if (decide_now && (decide_tag == SET_SEL_W'(i)) && (sect_q[i].state == SECT_DECIDE)) begin
+      if (decide_now && (decide_tag == TAG_W'(i)) && (sect_q[i].state == SECT_DECIDE)) begin
         if (sect_q[i].gi >= gi_limit_eff) begin
           sect_d[i] = retire(sect_d[i], RSN_LIMIT);
         end else if (!credit_ok) begin
@@ -565,7 +614,7 @@ module azr_sched
       end
 
       // Erased samples of the sector being received
-      if (rx_valid_q && (rx_tag_q == SET_SEL_W'(i)) && !marker) begin
+      if (rx_valid_q && (rx_tag_q == TAG_W'(i)) && !marker) begin
         sect_d[i].erased = evt.erased;
       end
 
@@ -601,7 +650,7 @@ module azr_sched
         sect_d[i].state      = SECT_PASS;
         sect_d[i].seq        = seq_next_q;
         sect_d[i].has_smp    = 1'b1;
-        sect_d[i].smp        = new_array;
+        sect_d[i].smp        = SMP_SEL_W'(new_array);
         sect_d[i].seg_mask   = '1;
         sect_d[i].reason     = RSN_NONE;
         sect_d[i].lms_valid  = lms_valid;
@@ -650,7 +699,7 @@ module azr_sched
       end
     end else begin
       decide_pipe_q   <= {decide_pipe_q[DECIDE_LAT-2:0], run_done_take && !run_done.converged};
-      decide_tag_q[0] <= run_done.tag;
+      decide_tag_q[0] <= run_done_tag;
       for (int k = 1; k < DECIDE_LAT; k++) begin
         decide_tag_q[k] <= decide_tag_q[k-1];
       end
@@ -733,11 +782,11 @@ module azr_sched
         handed_last <= handoff.status.seq;
       end
       for (int i = 0; i < SETS; i++) begin
-        if (cancel_valid && (cancel_tag == SET_SEL_W'(i))) begin
+        if (cancel_valid && (cancel_tag == TAG_W'(i))) begin
           in_flight[i] <= '0;
         end else begin
           in_flight[i] <= in_flight[i] + (SEG_W + 2)'(job_start[i])
-              - (SEG_W + 2)'(job_done_live && (job_done.tag == SET_SEL_W'(i)));
+              - (SEG_W + 2)'(job_done_live && (job_done_tag == TAG_W'(i)));
         end
       end
     end
@@ -765,7 +814,7 @@ module azr_sched
 
   a_alloc_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n)
-      marker && !untracked |-> (new_tag < SET_SEL_W'(SETS))
+      marker && !untracked |-> (int'(new_tag) < SETS)
       && ((sect_view[new_tag].state == SECT_FREE) || victim_oh[new_tag]))
   else $error("azr_sched: result set allocated twice");
 
@@ -781,9 +830,9 @@ module azr_sched
   // entries are never read.
   a_tags_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!rx_valid_q || (rx_tag_q < SET_SEL_W'(SETS)))
-      && (!job_done_valid || (job_done.tag < SET_SEL_W'(SETS)))
-      && (!set_free_valid || (set_free_tag < SET_SEL_W'(SETS))))
+      (!rx_valid_q || (int'(rx_tag_q) < SETS))
+      && (!job_done_valid || (int'(job_done.tag) < SETS))
+      && (!set_free_valid || (int'(set_free_tag) < SETS)))
   else $error("azr_sched: tag beyond the sector table");
 
   for (genvar i = 0; i < SETS; i++) begin : g_entry_checks
@@ -792,7 +841,7 @@ module azr_sched
 
     a_retired_idle_engines :
     assert property (@(posedge clk) disable iff (!rst_n)
-        retired && !cancel_pending[i] && !(cancel_valid && (cancel_tag == SET_SEL_W'(i)))
+        retired && !cancel_pending[i] && !(cancel_valid && (cancel_tag == TAG_W'(i)))
         |-> in_flight[i] == '0)
     else $error("azr_sched: retired sector %0d has a job in flight", i);
 
@@ -808,7 +857,7 @@ module azr_sched
     // until the job has reported or been cancelled.
     a_no_read_after_handover :
     assert property (@(posedge clk) disable iff (!rst_n)
-        in_flight[i] != '0 && !cancel_pending[i] && !(cancel_valid && (cancel_tag == SET_SEL_W'(i)))
+        in_flight[i] != '0 && !cancel_pending[i] && !(cancel_valid && (cancel_tag == TAG_W'(i)))
         |-> sect_q[i].has_smp)
     else $error("azr_sched: a job of sector %0d reads an array handed to another sector", i);
 
@@ -850,7 +899,7 @@ module azr_sched
   // cancelled once taken.
   a_later_after_end_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job.first && !cancel_pending[job.tag] |-> sect_view[job.tag].ran)
+      job_valid && !job.first && !cancel_pending[TAG_W'(job.tag)] |-> sect_view[TAG_W'(job.tag)].ran)
   else $error("azr_sched: later pass without an end pass");
 
   a_later_pass_buffer_rule :

@@ -6,42 +6,93 @@ module azr_sched_arrival
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter type evt_t = azr_intake_evt_t
+    parameter  type evt_t      = azr_intake_evt_t,
+    parameter  int  ARRAYS     = SAMPLE_ARRAYS,
+    parameter  int  SETS       = RESULT_SETS,
+    parameter  int  SECTOR_LEN = SECTOR_CLOCKS,
+    localparam int  ARRAY_W    = $clog2(ARRAYS),
+    localparam int  TAG_W      = $clog2(SETS),
+    localparam int  WORDS_W    = $clog2(SECTOR_LEN / WORD_CLOCKS + 1),
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                            clk,
-    input  logic                            rst_n,
+    input  logic                      clk,
+    input  logic                      rst_n,
     // Only the marker, its truncation, the end and the word count are read.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  evt_t                            evt,
+    input  evt_t                      evt,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                            lms_valid,
-    input  logic        [        SEQ_W-1:0] lms_source,
+    input  logic                      lms_valid,
+    input  logic        [  SEQ_W-1:0] lms_source,
     // Sector table view
-    input  sect_t                           entry           [SETS],
-    input  set_mask_t                       free_mask,
-    input  set_mask_t                       pending_mask,
-    input  set_mask_t                       holder_mask,
-    input  logic        [SAMPLE_ARRAYS-1:0] array_taken,
-    input  set_mask_t   [         SETS-1:0] older,
+    input  sect_t                     entry           [SETS],
+    input  set_mask_t                 free_mask,
+    input  set_mask_t                 pending_mask,
+    input  set_mask_t                 holder_mask,
+    input  logic        [ ARRAYS-1:0] array_taken,
+    input  set_mask_t   [   SETS-1:0] older,
     // Marker decisions, in the clock of the marker
-    output logic                            marker,
-    output set_mask_t                       trunc_oh,
-    output set_mask_t                       victim_oh,
-    output set_mask_t                       buf_full_oh,
-    output logic                            untracked,
-    output set_mask_t                       new_oh,
-    output logic        [    SET_SEL_W-1:0] new_tag,
-    output logic        [    SMP_SEL_W-1:0] new_array,
-    output logic                            status_push_due,
-    output azr_status_t                     status_push_data,
+    output logic                      marker,
+    output set_mask_t                 trunc_oh,
+    output set_mask_t                 victim_oh,
+    output set_mask_t                 buf_full_oh,
+    output logic                      untracked,
+    output set_mask_t                 new_oh,
+    output logic        [  TAG_W-1:0] new_tag,
+    output logic        [ARRAY_W-1:0] new_array,
+    output logic                      status_push_due,
+    output azr_status_t               status_push_data,
     // Sector being received
-    output logic        [        SEQ_W-1:0] seq_next,
-    output logic                            rx_valid,
-    output logic        [    SET_SEL_W-1:0] rx_tag,
-    output logic        [   WORD_IDX_W-1:0] rx_words,
-    output logic                            receiving,
-    output logic        [    SMP_SEL_W-1:0] smp_sel
+    output logic        [  SEQ_W-1:0] seq_next,
+    output logic                      rx_valid,
+    output logic        [  TAG_W-1:0] rx_tag,
+    output logic        [WORDS_W-1:0] rx_words,
+    output logic                      receiving,
+    output logic        [ARRAY_W-1:0] smp_sel
 );
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
+    set_mask_t result;
+    for (int i = 0; i < SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
+
+  function automatic set_mask_t lowest_of(set_mask_t mask);
+    set_mask_t result;
+    result = '0;
+    for (int i = SETS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        result    = '0;
+        result[i] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SETS; i++) begin
+      if (onehot[i]) begin
+        index = index | TAG_W'(i);
+      end
+    end
+    return index;
+  endfunction
 
   // ==========================================================================
   // Marker
@@ -50,21 +101,21 @@ module azr_sched_arrival
   // An accepted marker can truncate the sector being received (R), take the
   // result set of an overrun victim (V) and retire a buffer-full victim (B)
   // in the same clock.
-  logic                       trunc_hit;
-  logic                       free_array_any;
-  set_mask_t                  free_oh;
-  logic                       have_free_set;
-  logic                       have_victim;
-  logic      [ SMP_SEL_W-1:0] free_array;
-  sect_t                      victim;
-  sect_t                      rx_entry;
-  sect_t                      buf_full_entry;
-  logic      [     SEQ_W-1:0] seq_next_q;
-  logic                       rx_valid_q;
-  logic      [ SET_SEL_W-1:0] rx_tag_q;
-  logic      [WORD_IDX_W-1:0] rx_words_q;
-  logic                       receiving_q;
-  logic      [ SMP_SEL_W-1:0] smp_sel_q;
+  logic                    trunc_hit;
+  logic                    free_array_any;
+  set_mask_t               free_oh;
+  logic                    have_free_set;
+  logic                    have_victim;
+  logic      [ARRAY_W-1:0] free_array;
+  sect_t                   victim;
+  sect_t                   rx_entry;
+  sect_t                   buf_full_entry;
+  logic      [  SEQ_W-1:0] seq_next_q;
+  logic                    rx_valid_q;
+  logic      [  TAG_W-1:0] rx_tag_q;
+  logic      [WORDS_W-1:0] rx_words_q;
+  logic                    receiving_q;
+  logic      [ARRAY_W-1:0] smp_sel_q;
 
   assign marker        = evt.start;
   assign trunc_hit     = evt.start && evt.trunc && rx_valid_q;
@@ -79,7 +130,7 @@ module azr_sched_arrival
   always_comb begin
     trunc_oh = '0;
     for (int i = 0; i < SETS; i++) begin
-      trunc_oh[i] = trunc_hit && (rx_tag_q == SET_SEL_W'(i));
+      trunc_oh[i] = trunc_hit && (rx_tag_q == TAG_W'(i));
     end
   end
 
@@ -104,10 +155,10 @@ module azr_sched_arrival
   always_comb begin
     free_array_any = 1'b0;
     free_array     = '0;
-    for (int a = SAMPLE_ARRAYS - 1; a >= 0; a--) begin
+    for (int a = ARRAYS - 1; a >= 0; a--) begin
       if (!array_taken[a]) begin
         free_array_any = 1'b1;
-        free_array     = SMP_SEL_W'(a);
+        free_array     = ARRAY_W'(a);
       end
     end
   end
@@ -116,14 +167,14 @@ module azr_sched_arrival
     buf_full_oh = '0;
     new_array   = free_array;
     if (trunc_hit) begin
-      new_array = rx_entry.smp;
+      new_array = ARRAY_W'(rx_entry.smp);
     end else if (free_array_any) begin
       new_array = free_array;
     end else if (have_victim && victim.has_smp) begin
-      new_array = victim.smp;
+      new_array = ARRAY_W'(victim.smp);
     end else if (marker) begin
       buf_full_oh = oldest_of(holder_mask & ~victim_oh, older);
-      new_array   = buf_full_entry.smp;
+      new_array   = ARRAY_W'(buf_full_entry.smp);
     end
   end
 
@@ -168,7 +219,7 @@ module azr_sched_arrival
         rx_words_q  <= '0;
         smp_sel_q   <= new_array;
       end else begin
-        rx_words_q <= evt.words;
+        rx_words_q <= WORDS_W'(evt.words);
         if (evt.done) begin
           rx_valid_q  <= 1'b0;
           receiving_q <= 1'b0;
@@ -212,7 +263,7 @@ module azr_sched_arrival
   else $error("azr_sched_arrival: buffer-full victim without a sample array");
 
   a_rx_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid_q |-> rx_tag_q < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid_q |-> int'(rx_tag_q) < SETS)
   else $error("azr_sched_arrival: sector being received beyond the table");
   // verilator coverage_on
 `endif

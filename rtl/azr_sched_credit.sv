@@ -5,28 +5,40 @@
 module azr_sched_credit
   import azr_pkg::*;
   import azr_sched_pkg::*;
-(
-    input  logic                      clk,
-    input  logic                      rst_n,
+#(
+    parameter  int SECTOR_LEN = SECTOR_CLOCKS,
+    localparam int WORDS      = SECTOR_LEN / WORD_CLOCKS,
+    localparam int WORDS_W    = $clog2(WORDS + 1)
+) (
+    input  logic                   clk,
+    input  logic                   rst_n,
     // Caps and pool size only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                  cfg,
+    input  azr_cfg_t               cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  logic                      marker,
-    input  logic                      job_charge_valid,
-    input  logic     [          15:0] job_charge,
-    input  logic                      run_charge_valid,
-    input  logic     [          15:0] run_charge,
-    input  logic                      rx_valid,
-    input  logic     [WORD_IDX_W-1:0] rx_words,
+    input  logic                   marker,
+    input  logic                   job_charge_valid,
+    input  logic     [       15:0] job_charge,
+    input  logic                   run_charge_valid,
+    input  logic     [       15:0] run_charge,
+    input  logic                   rx_valid,
+    input  logic     [WORDS_W-1:0] rx_words,
     // Pool state three clocks after a charge
-    output logic                      credit_ok,
+    output logic                   credit_ok,
     // A later pass ends before the sector being received can end
-    output logic                      rx_pass_ok
+    output logic                   rx_pass_ok
 );
 
   localparam int ENGINE_W = 24;
   localparam int DECODER_W = 20;
+
+  // Credits and costs, clocks
+  localparam int ITER_LEN = SECTOR_LEN / 16;
+  localparam int RUN_EXTRA = sector_scaled(RUN_OVERHEAD, SECTOR_LEN);
+  localparam int ENGINE_LEN = E * SECTOR_LEN;  // two passes
+  localparam int DECODER_LEN = 16 * ITER_LEN;
+  localparam int PASS_ENGINE = sector_scaled(PASS_COST, SECTOR_LEN);
+  localparam int PASS_LEN = sector_scaled(PASS_TIME, SECTOR_LEN);
 
   typedef logic signed [ENGINE_W-1:0] engine_t;
   typedef logic signed [DECODER_W-1:0] decoder_t;
@@ -48,9 +60,9 @@ module azr_sched_credit
       decoder_cap_q <= '0;
       run_later_q   <= '0;
     end else begin
-      engine_cap_q  <= engine_t'(int'(cfg.pool_sectors) * ENGINE_CREDIT);
-      decoder_cap_q <= decoder_t'(int'(cfg.pool_sectors) * DECODER_CREDIT);
-      run_later_q   <= decoder_t'(int'(cap_later_eff) * ITER_CLOCKS + RUN_OVERHEAD);
+      engine_cap_q  <= engine_t'(int'(cfg.pool_sectors) * ENGINE_LEN);
+      decoder_cap_q <= decoder_t'(int'(cfg.pool_sectors) * DECODER_LEN);
+      run_later_q   <= decoder_t'(int'(cap_later_eff) * ITER_LEN + RUN_EXTRA);
     end
   end
 
@@ -71,9 +83,9 @@ module azr_sched_credit
 
   always_comb begin
     engine_d = engine_q - (job_charge_q ? engine_t'(job_clocks_q) : '0)
-        + (marker_q ? engine_t'(ENGINE_CREDIT) : '0);
+        + (marker_q ? engine_t'(ENGINE_LEN) : '0);
     decoder_d = decoder_q - (run_charge_q ? decoder_t'(run_clocks_q) : '0)
-        + (marker_q ? decoder_t'(DECODER_CREDIT) : '0);
+        + (marker_q ? decoder_t'(DECODER_LEN) : '0);
     if (engine_d > engine_cap_q) begin
       engine_d = engine_cap_q;
     end
@@ -100,7 +112,7 @@ module azr_sched_credit
       marker_q     <= marker;
       engine_q     <= engine_d;
       decoder_q    <= decoder_d;
-      credit_ok_q  <= (engine_q >= engine_t'(PASS_COST)) && (decoder_q >= run_later_q);
+      credit_ok_q  <= (engine_q >= engine_t'(PASS_ENGINE)) && (decoder_q >= run_later_q);
     end
   end
 
@@ -118,7 +130,7 @@ module azr_sched_credit
     if (!rst_n) begin
       rx_pass_q <= 1'b0;
     end else begin
-      rx_pass_q <= rx_valid && ((SECTOR_WORDS - 2 - int'(rx_words)) * WORD_CLOCKS + 1 >= PASS_TIME);
+      rx_pass_q <= rx_valid && ((WORDS - 2 - int'(rx_words)) * WORD_CLOCKS + 1 >= PASS_LEN);
     end
   end
 
@@ -141,9 +153,9 @@ module azr_sched_credit
       decoder_shadow <= '0;
     end else begin
       engine_shadow <= engine_q - (job_charge_q ? engine_t'(job_clocks_q) : '0)
-          + (marker_q ? engine_t'(ENGINE_CREDIT) : '0);
+          + (marker_q ? engine_t'(ENGINE_LEN) : '0);
       decoder_shadow <= decoder_q - (run_charge_q ? decoder_t'(run_clocks_q) : '0)
-          + (marker_q ? decoder_t'(DECODER_CREDIT) : '0);
+          + (marker_q ? decoder_t'(DECODER_LEN) : '0);
     end
   end
 

@@ -6,37 +6,86 @@ module azr_sched_dispatch
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter type job_t = azr_job_t
+    parameter  type job_t   = azr_job_t,
+    parameter  int  ARRAYS  = SAMPLE_ARRAYS,
+    parameter  int  SETS    = RESULT_SETS,
+    localparam int  ARRAY_W = $clog2(ARRAYS),
+    localparam int  TAG_W   = $clog2(SETS),
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      hold,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    hold,
     // Ready jobs and their payloads per table entry
-    input  set_mask_t                 later_ready,
-    input  set_mask_t                 first_ready,
-    input  set_mask_t                 urgent,
-    input  set_mask_t                 withdraw,
-    input  set_mask_t [     SETS-1:0] older,
-    input  logic      [SMP_SEL_W-1:0] entry_smp     [SETS],
-    input  logic      [    SEG_W-1:0] entry_seg     [SETS],
-    input  set_mask_t                 entry_ran,
-    input  set_mask_t                 new_cancel,
+    input  set_mask_t               later_ready,
+    input  set_mask_t               first_ready,
+    input  set_mask_t               urgent,
+    input  set_mask_t               withdraw,
+    input  set_mask_t [   SETS-1:0] older,
+    input  logic      [ARRAY_W-1:0] entry_smp     [SETS],
+    input  logic      [  SEG_W-1:0] entry_seg     [SETS],
+    input  set_mask_t               entry_ran,
+    input  set_mask_t               new_cancel,
     // Detector
-    output logic                      job_valid,
-    input  logic                      job_ready,
-    output job_t                      job,
-    input  logic                      job_done_valid,
-    input  logic      [SET_SEL_W-1:0] job_done_tag,
-    output logic                      cancel_valid,
-    output logic      [SET_SEL_W-1:0] cancel_tag,
+    output logic                    job_valid,
+    input  logic                    job_ready,
+    output job_t                    job,
+    input  logic                    job_done_valid,
+    input  logic      [  TAG_W-1:0] job_done_tag,
+    output logic                    cancel_valid,
+    output logic      [  TAG_W-1:0] cancel_tag,
     // Table updates
-    output logic                      job_load,
-    output set_mask_t                 job_oh,
-    output set_mask_t                 job_start,
-    output set_mask_t                 job_offered,
-    output logic                      job_done_live,
-    output set_mask_t                 cancel_pending
+    output logic                    job_load,
+    output set_mask_t               job_oh,
+    output set_mask_t               job_start,
+    output set_mask_t               job_offered,
+    output logic                    job_done_live,
+    output set_mask_t               cancel_pending
 );
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
+    set_mask_t result;
+    for (int i = 0; i < SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
+
+  function automatic set_mask_t lowest_of(set_mask_t mask);
+    set_mask_t result;
+    result = '0;
+    for (int i = SETS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        result    = '0;
+        result[i] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SETS; i++) begin
+      if (onehot[i]) begin
+        index = index | TAG_W'(i);
+      end
+    end
+    return index;
+  endfunction
 
   // ==========================================================================
   // Order
@@ -65,29 +114,31 @@ module azr_sched_dispatch
     end
   end
 
-  logic                 job_valid_q;
-  job_t                 job_q;
-  logic [SET_SEL_W-1:0] pick_tag;
-  logic                 job_take;
-  logic                 job_drop;
+  logic             job_valid_q;
+  job_t             job_q;
+  logic [TAG_W-1:0] job_tag;
+  logic [TAG_W-1:0] pick_tag;
+  logic             job_take;
+  logic             job_drop;
 
+  assign job_tag  = TAG_W'(job_q.tag);
   assign pick_tag = index_of(pick);
   assign job_take = job_valid_q && job_ready;
-  assign job_drop = job_valid_q && !job_ready && withdraw[job_q.tag];
+  assign job_drop = job_valid_q && !job_ready && withdraw[job_tag];
   assign job_load = (!job_valid_q || job_ready) && !hold && any_ready;
   assign job_oh   = job_load ? pick : '0;
 
   // Payload of the picked entry, an AND-OR of the one-hot pick
-  logic [SMP_SEL_W-1:0] pick_smp;
-  logic [    SEG_W-1:0] pick_seg;
-  logic                 pick_ran;
+  logic [ARRAY_W-1:0] pick_smp;
+  logic [  SEG_W-1:0] pick_seg;
+  logic               pick_ran;
 
   always_comb begin
     pick_smp = '0;
     pick_seg = '0;
     pick_ran = 1'b0;
     for (int i = 0; i < SETS; i++) begin
-      pick_smp = pick_smp | (entry_smp[i] & {SMP_SEL_W{pick[i]}});
+      pick_smp = pick_smp | (entry_smp[i] & {ARRAY_W{pick[i]}});
       pick_seg = pick_seg | (entry_seg[i] & {SEG_W{pick[i]}});
       pick_ran = pick_ran | (entry_ran[i] & pick[i]);
     end
@@ -97,10 +148,10 @@ module azr_sched_dispatch
     job_start   = '0;
     job_offered = '0;
     if (job_take) begin
-      job_start[job_q.tag] = 1'b1;
+      job_start[job_tag] = 1'b1;
     end
     if (job_valid_q) begin
-      job_offered[job_q.tag] = 1'b1;
+      job_offered[job_tag] = 1'b1;
     end
   end
 
@@ -110,18 +161,18 @@ module azr_sched_dispatch
 
   // A cancel waits while the job register still offers a job of the sector,
   // so that the job is cancelled after it has been taken.
-  set_mask_t                 need_cancel_q;
-  set_mask_t                 cancel_ok;
-  set_mask_t                 cancel_oh;
-  logic                      cancel_valid_q;
-  logic      [SET_SEL_W-1:0] cancel_tag_q;
-  logic                      cancel_late_valid_q;
-  logic      [SET_SEL_W-1:0] cancel_late_tag_q;
+  set_mask_t             need_cancel_q;
+  set_mask_t             cancel_ok;
+  set_mask_t             cancel_oh;
+  logic                  cancel_valid_q;
+  logic      [TAG_W-1:0] cancel_tag_q;
+  logic                  cancel_late_valid_q;
+  logic      [TAG_W-1:0] cancel_late_tag_q;
 
   always_comb begin
     cancel_ok = need_cancel_q;
     if (job_valid_q) begin
-      cancel_ok[job_q.tag] = 1'b0;
+      cancel_ok[job_tag] = 1'b0;
     end
   end
 
@@ -151,8 +202,8 @@ module azr_sched_dispatch
     end else begin
       if (job_load) begin
         job_valid_q   <= 1'b1;
-        job_q.tag     <= pick_tag;
-        job_q.smp_sel <= pick_smp;
+        job_q.tag     <= ($bits(job_q.tag))'(pick_tag);
+        job_q.smp_sel <= ($bits(job_q.smp_sel))'(pick_smp);
         job_q.seg     <= pick_seg;
         job_q.first   <= !pick_ran;
       end else if (job_ready || job_drop) begin
@@ -204,23 +255,21 @@ module azr_sched_dispatch
   // An offered job may be withdrawn only when its sector has been stopped.
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready && !withdraw[job.tag] |=> job_valid && $stable(
+      job_valid && !job_ready && !withdraw[job_tag] |=> job_valid && $stable(
       job
   ))
   else $error("azr_sched_dispatch: job changed while waiting");
 
   a_job_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> job.tag < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) job_valid |-> int'(job.tag) < SETS)
   else $error("azr_sched_dispatch: job of a tag out of range");
 
   a_job_done_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      job_done_valid |-> job_done_tag < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) job_done_valid |-> int'(job_done_tag) < SETS)
   else $error("azr_sched_dispatch: job done of a tag out of range");
 
   a_cancel_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      cancel_valid |-> cancel_tag < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) cancel_valid |-> int'(cancel_tag) < SETS)
   else $error("azr_sched_dispatch: cancel of a tag out of range");
   // verilator coverage_on
 `endif

@@ -6,7 +6,11 @@ module azr_sched_handoff
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter type handoff_t = azr_handoff_t
+    parameter  type handoff_t = azr_handoff_t,
+    parameter  int  SETS      = RESULT_SETS,
+    localparam int  TAG_W     = $clog2(SETS),
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
     input  logic                   clk,
     input  logic                   rst_n,
@@ -27,6 +31,37 @@ module azr_sched_handoff
     input  logic                   handoff_ready,
     output handoff_t               handoff
 );
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
+    set_mask_t result;
+    for (int i = 0; i < SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SETS; i++) begin
+      if (onehot[i]) begin
+        index = index | TAG_W'(i);
+      end
+    end
+    return index;
+  endfunction
 
   localparam int STATUS_QUEUE = 16;
 
@@ -91,7 +126,7 @@ module azr_sched_handoff
   // Hand-off register
   // ==========================================================================
 
-  logic [SET_SEL_W-1:0] head_tag;
+  logic [TAG_W-1:0] head_tag;
 
   assign head_tag = index_of(head_oh);
 
@@ -113,7 +148,7 @@ module azr_sched_handoff
           handoff_q.status      <= entry_status(head, head.reason);
           handoff_q.seg_mask    <= head.seg_mask;
           handoff_q.end_pass    <= head.ran;
-          handoff_q.tag         <= head_tag;
+          handoff_q.tag         <= ($bits(handoff_q.tag))'(head_tag);
           handoff_q.status_only <= head.truncated;
           handoff_q.converged   <= head.converged;
         end

@@ -6,24 +6,22 @@ package azr_sched_pkg;
 
   import azr_pkg::*;
 
-  localparam int SETS = RESULT_SETS;
-  localparam int TAGS = 1 << SET_SEL_W;  // index range of a tag
   localparam int BUDGET_W = 21;  // signed clocks to a deadline
   localparam int DISTANCE_W = 5;  // sectors from an older one to a candidate
   localparam int RUN_SLOTS = 2;  // runs started and not yet reported
   localparam int DECIDE_LAT = 3;  // run done to the credit decision
 
-  // Stop-time bounds, clocks
-  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;  // a stopped run's end
-  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;  // iterating run and the one behind it
+  // Clocks of a full-length sector, scaled by sector_scaled
   localparam int JOB_CLOCKS = 1400;  // longest segment job
-  localparam int STOP_DRAIN = (JOB_CLOCKS > LDPC_DRAIN) ? JOB_CLOCKS : LDPC_DRAIN;
   localparam int OUTER_CLOCKS = 800;  // hand-off and outer decoding, unconverged
   localparam int FRAME_CLOCKS = 260;  // sector frame
-  localparam int SECTOR_OUT = OUTER_CLOCKS + FRAME_CLOCKS;
   localparam int LLR_CLOCKS = 2065;  // LLR frame
 
-  typedef logic [SETS-1:0] set_mask_t;
+  // Clocks given for a sector of SECTOR_CLOCKS, at a sector of length clocks.
+  // A scheduler built for short sectors keeps the proportions of its bounds.
+  function automatic int sector_scaled(int clocks, int length);
+    return (clocks * length) / SECTOR_CLOCKS;
+  endfunction
 
   typedef enum logic [2:0] {
     SECT_FREE,
@@ -58,45 +56,6 @@ package azr_sched_pkg;
     logic                          converged;
     azr_reason_e                   reason;
   } sect_t;
-
-  // Oldest entry of a mask, one-hot. older[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] older);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && older[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
-
-  function automatic set_mask_t lowest_of(set_mask_t mask);
-    set_mask_t result;
-    result = '0;
-    for (int i = SETS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        result    = '0;
-        result[i] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [SET_SEL_W-1:0] index_of(set_mask_t onehot);
-    logic [SET_SEL_W-1:0] index;
-    index = '0;
-    for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | SET_SEL_W'(i);
-      end
-    end
-    return index;
-  endfunction
 
   // Status of a table entry with the fields that the scheduler knows
   // Only the reported fields of the entry are read.

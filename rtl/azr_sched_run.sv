@@ -6,41 +6,88 @@ module azr_sched_run
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter type run_t      = azr_run_t,
-    parameter type run_done_t = azr_run_done_t
+    parameter  type run_t      = azr_run_t,
+    parameter  type run_done_t = azr_run_done_t,
+    parameter  int  SETS       = RESULT_SETS,
+    localparam int  TAG_W      = $clog2(SETS),
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                      clk,
-    input  logic                      rst_n,
-    input  logic                      hold,
-    input  logic      [   ITER_W-1:0] cap_first,
-    input  logic      [   ITER_W-1:0] cap_later,
+    input  logic                   clk,
+    input  logic                   rst_n,
+    input  logic                   hold,
+    input  logic      [ITER_W-1:0] cap_first,
+    input  logic      [ITER_W-1:0] cap_later,
     // Sector table view
-    input  set_mask_t [     SETS-1:0] older,
-    input  set_mask_t                 first_wait,
-    input  set_mask_t                 later_wait,
-    input  set_mask_t                 in_run,
-    input  set_mask_t                 stopping,
-    input  set_mask_t                 victim_oh,
-    input  set_mask_t                 new_oh,
+    input  set_mask_t [  SETS-1:0] older,
+    input  set_mask_t              first_wait,
+    input  set_mask_t              later_wait,
+    input  set_mask_t              in_run,
+    input  set_mask_t              stopping,
+    input  set_mask_t              victim_oh,
+    input  set_mask_t              new_oh,
     // LDPC
-    output logic                      run_valid,
-    input  logic                      run_ready,
-    output run_t                      run,
-    input  logic                      run_done_valid,
+    output logic                   run_valid,
+    input  logic                   run_ready,
+    output run_t                   run,
+    input  logic                   run_done_valid,
     // Only the tag of a report is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_done_t                 run_done,
+    input  run_done_t              run_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                      stop_valid,
-    output logic      [SET_SEL_W-1:0] stop_tag,
+    output logic                   stop_valid,
+    output logic      [ TAG_W-1:0] stop_tag,
     // Table updates
-    output set_mask_t                 run_load_oh,
-    output set_mask_t                 run_take_oh,
-    output logic                      run_take_behind,
-    output set_mask_t                 run_done_oh,
-    output set_mask_t                 run_offered,
-    output logic                      runs_idle
+    output set_mask_t              run_load_oh,
+    output set_mask_t              run_take_oh,
+    output logic                   run_take_behind,
+    output set_mask_t              run_done_oh,
+    output set_mask_t              run_offered,
+    output logic                   runs_idle
 );
+
+  // ==========================================================================
+  // Selection
+  // ==========================================================================
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
+    set_mask_t result;
+    for (int i = 0; i < SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
+
+  function automatic set_mask_t lowest_of(set_mask_t mask);
+    set_mask_t result;
+    result = '0;
+    for (int i = SETS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        result    = '0;
+        result[i] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
+    logic [TAG_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SETS; i++) begin
+      if (onehot[i]) begin
+        index = index | TAG_W'(i);
+      end
+    end
+    return index;
+  endfunction
 
   localparam int RUNS_W = $clog2(RUN_SLOTS + 1);
 
@@ -50,16 +97,16 @@ module azr_sched_run
 
   // First runs, then later runs, each oldest sector first. The decoder can
   // take a run while another iterates, so up to RUN_SLOTS are outstanding.
-  set_mask_t                 run_oh;
-  logic      [SET_SEL_W-1:0] run_pick;
-  logic                      run_load;
-  logic                      run_take;
-  logic                      run_valid_q;
-  run_t                      run_q;
-  logic      [   RUNS_W-1:0] runs_out_q;
-  set_mask_t                 orphan_q;
-  set_mask_t                 offered_oh;
-  set_mask_t                 done_oh;
+  set_mask_t              run_oh;
+  logic      [ TAG_W-1:0] run_pick;
+  logic                   run_load;
+  logic                   run_take;
+  logic                   run_valid_q;
+  run_t                   run_q;
+  logic      [RUNS_W-1:0] runs_out_q;
+  set_mask_t              orphan_q;
+  set_mask_t              offered_oh;
+  set_mask_t              done_oh;
 
   assign run_oh = (|first_wait) ? oldest_of(first_wait, older) : oldest_of(later_wait, older);
   assign run_pick = index_of(run_oh);
@@ -71,8 +118,8 @@ module azr_sched_run
     offered_oh = '0;
     done_oh    = '0;
     for (int i = 0; i < SETS; i++) begin
-      offered_oh[i] = run_valid_q && (run_q.tag == SET_SEL_W'(i));
-      done_oh[i]    = run_done_valid && (run_done.tag == SET_SEL_W'(i));
+      offered_oh[i] = run_valid_q && (int'(run_q.tag) == i);
+      done_oh[i]    = run_done_valid && (int'(run_done.tag) == i);
     end
   end
 
@@ -91,12 +138,12 @@ module azr_sched_run
 
   // A started run of a stopped, buffer-full or overrun sector is asked to
   // stop once.
-  set_mask_t                 stop_want;
-  set_mask_t                 stop_oh;
-  set_mask_t                 stop_sent_q;
-  set_mask_t                 stop_sent_d;
-  logic                      stop_valid_q;
-  logic      [SET_SEL_W-1:0] stop_tag_q;
+  set_mask_t             stop_want;
+  set_mask_t             stop_oh;
+  set_mask_t             stop_sent_q;
+  set_mask_t             stop_sent_d;
+  logic                  stop_valid_q;
+  logic      [TAG_W-1:0] stop_tag_q;
 
   // An offered run is never withdrawn. It is stopped once taken.
   assign stop_want = ~stop_sent_q & ~done_oh & ~offered_oh & (orphan_q | (in_run & stopping));
@@ -127,7 +174,7 @@ module azr_sched_run
     end else begin
       if (run_load) begin
         run_valid_q <= 1'b1;
-        run_q.tag   <= run_pick;
+        run_q.tag   <= ($bits(run_q.tag))'(run_pick);
         run_q.cap   <= (|(run_oh & first_wait)) ? cap_first : cap_later;
       end else if (run_take) begin
         run_valid_q <= 1'b0;
@@ -202,14 +249,12 @@ module azr_sched_run
 
   a_stop_of_run :
   assert property (@(posedge clk) disable iff (!rst_n)
-      stop_valid |-> (stop_tag < SET_SEL_W'(SETS)) && run_busy[stop_tag])
+      stop_valid |-> (int'(stop_tag) < SETS) && run_busy[stop_tag])
   else $error("azr_sched_run: stop without a run");
 
   a_run_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      (!run_valid || (run.tag < SET_SEL_W'(SETS))) && (!run_done_valid || (run_done.tag < SET_SEL_W'(
-      SETS
-  ))))
+      (!run_valid || (int'(run.tag) < SETS)) && (!run_done_valid || (int'(run_done.tag) < SETS)))
   else $error("azr_sched_run: run tag beyond the table");
 
   a_run_cap :

@@ -5,38 +5,57 @@
 module azr_sched_stop
   import azr_pkg::*;
   import azr_sched_pkg::*;
-(
-    input  logic                       clk,
-    input  logic                       rst_n,
+#(
+    parameter  int SETS       = RESULT_SETS,
+    parameter  int SECTOR_LEN = SECTOR_CLOCKS,
+    localparam int TAG_W      = $clog2(SETS),
+    localparam int WORDS      = SECTOR_LEN / WORD_CLOCKS,
+    localparam int WORDS_W    = $clog2(WORDS + 1),
+
+    localparam type set_mask_t = logic [SETS-1:0]
+) (
+    input  logic                    clk,
+    input  logic                    rst_n,
     // Cap, allowance and LLR mode only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                   cfg,
+    input  azr_cfg_t                cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Sector table view
-    input  set_mask_t [      SETS-1:0] older,
-    input  logic      [     SEQ_W-1:0] entry_seq     [SETS],
-    input  set_mask_t                  candidate,
-    input  set_mask_t                  first_open,
-    input  set_mask_t                  first_run,
-    input  set_mask_t                  first_lead,
-    input  set_mask_t                  converged_wait,
-    input  set_mask_t                  decoding,
-    input  set_mask_t                  fresh,
-    input  set_mask_t                  deadline_set,
-    input  logic                       rx_valid,
-    input  logic      [ SET_SEL_W-1:0] rx_tag,
-    input  logic      [WORD_IDX_W-1:0] rx_words,
+    input  set_mask_t [   SETS-1:0] older,
+    input  logic      [  SEQ_W-1:0] entry_seq     [SETS],
+    input  set_mask_t               candidate,
+    input  set_mask_t               first_open,
+    input  set_mask_t               first_run,
+    input  set_mask_t               first_lead,
+    input  set_mask_t               converged_wait,
+    input  set_mask_t               decoding,
+    input  set_mask_t               fresh,
+    input  set_mask_t               deadline_set,
+    input  logic                    rx_valid,
+    input  logic      [  TAG_W-1:0] rx_tag,
+    input  logic      [WORDS_W-1:0] rx_words,
     // Sectors whose earliest stop time has been reached
-    output set_mask_t                  stop_due
+    output set_mask_t               stop_due
 );
-
-  typedef logic signed [BUDGET_W-1:0] budget_t;
-  typedef logic [DISTANCE_W-1:0] distance_t;
 
   localparam int COUNT_W = $clog2(SETS + 1);
   localparam int DISTANCE_MAX = (1 << DISTANCE_W) - 1;
-  localparam int UNIT_W = 12;
+
+  // Stop-time bounds, clocks
+  localparam int ITER_LEN = SECTOR_LEN / 16;
+  localparam int RUN_EXTRA = sector_scaled(RUN_OVERHEAD, SECTOR_LEN);
+  localparam int RUN_DRAIN = ITER_LEN + RUN_EXTRA;  // a stopped run's end
+  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;  // iterating run and the one behind it
+  localparam int JOB_LEN = sector_scaled(JOB_CLOCKS, SECTOR_LEN);
+  localparam int STOP_DRAIN = (JOB_LEN > LDPC_DRAIN) ? JOB_LEN : LDPC_DRAIN;
+  localparam int FRAME_LEN = sector_scaled(FRAME_CLOCKS, SECTOR_LEN);
+  localparam int SECTOR_OUT = sector_scaled(OUTER_CLOCKS, SECTOR_LEN) + FRAME_LEN;
+  localparam int LLR_LEN = sector_scaled(LLR_CLOCKS, SECTOR_LEN);
+  localparam int UNIT_W = $clog2(SECTOR_OUT + LLR_LEN + 1);
   localparam int COST_W = UNIT_W + DISTANCE_W;
+
+  typedef logic signed [BUDGET_W-1:0] budget_t;
+  typedef logic [DISTANCE_W-1:0] distance_t;
 
   // Deadlines stop counting here, far enough from the most negative value
   // that a bound can still be taken off without wrapping.
@@ -68,14 +87,14 @@ module azr_sched_stop
       after_run_q <= '0;
     end else begin
       budget_t run_first;
-      run_first = budget_t'(int'(cap_first_eff) * ITER_CLOCKS + RUN_OVERHEAD);
+      run_first = budget_t'(int'(cap_first_eff) * ITER_LEN + RUN_EXTRA);
       allow_q <= budget_t'(cfg.latency_allow);
-      unit_q  <= UNIT_W'(SECTOR_OUT) + ((cfg.llr_mode == LLR_NONE) ? '0 : UNIT_W'(LLR_CLOCKS));
+      unit_q  <= UNIT_W'(SECTOR_OUT) + ((cfg.llr_mode == LLR_NONE) ? '0 : UNIT_W'(LLR_LEN));
       for (int k = 0; k < SETS; k++) begin
-        before_run_q[k] <= budget_t'(LDPC_DRAIN + FRAME_CLOCKS) + budget_t'(k + 1) * run_first;
-        in_run_q[k] <= budget_t'(RUN_DRAIN + FRAME_CLOCKS) + budget_t'(k + 1) * run_first;
+        before_run_q[k] <= budget_t'(LDPC_DRAIN + FRAME_LEN) + budget_t'(k + 1) * run_first;
+        in_run_q[k] <= budget_t'(RUN_DRAIN + FRAME_LEN) + budget_t'(k + 1) * run_first;
       end
-      after_run_q <= budget_t'(STOP_DRAIN + FRAME_CLOCKS);
+      after_run_q <= budget_t'(STOP_DRAIN + FRAME_LEN);
     end
   end
 
@@ -102,7 +121,7 @@ module azr_sched_stop
           left_q[i] <= left_q[i] - 1'b1;
         end
       end
-      rx_budget_q <= budget_t'((SECTOR_WORDS - 1 - int'(rx_words)) * WORD_CLOCKS + 1) + allow_q;
+      rx_budget_q <= budget_t'((WORDS - 1 - int'(rx_words)) * WORD_CLOCKS + 1) + allow_q;
     end
   end
 
@@ -153,7 +172,7 @@ module azr_sched_stop
         ahead_a[i]  <= count;
         in_run_a[i] <= first_run[i];
         after_a[i]  <= converged_wait[i];
-        left_a[i]   <= (rx_valid && (rx_tag == SET_SEL_W'(i))) ? rx_budget_q : left_q[i];
+        left_a[i]   <= (rx_valid && (rx_tag == TAG_W'(i))) ? rx_budget_q : left_q[i];
       end
       cand_a <= candidate & ~(fresh | fresh_q | fresh_late_q);
     end
@@ -294,13 +313,19 @@ module azr_sched_stop
         cand_c[i] && cand_past |-> slack_c[i] >= slack_past - budget_t'(1))
     else $error("azr_sched_stop: stop time of candidate %0d moved earlier", i);
 
+    // The bound tables hold SETS entries and are read at the count of
+    // first runs ahead, which leaves out the candidate itself.
+    a_ahead_in_table :
+    assert property (@(posedge clk) disable iff (!rst_n) int'(ahead_a[i]) < SETS)
+    else $error("azr_sched_stop: bound table of candidate %0d read past its end", i);
+
     a_stop_only_older :
     assert property (@(posedge clk) disable iff (!rst_n) stop_due[i] |-> $past(decoding[i]))
     else $error("azr_sched_stop: stop of sector %0d that was not decoding", i);
   end
 
   a_tag_range :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> rx_tag < SET_SEL_W'(SETS))
+  assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> int'(rx_tag) < SETS)
   else $error("azr_sched_stop: tag of the sector being received out of range");
   // verilator coverage_on
 `endif

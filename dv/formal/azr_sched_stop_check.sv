@@ -6,7 +6,10 @@ module azr_sched_stop_check
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter int COST_W = 17
+    parameter int SETS   = RESULT_SETS,
+    parameter int COST_W = 17,
+
+    localparam type set_mask_t = logic [SETS-1:0]
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -123,6 +126,7 @@ module azr_sched_stop_check
 endmodule
 
 bind azr_sched_stop azr_sched_stop_check #(
+    .SETS  (SETS),
     .COST_W(COST_W)
 ) u_stop_check (
     .clk     (clk),

@@ -5,7 +5,11 @@
 module azr_sched_stop_formal
   import azr_pkg::*;
   import azr_sched_pkg::*;
-(
+#(
+    parameter int SETS = RESULT_SETS,
+
+    localparam type set_mask_t = logic [SETS-1:0]
+) (
     input  logic                       clk,
     input  logic                       rst_n,
     input  azr_cfg_t                   cfg,
@@ -25,7 +29,9 @@ module azr_sched_stop_formal
     output set_mask_t                  stop_due
 );
 
-  azr_sched_stop u_stop (
+  azr_sched_stop #(
+      .SETS(SETS)
+  ) u_stop (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (cfg),
