@@ -62,5 +62,6 @@ rtl/azr_sched_stop.sv
 rtl/azr_sched_handoff.sv
 rtl/azr_sched_arrival.sv
 rtl/azr_sched_run.sv
+rtl/azr_sched_table.sv
 rtl/azr_sector_buffer.sv
 rtl/azr_top.sv

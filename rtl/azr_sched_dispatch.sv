@@ -36,7 +36,6 @@ module azr_sched_dispatch
     output logic                    cancel_valid,
     output logic      [  TAG_W-1:0] cancel_tag,
     // Table updates
-    output logic                    job_load,
     output set_mask_t               job_oh,
     output set_mask_t               job_start,
     output set_mask_t               job_offered,
@@ -120,6 +119,7 @@ module azr_sched_dispatch
   logic [TAG_W-1:0] pick_tag;
   logic             job_take;
   logic             job_drop;
+  logic             job_load;
 
   assign job_tag  = TAG_W'(job_q.tag);
   assign pick_tag = index_of(pick);

@@ -13,37 +13,39 @@ module azr_sched_run
 
     localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   hold,
-    input  logic      [ITER_W-1:0] cap_first,
-    input  logic      [ITER_W-1:0] cap_later,
+    input  logic                  clk,
+    input  logic                  rst_n,
+    input  logic                  hold,
+    // Caps only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  azr_cfg_t              cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Sector table view
-    input  set_mask_t [  SETS-1:0] older,
-    input  set_mask_t              first_wait,
-    input  set_mask_t              later_wait,
-    input  set_mask_t              in_run,
-    input  set_mask_t              stopping,
-    input  set_mask_t              victim_oh,
-    input  set_mask_t              new_oh,
+    input  set_mask_t [ SETS-1:0] older,
+    input  set_mask_t             first_wait,
+    input  set_mask_t             later_wait,
+    input  set_mask_t             in_run,
+    input  set_mask_t             stopping,
+    input  set_mask_t             victim_oh,
+    input  set_mask_t             new_oh,
     // LDPC
-    output logic                   run_valid,
-    input  logic                   run_ready,
-    output run_t                   run,
-    input  logic                   run_done_valid,
+    output logic                  run_valid,
+    input  logic                  run_ready,
+    output run_t                  run,
+    input  logic                  run_done_valid,
     // Only the tag of a report is read here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  run_done_t              run_done,
+    input  run_done_t             run_done,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic                   stop_valid,
-    output logic      [ TAG_W-1:0] stop_tag,
+    output logic                  stop_valid,
+    output logic      [TAG_W-1:0] stop_tag,
     // Table updates
-    output set_mask_t              run_load_oh,
-    output set_mask_t              run_take_oh,
-    output logic                   run_take_behind,
-    output set_mask_t              run_done_oh,
-    output set_mask_t              run_offered,
-    output logic                   runs_idle
+    output set_mask_t             run_load_oh,
+    output set_mask_t             run_take_oh,
+    output logic                  run_take_behind,
+    output set_mask_t             run_done_oh,
+    output set_mask_t             run_offered,
+    output logic                  runs_idle
 );
 
   // ==========================================================================
@@ -90,6 +92,12 @@ module azr_sched_run
   endfunction
 
   localparam int RUNS_W = $clog2(RUN_SLOTS + 1);
+
+  logic [ITER_W-1:0] cap_first_eff;
+  logic [ITER_W-1:0] cap_later_eff;
+
+  assign cap_first_eff = (cfg.cap_first == '0) ? ITER_W'(1) : cfg.cap_first;
+  assign cap_later_eff = (cfg.cap_later == '0) ? ITER_W'(1) : cfg.cap_later;
 
   // ==========================================================================
   // Order
@@ -175,7 +183,7 @@ module azr_sched_run
       if (run_load) begin
         run_valid_q <= 1'b1;
         run_q.tag   <= ($bits(run_q.tag))'(run_pick);
-        run_q.cap   <= (|(run_oh & first_wait)) ? cap_first : cap_later;
+        run_q.cap   <= (|(run_oh & first_wait)) ? cap_first_eff : cap_later_eff;
       end else if (run_take) begin
         run_valid_q <= 1'b0;
       end
