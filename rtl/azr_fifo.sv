@@ -78,6 +78,12 @@ module azr_fifo #(
   a_no_underflow :
   assert property (@(posedge clk) disable iff (!rst_n) pop |-> !empty)
   else $error("azr_fifo: pop while empty");
+
+  // A depth that is no power of two leaves pointer values past the last word.
+  a_pointers_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(wr_ptr) < DEPTH) && (int'(rd_ptr) < DEPTH) && (int'(count_q) <= DEPTH))
+  else $error("azr_fifo: pointer past the last word");
   // verilator coverage_on
 `endif
 

@@ -520,6 +520,17 @@ module azr_lms
   assert property (@(posedge clk) disable iff (!rst_n) evt.start |-> eq_seq_q != in_seq_q)
   else $error("azr_lms: scheduler marker ahead of the equalizer");
 
+  // The result-set state has RESULT_SETS entries, fewer than a tag can name.
+  a_tags_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!alloc_valid || (int'(alloc_tag) < TAGS))
+      && (!job_done_valid || (int'(job_done.tag) < TAGS))
+      && (!cancel_valid || (int'(cancel_tag) < TAGS))
+      && (!jd_valid_q || (int'(jd_tag) < TAGS))
+      && (!fin_valid_q || (int'(fin_tag_q) < TAGS))
+      && (!last_tracked_q || (int'(last_tag_q) < TAGS)))
+  else $error("azr_lms: result-set state indexed past its end");
+
   a_jobs_range :
   assert property (@(posedge clk) disable iff (!rst_n) jd_live |-> jobs_q[jd_tag] <= JOBS_LAST)
   else $error("azr_lms: more first-pass jobs than segments");

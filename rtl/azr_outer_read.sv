@@ -330,6 +330,13 @@ module azr_outer_read
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
+  // The code tables of circ_row and circ_shift have BLOCK_COLS columns, fewer
+  // than a column field can name.
+  a_code_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      w1_valid_q |-> int'(w1_word_q) < BLOCK_COLS * SUBBANKS)
+  else $error("azr_outer_read: word beyond the code's columns");
+
   a_word_order :
   assert property (@(posedge clk) disable iff (!rst_n) w1_valid_q && $past(
       w1_valid_q

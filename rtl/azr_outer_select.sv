@@ -495,6 +495,26 @@ module azr_outer_select
       done && found |-> (corr[0] <= pos_t'(LAST_POS) || found_empty))
   else $error("azr_outer_select: corrected position out of range");
 
+  // Candidate indexes run to 31 and the rows to 16. Reads past row 16 are
+  // made only in clocks whose value is dropped.
+  a_candidate_rows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (!(cand_valid && (state_q == SEL_COLLECT)) || (int'(cand.index) < CANDS))
+      && (!((state_q == SEL_SCORE) && (int'(req_slot_q) < ROOT_REQS)) || (int'(req_cand) < CANDS))
+      && (!l1_valid_q || (int'(l1_cand_q) < CANDS))
+      && (!rsp_fire || (int'(rsp_side[SIDE_W-1-:CAND_W]) < CANDS))
+      && (!conf_feed || (int'(conf_index_q) < CANDS)))
+  else $error("azr_outer_select: candidate row past the end of the table");
+
+  // The code tables of circ_row and circ_shift have BLOCK_COLS columns, fewer
+  // than a column field can name.
+  a_code_columns :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      conf_feed && live[conf_index_q] |-> (!entry.has_entry || (int'(entry.entry_pos) < BLOCK_COLS * Z))
+      && ((entry.roots == 2'd0) || (int'(entry.root_pos[0]) < BLOCK_COLS * Z))
+      && ((entry.roots != 2'd2) || (int'(entry.root_pos[1]) < BLOCK_COLS * Z)))
+  else $error("azr_outer_select: candidate position beyond the code's columns");
+
   a_table_index :
   assert property (@(posedge clk) disable iff (!rst_n) conf_feed |-> entry.index == conf_index_q)
   else $error("azr_outer_select: candidate table entry in the wrong row");
