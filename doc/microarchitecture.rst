@@ -149,13 +149,16 @@ two clocks after the transfer.
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``azr_sched`` keeps the sector table (``sect_q``, one entry per result set)
-and decides every state change of an entry. Its submodules are listed in
-the following table.
+``azr_sched`` connects the units of the scheduler. The sector table
+(``sect_q``, one entry per result set) and every state change of an entry
+are held in ``azr_sched_table``. The submodules are listed in the
+following table.
 
 ===================== =================================================================
 Module                Work
 ===================== =================================================================
+azr_sched_table       Sector table and ages, entry classes, the buffer rule, segment
+                      readiness and the decision on another global iteration
 azr_sched_arrival     Marker decisions (truncation, overrun and buffer-full victims,
                       sample array of the new sector), the sector being received
 azr_sched_dispatch    Job order (urgent later pass, first passes, later passes),
@@ -184,6 +187,30 @@ taken the run's charge.
 Table reads by tag go through a view of eight entries, the tag's range,
 whose entries 5 to 7 are zero. An assertion checks that no tag beyond the
 table reaches the scheduler.
+
+The scheduler and each of its submodules take the size parameters in the
+following table, with the build's values as defaults. The tag, array and
+word selects are as wide as these sizes need. The table entries and the
+request and response structs keep the build's field widths, and an
+elaboration error is raised for a size that does not fit them.
+
+============== ================= ============================================
+Parameter      Default           Meaning
+============== ================= ============================================
+ARRAYS         ``SAMPLE_ARRAYS`` Sample arrays of the sector buffer
+SETS           ``RESULT_SETS``   Result sets, one table entry each
+SECTOR_LEN     ``SECTOR_CLOCKS`` Clocks of a sector at line rate
+============== ================= ============================================
+
+The clocks of a sector's stages (segment jobs, LDPC iterations and run
+overhead, outer decoding, frames, credits and the urgent pass time) are
+given for a full sector and scaled by ``SECTOR_LEN`` over
+``SECTOR_CLOCKS``, so a scheduler built for short sectors keeps the
+proportions of its bounds. The sector has ``SECTOR_LEN`` over
+``WORD_CLOCKS`` words, which are divided among the 32 segments as evenly
+as whole words allow. At the defaults every constant equals the value of
+the Interface Specification, Section 6.4, and the behaviour is that of the
+build.
 
 4.4 Scheduler, outer decoder and output
 ---------------------------------------
@@ -309,7 +336,7 @@ the package structs as defaults.
 Port                      Dir   Type
 ========================= ===== ==================================
 evt                       in    azr_intake_evt_t
-smp_sel                   out   logic [SMP_SEL_W-1:0]
+smp_sel                   out   logic [ARRAY_W-1:0]
 job (request)             out   azr_job_t
 job_done (event)          in    azr_job_done_t
 cancel (event)            out   cancel_valid, cancel_tag

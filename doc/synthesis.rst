@@ -243,11 +243,9 @@ Small margin of the estimate                    The latest path has 5.5 ps to sp
                                                 LDPC candidate column and the outer decoder's
                                                 selection state hold.
 Reads that can pass the end of an array         Synthesis still warns of 34 such reads in each
-                                                build. Every array is listed in Section 4.1. The
-                                                indexes of the LMS result-set state are asserted
-                                                only in the scheduler, and the stop-time bounds,
-                                                candidate table, code tables and FIFO words of
-                                                the LLR queue have no range assertion.
+                                                build. Every array is listed in Section 4.1 with
+                                                the assertion that holds its index in range.
+                                                These assertions run in simulation only.
 =============================================== ==================================================
 
 4.1 Index ranges
@@ -262,12 +260,13 @@ elaboration check of ``make elab`` on each unit alone, with the macro
 define of synthesis and empty stand-ins for the macros. That listing is
 not a make target.
 
-The outcome for each warned array is given in the following table. An
-assertion named there runs in every simulation that contains its module,
-the unit tests of that unit and the top-level tests, and none of these
-tests was run for this document. "By construction" means that the index
-was shown to stay in range by reading the RTL, and that no assertion
-checks it.
+The outcome for each warned array is given in the following table. Every
+index is held by an assertion in the module that reads the array. An
+assertion runs in every simulation that contains its module, the unit
+tests of that unit and the top-level tests. Where a row names a make
+target, that target was run with the assertion in place and passed. The
+tests of the other rows were not run for this document. The assertions
+check simulation only, so the netlist still holds the warned reads.
 
 +--------------------------------+-------+------------------------+------------------------------------------------+
 | Array (module)                 | Depth | Outcome                | How it is checked                              |
@@ -295,42 +294,46 @@ checks it.
 | and LDPC stores of one tile    |       |                        | row index is 0.                                |
 | row)                           |       |                        |                                                |
 +--------------------------------+-------+------------------------+------------------------------------------------+
-| Result-set state of            | 5     | Asserted only at the   | The indexes are the job-done and cancel tags   |
-| ``azr_lms`` (``active_q``,     |       | scheduler              | of the scheduler and registered copies of      |
-| ``pend_cancel_q``, ``jobs_q``, |       |                        | them. ``a_job_done_tag_range`` and             |
-| ``grad_q``, ``head_valid_q``,  |       |                        | ``a_cancel_onehot`` of ``azr_sched_dispatch``  |
-| ``head_mem_q``,                |       |                        | assert those nets below 5. ``azr_lms`` has no  |
-| ``tail_valid_q``,              |       |                        | assertion of its own, so a test without the    |
-| ``tail_mem_q``)                |       |                        | scheduler does not check them.                 |
+| Result-set state of            | 5     | Held by an assertion   | ``a_tags_in_range`` of ``azr_lms`` asserts the |
+| ``azr_lms`` (``active_q``,     |       |                        | allocation, job-done and cancel tags and their |
+| ``pend_cancel_q``, ``jobs_q``, |       |                        | registered copies below 5 whenever they index  |
+| ``grad_q``, ``head_valid_q``,  |       |                        | the state. Run in ``make                       |
+| ``head_mem_q``,                |       |                        | top-vlt-large-hard_easy``.                     |
+| ``tail_valid_q``,              |       |                        |                                                |
+| ``tail_mem_q``)                |       |                        |                                                |
 +--------------------------------+-------+------------------------+------------------------------------------------+
 | Dispatch flags (``withdraw``,  | 5     | Held by an assertion   | ``a_job_tag_range`` and                        |
 | ``need_cancel_q`` of           |       |                        | ``a_job_done_tag_range`` of                    |
 | ``azr_sched_dispatch``)        |       |                        | ``azr_sched_dispatch`` assert both tags below  |
 |                                |       |                        | 5.                                             |
 +--------------------------------+-------+------------------------+------------------------------------------------+
-| Stop-time bounds               | 5     | In range by            | The index is the count of other sectors ahead  |
-| (``in_run_q``,                 |       | construction, no       | of a candidate, at most 4 of the 5 result      |
-| ``before_run_q`` of            |       | assertion              | sets. Found by reading the RTL.                |
-| ``azr_sched_stop``)            |       |                        |                                                |
+| Stop-time bounds               | 5     | Held by an assertion   | The index is the count of other sectors ahead  |
+| (``in_run_q``,                 |       |                        | of a candidate. ``a_ahead_in_table`` of        |
+| ``before_run_q`` of            |       |                        | ``azr_sched_stop`` asserts it below the number |
+| ``azr_sched_stop``)            |       |                        | of result sets. Run in ``make                  |
+|                                |       |                        | top-sim-large-hard_easy``.                     |
 +--------------------------------+-------+------------------------+------------------------------------------------+
 | Syndrome-zero flags            | 5     | Held by an assertion   | ``a_handoff_tag`` of ``azr_outer`` asserts the |
 | (``syn_zero_q`` of             |       |                        | tag below 5 for every hand-off that is not     |
 | ``azr_outer``)                 |       |                        | status-only, and only those read the flags.    |
 +--------------------------------+-------+------------------------+------------------------------------------------+
-| Candidate table (``table_q``,  | 17    | Read past the end only | ``lookup_feed``, ``req_needed`` and            |
-| ``live``, ``root_mag_q``,      |       | where the value is     | ``conf_feed`` compare their index with 17, and |
-| ``member_q`` of                |       | unused, no assertion   | a value read at 17 or above enters no valid    |
-| ``azr_outer_select``)          |       |                        | stage. Found by reading the RTL.               |
+| Candidate table (``table_q``,  | 17    | Held by an assertion   | Reads at 17 or above happen only in clocks     |
+| ``live``, ``root_mag_q``,      |       |                        | whose value is dropped. ``a_candidate_rows``   |
+| ``member_q`` of                |       |                        | of ``azr_outer_select`` asserts every row      |
+| ``azr_outer_select``)          |       |                        | index below 17 in the clocks that use it. Run  |
+|                                |       |                        | in ``make test-outer-unit-vlt``.               |
 +--------------------------------+-------+------------------------+------------------------------------------------+
-| Code tables (``COL_LAYERS``    | 145,  | Defined past the end,  | The tables are two-state constants, so a read  |
-| and ``CIRC_SHIFT``, read by    | 580   | no assertion           | past the end gives 0 in the netlist and in     |
-| ``circ_row`` and               |       |                        | simulation alike. No assertion holds the       |
-| ``circ_shift`` of              |       |                        | column of a candidate position below 145.      |
-| ``azr_outer_pkg``)             |       |                        |                                                |
+| Code tables (``COL_LAYERS``    | 145,  | Held by assertions     | The callers assert the block column below 145  |
+| and ``CIRC_SHIFT``, read by    | 580   |                        | where the result is used: ``a_code_columns``   |
+| ``circ_row`` and               |       |                        | of ``azr_outer_read`` for every placed word    |
+| ``circ_shift`` of              |       |                        | and of ``azr_outer_select`` for every position |
+| ``azr_outer_pkg``)             |       |                        | of a live candidate. Run in ``make             |
+|                                |       |                        | test-outer-unit-vlt``.                         |
 +--------------------------------+-------+------------------------+------------------------------------------------+
-| FIFO words (``mem`` of         | 5     | In range by            | Both pointers start at 0 and wrap at entry 4.  |
-| ``azr_fifo``, LLR queue of     |       | construction, no       | The FIFO asserts only overflow and underflow.  |
-| ``azr_output``)                |       | assertion              | Found by reading the RTL.                      |
+| FIFO words (``mem`` of         | 5     | Held by an assertion   | ``a_pointers_in_range`` of ``azr_fifo``        |
+| ``azr_fifo``, LLR queue of     |       |                        | asserts both pointers below the depth in every |
+| ``azr_output``)                |       |                        | instance. Run in ``make                        |
+|                                |       |                        | test-output-vlt-unit``.                        |
 +--------------------------------+-------+------------------------+------------------------------------------------+
 
 
