@@ -23,19 +23,19 @@ module azr_formal_tb
   typedef logic [2:0][2:0] arb_data_t;
   typedef logic [4:0][3:0][1:0] rdata_t;
 
-  logic                            fifo_push        [2];
-  logic                            fifo_pop         [2];
-  logic           [           1:0] fifo_data        [2];
-  logic                            fifo_full        [2];
+  logic                            fifo_push       [2];
+  logic                            fifo_pop        [2];
+  logic           [           1:0] fifo_data       [2];
+  logic                            fifo_full       [2];
   logic           [           2:0] arb_valid;
   arb_data_t                       arb_data;
   logic                            rsp_fire;
   logic           [           2:0] rsp_sel;
   logic           [           1:0] rsp_sb;
   rdata_t                          rsp_rdata;
-  logic                            rsp_valid        [3];
+  logic                            rsp_valid       [3];
   int                              seed;
-  int unsigned                     full_seen        [2];
+  int unsigned                     full_seen       [2];
   int unsigned                     rsp_seen;
 
   // Output framer stimulus, reset only at the start and in the middle so
@@ -44,7 +44,9 @@ module azr_formal_tb
   azr_cfg_t                        out_cfg;
   logic                            out_req_valid;
   azr_frame_req_t                  out_req;
-  logic                            out_pick;
+  logic                            out_pick_first;
+  logic                            out_pick_second;
+  logic                            out_rearm;
   logic           [           2:0] out_rd_ready;
   logic           [DAT_WIDE_W-1:0] out_dat_data;
   logic           [LED_WORD_W-1:0] out_led_data;
@@ -52,14 +54,14 @@ module azr_formal_tb
   logic                            out_tready;
   logic                            out_started;
   logic                            out_ended;
-  logic                            out_tracked_done;
+  logic                            out_released;
   int unsigned                     out_starts;
   int unsigned                     out_frames;
   int unsigned                     out_tracked;
 
   // Outputs checked inside the wrappers
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                            fifo_empty       [2];
+  logic                            fifo_empty      [2];
   logic           [           7:0] rsp_data_wide;
   logic           [           1:0] rsp_data_sets;
   logic           [           1:0] rsp_data_smp;
@@ -88,7 +90,9 @@ module azr_formal_tb
     end
     out_req.status_only = ($urandom % 100) < 25;
     out_req.llr_frame = ($urandom % 100) < 50;
-    out_pick = ($urandom % 100) < 10;
+    out_pick_first = ($urandom % 100) < 30;
+    out_pick_second = ($urandom % 100) < 30;
+    out_rearm = ($urandom % 100) < 50;
     out_rd_ready = 3'($urandom) | 3'($urandom);
     for (int b = 0; b < DAT_WIDE_W; b += 32) begin
       out_dat_data = (out_dat_data << 32) | DAT_WIDE_W'($urandom);
@@ -119,8 +123,8 @@ module azr_formal_tb
     rst_n        = 1'b1;
     out_rst_n    = 1'b1;
     #0;
-    rst_n        = 1'b0;
-    out_rst_n    = 1'b0;
+    rst_n     = 1'b0;
+    out_rst_n = 1'b0;
     draw();
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -132,15 +136,6 @@ module azr_formal_tb
       rst_n = ($urandom % 1000) != 0;
       out_rst_n = (cycle != CYCLES / 2);
       draw();
-      if (out_started) begin
-        out_starts++;
-      end
-      if (out_ended) begin
-        out_frames++;
-      end
-      if (out_tracked_done) begin
-        out_tracked++;
-      end
       for (int i = 0; i < 2; i++) begin
         if (fifo_full[i]) begin
           full_seen[i]++;
@@ -154,11 +149,21 @@ module azr_formal_tb
       $error("azr_formal_tb: stimulus never filled a FIFO or never returned a response");
     end
     if (out_starts == 0 || out_frames == 0 || out_tracked == 0) begin
-      $error("azr_formal_tb: no frame or no tracked request left the framer");
+      $error("azr_formal_tb: no frame or no tracked pair left the framer");
     end
-    $display("PASS seed %0d cycles %0d framer frames %0d tracked %0d", seed, CYCLES, out_frames,
-             out_tracked);
+    $display("PASS seed %0d cycles %0d framer frames %0d tracked pairs %0d", seed, CYCLES,
+             out_frames, out_tracked);
     $finish;
+  end
+
+  // Framer events are counted at the clock edge, after the inputs drawn in
+  // the clock before have settled.
+  always @(posedge clk) begin
+    if (out_rst_n) begin
+      out_starts  <= out_starts + 32'(out_started);
+      out_frames  <= out_frames + 32'(out_ended);
+      out_tracked <= out_tracked + 32'(out_released);
+    end
   end
 
   // ==========================================================================
@@ -265,7 +270,9 @@ module azr_formal_tb
       .cfg          (out_cfg),
       .req_valid    (out_req_valid),
       .req          (out_req),
-      .pick         (out_pick),
+      .pick_first   (out_pick_first),
+      .pick_second  (out_pick_second),
+      .rearm        (out_rearm),
       .dat_rd_ready (out_rd_ready[0]),
       .led_rd_ready (out_rd_ready[1]),
       .lel_rd_ready (out_rd_ready[2]),
@@ -275,7 +282,7 @@ module azr_formal_tb
       .m_axis_tready(out_tready),
       .frame_started(out_started),
       .frame_ended  (out_ended),
-      .tracked_done (out_tracked_done)
+      .pair_released(out_released)
   );
 
 endmodule
