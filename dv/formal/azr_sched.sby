@@ -1,25 +1,32 @@
 # ============================================================================
-# azr_sched.sby : scheduler sample array ownership proofs
+# azr_sched.sby : scheduler ownership at the smallest colliding size
 # ============================================================================
 
 [tasks]
 exclusive
-rx_owner
+cancelled
+jobs
+reach
 
 [options]
-exclusive: mode bmc
-exclusive: depth 14
-rx_owner: mode bmc
-rx_owner: depth 14
-timeout 600
+exclusive: mode prove
+exclusive: depth 2
+cancelled: mode bmc
+cancelled: depth 10
+jobs: mode bmc
+jobs: depth 8
+reach: mode cover
+reach: depth 40
+timeout 900
 
 [engines]
-exclusive: smtbmc yices
-rx_owner: smtbmc yices
+smtbmc yices
 
 [script]
-exclusive: read_slang -D SYNTHESIS -D FORMAL -D AZR_FORMAL_EXCLUSIVE_ONLY azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_formal.sv --top azr_sched_formal
-rx_owner: read_slang -D SYNTHESIS -D FORMAL -D AZR_FORMAL_RX_OWNER_ONLY azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_formal.sv --top azr_sched_formal
+exclusive: read_slang -D SYNTHESIS -D FORMAL -D AZR_OWN_EXCLUSIVE -D AZR_SCHED_LEMMAS -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
+jobs: read_slang -D SYNTHESIS -D FORMAL -D AZR_OWN_JOBS -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
+cancelled: read_slang -D SYNTHESIS -D FORMAL -D AZR_OWN_CANCEL -D AZR_OWN_EXCLUSIVE -D AZR_SCHED_LEMMAS -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
+reach: read_slang -D SYNTHESIS -D FORMAL -D AZR_OWN_REACH -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
 prep -top azr_sched_formal
 
 [files]
@@ -36,4 +43,5 @@ rtl/azr_sched_run.sv
 rtl/azr_sched_table.sv
 rtl/azr_sched.sv
 dv/formal/azr_sched_own.sv
+dv/formal/azr_sched_mask.sv
 dv/formal/azr_sched_formal.sv

@@ -6,7 +6,15 @@
 // frames them
 module azr_sched_formal
   import azr_pkg::*;
-(
+  import azr_sched_pkg::*;
+#(
+    parameter  int ARRAYS     = SAMPLE_ARRAYS,
+    parameter  int SETS       = RESULT_SETS,
+    parameter  int SECTOR_LEN = SECTOR_CLOCKS,
+    localparam int ARRAY_W    = $clog2(ARRAYS),
+    localparam int TAG_W      = $clog2(SETS),
+    localparam int WORDS      = SECTOR_LEN / WORD_CLOCKS
+) (
     input logic                             clk,
     input logic                             rst_n,
     input logic [     $bits(azr_cfg_t)-1:0] cfg_bits,
@@ -22,31 +30,31 @@ module azr_sched_formal
     input logic [$bits(azr_run_done_t)-1:0] run_done_bits,
     input logic                             handoff_ready,
     input logic                             set_free_valid,
-    input logic [            SET_SEL_W-1:0] set_free_tag,
+    input logic [                TAG_W-1:0] set_free_tag,
     input logic                             output_busy
 );
 
-  logic                            job_valid;
-  logic                            cancel_valid;
-  logic            [SET_SEL_W-1:0] cancel_tag;
-  logic                            run_valid;
-  azr_run_t                        run;
+  logic                          job_valid;
+  logic                          cancel_valid;
+  logic            [  TAG_W-1:0] cancel_tag;
+  logic                          run_valid;
+  azr_run_t                      run;
 
   // Outputs the environment does not read, and the job beyond its tag
   /* verilator lint_off UNUSEDSIGNAL */
-  azr_job_t                        job;
-  logic            [SMP_SEL_W-1:0] smp_sel;
-  logic                            handoff_valid;
-  azr_handoff_t                    handoff;
-  logic                            idle;
-  logic                            receiving;
-  logic            [          3:0] held;
-  azr_events_t                     events;
+  azr_job_t                      job;
+  logic            [ARRAY_W-1:0] smp_sel;
+  logic                          handoff_valid;
+  azr_handoff_t                  handoff;
+  logic                          idle;
+  logic                          receiving;
+  logic            [        3:0] held;
+  azr_events_t                   events;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // A sector ends with done or with the next marker, which then truncates it.
-  logic                            rx_q;
-  azr_intake_evt_t                 evt;
+  logic                          rx_q;
+  azr_intake_evt_t               evt;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -60,7 +68,7 @@ module azr_sched_formal
 
   // The last word is stored in the clock of done, so the count reaches the
   // sector length only there.
-  localparam logic [WORD_IDX_W-1:0] WORDS_LAST = WORD_IDX_W'(SECTOR_WORDS - 1);
+  localparam logic [WORD_IDX_W-1:0] WORDS_LAST = WORD_IDX_W'(WORDS - 1);
 
   always_comb begin
     evt        = '0;
@@ -70,26 +78,26 @@ module azr_sched_formal
     evt.words  = (words > WORDS_LAST) ? WORDS_LAST : words;
     evt.erased = erased;
     if (evt.done) begin
-      evt.words = WORD_IDX_W'(SECTOR_WORDS);
+      evt.words = WORD_IDX_W'(WORDS);
     end
   end
 
   // The detector reports only jobs it has taken, and may report one of a
   // cancelled sector up to the clock after the cancel. The LDPC decoder
   // takes one run at a time here and reports it with its own tag.
-  logic          [RESULT_SETS-1:0][SEG_W:0] jobs_out_q;
-  logic                                     cancel_q;
-  logic          [  SET_SEL_W-1:0]          cancel_tag_q;
-  logic                                     run_busy_q;
-  logic          [  SET_SEL_W-1:0]          run_tag_q;
-  logic                                     run_take_ready;
-  azr_run_done_t                            run_done;
-  logic                                     job_done_valid;
-  logic                                     run_done_valid;
-  azr_job_done_t                            job_done;
+  logic          [     SETS-1:0][SEG_W:0] jobs_out_q;
+  logic                                   cancel_q;
+  logic          [    TAG_W-1:0]          cancel_tag_q;
+  logic                                   run_busy_q;
+  logic          [SET_SEL_W-1:0]          run_tag_q;
+  logic                                   run_take_ready;
+  azr_run_done_t                          run_done;
+  logic                                   job_done_valid;
+  logic                                   run_done_valid;
+  azr_job_done_t                          job_done;
 
   assign job_done = azr_job_done_t'(job_done_bits);
-  assign job_done_valid = job_done_req && (int'(job_done.tag) < RESULT_SETS)
+  assign job_done_valid = job_done_req && (int'(job_done.tag) < SETS)
       && (jobs_out_q[job_done.tag] != '0);
   assign run_done_valid = run_done_req && run_busy_q;
   assign run_take_ready = run_ready && !run_busy_q;
@@ -107,7 +115,7 @@ module azr_sched_formal
       run_busy_q   <= 1'b0;
       run_tag_q    <= '0;
     end else begin
-      for (int i = 0; i < RESULT_SETS; i++) begin
+      for (int i = 0; i < SETS; i++) begin
         logic [SEG_W:0] count;
         count = jobs_out_q[i];
         if (job_valid && job_ready && (job.tag == SET_SEL_W'(unsigned'(i)))) begin
@@ -116,7 +124,7 @@ module azr_sched_formal
         if (job_done_valid && (job_done.tag == SET_SEL_W'(unsigned'(i)))) begin
           count = count - 1'b1;
         end
-        if (cancel_q && (cancel_tag_q == SET_SEL_W'(unsigned'(i)))) begin
+        if (cancel_q && (cancel_tag_q == TAG_W'(unsigned'(i)))) begin
           count = '0;
         end
         jobs_out_q[i] <= count;
@@ -135,13 +143,17 @@ module azr_sched_formal
 
   // Stops are not read by this environment.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 stop_valid;
-  logic [SET_SEL_W-1:0] stop_tag;
+  logic             stop_valid;
+  logic [TAG_W-1:0] stop_tag;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                 alloc_valid;
-  logic [SET_SEL_W-1:0] alloc_tag;
+  logic             alloc_valid;
+  logic [TAG_W-1:0] alloc_tag;
 
-  azr_sched u_sched (
+  azr_sched #(
+      .ARRAYS    (ARRAYS),
+      .SETS      (SETS),
+      .SECTOR_LEN(SECTOR_LEN)
+  ) u_sched (
       .clk           (clk),
       .rst_n         (rst_n),
       .cfg           (azr_cfg_t'(cfg_bits)),
@@ -189,6 +201,102 @@ module azr_sched_formal
       assume (!rst_n);
     end
   end
+
+`ifdef AZR_OWN_REACH
+  // One lifetime of set 0 after a second reset: a marker gives it a sector,
+  // a stop time cuts it, and the set is handed off, sent and freed.
+  logic [2:0] life_q = '0;
+  logic       reset_again_q = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      life_q        <= '0;
+      reset_again_q <= reset_again_q || started;
+    end else begin
+      case (life_q)
+        3'd0: life_q <= (u_sched.marker && !u_sched.untracked && u_sched.new_oh[0]) ? 3'd1 : 3'd0;
+        3'd1: life_q <= u_sched.sect_q[0].stopped ? 3'd2 : 3'd1;
+        3'd2: life_q <= (u_sched.sect_q[0].state == SECT_OUTPUT) ? 3'd3 : 3'd2;
+        3'd3: life_q <= (u_sched.sect_q[0].state == SECT_FREE) ? 3'd4 : 3'd3;
+        default: life_q <= life_q;
+      endcase
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      c_lifetime : cover ((life_q == 3'd4) && reset_again_q);
+    end
+  end
+`endif
+
+`ifdef AZR_SCHED_LEMMAS
+  // Lemmas for the induction: the jobs this environment may still report
+  // for a sector are jobs the scheduler counts as started and not done,
+  // except while a cancel of the set is on its way.
+  localparam logic [SEG_W:0] JOBS_ALL = (SEG_W + 1)'(SEGMENTS);
+
+  logic            l_jobs;
+  logic [SETS-1:0] stale_q;
+
+  // A job of the set's previous sector, taken after a marker gave the set to
+  // a new sector, counts as started for the new one.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stale_q <= '0;
+    end else begin
+      for (int i = 0; i < SETS; i++) begin
+        if (u_sched.u_table.sect_d[i].jobs_started == '0) begin
+          stale_q[i] <= 1'b0;
+        end else if (u_sched.job_start[i] && u_sched.u_dispatch.need_cancel_q[i]) begin
+          stale_q[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    l_jobs = (int'(u_sched.u_dispatch.cancel_tag_q) < SETS)
+        && (int'(u_sched.u_dispatch.cancel_late_tag_q) < SETS)
+        && (!u_sched.u_dispatch.job_valid_q || (int'(u_sched.u_dispatch.job_q.tag) < SETS))
+        && (cancel_q == u_sched.u_dispatch.cancel_late_valid_q)
+        && (cancel_tag_q == u_sched.u_dispatch.cancel_late_tag_q)
+        && (cancel_valid == u_sched.u_dispatch.cancel_valid_q)
+        && (!u_sched.rx_valid_q || (int'(u_sched.rx_words_q) < WORDS))
+        && (rx_q == u_sched.receiving);
+    for (int i = 0; i < SETS; i++) begin
+      logic window;
+      window = u_sched.u_dispatch.need_cancel_q[i]
+          || (u_sched.u_dispatch.cancel_valid_q && (u_sched.u_dispatch.cancel_tag_q == TAG_W'(i)))
+          || (cancel_q && (cancel_tag_q == TAG_W'(i)));
+      if ((u_sched.sect_q[i].jobs_done + stale_q[i] > u_sched.sect_q[i].jobs_started)
+          || (u_sched.sect_q[i].jobs_issued > JOBS_ALL)
+          || (u_sched.sect_q[i].jobs_started > u_sched.sect_q[i].jobs_issued + stale_q[i])
+          || (u_sched.u_dispatch.job_valid_q && (u_sched.u_dispatch.job_q.tag == SET_SEL_W'(i))
+          && !u_sched.u_dispatch.need_cancel_q[i]
+          && (u_sched.sect_q[i].jobs_started >= u_sched.sect_q[i].jobs_issued + stale_q[i]))) begin
+        l_jobs = 1'b0;
+      end
+      if (!window && u_sched.u_dispatch.job_valid_q && (u_sched.u_dispatch.job_q.tag == SET_SEL_W'(i))
+          && (u_sched.sect_q[i].state != SECT_PASS) && (u_sched.sect_q[i].state != SECT_RETIRED)) begin
+        l_jobs = 1'b0;
+      end
+      if (!window && (jobs_out_q[i] != '0)
+          && ((u_sched.sect_q[i].state != SECT_PASS)
+          || (jobs_out_q[i] > (u_sched.sect_q[i].jobs_started - u_sched.sect_q[i].jobs_done))
+          || (jobs_out_q[i] + stale_q[i]
+          > (u_sched.sect_q[i].jobs_started - u_sched.sect_q[i].jobs_done)))) begin
+        l_jobs = 1'b0;
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      l_jobs_a : assert (l_jobs);
+    end
+  end
+`endif
 `endif
 
 endmodule

@@ -1,18 +1,70 @@
 // ============================================================================
-// azr_sched_own.sv : sample array ownership checker bound into the scheduler
+// azr_sched_own.sv : array and result set ownership checker
 // ============================================================================
 
 module azr_sched_own
   import azr_pkg::*;
-(
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic [RESULT_SETS-1:0]                has_smp,
-    input logic [RESULT_SETS-1:0][SMP_SEL_W-1:0] smp,
-    input logic                                  rx_valid,
-    input logic [  SET_SEL_W-1:0]                rx_tag,
-    input logic [  SMP_SEL_W-1:0]                smp_sel
+  import azr_sched_pkg::*;
+#(
+    parameter  int ARRAYS  = SAMPLE_ARRAYS,
+    parameter  int SETS    = RESULT_SETS,
+    localparam int ARRAY_W = $clog2(ARRAYS),
+    localparam int TAG_W   = $clog2(SETS)
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input sect_t                  entry         [SETS],
+    input logic                   rx_valid,
+    input logic     [  TAG_W-1:0] rx_tag,
+    input logic     [ARRAY_W-1:0] smp_sel,
+    input logic     [   SETS-1:0] job_oh,
+    input logic                   job_valid,
+    input logic                   job_take,
+    input azr_job_t               job,
+    input logic     [   SETS-1:0] cancel_pending,
+    input logic     [   SETS-1:0] run_load_oh,
+    input logic     [   SETS-1:0] orphan,
+    input logic                   run_valid,
+    input logic                   run_take,
+    input azr_run_t               run
 );
+
+  // ==========================================================================
+  // Owners of the job and run offered
+  // ==========================================================================
+
+  // A job or run belongs to the sector that held its set when it was loaded.
+  logic [SEQ_W-1:0] job_seq_q;
+  logic [SEQ_W-1:0] run_seq_q;
+  logic [SEQ_W-1:0] job_seq;
+  logic [SEQ_W-1:0] run_seq;
+
+  always_comb begin
+    job_seq = '0;
+    run_seq = '0;
+    for (int i = 0; i < SETS; i++) begin
+      if (job_oh[i]) begin
+        job_seq = job_seq | entry[i].seq;
+      end
+      if (run_load_oh[i]) begin
+        run_seq = run_seq | entry[i].seq;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      job_seq_q <= '0;
+      run_seq_q <= '0;
+    end else begin
+      if (job_oh != '0) begin
+        job_seq_q <= job_seq;
+      end
+      if (run_load_oh != '0) begin
+        run_seq_q <= run_seq;
+      end
+    end
+  end
 
   // ==========================================================================
   // Properties
@@ -20,13 +72,21 @@ module azr_sched_own
 
   logic p_exclusive;
   logic p_rx_owner;
+  logic p_job_owner;
+  logic p_job_cancelled;
+  logic p_run_owner;
+  logic p_run_orphan;
+  logic p_offers;
 
-  // No sample array is held by two sectors
+  // No sample array is held by two sectors, and each held array exists
   always_comb begin
     p_exclusive = 1'b1;
-    for (int i = 0; i < RESULT_SETS; i++) begin
-      for (int j = i + 1; j < RESULT_SETS; j++) begin
-        if (has_smp[i] && has_smp[j] && (smp[i] == smp[j])) begin
+    for (int i = 0; i < SETS; i++) begin
+      if (entry[i].has_smp && (int'(entry[i].smp) >= ARRAYS)) begin
+        p_exclusive = 1'b0;
+      end
+      for (int j = i + 1; j < SETS; j++) begin
+        if (entry[i].has_smp && entry[j].has_smp && (entry[i].smp == entry[j].smp)) begin
           p_exclusive = 1'b0;
         end
       end
@@ -34,17 +94,49 @@ module azr_sched_own
   end
 
   // The array the intake writes belongs to the sector being received
-  assign p_rx_owner = !rx_valid
-      || ((int'(rx_tag) < RESULT_SETS) && has_smp[rx_tag] && (smp[rx_tag] == smp_sel));
+  assign p_rx_owner = !rx_valid || ((int'(rx_tag) < SETS) && entry[rx_tag].has_smp
+      && (ARRAY_W'(entry[rx_tag].smp) == smp_sel));
+
+  // A job starts only on the set and array of the sector it was loaded for
+  assign p_job_owner = !job_take || ((int'(job.tag) < SETS) && (entry[job.tag].seq == job_seq_q)
+      && (entry[job.tag].state == SECT_PASS) && entry[job.tag].has_smp
+      && (entry[job.tag].smp == job.smp_sel));
+
+  // A job that starts for a sector no longer holding its set or array has a
+  // cancel of its set pending, so its completion is dropped.
+  assign p_job_cancelled = p_job_owner || ((int'(job.tag) < SETS) && cancel_pending[job.tag]);
+
+  // A run starts only on the set of the sector it was loaded for
+  assign p_run_owner = !run_take || ((int'(run.tag) < SETS) && (entry[run.tag].seq == run_seq_q)
+      && (entry[run.tag].state == SECT_RUN));
+
+  // A run that starts for a sector no longer holding its set is an orphan,
+  // which the run unit stops and whose report it drops.
+  assign p_run_orphan = p_run_owner || ((int'(run.tag) < SETS) && orphan[run.tag]);
+
+  // Lemma for the induction: the job and run offered belong to their set's
+  // sector, or a cancel or stop of the set is on its way.
+  assign p_offers = (!job_valid || ((int'(job.tag) < SETS) && (cancel_pending[job.tag]
+      || ((entry[job.tag].seq == job_seq_q) && (entry[job.tag].state == SECT_PASS)
+      && entry[job.tag].has_smp && (entry[job.tag].smp == job.smp_sel)))))
+      && (!run_valid || ((int'(run.tag) < SETS) && (orphan[run.tag]
+      || ((entry[run.tag].seq == run_seq_q) && (entry[run.tag].state == SECT_RUN)))));
 
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
-`ifndef AZR_FORMAL_RX_OWNER_ONLY
+`ifdef AZR_OWN_EXCLUSIVE
       a_exclusive : assert (p_exclusive);
-`endif
-`ifndef AZR_FORMAL_EXCLUSIVE_ONLY
       a_rx_owner : assert (p_rx_owner);
+`endif
+`ifdef AZR_OWN_JOBS
+      a_job_owner : assert (p_job_owner);
+      a_run_owner : assert (p_run_owner);
+`endif
+`ifdef AZR_OWN_CANCEL
+      a_job_cancelled : assert (p_job_cancelled);
+      a_run_orphan : assert (p_run_orphan);
+      a_offers : assert (p_offers);
 `endif
     end
   end
@@ -56,18 +148,51 @@ module azr_sched_own
   a_rx_owner :
   assert property (@(posedge clk) disable iff (!rst_n) p_rx_owner)
   else $error("azr_sched_own: intake writes an array its sector does not hold");
+
+  a_job_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) p_job_owner)
+  else
+    $error("azr_sched_own: job of set %0d started for a sector that no longer holds it", job.tag);
+
+  a_job_cancelled :
+  assert property (@(posedge clk) disable iff (!rst_n) p_job_cancelled)
+  else
+    $error("azr_sched_own: job of set %0d started for another sector, no cancel pending", job.tag);
+
+  a_offers :
+  assert property (@(posedge clk) disable iff (!rst_n) p_offers)
+  else $error("azr_sched_own: job or run offered for a sector that no longer holds its set");
+
+  a_run_orphan :
+  assert property (@(posedge clk) disable iff (!rst_n) p_run_orphan)
+  else $error("azr_sched_own: run of set %0d started for another sector, not an orphan", run.tag);
+
+  a_run_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) p_run_owner)
+  else
+    $error("azr_sched_own: run of set %0d started for a sector that no longer holds it", run.tag);
 `endif
 
 endmodule
 
-bind azr_sched azr_sched_own u_own (
-    .clk(clk),
-    .rst_n(rst_n),
-    .has_smp({
-      sect_q[4].has_smp, sect_q[3].has_smp, sect_q[2].has_smp, sect_q[1].has_smp, sect_q[0].has_smp
-    }),
-    .smp({sect_q[4].smp, sect_q[3].smp, sect_q[2].smp, sect_q[1].smp, sect_q[0].smp}),
-    .rx_valid(rx_valid_q),
-    .rx_tag(rx_tag_q),
-    .smp_sel(smp_sel_q)
+bind azr_sched azr_sched_own #(
+    .ARRAYS(ARRAYS),
+    .SETS  (SETS)
+) u_own (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .entry         (sect_q),
+    .rx_valid      (rx_valid_q),
+    .rx_tag        (rx_tag_q),
+    .smp_sel       (smp_sel_q),
+    .job_oh        (job_oh),
+    .job_valid     (job_valid),
+    .job_take      (job_valid && job_ready),
+    .job           (job),
+    .cancel_pending(cancel_pending),
+    .run_load_oh   (run_load_oh),
+    .orphan        (u_run.orphan_q),
+    .run_valid     (run_valid),
+    .run_take      (run_valid && run_ready),
+    .run           (run)
 );
