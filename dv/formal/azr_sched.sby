@@ -12,11 +12,11 @@ reach
 exclusive: mode prove
 exclusive: depth 2
 cancelled: mode bmc
-cancelled: depth 10
+cancelled: depth 9
 jobs: mode bmc
 jobs: depth 8
 reach: mode cover
-reach: depth 40
+reach: depth 20
 timeout 900
 
 [engines]

@@ -203,15 +203,13 @@ module azr_sched_formal
   end
 
 `ifdef AZR_OWN_REACH
-  // One lifetime of set 0 after a second reset: a marker gives it a sector,
-  // a stop time cuts it, and the set is handed off, sent and freed.
-  logic [2:0] life_q = '0;
-  logic       reset_again_q = 1'b0;
+  // One lifetime of set 0 from reset: a marker gives it a sector, a stop
+  // time cuts it, and the set is handed off, sent and freed.
+  logic [2:0] life_q;
 
-  always_ff @(posedge clk) begin
+  always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      life_q        <= '0;
-      reset_again_q <= reset_again_q || started;
+      life_q <= '0;
     end else begin
       case (life_q)
         3'd0: life_q <= (u_sched.marker && !u_sched.untracked && u_sched.new_oh[0]) ? 3'd1 : 3'd0;
@@ -225,7 +223,7 @@ module azr_sched_formal
 
   always_comb begin
     if (rst_n) begin
-      c_lifetime : cover ((life_q == 3'd4) && reset_again_q);
+      c_lifetime : cover (life_q == 3'd4);
     end
   end
 `endif

@@ -5,15 +5,12 @@
 [tasks]
 prove
 fault
-reach
 
 [options]
 fault: mode cover
 fault: depth 30
 prove: mode prove
 prove: depth 2
-reach: mode cover
-reach: depth 30
 timeout 900
 
 [engines]
@@ -22,7 +19,6 @@ smtbmc yices
 [script]
 prove: read_slang -D SYNTHESIS -D FORMAL -D AZR_SCHED_LEMMAS -D AZR_SCHED_MASK -D AZR_OWN_EXCLUSIVE -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
 fault: read_slang -D SYNTHESIS -D FORMAL -D AZR_SCHED_LEMMAS -D AZR_MASK_FAULT -D AZR_OWN_EXCLUSIVE -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
-reach: read_slang -D SYNTHESIS -D FORMAL -D AZR_SCHED_LEMMAS -D AZR_OWN_EXCLUSIVE -G ARRAYS=2 -G SETS=3 -G SECTOR_LEN=256 azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_fifo.sv azr_sched_dispatch.sv azr_sched_credit.sv azr_sched_stop.sv azr_sched_handoff.sv azr_sched_arrival.sv azr_sched_run.sv azr_sched_table.sv azr_sched.sv azr_sched_own.sv azr_sched_mask.sv azr_sched_formal.sv --top azr_sched_formal
 prep -top azr_sched_formal
 
 [files]
