@@ -279,6 +279,7 @@ coverage: test-vlt
 
 # Every task of every job must end in PASS, except the tasks in FORMAL_KNOWN,
 # which fail on a known fault and are reported without failing the target.
+# Each job runs its tasks one at a time, so JOBS bounds the solvers running.
 # The same properties run as concurrent assertions, those of the small units
 # on random stimulus in both simulators and those of the scheduler bound into
 # the top-level testbench.
@@ -300,7 +301,7 @@ formal-prove-%: dv/formal/%.sby
 	rm -rf $(FORMAL_DIR)/prove/$*_*
 	tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $<); \
 	test -n "$$tasks" || { echo "$<: no tasks"; exit 1; }; \
-	sby -f --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
+	sby -f -j 1 --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
 	for task in $$tasks; do \
 	  status=$$(cat $(FORMAL_DIR)/prove/$*_$$task/status 2>/dev/null | head -n 1 || true); \
 	  if [[ " $(FORMAL_KNOWN) " == *" $*/$$task "* ]]; then \

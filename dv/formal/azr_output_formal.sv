@@ -67,10 +67,6 @@ module azr_output_formal
   // among unmarked ones orders every pair.
   always_comb begin
     frame = req;
-`ifdef AZR_OUTPUT_ORDER
-    frame.status   = '0;
-    frame.seg_mask = '0;
-`endif
 `ifdef FORMAL
     frame.status.seq = SEQ_W'(in_mark);
 `else
@@ -119,22 +115,6 @@ module azr_output_formal
     end
   end
 
-  // The order task holds the payload at zero, since the framer's control
-  // reads none of it, and so keeps the data path out of that proof.
-  logic [DAT_WIDE_W-1:0] dat_data;
-  logic [LED_WORD_W-1:0] led_data;
-  logic [LEL_WORD_W-1:0] lel_data;
-
-`ifdef AZR_OUTPUT_ORDER
-  assign dat_data = '0;
-  assign led_data = '0;
-  assign lel_data = '0;
-`else
-  assign dat_data = dat_rsp_data;
-  assign led_data = led_rsp_data;
-  assign lel_data = lel_rsp_data;
-`endif
-
   // ==========================================================================
   // Framer
   // ==========================================================================
@@ -165,17 +145,17 @@ module azr_output_formal
       .dat_rd_ready  (dat_rd_ready),
       .dat_rd        (dat_rd),
       .dat_rsp_valid (dat_pipe_q[BUF_RD_LAT-1]),
-      .dat_rsp_data  (dat_data),
+      .dat_rsp_data  (dat_rsp_data),
       .led_rd_valid  (led_rd_valid),
       .led_rd_ready  (led_rd_ready),
       .led_rd        (led_rd),
       .led_rsp_valid (led_pipe_q[BUF_RD_LAT-1]),
-      .led_rsp_data  (led_data),
+      .led_rsp_data  (led_rsp_data),
       .lel_rd_valid  (lel_rd_valid),
       .lel_rd_ready  (lel_rd_ready),
       .lel_rd        (lel_rd),
       .lel_rsp_valid (lel_pipe_q[BUF_RD_LAT-1]),
-      .lel_rsp_data  (lel_data),
+      .lel_rsp_data  (lel_rsp_data),
       .m_axis_tvalid (m_axis_tvalid),
       .m_axis_tready (m_axis_tready),
       .m_axis_tdata  (m_axis_tdata),
