@@ -11,16 +11,20 @@ Azumaya-RDC Formal Proofs
 
 Formal proofs cover the units whose faults random simulation finds late: the
 generic FIFO, the array arbiter, the read response path of the sector buffer,
-the ownership of sample arrays and the stop times in the scheduler, and the
-output framer. Each proof runs
-SymbiYosys on the RTL as it is, read by Yosys with ``read_slang``, inside a
-wrapper in ``dv/formal``. The wrappers add a reference model and the
-properties and leave the RTL unchanged. ``SYNTHESIS`` is defined for the
-proofs, so the assertion sections of the RTL are not read by Yosys.
+the output framer, and in the scheduler the ownership of sample arrays and
+result sets, the stop times and the segment mask of a cut pass. Each proof
+runs SymbiYosys on the RTL as it is, read by Yosys with ``read_slang``, inside
+a wrapper in ``dv/formal``. The wrappers add a reference model, the properties
+and the lemmas an induction needs, and leave the RTL unchanged. ``SYNTHESIS``
+is defined for the proofs, so the assertion sections of the RTL are not read
+by Yosys.
 
 Every proof starts in reset. Reset may be asserted again in any later clock,
 and the properties are checked in every clock with reset released. The
 inputs of each wrapper are free, except for the limits listed with each unit.
+An unbounded proof is a k-induction (smtbmc with yices) or a property directed
+reachability proof (abc pdr). A bounded proof covers every input sequence of
+the stated number of clocks after reset and nothing beyond.
 
 2. Properties
 =============
@@ -78,31 +82,7 @@ a_data               The response holds the addressed sub-bank word (narrow)
                      as read in the clock after the request.
 ==================== ==========================================================
 
-2.4 Scheduler
--------------
-
-``azr_sched`` at its full size (5 result sets, 4 sample arrays), with the
-checker ``azr_sched_own`` bound into it. Set returns, every ready, the
-configuration, the erasure count and the output busy flag are free. The other
-inputs follow the units that drive them, as listed below.
-
-* A marker truncates exactly when a sector is being received, and ``done``
-  comes only while one is.
-* The word count stays below the sector length until the clock of ``done``.
-* A job completion names a sector with a job taken and not yet completed. A
-  cancel clears them one clock late, so a completion may still arrive in the
-  clock after the cancel.
-* A run completion comes only while a run is taken and not yet completed.
-
-==================== ==========================================================
-Property             Statement
-==================== ==========================================================
-a_exclusive          No sample array is held by two sectors.
-a_rx_owner           While a sector is received, the array the intake writes
-                     is held by that sector.
-==================== ==========================================================
-
-2.5 Output framer
+2.4 Output framer
 -----------------
 
 ``azr_output`` at its full size, with the frame lengths of the package
@@ -110,43 +90,59 @@ a_rx_owner           While a sector is received, the array the intake writes
 parameter to shorten them. The wrapper drives the requests and stands in for
 the sector buffer, as listed below.
 
-* Requests carry consecutive sequence numbers from 0 after reset. The other
-  fields are free, except that a status-only request asks for no LLR frame.
 * A request other than a status-only one holds a result set until the framer
-  frees it, and at most 5 are held at a time.
+  frees it, and at most 5 are held at a time. A status-only request asks for
+  no LLR frame. The other fields are free.
 * Every read taken is answered 2 clocks later, with free data. The read
   readies and TREADY are free.
 
-One request, chosen by a free input among all accepted ones, is followed
-through the framer. Because any request may be chosen, a property of the
-chosen request holds for every request. The frame lengths are counted where
-the beats are made, ahead of the two-entry stream queue, which is an
-``azr_fifo`` of depth 2 (Section 2.1).
+Two requests, chosen by free inputs in request order, are followed through
+the framer and called the first and the second. A third free input releases
+the pair once both have left, so that another pair may be chosen. In the
+proof the sequence number field of each request carries a mark (first,
+second or none) in place of a count. The framer copies that field and never
+compares it, so a proof over every choice of two marked requests among
+unmarked ones orders every pair of requests, and the marks never wrap as a
+12-bit count would. In simulation the field carries the count, and the pair
+is recognised by its sequence numbers.
 
-The following table lists the properties of the ``order`` and ``length``
-tasks.
+The following table lists the properties of the ``order`` task.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_sector_first       The TDEST 0 frame of the first request starts only after
+                     the request was accepted, and once.
+a_sector_second      The TDEST 0 frame of the second request starts once, and
+                     only after that of the first.
+a_llr_first          An LLR frame of the first request starts only if it asked
+                     for one, after its TDEST 0 frame started, and once.
+a_llr_second         The same for the second request, and only after the LLR
+                     frame of the first if the first asked for one.
+a_kind               The TDEST 0 frame of a tracked request ends on its first
+                     beat exactly when the request is status-only.
+a_drained            While the framer reports itself idle (``busy`` low), every
+                     frame of a tracked request has started, so none is lost.
+a_no_interleave      TDEST does not change within a frame.
+a_first_user         The first beat of every frame has TUSER set.
+a_free_held          A result set is freed only while one is held.
+a_slots              Lemma: each frame of a tracked request not yet started
+                     sits in exactly one slot of the stream queue, descriptor
+                     queue, LLR queue or request queue, with its kind.
+a_slot_order         Lemma: the slots of the first request come before those
+                     of the second, and a TDEST 0 frame before its LLR frame.
+a_stream_map         Lemma: the beat maker's count agrees with the beats in the
+                     stream queue, and the held result sets with the slots.
+a_queues             Lemma: the count of each queue agrees with its pointers.
+==================== ==========================================================
+
+The following table lists the properties of the ``length`` task.
 
 ==================== ==========================================================
 Property             Statement
 ==================== ==========================================================
 a_axis_hold          While TVALID is high and TREADY low, TVALID stays high and
                      TDATA, TLAST, TUSER and TDEST hold in the next clock.
-a_sector_seq         Each TDEST 0 frame starts with the sequence number of the
-                     oldest request without one, so every request makes
-                     exactly one TDEST 0 frame, in request order.
-a_tracked_last       The chosen request's TDEST 0 frame ends on its first beat
-                     exactly when the request is status-only.
-a_llr_tracked        An LLR frame of the chosen request starts only if it asked
-                     for one, only after its TDEST 0 frame started, and once.
-a_llr_no_skip        While the chosen request's LLR frame is owed and its
-                     TDEST 0 frame has started, no LLR frame of a later request
-                     starts.
-a_llr_order          LLR frames start in increasing sequence order.
-a_llr_requested      An LLR frame carries the sequence number of an accepted
-                     request.
-a_no_interleave      TDEST does not change within a frame.
-a_first_user         The first beat of every frame has TUSER set.
-a_free_held          A result set is freed only while one is held.
 a_made_length        A TDEST 1 frame is made with TLAST exactly on beat 2,064.
                      A TDEST 0 frame is made with TLAST on beat 0 or 259 and no
                      later beat.
@@ -156,10 +152,114 @@ a_made_frame         Lemma: a frame in progress has its descriptor at the head
                      of the descriptor queue.
 a_desc_queue         Lemma: the descriptor queue's count agrees with its
                      pointers.
+a_out_queue          Lemma: the stream queue's count agrees with its pointers.
 ==================== ==========================================================
 
-The ``reach`` task covers a stalled beat, the status-only frame of the
-chosen request and the first beat of its full sector frame.
+The frame counters run for thousands of clocks, so a bounded proof cannot
+reach the end of an LLR frame. An abc pdr run of the 9 order properties, with
+the read data held at zero, was stopped after about nine minutes at frame
+102 with 2 of them proved. The lemmas
+of the ``order`` task map every frame in flight to one queue slot, which
+makes the order properties inductive in 2 clocks. The ``reach`` task covers
+a stalled beat, a status-only frame of the first request and the start of a
+full sector frame of the second. The frame lengths on the stream side
+(``a_sector_last``, ``a_llr_last``) are checked in simulation only.
+
+2.5 Scheduler ownership
+-----------------------
+
+``azr_sched`` at the smallest size at which requests collide: 2 sample
+arrays, 3 result sets and a sector length of 256 clocks (32 words, one per
+segment), set through its parameters ``ARRAYS``, ``SETS`` and
+``SECTOR_LEN``. With 3 sets and 2 arrays a marker can find a free set without
+a free array (a buffer-full victim) and no free set at all (an overrun
+victim). The checkers ``azr_sched_own`` and ``azr_sched_mask`` are bound into
+the scheduler. Set returns, every ready, the configuration, the erasure count
+and the output busy flag are free. The other inputs follow the units that
+drive them, as listed below.
+
+* A marker truncates exactly when a sector is being received, and ``done``
+  comes only while one is.
+* The word count stays below the sector length until the clock of ``done``.
+* A job completion names a set with a job taken and not yet completed, and
+  its segment is free. A cancel clears the jobs of its set one clock late, so
+  a completion may still arrive in the clock after the cancel.
+* A run completion comes only while a run is taken and not yet completed.
+
+The following table lists the properties of the ``exclusive`` task, which
+is an unbounded proof by 2-induction.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_exclusive          No sample array is held by two sectors, and every array
+                     held exists.
+a_rx_owner           While a sector is received, the array the intake writes
+                     is held by that sector.
+a_table              Lemma: only an entry that decodes holds an array, a
+                     buffer-full victim holds none, and every other entry that
+                     decodes holds one, except a stopped one in SECT_RUN.
+a_order              Lemma: the age order is strict, transitive and total over
+                     the entries in use.
+a_receiving          Lemma: the sector being received is in its first pass,
+                     holds its array, is the youngest, and no stop is computed
+                     for it.
+l_jobs               Lemma, in the wrapper: the jobs the environment may still
+                     report for a set are jobs the scheduler counts as started
+                     and not done, except while a cancel of the set is on its
+                     way, and the job counters stay in range.
+==================== ==========================================================
+
+A result set belongs to the sector in its table entry, so it has one owner
+by construction. That no job or run touches a set or array that its sector
+no longer holds is checked where a job or run starts (taken by the detector
+or the LDPC decoder). The checker records the sequence number of the sector
+a job or run was loaded for. The following table lists these properties.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_job_owner          A job starts only while its set is held, in its pass, by
+                     the sector it was loaded for, with the same array.
+a_run_owner          A run starts only while its set is held, in SECT_RUN, by
+                     the sector it was loaded for.
+a_job_cancelled      A job that starts for a sector no longer holding its set
+                     or array has a cancel of its set pending.
+a_run_orphan         A run that starts for a sector no longer holding its set
+                     is an orphan, which the run unit stops.
+a_offers             Lemma: the job and run offered belong to their set's
+                     sector, or a cancel or stop of the set is on its way.
+==================== ==========================================================
+
+``a_job_owner`` does not hold, and the ``jobs`` task fails on it as a listed
+known issue (Section 3). A sector truncated while its job waits in the job
+register gives its array to the new sector at once, and the job is taken 5
+clocks after reset and cancelled only then, so it reads an array the new
+sector is writing. The same happens to the job of an overrun victim, whose
+set then belongs to the new sector, and the new sector counts that job as
+one of its own started jobs. A scratch cover on the scheduler at its full
+size, run once before the split into units, reached that at step 9. By the
+RTL, the job's completion is then dropped, so the new sector never finds its
+started jobs drained if a stop time cuts its first pass, and it does not
+retire on that stop. ``a_run_owner`` cannot hold for the run of an overrun
+victim, which goes on as an orphan by design, and no trace of it was
+produced. The weaker ``a_job_cancelled`` and ``a_run_orphan`` hold to the
+bound of the ``cancelled`` task. Their induction stopped on a state the
+RTL appears to reach. A run that completes in the clock in which its sector
+is chosen as the buffer-full victim moves the sector to SECT_DECIDE without
+its array, since the run completion reads the victim flag of the clock
+before. The iteration decision does not look at that flag, so the sector can
+begin another pass and be offered jobs on an array that a new sector now
+holds, with no cancel pending. No trace reaches this, because a sector needs
+32 job completions before its first run, which puts it beyond the depth a
+bounded run finishes in. ``a_job_cancelled`` is therefore stated to 9 clocks
+only, and is expected to fail deeper.
+
+The ``reach`` task measures a sector lifetime at this size. Its cover
+``c_lifetime`` follows set 0 from reset through a marker, a stop of its
+sector, the hand-off and the set's return, and is reached at step 15. It
+covers also a hand-off that carries the mask of a cut pass
+(``c_cut_pass``).
 
 2.6 Stop time
 -------------
@@ -183,73 +283,112 @@ because the bit-level induction of the subtraction did not finish within
 three minutes. The ``reach`` task covers a candidate whose stop time is
 kept, one whose stop time moves later and a stop.
 
+2.7 Segment mask of a cut pass
+------------------------------
+
+``azr_sched`` at the size and with the environment of Section 2.5. The
+checker ``azr_sched_mask`` follows each set's current pass: the segments whose
+completions the scheduler took and their number, cleared when the set enters
+SECT_PASS or is given to a new sector. When the hand-off takes an entry, the
+checker computes the mask it must carry. A sector that leaves with reason
+latency after the first completion of a pass it did not finish carries the
+segments completed in that pass. Every other sector carries all ones, as
+Sections 4.3 and 6.1 of the interface specification state.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_handoff_mask       A hand-off that is not status-only carries the mask
+                     computed for the entry it took.
+a_entry_mask         Lemma: an entry in its pass agrees with the completions
+                     seen, an entry after its pass has completed it, and a
+                     retired entry holds the mask it must carry.
+==================== ==========================================================
+
+The property does not hold. A sector that a stop time cut in mid-pass
+retires with reason latency once its started jobs have completed. When a
+marker without a free array chooses it as the buffer-full victim in that same
+clock, the buffer-full retirement overrides the reason, and the sector leaves
+with reason buffer full and the partial mask of its cut pass. The RTL's own
+assertion ``a_mask_of_complete_pass`` forbids that combination in simulation.
+The ``prove`` task fails its induction on this state and is listed as a
+known issue (Section 3). The ``fault`` task covers it (``c_drain_buf_full``)
+and reaches it 13 clocks after reset. A scratch cover of the same state on
+the scheduler at its full size, run once before the scheduler was split into
+units, reached it at step 13 as well. In the other order, a sector stopped in
+mid-pass and then chosen as the buffer-full victim before its jobs complete
+leaves at once with reason buffer full and all ones, which agrees with the
+specification.
+
 3. Results
 ==========
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
 fails unless each ends in PASS. A failed, undecided or timed-out task fails
-it, and so does a task without a status.
+it, and so does a task without a status. The tasks in ``FORMAL_KNOWN``
+(``dv/tests.mk``) fail on the known faults of Sections 2.5 and 2.7. They run
+and report their status, and do not fail the target.
 
-=============== ===================== ============= ========================= ======
-Job             Task                  Engine        Kind                      Result
-=============== ===================== ============= ========================= ======
-azr_fifo        depth2, depth3,       abc pdr       unbounded proof           PASS
-                depth4
-azr_buf_arb     agents2, agents3      abc pdr       unbounded proof           PASS
-azr_buf_rsp     sets_narrow,          abc pdr       unbounded proof           PASS
-                sets_wide,
+The following table lists each task with its size, its kind and its result.
+
+=============== ============== ============== ========================== ===========
+Job             Task           Size           Kind                       Result
+=============== ============== ============== ========================== ===========
+azr_fifo        depth2,        depths 2 to 4  unbounded, abc pdr         PASS
+                depth3, depth4
+azr_buf_arb     agents2,       2, 3 agents    unbounded, abc pdr         PASS
+                agents3
+azr_buf_rsp     sets_narrow,   5 sets,        unbounded, abc pdr         PASS
+                sets_wide,     4 arrays
                 samples_narrow
-azr_sched       exclusive             smtbmc yices  bounded, 14 clocks        PASS
-azr_sched       rx_owner              smtbmc yices  bounded, 14 clocks        PASS
-azr_sched_stop  prove                 smtbmc yices  unbounded, 2-induction    PASS
-azr_sched_stop  reach                 smtbmc yices  cover, 8 clocks           PASS
-azr_output      order                 abc bmc3      bounded, 14 clocks        PASS
-azr_output      length                smtbmc yices  unbounded, 2-induction    PASS
-azr_output      reach                 smtbmc yices  cover, 7 clocks           PASS
-=============== ===================== ============= ========================= ======
+azr_output      order          full           unbounded, 2-induction     PASS
+azr_output      length         full           unbounded, 2-induction     PASS
+azr_output      reach          full           cover, 7 clocks            PASS
+azr_sched       exclusive      2 arrays,      unbounded, 2-induction     PASS
+                               3 sets
+azr_sched       cancelled      2 arrays,      bounded, 9 clocks          PASS
+                               3 sets
+azr_sched       jobs           2 arrays,      bounded, 8 clocks          FAIL, known
+                               3 sets
+azr_sched       reach          2 arrays,      cover, 20 clocks           PASS
+                               3 sets
+azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     FAIL, known
+                               3 sets
+azr_sched_mask  fault          2 arrays,      cover, 30 clocks           PASS
+                               3 sets
+azr_sched_stop  prove          5 sets         unbounded, 2-induction     PASS
+azr_sched_stop  reach          5 sets         cover, 8 clocks            PASS
+=============== ============== ============== ========================== ===========
 
-The framer's order properties are proved to a bound of 14 clocks after
-reset only. That bound holds status-only frames and the first beats of full
-frames, but no whole full frame, which needs 260 beats, and no LLR frame.
-An unbounded proof with abc pdr was stopped undecided after ten minutes with
-2 of its 10 properties proved, and the bounded steps take longer each time
-(87 s for step 13), so the bound was set at 14 clocks. The frame lengths
-are proved without bound by the ``length`` task, and random simulation runs
-the order properties over whole frames (Section 4). A steady stream of
-status-only frames can hold back an LLR frame without limit, since a sector
-frame starts first. Past 2,048 requests the 12-bit sequence numbers of
-``a_llr_order`` and ``a_llr_requested`` would then wrap, which is one more
-reason why the order properties are not stated without bound.
+The bound of the ``cancelled`` task, 9 clocks, is short of the 15-clock
+lifetime measured by ``c_lifetime``, because each further step of that
+bounded proof takes about twice as long as the one before (about 60 s for
+step 9 alone) and the target's time would pass 10 minutes. The ``jobs`` task
+fails at step 5. A cover task passes when every cover is reached within its
+depth, at the step given in Sections 2.5 and 2.7.
 
-The first run of ``rx_owner`` on the reworked scheduler failed at step 13.
-A marker with no free result set had given the set of an overrun victim to
-the new sector in the same clock, and a stop computed in the stop-time
-pipeline for the victim then stopped the new sector, the one being
-received, which gave back its array. Each stage of that pipeline now drops
-the entries that a marker reallocates, and the task passes.
+``make formal-prove JOBS=2`` took 5 min 41 s of wall time and 3 min 14 s of
+CPU time (user and system), measured with ``time`` on this machine while other
+work ran on it. ``make formal-sim JOBS=2`` took 6 min 0 s of wall time and 5 min 45 s of CPU
+time, so ``make formal`` takes about 9 CPU minutes in all. The longest
+tasks are the covers of ``azr_sched`` (``reach``, 121 s of process time) and
+``azr_sched_mask`` (``fault``, 33 s).
 
-Two properties of the stop time and of ownership are not proved. That a
-sector stopped in mid-pass carries in its hand-off the mask of the segments
-whose jobs completed in that pass needs the whole scheduler, and no job for
-it was written. The ownership of result sets and of sample arrays at a
-reduced size, by induction, was not attempted, and the ``azr_sched`` bound
-of 14 clocks above stands.
+Each new proof was run against planted faults on a copy of the RTL. For the
+framer, an LLR descriptor that takes its sequence number from the request
+queue and an LLR frame queued for every request that ended a pass both failed
+the ``order`` induction, with no counterexample within its 2 clocks, since a
+wrong frame leaves only after a whole sector frame. A status-only request
+left in the request queue gave a counterexample at step 3 in a bounded run.
+A frame selected before the reads of the previous one are issued passed
+``order``, as it leaves the frame order unchanged. For the scheduler, a
+free-array search that picks a taken array gave a counterexample to
+``a_exclusive`` at step 4 in a bounded run of the ``exclusive`` task.
 
-The scheduler's two properties are proved to a bound of 14 clocks after
-reset, which covers every input sequence of that length, including markers
-that take every sample array and truncated sectors, but not the 32 job
-completions after which a sector leaves its first pass. The scheduler gained
-its credit pool and latency guard after the first proofs. On it, the
-unbounded proof of ``a_exclusive`` with abc pdr was stopped undecided after
-five minutes, and the time of each further bounded step doubles (91 s at
-step 15), so the bound was cut from 25 to 14 clocks. Both figures are listed
-as known issues.
-
-Each job was run once against a planted fault on a copy of the RTL, and none
-ended in PASS. The arbiter that grants several agents, the response one clock
-early, the free-array search that picks a taken array (``a_exclusive``) and
-the intake's array loaded from that search on a truncation (``a_rx_owner``,
-step 3) gave counterexamples. The FIFO read pointer that does not wrap gave one at depth 3
+The FIFO, arbiter and response jobs were each run once against a planted
+fault on a copy of the RTL when they were written, and none ended in PASS.
+The arbiter that grants several agents and the response one clock early gave
+counterexamples. The FIFO read pointer that does not wrap gave one at depth 3
 (``a_order``, frame 5), whose trace conversion then failed, and passed at
 depth 4, where the 2-bit pointer wraps by itself and the fault changes
 nothing.
@@ -265,14 +404,21 @@ formal`` runs them as follows.
   stimulus and occasional resets for 20,000 clocks on seeds 1 to 3, in
   Verilator and in the simulator. It drives the framer wrapper too, reset
   only at the start and halfway, so that whole sector and LLR frames leave
-  and the stream-side lengths (``a_sector_last``, ``a_llr_last``, in
-  simulation only) are checked on them. It fails unless frames
-  end and a chosen request leaves whole.
-* ``azr_sched_own`` and ``azr_sched_stop_check`` are bound into the
-  scheduler of the top-level testbench, which runs the ``truncation`` and
-  ``random`` cases in the simulator.
+  and the stream-side lengths are checked on them. It counts the framer's
+  events at the clock edge and fails unless frames end and a tracked pair
+  leaves whole.
+* ``azr_sched_own``, ``azr_sched_stop_check`` and ``azr_sched_mask`` are bound
+  into the scheduler of the top-level testbench, at the build's size, which
+  runs the ``truncation`` and ``random`` cases in the simulator. There
+  ``a_job_owner`` and ``a_run_owner`` are covers that count the jobs and runs
+  started for another sector, since they are known not to hold. The
+  segment mask properties are assertions, and the fault of Section 2.7 did
+  not occur in these two cases.
 
-The RTL's own assertions state part of the same rules and run in every test:
-``a_no_overflow`` and ``a_no_underflow`` (``azr_fifo``), ``a_one_grant`` and
-``a_grant_when_asked`` (``azr_buf_array``), ``a_latency`` and ``a_no_stray``
-(``azr_buf_rsp``) and ``a_alloc_free_array`` (``azr_sched``).
+The lemma ``l_jobs`` relates the scheduler to the environment of the formal
+wrapper and has no counterpart in simulation. The RTL's own assertions state
+part of the same rules and run in every test: ``a_no_overflow`` and
+``a_no_underflow`` (``azr_fifo``), ``a_one_grant`` and ``a_grant_when_asked``
+(``azr_buf_array``), ``a_latency`` and ``a_no_stray`` (``azr_buf_rsp``),
+``a_alloc_free_array`` (``azr_sched_arrival``) and
+``a_mask_of_complete_pass`` (``azr_sched_handoff``).

@@ -333,7 +333,7 @@ formal-top-%:
 	$(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f $(FORMAL_CHECK) $(MODEL_DPI) -I dv/model \
 	  $(SIM_TOP) azr_tb +case=dv/tests/cases/$*.txt \
 	  > $(FORMAL_DIR)/sim/top-$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$*.log; exit 1; }
-	echo "simulator $* with the ownership and stop-time checkers: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
+	echo "simulator $* with the ownership, stop-time and segment mask checkers: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
 
 .PHONY: formal formal-prove formal-sim
 
