@@ -279,6 +279,7 @@ coverage: test-vlt
 
 # Every task of every job must end in PASS, except the tasks in FORMAL_KNOWN,
 # which fail on a known fault and are reported without failing the target.
+# Each job runs its tasks one at a time, so JOBS bounds the solvers running.
 # The same properties run as concurrent assertions, those of the small units
 # on random stimulus in both simulators and those of the scheduler bound into
 # the top-level testbench.
@@ -286,7 +287,7 @@ FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  := $(wildcard dv/formal/azr_*.sby)
 FORMAL_SEEDS := 1 2 3
 FORMAL_CASES := truncation random
-FORMAL_KNOWN := azr_sched/jobs azr_sched_mask/bounded azr_sched_mask/prove
+FORMAL_KNOWN := azr_sched/jobs azr_sched_mask/prove
 FORMAL_CHECK := dv/formal/azr_sched_own.sv dv/formal/azr_sched_stop_check.sv \
                 dv/formal/azr_sched_mask.sv
 
@@ -300,7 +301,7 @@ formal-prove-%: dv/formal/%.sby
 	rm -rf $(FORMAL_DIR)/prove/$*_*
 	tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $<); \
 	test -n "$$tasks" || { echo "$<: no tasks"; exit 1; }; \
-	sby -f --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
+	sby -f -j 1 --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
 	for task in $$tasks; do \
 	  status=$$(cat $(FORMAL_DIR)/prove/$*_$$task/status 2>/dev/null | head -n 1 || true); \
 	  if [[ " $(FORMAL_KNOWN) " == *" $*/$$task "* ]]; then \
@@ -332,7 +333,7 @@ formal-top-%:
 	$(SIM_RUN) -f rtl/azr_large.f -f dv/tb/azr_tb.f $(FORMAL_CHECK) $(MODEL_DPI) -I dv/model \
 	  $(SIM_TOP) azr_tb +case=dv/tests/cases/$*.txt \
 	  > $(FORMAL_DIR)/sim/top-$*.log 2>&1 || { tail -n 20 $(FORMAL_DIR)/sim/top-$*.log; exit 1; }
-	echo "simulator $* with the ownership and stop-time checkers: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
+	echo "simulator $* with the ownership, stop-time and segment mask checkers: $$(grep -E '^(PASS|FAIL)' $(FORMAL_DIR)/sim/top-$*.log)"
 
 .PHONY: formal formal-prove formal-sim
 
