@@ -29,8 +29,6 @@ module azr_ldpc_tb;
   import "DPI-C" function int azr_u_bch_s1();
   import "DPI-C" function int azr_u_bch_s3();
 
-  localparam int TIMEOUT = 400000;
-
   // ==========================================================================
   // Stimulus generator
   // ==========================================================================
@@ -121,6 +119,7 @@ module azr_ldpc_tb;
   logic                           tag_syn_seen  [ RESULT_SETS];
   azr_syndrome_t                  tag_syn       [ RESULT_SETS];
   string                          tag_name      [ RESULT_SETS];
+  longint                         tag_open      [ RESULT_SETS];
   int                             stall_pct;
   int                             errors;
   int                             port_errors;
@@ -227,6 +226,38 @@ module azr_ldpc_tb;
   endtask
 
   // ==========================================================================
+  // Watchdog
+  // ==========================================================================
+
+  // A run of cap c takes about c iterations of ITER_CLOCKS, and ready stalls
+  // of up to 40 % stretch it. Four times the length of c + 2 iterations
+  // bounds each run, and a run waits for the lanes no longer than the open
+  // runs ahead of it, so a hang fails within one run's bound.
+  localparam int RUN_STRETCH = 4;
+
+  longint watch_clock;
+  longint tag_deadline[RESULT_SETS];
+
+  function automatic longint run_limit(input int cap);
+    return longint'(RUN_STRETCH * (((cap < 1) ? 1 : cap) + 2) * ITER_CLOCKS);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      watch_clock <= 0;
+    end else begin
+      watch_clock <= watch_clock + 1;
+      for (int t = 0; t < RESULT_SETS; t++) begin
+        if (tag_busy[t] && (watch_clock > tag_deadline[t])) begin
+          $fatal(1,
+                 "azr_ldpc_tb: FAILED, watchdog: %s of set %0d open past its bound of %0d clocks",
+                 tag_name[t], t, tag_deadline[t] - tag_open[t]);
+        end
+      end
+    end
+  end
+
+  // ==========================================================================
   // Runs
   // ==========================================================================
 
@@ -234,6 +265,15 @@ module azr_ldpc_tb;
   // place and the set free.
   task automatic submit(input string name, input logic [SET_SEL_W-1:0] tag, input int cap,
                         input int norm);
+    longint latest;
+    latest = watch_clock;
+    for (int t = 0; t < RESULT_SETS; t++) begin
+      if (tag_busy[t] && (tag_deadline[t] > latest)) begin
+        latest = tag_deadline[t];
+      end
+    end
+    tag_open[tag]       = watch_clock;
+    tag_deadline[tag]   = latest + run_limit(cap);
     tag_busy[tag]       = 1'b1;
     tag_cap[tag]        = cap;
     tag_norm[tag]       = norm;
@@ -278,35 +318,23 @@ module azr_ldpc_tb;
     stop_tag   = 'x;
   endtask
 
-  task automatic wait_idle(input string name);
-    int waited;
-    waited = 0;
-    while (waited < TIMEOUT) begin
-      logic any;
+  // The watchdog bounds both waits, since each run is open while they last
+  task automatic wait_idle();
+    logic any;
+    do begin
       any = 1'b0;
       for (int t = 0; t < RESULT_SETS; t++) begin
         any = any || tag_busy[t];
       end
-      if (!any) begin
-        break;
+      if (any) begin
+        @(posedge clk);
       end
-      @(posedge clk);
-      waited++;
-    end
-    if (waited >= TIMEOUT) begin
-      $fatal(1, "%s: runs still open after %0d clocks", name, TIMEOUT);
-    end
+    end while (any);
   endtask
 
   task automatic wait_tag(input logic [SET_SEL_W-1:0] tag);
-    int waited;
-    waited = 0;
-    while (tag_busy[tag] && waited < TIMEOUT) begin
+    while (tag_busy[tag]) begin
       @(posedge clk);
-      waited++;
-    end
-    if (tag_busy[tag]) begin
-      $fatal(1, "set %0d: no run_done within %0d clocks", tag, TIMEOUT);
     end
   endtask
 
@@ -576,7 +604,7 @@ module azr_ldpc_tb;
       end
       submit($sformatf("back to back %0d", n), tag, 8, 6);
     end
-    wait_idle("back to back");
+    wait_idle();
     measuring = 1'b0;
 
     // Back to back with stalls, a mix of converging and capped runs
@@ -590,7 +618,7 @@ module azr_ldpc_tb;
       make_channel(tag, (kind == 0) ? 30 : ((kind == 1) ? 60 : 1400), (kind == 2) ? 1 : 8, 1'b0);
       submit($sformatf("mixed %0d", n), tag, 1 + int'(rnd(12)), 5 + int'(rnd(4)));
     end
-    wait_idle("mixed");
+    wait_idle();
 
     // Short runs under heavy stalls, so end passes outlast the runs behind them
     stall_pct = 40;
@@ -601,7 +629,7 @@ module azr_ldpc_tb;
       make_channel(tag, (n % 3 == 0) ? 30 : 1400, (n % 3 == 0) ? 8 : 1, 1'b0);
       submit($sformatf("short %0d", n), tag, 1 + int'(rnd(2)), 6);
     end
-    wait_idle("short");
+    wait_idle();
 
     // Stop requests: at the lanes, waiting for the lanes, and for no open run
     stall_pct = 10;
@@ -615,7 +643,7 @@ module azr_ldpc_tb;
     send_stop(3'd0, 1'b0);
     send_stop(3'd3, 1'b0);
     submit("after stops", 3'd2, 3, 6);
-    wait_idle("stops");
+    wait_idle();
 
     // Stop for a run that has read all of its cap and drains under the next
     make_channel(3'd3, 1400, 1, 1'b0);
@@ -627,7 +655,7 @@ module azr_ldpc_tb;
       @(posedge clk);
     end
     send_stop(3'd3, 1'b0);
-    wait_idle("stop while draining");
+    wait_idle();
 
     // Drain and pipeline overlap measured on the unconverged back-to-back runs
     if (gap_count > 0) begin
