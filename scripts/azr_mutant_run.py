@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,7 @@ import sys
 TESTS = {
     "det": ("-f dv/unit/det/azr_detector_tb.f --top azr_detector_tb +seed=1", ""),
     "ldpc": ("-f dv/unit/ldpc/azr_ldpc_tb.f --top azr_ldpc_tb +seed=2", ""),
+    "output": ("-f dv/unit/output/azr_output_tb.f --top azr_output_tb +seed=1", ""),
     "outer_unit": ("-f dv/unit/outer/azr_outer_tb.f dv/unit/outer/azr_outer_dpi.cpp -I dv/model "
                    "--top azr_outer_tb +seed=1 +sectors=300", ""),
     "macros": ("+define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f "
@@ -93,8 +95,9 @@ def run_row(row, args, model_sources):
 
 
 def summary(rows, args):
-    """Verdicts that the runs of each row left, with the table's waivers."""
+    """Verdicts and CPU times that the runs of each row left, with the table's waivers."""
     results = {}
+    total = 0.0
     for row in rows:
         path = os.path.join(args.build, row["id"], "verdict")
         try:
@@ -102,7 +105,15 @@ def summary(rows, args):
                 results[row["id"]] = handle.read().strip()
         except OSError:
             results[row["id"]] = "no verdict"
-        print(f"{row['id']}  {results[row['id']]}")
+        try:
+            with open(os.path.join(args.build, row["id"], "cpu")) as handle:
+                cpu = float(handle.read())
+            total += cpu
+            shown = f"{cpu:7.1f} s"
+        except (OSError, ValueError):
+            shown = "      - s"
+        print(f"{row['id']}  {shown}  {row['test']:<12}  {results[row['id']]}")
+    print(f"mutants: {total:.0f} s CPU in the simulator runs of the rows")
     return results
 
 
@@ -154,6 +165,14 @@ def main():
                 with open(os.path.join(args.build, mutant, "verdict"), "w") as handle:
                     handle.write(verdict + "\n")
                 print(f"{mutant}  {verdict}  {detail.strip()}")
+        # CPU time of the simulator processes, which is one row's own when
+        # make runs each row in a process of its own
+        if args.ids and len(rows) == 1:
+            usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+            seconds = usage.ru_utime + usage.ru_stime
+            with open(os.path.join(args.build, rows[0]["id"], "cpu"), "w") as handle:
+                handle.write(f"{seconds:.1f}\n")
+            print(f"{rows[0]['id']}  {seconds:.1f} s CPU")
         # Rows run one by one from make are judged by the later summary
         if args.ids:
             return 0
