@@ -73,6 +73,9 @@ def run_row(row, args, model_sources):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
+    if row["test"] == "eqy":
+        return prove_row(row, work)
+
     sources, plusargs = test_of(row["test"])
     elab = f"{args.elab} {sources}"
     built = subprocess.run(elab, shell=True, cwd=work, capture_output=True, text=True)
@@ -94,6 +97,25 @@ def run_row(row, args, model_sources):
     return row["id"], "killed", ""
 
 
+def eqy_job(mutant):
+    return f"dv/mutants/azr_{mutant.lower()}.eqy"
+
+
+def prove_row(row, work):
+    """Equivalence of the copy with the unchanged RTL, which it reads as gold."""
+    os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
+    result = subprocess.run(f"eqy -f -d eqy {os.path.abspath(eqy_job(row['id']))}", shell=True,
+                            cwd=work, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    # Every partition must be proved; an unknown or failed one, or a crash,
+    # leaves the row a survivor
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log:
+        return row["id"], "proved equivalent", ""
+    return row["id"], "survived (proof not completed)", log[-300:]
+
+
 def summary(rows, args):
     """Verdicts and CPU times that the runs of each row left, with the table's waivers."""
     results = {}
@@ -113,7 +135,7 @@ def summary(rows, args):
         except (OSError, ValueError):
             shown = "      - s"
         print(f"{row['id']}  {shown}  {row['test']:<12}  {results[row['id']]}")
-    print(f"mutants: {total:.0f} s CPU in the simulator runs of the rows")
+    print(f"mutants: {total:.0f} s CPU in the runs of the rows")
     return results
 
 
@@ -146,7 +168,8 @@ def main():
         print("no mutant rows for units", args.units)
         return 1
     missing = [row["id"] for row in rows if row["test"] not in TESTS
-               and not os.path.exists(f"dv/tests/cases/{row['test']}.txt")]
+               and not os.path.exists(f"dv/tests/cases/{row['test']}.txt")
+               and not (row["test"] == "eqy" and os.path.exists(eqy_job(row["id"])))]
     if missing:
         print("rows without a runnable test:", " ".join(missing))
         return 1
@@ -165,7 +188,7 @@ def main():
                 with open(os.path.join(args.build, mutant, "verdict"), "w") as handle:
                     handle.write(verdict + "\n")
                 print(f"{mutant}  {verdict}  {detail.strip()}")
-        # CPU time of the simulator processes, which is one row's own when
+        # CPU time of the child processes, which is one row's own when
         # make runs each row in a process of its own
         if args.ids and len(rows) == 1:
             usage = resource.getrusage(resource.RUSAGE_CHILDREN)
@@ -186,9 +209,11 @@ def main():
     if listed:
         print("survivors listed as known issues:", " ".join(listed))
     killed = sum(1 for verdict in results.values() if verdict == "killed")
-    print(f"mutants: {killed} killed, {len(survivors) + len(listed)} survived "
+    proved = sum(1 for verdict in results.values() if verdict == "proved equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, "
+          f"{len(survivors) + len(listed)} survived "
           f"({len(listed)} listed), {len(unknown)} without a verdict, "
-          f"{len(results) - killed - len(survivors) - len(listed) - len(unknown)} "
+          f"{len(results) - killed - proved - len(survivors) - len(listed) - len(unknown)} "
           f"not run (line gone or no build)")
     return 1 if survivors or unknown else 0
 
