@@ -2,24 +2,25 @@
 # azr_m35.eqy : M35 against the unchanged candidate selection
 # ============================================================================
 
-# Read from the mutant's copy, where gold/ is the unchanged rtl/. The faulty
-# register must reach no output but found_empty. Its block is then proved
-# with the candidates, keys and the start of a selection as shared free
-# inputs.
+# Run from the mutant's copy, in which gold/ links to the unchanged rtl/.
 
 [gold]
 read_slang -D SYNTHESIS gold/azr_pkg.sv gold/azr_ldpc_code_pkg.sv gold/azr_gf_pkg.sv gold/azr_outer_pkg.sv gold/azr_outer_select.sv --top azr_outer_select
 hierarchy -top azr_outer_select
 proc
 flatten
+# faulty register reaches found_empty only
 select -assert-none w:best_empty_q %co* o:* %i o:found_empty %d
 design -reset
 read_slang -D SYNTHESIS gold/azr_pkg.sv gold/azr_ldpc_code_pkg.sv gold/azr_gf_pkg.sv gold/azr_outer_pkg.sv gold/azr_outer_select.sv dv/mutants/azr_m35_view.sv --top azr_m35_view
 hierarchy -top azr_m35_view
 proc
 flatten
+# candidates and keys left free
 expose -input w:u_select.k3_valid_q w:u_select.k3_confirmed w:u_select.k3_key_q w:u_select.best_key_q w:u_select.k3_empty_q
 opt_clean
+# Model the asynchronous reset as acting without a clock edge, or induction
+# starts from flags that a reset left stale.
 clk2fflogic
 
 [gate]
@@ -27,14 +28,18 @@ read_slang -D SYNTHESIS rtl/azr_pkg.sv rtl/azr_ldpc_code_pkg.sv rtl/azr_gf_pkg.s
 hierarchy -top azr_outer_select
 proc
 flatten
+# faulty register reaches found_empty only
 select -assert-none w:best_empty_q %co* o:* %i o:found_empty %d
 design -reset
 read_slang -D SYNTHESIS rtl/azr_pkg.sv rtl/azr_ldpc_code_pkg.sv rtl/azr_gf_pkg.sv rtl/azr_outer_pkg.sv rtl/azr_outer_select.sv dv/mutants/azr_m35_view.sv --top azr_m35_view
 hierarchy -top azr_m35_view
 proc
 flatten
+# candidates and keys left free
 expose -input w:u_select.k3_valid_q w:u_select.k3_confirmed w:u_select.k3_key_q w:u_select.best_key_q w:u_select.k3_empty_q
 opt_clean
+# Model the asynchronous reset as acting without a clock edge, or induction
+# starts from flags that a reset left stale.
 clk2fflogic
 
 # Only the ports are matched, so both flags stay inside one partition and
