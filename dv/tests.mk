@@ -180,7 +180,7 @@ test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)
 
 MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 
-# Survivors without a killing test yet, listed as known issues
+# Survivors without a killing test or a proof, listed as known issues
 MUTANT_KNOWN ?= M34 M38 M43
 
 MUTANT_DIR   := $(BUILD)/mutants
@@ -188,7 +188,8 @@ MUTANT_IDS   := $(shell awk -F '\t' -v units=" $(MUTANT_UNITS) " \
                   'NR > 1 && index(units, " " $$2 " ") && $$9 !~ /^waived/ { print $$1 }' dv/mutants/mutants.tsv)
 MUTANT_ARGS   = --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) --known "$(MUTANT_KNOWN)"
 
-# One target per row, so rows share the job slots with the other targets
+# One target per row, so rows share the job slots with the other targets.
+# A row whose test is eqy runs its proof, dv/mutants/azr_<row>.eqy.
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --summary
 
