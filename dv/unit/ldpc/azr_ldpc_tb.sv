@@ -239,7 +239,11 @@ module azr_ldpc_tb;
   longint tag_deadline[RESULT_SETS];
 
   function automatic longint run_limit(input int cap);
-    return longint'(RUN_STRETCH * (((cap < 1) ? 1 : cap) + 2) * ITER_CLOCKS);
+    int iterations;
+    int clocks;
+    iterations = (cap < 1) ? 1 : cap;
+    clocks     = RUN_STRETCH * (iterations + 2) * ITER_CLOCKS;
+    return longint'(clocks);
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
