@@ -74,7 +74,7 @@ def run_row(row, args, model_sources):
         handle.write("\n".join(lines))
 
     if row["test"] == "eqy":
-        return prove_row(row, work)
+        return prove_row(row, work, args.timeout)
 
     sources, plusargs = test_of(row["test"])
     elab = f"{args.elab} {sources}"
@@ -101,11 +101,15 @@ def eqy_job(mutant):
     return f"dv/mutants/azr_{mutant.lower()}.eqy"
 
 
-def prove_row(row, work):
+def prove_row(row, work, timeout):
     """Equivalence of the copy with the unchanged RTL, which it reads as gold."""
     os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
-    result = subprocess.run(f"eqy -f -d eqy {os.path.abspath(eqy_job(row['id']))}", shell=True,
-                            cwd=work, capture_output=True, text=True)
+    try:
+        result = subprocess.run(f"eqy -f -d eqy {os.path.abspath(eqy_job(row['id']))}",
+                                shell=True, cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived (wall-clock limit)", ""
     log = result.stdout + result.stderr
     with open(os.path.join(work, "run.log"), "w") as handle:
         handle.write(log)
