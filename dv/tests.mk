@@ -180,15 +180,16 @@ test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)
 
 MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 
-# Survivors without a killing test yet, listed as known issues
-MUTANT_KNOWN ?= M34 M35 M38 M43 M49 M50
+# Survivors without a killing test or a proof, listed as known issues
+MUTANT_KNOWN ?= M34 M38 M43
 
 MUTANT_DIR   := $(BUILD)/mutants
 MUTANT_IDS   := $(shell awk -F '\t' -v units=" $(MUTANT_UNITS) " \
                   'NR > 1 && index(units, " " $$2 " ") && $$9 !~ /^waived/ { print $$1 }' dv/mutants/mutants.tsv)
 MUTANT_ARGS   = --units "$(MUTANT_UNITS)" --build $(MUTANT_DIR) --known "$(MUTANT_KNOWN)"
 
-# One target per row, so rows share the job slots with the other targets
+# One target per row, so rows share the job slots with the other targets.
+# A row whose test is eqy runs its proof, dv/mutants/azr_<row>.eqy.
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
 	python3 scripts/azr_mutant_run.py $(MUTANT_ARGS) --summary
 

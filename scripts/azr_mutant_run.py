@@ -6,6 +6,7 @@
 import argparse
 import concurrent.futures
 import os
+import resource
 import shutil
 import subprocess
 import sys
@@ -14,6 +15,7 @@ import sys
 TESTS = {
     "det": ("-f dv/unit/det/azr_detector_tb.f --top azr_detector_tb +seed=1", ""),
     "ldpc": ("-f dv/unit/ldpc/azr_ldpc_tb.f --top azr_ldpc_tb +seed=2", ""),
+    "output": ("-f dv/unit/output/azr_output_tb.f --top azr_output_tb +seed=1", ""),
     "outer_unit": ("-f dv/unit/outer/azr_outer_tb.f dv/unit/outer/azr_outer_dpi.cpp -I dv/model "
                    "--top azr_outer_tb +seed=1 +sectors=300", ""),
     "macros": ("+define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f "
@@ -71,6 +73,9 @@ def run_row(row, args, model_sources):
     with open(target, "w") as handle:
         handle.write("\n".join(lines))
 
+    if row["test"] == "eqy":
+        return prove_row(row, work, args.timeout)
+
     sources, plusargs = test_of(row["test"])
     elab = f"{args.elab} {sources}"
     built = subprocess.run(elab, shell=True, cwd=work, capture_output=True, text=True)
@@ -92,9 +97,33 @@ def run_row(row, args, model_sources):
     return row["id"], "killed", ""
 
 
+def eqy_job(mutant):
+    return f"dv/mutants/azr_{mutant.lower()}.eqy"
+
+
+def prove_row(row, work, timeout):
+    """Equivalence of the copy with the unchanged RTL, which it reads as gold."""
+    os.symlink(os.path.abspath("rtl"), os.path.join(work, "gold"))
+    try:
+        result = subprocess.run(f"eqy -f -d eqy {os.path.abspath(eqy_job(row['id']))}",
+                                shell=True, cwd=work, capture_output=True, text=True,
+                                timeout=timeout)
+    except subprocess.TimeoutExpired:
+        return row["id"], "survived (wall-clock limit)", ""
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "run.log"), "w") as handle:
+        handle.write(log)
+    # Every partition must be proved; an unknown or failed one, or a crash,
+    # leaves the row a survivor
+    if result.returncode == 0 and "DONE (PASS, rc=0)" in log:
+        return row["id"], "proved equivalent", ""
+    return row["id"], "survived (proof not completed)", log[-300:]
+
+
 def summary(rows, args):
-    """Verdicts that the runs of each row left, with the table's waivers."""
+    """Verdicts and CPU times that the runs of each row left, with the table's waivers."""
     results = {}
+    total = 0.0
     for row in rows:
         path = os.path.join(args.build, row["id"], "verdict")
         try:
@@ -102,7 +131,15 @@ def summary(rows, args):
                 results[row["id"]] = handle.read().strip()
         except OSError:
             results[row["id"]] = "no verdict"
-        print(f"{row['id']}  {results[row['id']]}")
+        try:
+            with open(os.path.join(args.build, row["id"], "cpu")) as handle:
+                cpu = float(handle.read())
+            total += cpu
+            shown = f"{cpu:7.1f} s"
+        except (OSError, ValueError):
+            shown = "      - s"
+        print(f"{row['id']}  {shown}  {row['test']:<12}  {results[row['id']]}")
+    print(f"mutants: {total:.0f} s CPU in the runs of the rows")
     return results
 
 
@@ -135,7 +172,8 @@ def main():
         print("no mutant rows for units", args.units)
         return 1
     missing = [row["id"] for row in rows if row["test"] not in TESTS
-               and not os.path.exists(f"dv/tests/cases/{row['test']}.txt")]
+               and not os.path.exists(f"dv/tests/cases/{row['test']}.txt")
+               and not (row["test"] == "eqy" and os.path.exists(eqy_job(row["id"])))]
     if missing:
         print("rows without a runnable test:", " ".join(missing))
         return 1
@@ -154,6 +192,14 @@ def main():
                 with open(os.path.join(args.build, mutant, "verdict"), "w") as handle:
                     handle.write(verdict + "\n")
                 print(f"{mutant}  {verdict}  {detail.strip()}")
+        # CPU time of the child processes, which is one row's own when
+        # make runs each row in a process of its own
+        if args.ids and len(rows) == 1:
+            usage = resource.getrusage(resource.RUSAGE_CHILDREN)
+            seconds = usage.ru_utime + usage.ru_stime
+            with open(os.path.join(args.build, rows[0]["id"], "cpu"), "w") as handle:
+                handle.write(f"{seconds:.1f}\n")
+            print(f"{rows[0]['id']}  {seconds:.1f} s CPU")
         # Rows run one by one from make are judged by the later summary
         if args.ids:
             return 0
@@ -167,9 +213,11 @@ def main():
     if listed:
         print("survivors listed as known issues:", " ".join(listed))
     killed = sum(1 for verdict in results.values() if verdict == "killed")
-    print(f"mutants: {killed} killed, {len(survivors) + len(listed)} survived "
+    proved = sum(1 for verdict in results.values() if verdict == "proved equivalent")
+    print(f"mutants: {killed} killed, {proved} proved equivalent, "
+          f"{len(survivors) + len(listed)} survived "
           f"({len(listed)} listed), {len(unknown)} without a verdict, "
-          f"{len(results) - killed - len(survivors) - len(listed) - len(unknown)} "
+          f"{len(results) - killed - proved - len(survivors) - len(listed) - len(unknown)} "
           f"not run (line gone or no build)")
     return 1 if survivors or unknown else 0
 
