@@ -117,6 +117,8 @@ test-model: $(BUILD)/model/azr_model_test
 	$<
 
 include dv/tests.mk
+include syn/equiv.mk
+include dv/gls/gls.mk
 
 test: test-model test-units test-top
 

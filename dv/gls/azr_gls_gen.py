@@ -1,0 +1,192 @@
+#!/usr/bin/env python3
+# ============================================================================
+# azr_gls_gen.py : reset testbench and top-level wrapper of a netlist
+# ============================================================================
+
+import argparse
+import re
+import sys
+
+PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
+SPEC = re.compile(r"^(\w+)(?:\[(\d+):(\d+)\])?$")
+CONTROL = re.compile(r"(valid|ready)$|^(pready|pslverr|irq)$")
+
+
+def read_ports(netlist, top):
+    ports = []
+    inside = False
+    with open(netlist) as handle:
+        for line in handle:
+            if re.match(rf"^\s*module\s+{top}\b", line):
+                inside = True
+                continue
+            if not inside:
+                continue
+            if re.match(r"^\s*(wire|endmodule)\b", line) or re.match(r"^\s*\w+\s+\w+\s*\(", line):
+                break
+            match = PORT.match(line)
+            if match:
+                direction, msb, lsb, name = match.groups()
+                width = int(msb) - int(lsb) + 1 if msb is not None else 1
+                ports.append((direction, name, width))
+    if not inside:
+        sys.exit(f"azr_gls_gen.py: module {top} not found in {netlist}")
+    return ports
+
+
+def control_bits(ports, extra):
+    widths = {name: width for direction, name, width in ports if direction == "output"}
+    checked = []
+    for name, width in widths.items():
+        if CONTROL.search(name):
+            checked.append((name, width - 1, 0))
+    for spec in extra:
+        match = SPEC.match(spec)
+        if not match or match.group(1) not in widths:
+            sys.exit(f"azr_gls_gen.py: no output {spec}")
+        name, msb, lsb = match.groups()
+        if any(entry[0] == name for entry in checked):
+            continue
+        if msb is None:
+            msb, lsb = widths[name] - 1, 0
+        checked.append((name, int(msb), int(lsb)))
+    if not checked:
+        sys.exit("azr_gls_gen.py: no control output to check")
+    return checked
+
+
+def input_value(name, width):
+    # Ready inputs are held high and every other input low, so that no
+    # transfer starts and no output waits on its sink.
+    return f"{width}'b0" if not name.endswith("ready") else f"{{{width}{{1'b1}}}}"
+
+
+def write_bench(ports, top, checked, cycles, out):
+    lines = ["// " + "=" * 76, f"// {out.split('/')[-1]} : reset of {top} from unknown state", "// " + "=" * 76, ""]
+    lines += ["`timescale 1ns / 1ps", "", "module azr_gls_reset_tb;", ""]
+    for direction, name, width in ports:
+        kind = "logic" if direction == "input" else "wire"
+        lines.append(f"  {kind} [{width - 1}:0] {name};")
+    lines += ["", f"  {top} u_dut ("]
+    lines += [f"      .{name}({name})," for _, name, _ in ports]
+    lines[-1] = lines[-1].rstrip(",")
+    lines += ["  );", ""]
+
+    lines += ["  // Clock", "  initial begin", "    clk = 1'b0;", "    forever #1.389 clk = ~clk;", "  end", ""]
+
+    lines += ["  int unknown_bits;", "  int other_bits;", "  int errors = 0;", ""]
+    lines += ["  // Control outputs", "  task automatic check(input string phase);", "    unknown_bits = 0;"]
+    for name, msb, lsb in checked:
+        lines += [
+            f"    for (int i = {lsb}; i <= {msb}; i++) begin",
+            f"      if ($isunknown({name}[i])) begin",
+            "        unknown_bits++;",
+            f"        $display(\"unknown %s at %0t: {name}[%0d]\", phase, $time, i);",
+            "      end",
+            "    end",
+        ]
+    lines += ["    if (unknown_bits != 0) begin", "      errors++;",
+              "      $error(\"%0d control output bits unknown %s\", unknown_bits, phase);", "    end",
+              "  endtask", ""]
+
+    checked_names = {name for name, _, _ in checked}
+    others = [(name, width) for direction, name, width in ports if direction == "output" and name not in checked_names]
+    lines += ["  // Other outputs, counted only", "  task automatic count_others();", "    other_bits = 0;"]
+    for name, width in others:
+        lines += [f"    for (int i = 0; i < {width}; i++) other_bits += $isunknown({name}[i]) ? 1 : 0;"]
+    lines += ["  endtask", ""]
+
+    control_count = sum(msb - lsb + 1 for _, msb, lsb in checked)
+    lines += ["  // Reset from unknown state", "  initial begin"]
+    for direction, name, width in ports:
+        if direction == "input" and name not in ("clk", "rst_n"):
+            lines.append(f"    {name} = {input_value(name, width)};")
+    lines += [
+        "    rst_n = 1'b0;",
+        "    repeat (4) @(negedge clk);",
+        "    check(\"in reset\");",
+        "    rst_n = 1'b1;",
+        f"    repeat ({cycles}) begin",
+        "      @(negedge clk);",
+        "      check(\"after reset\");",
+        "    end",
+        "    count_others();",
+        "    if (errors == 0) begin",
+        f"      $display(\"PASS {top}: {control_count} control output bits known in reset and {cycles} cycles after, "
+        f"%0d other output bits unknown\", other_bits);",
+        "    end else begin",
+        f"      $display(\"FAIL {top}: control outputs unknown in %0d checks\", errors);",
+        "    end",
+        "    $finish;",
+        "  end",
+        "",
+        "endmodule",
+    ]
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def write_wrapper(ports, top, gates, type_params, delay, out):
+    lines = ["// " + "=" * 76, f"// {out.split('/')[-1]} : netlist of {top} in place of its RTL", "// " + "=" * 76, ""]
+    lines += ["`timescale 1ns / 1ps", ""]
+    if type_params:
+        lines += [f"module {top} #("]
+        lines += [f"    parameter type {name} = logic," for name in type_params]
+        lines[-1] = lines[-1].rstrip(",")
+        lines += [") ("]
+    else:
+        lines += [f"module {top} ("]
+    for direction, name, width in ports:
+        lines.append(f"    {direction} wire [{width - 1}:0] {name},")
+    lines[-1] = lines[-1].rstrip(",")
+    lines += [");", ""]
+
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] gates_{name};")
+    lines += [""]
+
+    # The cell models switch in zero time, so each output is delayed, or a
+    # register of the RTL could take the value that a cell register sets on
+    # the same clock edge.
+    lines += ["  // Outputs behind the same edge"]
+    for name, _ in outputs:
+        lines.append(f"  assign #{delay} {name} = gates_{name};")
+    lines += ["", f"  {gates} u_gates ("]
+    for direction, name, _ in ports:
+        signal = name if direction == "input" else f"gates_{name}"
+        lines.append(f"      .{name}({signal}),")
+    lines[-1] = lines[-1].rstrip(",")
+    lines += ["  );", "", "endmodule"]
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("kind", choices=("reset", "wrapper"))
+    parser.add_argument("--netlist", required=True)
+    parser.add_argument("--top", required=True)
+    parser.add_argument("--control", default="", help="reset: further outputs to check, NAME or NAME[MSB:LSB]")
+    parser.add_argument("--cycles", type=int, default=16)
+    parser.add_argument("--gates", help="wrapper: module name of the netlist")
+    parser.add_argument("--type-params", default="", help="wrapper: type parameters that the RTL takes")
+    parser.add_argument("--delay", default="0.01", help="wrapper: output delay in ns")
+    parser.add_argument("--out", required=True)
+    args = parser.parse_args()
+
+    ports = read_ports(args.netlist, args.gates if args.kind == "wrapper" and args.gates else args.top)
+    names = {name for _, name, _ in ports}
+    if "clk" not in names or "rst_n" not in names:
+        sys.exit(f"azr_gls_gen.py: {args.top} lacks clk or rst_n")
+    if args.kind == "reset":
+        checked = control_bits(ports, args.control.split())
+        write_bench(ports, args.top, checked, args.cycles, args.out)
+    else:
+        if not args.gates:
+            sys.exit("azr_gls_gen.py: a wrapper needs --gates")
+        write_wrapper(ports, args.top, args.gates, args.type_params.split(), args.delay, args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,81 @@
+# ============================================================================
+# gls.mk : gate-level runs of the unit netlists
+# ============================================================================
+
+GLS_DIR        := $(BUILD)/gls-$(EQ_BUILD)
+CELL_MODEL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+CELL_MODELS     = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
+GLS_LIBRARY     = $(addprefix -v ,$(CELL_MODELS) $(wildcard dv/ram/*.sv))
+
+# ============================================================================
+# Reset from unknown state
+# ============================================================================
+
+# Outputs named *valid or *ready, pready, pslverr and irq are checked in
+# every unit. The lists below add the other control outputs, by name or bit
+# range of the netlist's flat port. The three event flags of the intake sit
+# above the word and erasure counts.
+GLS_CONTROL_azr_regs   := cfg
+GLS_CONTROL_azr_intake := in_beat in_mark mark_pending evt
+GLS_CONTROL_azr_output := events busy
+GLS_CONTROL_azr_sched  := smp_sel cancel_tag stop_tag idle receiving held events alloc_tag
+GLS_CONTROL_azr_lms    := taps
+
+GLS_UNITS      ?= $(EQ_UNITS)
+
+gls-reset: $(addprefix gls-reset-,$(GLS_UNITS))
+
+gls-reset-%: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_DIR)/reset-$*
+	python3 dv/gls/azr_gls_gen.py reset --netlist $< --top $* --control "$(GLS_CONTROL_$*)" \
+	  --out $(GLS_DIR)/reset-$*/azr_gls_reset_tb.sv
+	$(SIM_RUN) $(SIM_GATES) $(GLS_LIBRARY) $< $(GLS_DIR)/reset-$*/azr_gls_reset_tb.sv \
+	  $(SIM_TOP) azr_gls_reset_tb > $(GLS_DIR)/reset-$*/run.log 2>&1 \
+	  || { grep -v '^unknown' $(GLS_DIR)/reset-$*/run.log | tail -n 20; exit 1; }
+	grep -E '^PASS' $(GLS_DIR)/reset-$*/run.log | sed 's/^/gls-reset: /' \
+	  || { echo "gls-reset-$*: no verdict"; exit 1; }
+
+.PHONY: gls-reset
+
+# ============================================================================
+# Top-level case with unit netlists
+# ============================================================================
+
+# Units whose netlist stands in for the RTL in azr_top. The other units stay
+# RTL, on the simulation models of the macros.
+GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms
+GLS_CASE       ?= smoke
+GLS_SEED       ?= 1
+
+# Type parameters that azr_top gives a unit
+GLS_TYPES_azr_sched := evt_t job_t job_done_t run_t run_done_t handoff_t
+
+GLS_TOP_DIR    := $(GLS_DIR)/top
+GLS_TOP_LIST    = $(filter-out $(foreach unit,$(GLS_TOP_UNITS),rtl/$(unit).sv),$(shell cat $(EQ_LIST)))
+GLS_TOP_GATES   = $(foreach unit,$(GLS_TOP_UNITS),$(GLS_TOP_DIR)/$(unit)_gates.v $(GLS_TOP_DIR)/$(unit)_wrapper.sv)
+
+# The netlist's module is renamed, and a wrapper of the RTL's name delays its
+# outputs.
+$(GLS_TOP_DIR)/%_gates.v: $(EQ_DIR)/%/in/net.v
+	mkdir -p $(@D)
+	sed -E 's/^module $*\(/module $*_gates(/' $< > $@
+	grep -q '^module $*_gates(' $@ || { echo "$@: module $* not renamed"; exit 1; }
+
+$(GLS_TOP_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v dv/gls/azr_gls_gen.py
+	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates \
+	  --type-params "$(GLS_TYPES_$*)" --out $@
+
+gls-top: $(GLS_TOP_GATES)
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_TOP_DIR)
+	start=$$(date +%s); status=0; \
+	$(SIM_RUN) $(SIM_GATES) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) $(GLS_TOP_LIST) $(GLS_TOP_GATES) \
+	  -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) $(GLS_SEED) \
+	  +case=dv/tests/cases/$(GLS_CASE).txt > $(GLS_TOP_DIR)/$(GLS_CASE).log 2>&1 || status=$$?; \
+	verdict=$$(grep -m1 -E '^(PASS|FAIL)' $(GLS_TOP_DIR)/$(GLS_CASE).log || echo "no verdict"); \
+	echo "gls-top $(GLS_CASE) with $(GLS_TOP_UNITS): $$verdict, $$(( $$(date +%s) - start )) s"; \
+	test $$status = 0 || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }; \
+	grep -qE '^PASS' $(GLS_TOP_DIR)/$(GLS_CASE).log
+
+.PHONY: gls-top

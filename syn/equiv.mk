@@ -1,0 +1,93 @@
+# ============================================================================
+# equiv.mk : unit synthesis and equivalence proofs
+# ============================================================================
+
+include tools/equiv.mk
+
+# ============================================================================
+# Settings
+# ============================================================================
+
+EQ_BUILD   ?= large
+EQ_DIR     := $(BUILD)/equiv-$(EQ_BUILD)
+EQ_LIST    := rtl/azr_$(EQ_BUILD).f
+EQ_DEFINES := +define+AZR_SYNTH_MACROS
+EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACROS)
+# Threads of each synthesis and proof. Make runs JOBS of them at once.
+EQ_THREADS ?= 1
+
+# Wall-clock budget of one proof in seconds. A proof that runs out of it
+# ends without an answer and fails.
+EQ_WALL    ?= 1800
+
+# Units proved one by one, each synthesized alone from the build's file list
+EQ_UNITS   ?= azr_regs azr_intake azr_output azr_sched azr_lms
+
+# Routed netlists, one variable ROUTED_<unit> each, set by the layout flow
+# or on the command line
+EQ_ROUTED  ?= $(foreach unit,$(EQ_UNITS),$(if $(ROUTED_$(unit)),$(unit)))
+
+# Cells of a routed netlist that hold no logic
+PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
+                 DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R \
+                 DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
+
+EQ_RTL      = $(shell grep -v '^+' $(EQ_LIST))
+
+# ============================================================================
+# Unit netlists and references
+# ============================================================================
+
+# The checker runs in the unit's folder and reads its inputs from in/
+$(EQ_DIR)/%/in/net.v: $(EQ_LIST) $(EQ_RTL) syn/azr.sdc
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	rm -rf $(EQ_DIR)/$*/in/stages $@
+	mkdir -p $(EQ_DIR)/$*/in
+	start=$$(date +%s); \
+	$(call EQ_SYNTH,$*,$@,$(EQ_DIR)/$*/in/stages,$(EQ_LIST),$(EQ_LIBS),syn/azr.sdc,$(EQ_DEFINES)) \
+	  > $(EQ_DIR)/$*/synth.log 2>&1 || { tail -n 30 $(EQ_DIR)/$*/synth.log; exit 1; }; \
+	echo "$$(( $$(date +%s) - start ))" > $(EQ_DIR)/$*/synth.seconds
+
+$(EQ_DIR)/%/in/ref.v: $(EQ_LIST) $(EQ_RTL)
+	mkdir -p $(EQ_DIR)/$*/in
+	$(call EQ_REF,$*,$@,$(EQ_LIST),$(EQ_LIBS),$(EQ_DEFINES)) > $(EQ_DIR)/$*/ref.log 2>&1 \
+	  || { tail -n 30 $(EQ_DIR)/$*/ref.log; exit 1; }
+
+# ============================================================================
+# Proofs
+# ============================================================================
+
+# Folder, candidate netlist below it, top module, cells to drop, label
+define eq_prove
+	rm -f $(1)/report.json $(1)/eqcheck.log
+	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$(4))
+	cd $(1) && start=$$(date +%s); status=0; \
+	$(EQ_RUN) job.yaml > run.log 2>&1 || status=$$?; \
+	seconds=$$(( $$(date +%s) - start )); \
+	verdict=$$(grep -h -m1 -o '$(EQ_VERDICT).*' run.log | cut -c1-60); \
+	echo "$(5): exit $$status, $$seconds s, $${verdict:-no verdict}" | tee result.txt; \
+	test $$status = 0
+endef
+
+equiv: $(addprefix equiv-,$(EQ_UNITS))
+
+equiv-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
+	$(call eq_prove,$(EQ_DIR)/$*,in/net.v,$*,,equiv $* synthesized)
+
+# A routed netlist is copied next to the reference and proved in its own
+# folder, with the hints of the unit's own synthesis.
+equiv-routed: $(if $(EQ_ROUTED),$(addprefix equiv-routed-,$(EQ_ROUTED)),equiv-routed-none)
+
+equiv-routed-none:
+	echo "equiv-routed: no routed netlist given (ROUTED_<unit>)"
+	exit 1
+
+equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
+	test -s "$(ROUTED_$*)" || { echo "equiv-routed-$*: no routed netlist '$(ROUTED_$*)'"; exit 1; }
+	mkdir -p $(EQ_DIR)/routed-$*/in
+	rm -rf $(EQ_DIR)/routed-$*/in/stages
+	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/routed-$*/in/
+	cp $(ROUTED_$*) $(EQ_DIR)/routed-$*/in/routed.v
+	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,$(PHYSICAL_CELLS),equiv $* routed)
+
+.PHONY: equiv equiv-routed equiv-routed-none
