@@ -14,8 +14,9 @@ EQ_REF       = gatesyn ref --top $(1) $(addprefix --lib ,$(4)) $(5) -f $(3) -o $
 
 # Job file of one proof. Arguments: job file, reference, candidate netlist,
 # top module, Liberty files, stages folder, wall-clock budget in seconds,
-# cells to drop from the candidate. Every path is relative to the folder of
-# the job, the netlists one folder below it.
+# cells to drop from the candidate, treatment of an x of the reference (free
+# or dont_care). Every path is relative to the folder of the job, the
+# netlists one folder below it.
 define EQ_JOB
 	{ echo "input_paths:"; \
 	  echo "  - ['$(2)', '$(2).boxes']"; \
@@ -24,7 +25,7 @@ define EQ_JOB
 	  echo "verilog_design2_top: '$(4)'"; \
 	  echo "liberty_files: [$(call eq_list,$(5))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: free"; \
+	  echo "golden_x: $(9)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['$(6)']"; \
@@ -47,6 +48,10 @@ EQ_VERSION   = eqcheck --version
 
 # Line of the checker's log that gives its verdict
 EQ_VERDICT   = Verdict:
+
+# Kinds of finding in a reference that leave a value open: reads past the
+# end of an array, undriven nets and case statements marked full or parallel
+EQ_OPEN      = ^(x|undriven|full_case|parallel_case)[[:space:]]
 
 # Simulator options of a gate netlist: cell timing paths and checks off, and
 # a time unit for the netlist, which sets none
