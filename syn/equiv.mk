@@ -57,15 +57,18 @@ $(EQ_DIR)/%/in/ref.v: $(EQ_LIST) $(EQ_RTL)
 # Proofs
 # ============================================================================
 
-# Folder, candidate netlist below it, top module, cells to drop, label
+# Folder, candidate netlist below it, top module, cells to drop, label.
+# Where the reference leaves a value open (EQ_OPEN), that value may be any
+# that serves in the proof, and the result line says so.
 define eq_prove
 	rm -f $(1)/report.json $(1)/eqcheck.log
-	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$(4))
+	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$(4),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
 	cd $(1) && start=$$(date +%s); status=0; \
 	$(EQ_RUN) job.yaml > run.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
-	verdict=$$(grep -h -m1 -o '$(EQ_VERDICT).*' run.log | cut -c1-60); \
-	echo "$(5): exit $$status, $$seconds s, $${verdict:-no verdict}" | tee result.txt; \
+	open=$$(grep -cE '$(EQ_OPEN)' in/ref.v.findings || true); \
+	verdict=$$(grep -h -m1 -o '$(EQ_VERDICT).*' run.log | cut -c1-80 || true); \
+	echo "$(5): exit $$status, $$seconds s, $$open open values in the reference, $${verdict:-no verdict}" | tee result.txt; \
 	test $$status = 0
 endef
 
@@ -86,8 +89,26 @@ equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
 	test -s "$(ROUTED_$*)" || { echo "equiv-routed-$*: no routed netlist '$(ROUTED_$*)'"; exit 1; }
 	mkdir -p $(EQ_DIR)/routed-$*/in
 	rm -rf $(EQ_DIR)/routed-$*/in/stages
-	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/routed-$*/in/
+	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/$*/in/ref.v.findings $(EQ_DIR)/routed-$*/in/
 	cp $(ROUTED_$*) $(EQ_DIR)/routed-$*/in/routed.v
 	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,$(PHYSICAL_CELLS),equiv $* routed)
 
-.PHONY: equiv equiv-routed equiv-routed-none
+# ============================================================================
+# Probe of the checker
+# ============================================================================
+
+# A copy of the azr_regs netlist with its first NOR2 cell made an OR2 must be
+# found not equal. Only exit 1 passes this probe.
+EQ_PROBE_DIR := $(EQ_DIR)/probe
+
+equiv-probe: $(EQ_DIR)/azr_regs/in/net.v $(EQ_DIR)/azr_regs/in/ref.v
+	rm -rf $(EQ_PROBE_DIR)
+	mkdir -p $(EQ_PROBE_DIR)/in
+	cp -r $(EQ_DIR)/azr_regs/in/stages $(EQ_DIR)/azr_regs/in/ref.v $(EQ_DIR)/azr_regs/in/ref.v.boxes $(EQ_DIR)/azr_regs/in/ref.v.findings $(EQ_PROBE_DIR)/in/
+	awk '!done && /^  NOR2xp33_ASAP7_75t_R / { sub(/NOR2xp33_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1 } \
+	  { print } END { exit !done }' $< > $(EQ_PROBE_DIR)/in/net.v
+	$(call eq_prove,$(EQ_PROBE_DIR),in/net.v,azr_regs,,equiv-probe azr_regs with one cell changed) \
+	  && { echo "equiv-probe: the changed netlist was proved equal"; exit 1; } \
+	  || grep -q 'exit 1,' result.txt
+
+.PHONY: equiv equiv-routed equiv-routed-none equiv-probe

@@ -61,7 +61,7 @@ def input_value(name, width):
     return f"{width}'b0" if not name.endswith("ready") else f"{{{width}{{1'b1}}}}"
 
 
-def write_bench(ports, top, checked, cycles, out):
+def write_bench(ports, top, checked, cycles, no_reset, out):
     lines = ["// " + "=" * 76, f"// {out.split('/')[-1]} : reset of {top} from unknown state", "// " + "=" * 76, ""]
     lines += ["`timescale 1ns / 1ps", "", "module azr_gls_reset_tb;", ""]
     for direction, name, width in ports:
@@ -102,7 +102,7 @@ def write_bench(ports, top, checked, cycles, out):
         if direction == "input" and name not in ("clk", "rst_n"):
             lines.append(f"    {name} = {input_value(name, width)};")
     lines += [
-        "    rst_n = 1'b0;",
+        f"    rst_n = 1'b{1 if no_reset else 0};",
         "    repeat (4) @(negedge clk);",
         "    check(\"in reset\");",
         "    rst_n = 1'b1;",
@@ -169,6 +169,7 @@ def main():
     parser.add_argument("--top", required=True)
     parser.add_argument("--control", default="", help="reset: further outputs to check, NAME or NAME[MSB:LSB]")
     parser.add_argument("--cycles", type=int, default=16)
+    parser.add_argument("--no-reset", action="store_true", help="reset: keep rst_n high, for a probe of the check")
     parser.add_argument("--gates", help="wrapper: module name of the netlist")
     parser.add_argument("--type-params", default="", help="wrapper: type parameters that the RTL takes")
     parser.add_argument("--delay", default="0.01", help="wrapper: output delay in ns")
@@ -181,7 +182,7 @@ def main():
         sys.exit(f"azr_gls_gen.py: {args.top} lacks clk or rst_n")
     if args.kind == "reset":
         checked = control_bits(ports, args.control.split())
-        write_bench(ports, args.top, checked, args.cycles, args.out)
+        write_bench(ports, args.top, checked, args.cycles, args.no_reset, args.out)
     else:
         if not args.gates:
             sys.exit("azr_gls_gen.py: a wrapper needs --gates")

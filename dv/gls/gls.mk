@@ -36,7 +36,21 @@ gls-reset-%: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py
 	grep -E '^PASS' $(GLS_DIR)/reset-$*/run.log | sed 's/^/gls-reset: /' \
 	  || { echo "gls-reset-$*: no verdict"; exit 1; }
 
-.PHONY: gls-reset
+# The same bench with reset never asserted must find unknown control
+# outputs in the azr_regs netlist, or the check proves nothing.
+gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_DIR)/reset-probe
+	python3 dv/gls/azr_gls_gen.py reset --no-reset --netlist $< --top azr_regs \
+	  --control "$(GLS_CONTROL_azr_regs)" --out $(GLS_DIR)/reset-probe/azr_gls_reset_tb.sv
+	status=0; \
+	$(SIM_RUN) $(SIM_GATES) $(GLS_LIBRARY) $< $(GLS_DIR)/reset-probe/azr_gls_reset_tb.sv \
+	  $(SIM_TOP) azr_gls_reset_tb > $(GLS_DIR)/reset-probe/run.log 2>&1 || status=$$?; \
+	grep -E '^FAIL azr_regs: control outputs unknown' $(GLS_DIR)/reset-probe/run.log | sed 's/^/gls-reset-probe: exit '$$status', /' \
+	  && test $$status != 0 \
+	  || { echo "gls-reset-probe: unknown outputs not found without reset"; exit 1; }
+
+.PHONY: gls-reset gls-reset-probe
 
 # ============================================================================
 # Top-level case with unit netlists
