@@ -27,3 +27,12 @@ TOOLS_NEEDED = poppy gatesyn
 
 # Simulator elaboration only, used to tell a build error from a test failure
 SIM_ELAB     = poppy elab
+
+# Synthesis of one unit for layout: top module, file list, folder, threads,
+# Liberty files
+SYN_UNIT_RUN = gatesyn tools/syn_unit.tcl
+
+# Router and timer that the stock layout flow runs as its OPENROAD_EXE
+PNR_OPENROAD = /usr/local/bin/laypnr
+PNR_VERSION  = laypnr -version
+TOOLS_PNR    = gatesyn laypnr

@@ -1,0 +1,81 @@
+# ============================================================================
+# syn_unit.tcl : gatesyn synthesis of one unit for layout
+# ============================================================================
+
+# Arguments: top module, file list, output folder, thread count, then Liberty
+# files with the macros last, since the first library sets the time unit.
+set top_module [lindex $argv 0]
+set file_list  [lindex $argv 1]
+set out_dir    [lindex $argv 2]
+set threads    [lindex $argv 3]
+set libraries  [lrange $argv 4 end]
+set sdc_file   $::env(SYNTH_SDC)
+
+set dont_use {}
+if {[info exists ::env(DONT_USE_CELLS)]} {
+  set dont_use $::env(DONT_USE_CELLS)
+}
+
+# ============================================================================
+# Libraries and sources
+# ============================================================================
+
+foreach library $libraries {
+  if {[llength $dont_use] > 0} {
+    read_liberty -dont_use $dont_use $library
+  } else {
+    read_liberty $library
+  }
+}
+
+set_thread_count $threads
+set_memory_limit 4096
+set_design_rules -same_polarity
+
+# File list: one source or +define+ a line, paths from the repository root
+set sources {}
+set defines {AZR_SYNTH_MACROS}
+set list_handle [open $file_list r]
+foreach line [split [read $list_handle] "\n"] {
+  set line [string trim $line]
+  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+    continue
+  }
+  if {[string match "+define+*" $line]} {
+    foreach name [lrange [split $line "+"] 2 end] {
+      if {$name ne ""} {
+        lappend defines $name
+      }
+    }
+  } else {
+    lappend sources $line
+  }
+}
+close $list_handle
+
+set rtl_options {}
+foreach name $defines {
+  lappend rtl_options -define $name
+}
+read_rtl -top $top_module {*}$rtl_options {*}$sources
+read_sdc $sdc_file
+
+# ============================================================================
+# Synthesis
+# ============================================================================
+
+synthesize -profile
+
+write_netlist -flat $out_dir/$top_module.v
+
+# ============================================================================
+# Reports
+# ============================================================================
+
+report_results                > $out_dir/results.rpt
+report_cell_usage -flat       > $out_dir/cells.rpt
+report_memories               > $out_dir/memories.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_worst_slack -max       > $out_dir/worst_slack.rpt
+report_tns -max               > $out_dir/tns.rpt
+report_checks -path_count 10  > $out_dir/paths.rpt
