@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab and synthesis of Azumaya-RDC
+# Makefile : lint, test, elab, synthesis and layout of Azumaya-RDC
 # ============================================================================
 
 include tools/tools.mk
@@ -103,6 +103,13 @@ synth-%:
 	awk '/^estimated_slack/ { found = 1; if ($$2 !~ /^[0-9.]+$$/) bad = 1 } \
 	  END { exit !(found && !bad) }' $(BUILD)/synth-$*/units.rpt \
 	  || { echo "synth-$*: clock missed or no slack reported"; exit 1; }
+
+# ============================================================================
+# Layout, unit by unit
+# ============================================================================
+
+# Not part of CI. Flow, units and reports are described in doc/layout.rst.
+include syn/pnr.mk
 
 # ============================================================================
 # Tests

@@ -1,5 +1,5 @@
 # ============================================================================
-# azr.sdc : clock and port constraints of azr_top
+# azr.sdc : clock and port constraints of every unit
 # ============================================================================
 
 # Times in picoseconds, the unit of the ASAP7 libraries
@@ -38,7 +38,10 @@ set_load 2.0 [all_outputs]
 
 # The reset net has no buffers before placement, and one unbuffered net to
 # every register would set the worst slack. Recovery and removal from rst_n
-# are therefore left to layout, once the reset tree is built.
+# are left out of synthesis and placement for that reason. Layout takes the
+# exception off again before clock tree synthesis (syn/pnr_reset.tcl), once
+# the reset tree is built, and times the reset from there on.
 set_input_delay -clock clk -max 700 [get_ports rst_n]
 set_input_delay -clock clk -min 50  [get_ports rst_n]
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [get_ports rst_n]
 set_false_path -from [get_ports rst_n]

@@ -1,16 +1,17 @@
 # ============================================================================
-# config.mk : layout settings of azr_top on ASAP7
+# config.mk : layout settings of Azumaya-RDC units on ASAP7
 # ============================================================================
 
 AZR_ROOT  := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 AZR_BUILD ?= large
+AZR_UNIT  ?= azr_top
 
 # ============================================================================
 # Design
 # ============================================================================
 
-export DESIGN_NAME     = azr_top
-export DESIGN_NICKNAME = azr_$(AZR_BUILD)
+export DESIGN_NAME     = $(AZR_UNIT)
+export DESIGN_NICKNAME = $(AZR_UNIT)_$(AZR_BUILD)
 export PLATFORM        = asap7
 
 export VERILOG_FILES   = $(addprefix $(AZR_ROOT)/,$(filter rtl/%.sv,$(file < $(AZR_ROOT)/rtl/azr_$(AZR_BUILD).f)))
@@ -43,3 +44,29 @@ export CORNER       = WC
 export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Floorplan and placement
+# ============================================================================
+
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN       = 2
+export CORE_UTILIZATION ?= 50
+export PLACE_DENSITY    ?= 0.60
+
+# Units with macros leave room for the macro halos and the buffer trees on
+# their address and data pins.
+ifeq ($(AZR_UNIT),azr_buf_samples)
+export CORE_UTILIZATION = 30
+endif
+
+# ============================================================================
+# Timing repair and stage hooks
+# ============================================================================
+
+export SETUP_SLACK_MARGIN = 0
+export HOLD_SLACK_MARGIN  = 10
+
+# Recovery and removal from rst_n are timed from clock tree synthesis on
+export PRE_CTS_TCL          = $(AZR_ROOT)/syn/pnr_reset.tcl
+export POST_FINAL_REPORT_TCL = $(AZR_ROOT)/syn/pnr_report.tcl

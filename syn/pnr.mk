@@ -1,0 +1,59 @@
+# ============================================================================
+# pnr.mk : unit by unit layout through the stock flow
+# ============================================================================
+
+# Units laid out by make pnr, in this order. Each is synthesized alone at
+# full size from the large build's file list.
+PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
+PNR_BUILD     ?= large
+NUM_CORES     ?= 2
+PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Folder, results and reports of one unit
+pnr_dir        = $(abspath $(BUILD))/pnr-$(1)
+pnr_results    = $(call pnr_dir,$(1))/results/asap7/$(1)_$(PNR_BUILD)/base
+pnr_reports    = $(call pnr_dir,$(1))/reports/asap7/$(1)_$(PNR_BUILD)/base
+
+.PHONY: pnr pnr-check
+pnr: $(addprefix pnr-,$(PNR_UNITS))
+.NOTPARALLEL: pnr
+
+# Synthesis, then the stock flow from the written netlist. The flow is told
+# with -o that its own synthesis outputs are up to date, so it never runs
+# synthesis of its own.
+pnr-%:
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	for tool in $(TOOLS_PNR); do command -v $$tool > /dev/null || { echo "missing tool: $$tool"; exit 1; }; done
+	rm -rf $(call pnr_dir,$*)
+	mkdir -p $(call pnr_dir,$*)/synth $(call pnr_results,$*)
+	DONT_USE_CELLS='$(PNR_DONT_USE)' SYNTH_SDC=syn/azr.sdc \
+	  $(SYN_UNIT_RUN) $* rtl/azr_$(PNR_BUILD).f $(call pnr_dir,$*)/synth $(JOBS) \
+	  $(SYNTH_LIBS) $(SYNTH_MACROS) > $(call pnr_dir,$*)/synth/synth.log 2>&1 \
+	  || { tail -n 40 $(call pnr_dir,$*)/synth/synth.log; exit 1; }
+	cp $(call pnr_dir,$*)/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v
+	cp syn/azr.sdc $(call pnr_results,$*)/1_2_yosys.sdc
+	start=$$(date +%s); \
+	cd $(call pnr_dir,$*) && env -u MAKEFLAGS -u MFLAGS make -f $(FLOW_HOME)/Makefile \
+	  DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  WORK_HOME=$(call pnr_dir,$*) \
+	  AZR_UNIT=$* \
+	  AZR_BUILD=$(PNR_BUILD) \
+	  SYNTH_NETLIST_FILES=$(call pnr_dir,$*)/synth/$*.v \
+	  OPENROAD_EXE=$(PNR_OPENROAD) \
+	  NUM_CORES=$(NUM_CORES) \
+	  -o $(call pnr_results,$*)/1_2_yosys.v \
+	  -o $(call pnr_results,$*)/1_2_yosys.sdc \
+	  finish > $(call pnr_dir,$*)/flow.log 2>&1; \
+	status=$$?; \
+	echo "runtime_s $$(( $$(date +%s) - start ))" > $(call pnr_dir,$*)/runtime.rpt; \
+	echo "flow_exit $$status" >> $(call pnr_dir,$*)/runtime.rpt; \
+	test $$status -eq 0 || { tail -n 40 $(call pnr_dir,$*)/flow.log; exit 1; }
+	$(MAKE) --no-print-directory pnr-check-$*
+
+# Report check of one unit that has been laid out
+pnr-check-%:
+	python3 scripts/azr_pnr_check.py \
+	  --unit $* \
+	  --synth $(call pnr_dir,$*)/synth \
+	  --reports $(call pnr_reports,$*) \
+	  --runtime $(call pnr_dir,$*)/runtime.rpt
