@@ -77,18 +77,15 @@ def reset_checks(check, path):
     found = {}
     if lines is None:
         return found
-    kind = None
-    for line in lines:
-        match = re.match(r"Endpoint: .*\((recovery|removal) check", line)
-        if match:
-            kind = match.group(1)
-        elif line.startswith("Endpoint:"):
-            kind = None
-        match = re.match(rf"\s*({NUMBER})\s+slack \((MET|VIOLATED)\)", line)
-        if match and kind:
-            slack = float(match.group(1))
-            found[kind] = min(slack, found.get(kind, slack))
-            kind = None
+    blocks = "\n".join(lines).split("Startpoint:")[1:]
+    for block in blocks:
+        kind = re.search(r"\((recovery|removal) check", block)
+        slack = re.search(rf"^\s*({NUMBER})\s+slack \((MET|VIOLATED)\)", block, re.M)
+        if not slack:
+            check.fail(f"{path.name}: path without a slack")
+        elif kind:
+            value = float(slack.group(1))
+            found[kind.group(1)] = min(value, found.get(kind.group(1), value))
     for kind in ("recovery", "removal"):
         if kind not in found:
             check.fail(f"{path.name}: no {kind} check from rst_n")

@@ -74,6 +74,6 @@ foreach corner $::env(CORNERS) {
 }
 
 # Recovery and removal from rst_n, which the checker requires to be timed
-report_checks -from [get_ports rst_n] -path_delay min_max > $report_dir/azr_reset.rpt
+report_checks -from [get_ports rst_n] -path_delay min_max -no_line_splits > $report_dir/azr_reset.rpt
 
 close $summary
