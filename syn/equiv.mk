@@ -8,7 +8,7 @@ include tools/equiv.mk
 # Settings
 # ============================================================================
 
-EQ_BUILD   ?= large
+EQ_BUILD   ?= $(PNR_BUILD)
 EQ_DIR     := $(BUILD)/equiv-$(EQ_BUILD)
 EQ_LIST    := rtl/azr_$(EQ_BUILD).f
 EQ_DEFINES := +define+AZR_SYNTH_MACROS
@@ -20,12 +20,15 @@ EQ_THREADS ?= 1
 # ends without an answer and fails.
 EQ_WALL    ?= 1800
 
-# Units proved one by one, each synthesized alone from the build's file list
-EQ_UNITS   ?= azr_regs azr_intake azr_output azr_sched azr_lms
+# Units proved one by one, each synthesized alone from the build's file
+# list: those of make pnr, and the equalizer adaptation, which no layout
+# covers
+EQ_UNITS   ?= $(PNR_UNITS) azr_lms
 
-# Routed netlists, one variable ROUTED_<unit> each, set by the layout flow
-# or on the command line
-EQ_ROUTED  ?= $(foreach unit,$(EQ_UNITS),$(if $(ROUTED_$(unit)),$(unit)))
+# Routed netlists: the final netlist of each unit that make pnr has laid out
+# in this build folder
+routed_netlist = $(call pnr_results,$(1))/6_final.v
+EQ_ROUTED  ?= $(strip $(foreach unit,$(PNR_UNITS),$(if $(wildcard $(call routed_netlist,$(unit))),$(unit))))
 
 # Cells of a routed netlist that hold no logic
 PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
@@ -82,15 +85,15 @@ equiv-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
 equiv-routed: $(if $(EQ_ROUTED),$(addprefix equiv-routed-,$(EQ_ROUTED)),equiv-routed-none)
 
 equiv-routed-none:
-	echo "equiv-routed: no routed netlist given (ROUTED_<unit>)"
+	echo "equiv-routed: no unit laid out in $(BUILD), run make pnr first"
 	exit 1
 
 equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
-	test -s "$(ROUTED_$*)" || { echo "equiv-routed-$*: no routed netlist '$(ROUTED_$*)'"; exit 1; }
+	test -s "$(call routed_netlist,$*)" || { echo "equiv-routed-$*: no routed netlist, run make pnr-$* first"; exit 1; }
 	mkdir -p $(EQ_DIR)/routed-$*/in
 	rm -rf $(EQ_DIR)/routed-$*/in/stages
 	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/$*/in/ref.v.findings $(EQ_DIR)/routed-$*/in/
-	cp $(ROUTED_$*) $(EQ_DIR)/routed-$*/in/routed.v
+	cp $(call routed_netlist,$*) $(EQ_DIR)/routed-$*/in/routed.v
 	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,$(PHYSICAL_CELLS),equiv $* routed)
 
 # ============================================================================

@@ -58,12 +58,13 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 
 # Units whose netlist stands in for the RTL in azr_top. The other units stay
 # RTL, on the simulation models of the macros.
-GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms
+GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_buf_samples
 GLS_CASE       ?= smoke
 GLS_SEED       ?= 1
 
 # Type parameters that azr_top gives a unit
-GLS_TYPES_azr_sched := evt_t job_t job_done_t run_t run_done_t handoff_t
+GLS_TYPES_azr_sched       := evt_t job_t job_done_t run_t run_done_t handoff_t
+GLS_TYPES_azr_buf_samples := smp_wr_t smp_addr_t
 
 GLS_TOP_DIR    := $(GLS_DIR)/top
 GLS_TOP_LIST    = $(filter-out $(foreach unit,$(GLS_TOP_UNITS),rtl/$(unit).sv),$(shell cat $(EQ_LIST)))
