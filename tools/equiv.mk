@@ -56,3 +56,6 @@ EQ_OPEN      = ^(x|undriven|full_case|parallel_case)[[:space:]]
 # Simulator options of a gate netlist: cell timing paths and checks off, and
 # a time unit for the netlist, which sets none
 SIM_GATES    = -nospecify --timescale 1ns/1ps
+
+# Simulator: files whose modules are library cells, never tops
+SIM_LIBRARY  = $(foreach file,$(1),-v $(file))
