@@ -5,7 +5,7 @@
 GLS_DIR        := $(BUILD)/gls-$(EQ_BUILD)
 CELL_MODEL_DIR  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 CELL_MODELS     = $(sort $(wildcard $(CELL_MODEL_DIR)/asap7sc7p5t_*_RVT_*.v)) $(CELL_MODEL_DIR)/empty.v
-GLS_LIBRARY     = $(addprefix -v ,$(CELL_MODELS) $(wildcard dv/ram/*.sv))
+GLS_LIBRARY     = $(call SIM_LIBRARY,$(CELL_MODELS) $(wildcard dv/ram/*.sv))
 
 # ============================================================================
 # Reset from unknown state
