@@ -21,9 +21,9 @@ EQ_THREADS ?= 1
 EQ_WALL    ?= 1800
 
 # Units proved one by one, each synthesized alone from the build's file
-# list: those of make pnr, and the equalizer adaptation, which no layout
-# covers
-EQ_UNITS   ?= $(PNR_UNITS) azr_lms
+# list: those of make pnr, then the units of azr_top that no layout covers
+# yet and whose proofs end within the budget
+EQ_UNITS   ?= $(PNR_UNITS) azr_lms azr_sector_buffer azr_outer
 
 # Routed netlists: the final netlist of each unit that make pnr has laid out
 # in this build folder
