@@ -23,18 +23,30 @@ GLS_CONTROL_azr_lms    := taps
 
 GLS_UNITS      ?= $(EQ_UNITS)
 
+# Folder, netlist, top module, label
+define gls_reset
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	test -s $(2) || { echo "$(4): no netlist $(2)"; exit 1; }
+	mkdir -p $(1)
+	python3 dv/gls/azr_gls_gen.py reset --netlist $(2) --top $(3) --control "$(GLS_CONTROL_$(3))" \
+	  --out $(1)/azr_gls_reset_tb.sv
+	$(SIM_RUN) $(SIM_GATES) $(GLS_LIBRARY) $(2) $(1)/azr_gls_reset_tb.sv \
+	  $(SIM_TOP) azr_gls_reset_tb > $(1)/run.log 2>&1 \
+	  || { grep -v '^unknown' $(1)/run.log | tail -n 20; exit 1; }
+	grep -E '^PASS' $(1)/run.log | sed 's/^/$(4): /' \
+	  || { echo "$(4): no verdict"; exit 1; }
+endef
+
 gls-reset: $(addprefix gls-reset-,$(GLS_UNITS))
 
 gls-reset-%: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py
-	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(GLS_DIR)/reset-$*
-	python3 dv/gls/azr_gls_gen.py reset --netlist $< --top $* --control "$(GLS_CONTROL_$*)" \
-	  --out $(GLS_DIR)/reset-$*/azr_gls_reset_tb.sv
-	$(SIM_RUN) $(SIM_GATES) $(GLS_LIBRARY) $< $(GLS_DIR)/reset-$*/azr_gls_reset_tb.sv \
-	  $(SIM_TOP) azr_gls_reset_tb > $(GLS_DIR)/reset-$*/run.log 2>&1 \
-	  || { grep -v '^unknown' $(GLS_DIR)/reset-$*/run.log | tail -n 20; exit 1; }
-	grep -E '^PASS' $(GLS_DIR)/reset-$*/run.log | sed 's/^/gls-reset: /' \
-	  || { echo "gls-reset-$*: no verdict"; exit 1; }
+	$(call gls_reset,$(GLS_DIR)/reset-$*,$<,$*,gls-reset synthesized)
+
+# Routed netlists of make pnr in this build folder
+gls-reset-routed: $(if $(EQ_ROUTED),$(addprefix gls-reset-routed-,$(EQ_ROUTED)),equiv-routed-none)
+
+gls-reset-routed-%: dv/gls/azr_gls_gen.py
+	$(call gls_reset,$(GLS_DIR)/reset-routed-$*,$(call routed_netlist,$*),$*,gls-reset routed)
 
 # The same bench with reset never asserted must find unknown control
 # outputs in the azr_regs netlist, or the check proves nothing.
@@ -50,7 +62,7 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 	  && test $$status != 0 \
 	  || { echo "gls-reset-probe: unknown outputs not found without reset"; exit 1; }
 
-.PHONY: gls-reset gls-reset-probe
+.PHONY: gls-reset gls-reset-routed gls-reset-probe
 
 # ============================================================================
 # Top-level case with unit netlists
