@@ -1,0 +1,240 @@
+.. ============================================================================
+.. signoff.rst : equivalence and gate-level checks of the unit netlists
+.. ============================================================================
+
+================================
+Azumaya-RDC Gate-Level Sign-Off
+================================
+
+1. Equivalence and gate level
+=============================
+
+The netlists of the units are checked in three ways. Each unit netlist is
+proved equal to its RTL, both as synthesized and, once layout has run, as
+routed. Each unit netlist is started from unknown state in the simulator and
+must leave reset with every control output known. Finally the unit netlists
+stand in for their RTL inside ``azr_top``, and one top-level case must still
+be bit-exact with the model. None of these targets is part of CI, and each
+fails unless every one of its checks passes.
+
+The checks run on the large build, which is the build that ``make pnr`` lays
+out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
+``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
+equalizer adaptation ``azr_lms``, which no layout covers yet. Every unit is
+synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
+slow-corner libraries and macros of ``make synth``, and with every register
+stored in its own polarity.
+
+The make targets are listed in the following table.
+
+======================== ====================================================
+Target                   Check
+======================== ====================================================
+``make equiv``           Each unit's synthesized netlist against its RTL
+``make equiv-routed``    Each routed netlist of ``make pnr`` in this build
+                         folder against its RTL
+``make gls-reset``       Each unit netlist from unknown state through reset
+``make gls-top``         One top-level case with the unit netlists in
+                         ``azr_top``
+``make equiv-probe``     A changed netlist must be found unequal
+``make gls-reset-probe`` A netlist without reset must show unknown outputs
+======================== ====================================================
+
+1.1 Equivalence proofs
+----------------------
+
+Synthesis writes the design at its inner stages next to each netlist, and the
+reference is the RTL written flat in word-level cells by synthesis' own
+reader. The equivalence checker then proves the netlist against the
+reference with the stages as hints. Registers are free, so they need not pair
+one to one, and the netlist must act as the RTL does for each of its power-up
+states. The one clock is ``clk``. Macros are compared at their pins. A proof
+passes only when the checker exits with 0, and it has a wall-clock budget of
+1,800 s (``EQ_WALL``). A proof that ends without an answer fails.
+
+The references of ``azr_output``, ``azr_sched``, ``azr_lms`` and
+``azr_buf_samples`` leave some values open, because a few arrays are
+indexed by values wider than their depth needs, and a read past the end has
+no defined value. Every such read is
+listed with its index in Azumaya-RDC Synthesis Results, Section 4.1, where
+each index is held in range by an assertion or by construction. The same
+holds for the tile rows of ``azr_ram_sp`` in ``azr_buf_samples``. For these
+units the proof lets an open value of the reference take whatever value
+serves, so the proof says nothing about reads past the end. The result line
+of each proof gives the count of open values.
+
+A routed netlist is copied next to its reference and proved with the hints
+of the unit's own synthesis. Tap, filler and decap cells hold no logic and
+are left out of the proof.
+
+1.2 Reset from unknown state
+----------------------------
+
+A testbench is written from the port list of each netlist by
+``dv/gls/azr_gls_gen.py``. The netlist runs on the kit's cell models with
+timing checks and path delays off, in four states, so every register starts
+unknown. Ready inputs are held high and all other inputs low. ``rst_n`` is
+low from time 0 for four clocks and then high for 16 more. Every control
+output must be 0 or 1 at the fourth falling clock edge in reset and at each
+of the 16 falling edges after it. The
+control outputs are all outputs named after valid or ready, ``pready``,
+``pslverr`` and ``irq``, and those listed by unit in ``dv/gls/gls.mk``
+(the configuration of ``azr_regs``, the event and status outputs of the
+intake, output and scheduler, and the taps of ``azr_lms``). Unknown bits of
+the other outputs are counted and reported, but do not fail the check.
+
+1.3 Top-level case with unit netlists
+-------------------------------------
+
+The netlist of each unit in ``GLS_TOP_UNITS`` replaces the unit's RTL file,
+under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. The
+wrapper takes the type parameters of the RTL where it has them. The cell
+models switch in zero time, so each wrapper delays its outputs by 10 ps.
+Without that delay a register of the RTL could take the value that a cell
+register sets on the same clock edge. The rest of the design stays RTL, on the
+simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
+testbench and model run as in ``make test-top``. The case is ``smoke``
+(``GLS_CASE``), three sectors at 30 dB with the register checks, and it
+starts from unknown state in four states, not from a random two-state state
+as in ``make test-top``.
+
+2. Results
+==========
+
+All figures below were measured on the large build, on the shared 8-core
+machine while other layouts and simulations ran on it (load average about
+25), so the times are wall-clock times of a loaded machine.
+
+2.1 Synthesized netlists
+------------------------
+
+The proofs of the synthesized netlists are given in the following table
+(``make equiv``). Cells and registers are those that synthesis reports for
+the unit alone, and the open values are those of Section 1.1.
+
+=================== ======== ========== ========= ====== ============ ==========
+Unit                Cells    Registers  Synthesis Open   Result       Proof
+                                        time (s)  values              time (s)
+=================== ======== ========== ========= ====== ============ ==========
+``azr_regs``        3,042    719        11        0      Equivalent   15
+``azr_intake``      24,429   5,450      40        0      Equivalent   163
+``azr_output``      19,063   6,002      31        2      Equivalent   51
+``azr_sched``       13,467   3,442      38        2      Equivalent   66
+``azr_buf_samples`` 7,935    674        15        17     Equivalent   45
+``azr_lms``         17,853   5,387      41        2      Equivalent   110
+=================== ======== ========== ========= ====== ============ ==========
+
+The cells of ``azr_buf_samples`` include its 48 sample macros (32
+fakeram7_256x256 and 16 fakeram_256x128), which the proof compares at their
+pins.
+
+2.2 Routed netlists
+-------------------
+
+The proofs of the routed netlists are given in the following table
+(``make equiv-routed``, after ``make pnr`` of the unit in the same build
+folder). The routed netlist is the flow's final Verilog, which holds the
+clock tree, the reset and port buffers and the cells resized by timing
+repair.
+
+=================== ======== ============ ==========
+Unit                Cells    Result       Proof
+                                          time (s)
+=================== ======== ============ ==========
+``azr_regs``        4,334    Equivalent   24
+=================== ======== ============ ==========
+
+The cells are those of the routed unit as the layout reports them.
+
+2.3 Reset from unknown state
+----------------------------
+
+Every unit netlist leaves reset with its control outputs known, as the
+following table shows (``make gls-reset`` for the synthesized netlists,
+``make gls-reset-routed`` for the routed ones). The unknown bits of other
+outputs are data outputs whose valid is low (the sample words of the intake
+and of the sample arrays, and the stream and read addresses of the output
+unit).
+
+=================== ================ =================== ======================
+Unit                Control bits     Synthesized netlist Routed netlist
+=================== ================ =================== ======================
+``azr_regs``        455              Known               Known
+``azr_intake``      29               Known               Not run
+``azr_output``      15               Known               Not run
+``azr_sched``       31               Known               Not run
+``azr_buf_samples`` 2                Known               Not run
+``azr_lms``         81               Known               No layout
+=================== ================ =================== ======================
+
+Each run takes about a second.
+
+2.4 Top-level case
+------------------
+
+The ``smoke`` case passed with the netlists of ``azr_regs``,
+``azr_intake``, ``azr_output``, ``azr_sched``, ``azr_lms`` and
+``azr_buf_samples`` in place of their RTL (``make gls-top``). Every data
+beat, LLR beat and status beat of its three sectors was equal to the model,
+over 16,422 clocks, and the run took 321 s.
+
+2.5 Probes of the checks
+------------------------
+
+Two probes show that the checks can fail. ``make equiv-probe`` changes the
+first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
+only if the checker then exits with 1 (not equivalent). It did, and named
+the changed cell as the suspect. ``make gls-reset-probe`` runs the reset
+bench of ``azr_regs`` with ``rst_n`` held high from time 0 and passes only
+if control outputs are then unknown. All 455 control bits were unknown at
+every check, as expected. Neither probe touches the design or the netlists
+that the other targets check.
+
+3. Not run and known issues
+===========================
+
+The checks that were not run, and the limits of those that were, are listed
+in the following table.
+
+=========================================== ==================================================
+Item                                        Reason or status
+=========================================== ==================================================
+Detector and LDPC decoder at gate level     The detector has about 1.8 million cells and the
+                                            LDPC decoder about 1.2 million (Azumaya-RDC
+                                            Synthesis Results, Section 2.1), so neither is
+                                            synthesized alone here, and both stay RTL in
+                                            ``make gls-top``. The window engine and the LDPC
+                                            sub-units that layout covers are not yet proved.
+Outer decoder and whole sector buffer       Not yet proved or run at gate level.
+Routed netlists                             Only the units in Section 2.2 were laid out in
+                                            this build folder and proved.
+Small build                                 Not run. Every check above is of the large build,
+                                            which ``make pnr`` lays out. The targets take
+                                            ``EQ_BUILD=small``, which has not been run.
+Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
+                                            its stages, and without the cells that layout
+                                            keeps out (``PNR_DONT_USE``), so its netlists are
+                                            not those that ``make pnr`` lays out. The routed
+                                            proofs close that gap for every unit that has
+                                            been laid out. ``make gls-top`` runs the netlists
+                                            of ``make equiv``.
+Open values of the reference                Where the RTL reads past the end of an array, the
+                                            proof lets the value take whatever serves
+                                            (Section 1.1), so a netlist that differs only
+                                            there is not caught. The ranges rest on the
+                                            assertions and reasons of Azumaya-RDC Synthesis
+                                            Results, Section 4.1.
+Verilator at gate level                     Not run. The kit's cell models describe their
+                                            registers by UDP tables, which Verilator does not
+                                            take, and a start from unknown state needs four
+                                            states. ``make gls-reset`` and ``make gls-top``
+                                            run in the simulator alone.
+Gate timing                                 The gate-level runs use zero-delay cell models
+                                            without SDF, so they check function and reset, not
+                                            timing. Timing is signed off by ``make pnr``.
+Inputs of the reset bench                   The inputs are held at known idle values during
+                                            and after reset. A control output that depends on
+                                            an unknown data input is not checked.
+One top-level case                          ``make gls-top`` runs ``smoke`` only. Other cases
+                                            can be run with ``GLS_CASE``, and none was.
+=========================================== ==================================================
