@@ -183,11 +183,12 @@ over 16,422 clocks, and the run took 321 s.
 
 Two probes show that the checks can fail. ``make equiv-probe`` changes the
 first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
-only if the checker then exits with 1 (not equivalent). It did, and named
-the changed cell as the suspect. ``make gls-reset-probe`` runs the reset
+only if the checker then exits with 1 (not equivalent). It did after 30 s,
+and named the changed cell as the suspect. ``make gls-reset-probe`` runs the reset
 bench of ``azr_regs`` with ``rst_n`` held high from time 0 and passes only
-if control outputs are then unknown. All 455 control bits were unknown at
-every check, as expected. Neither probe touches the design or the netlists
+if control outputs are then unknown. 453 of the 455 control bits were
+unknown at every check. The two known bits are ``pready``, which follows
+``rst_n``, and ``pslverr``, which is low while ``psel`` is low. Neither probe touches the design or the netlists
 that the other targets check.
 
 3. Not run and known issues
