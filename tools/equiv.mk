@@ -14,8 +14,7 @@ EQ_REF       = gatesyn ref --top $(1) $(addprefix --lib ,$(4)) $(5) -f $(3) -o $
 
 # Job file of one proof. Arguments: job file, reference, candidate netlist,
 # top module, Liberty files, stages folder, wall-clock budget in seconds,
-# cells to drop from the candidate, treatment of an x of the reference (free
-# or dont_care). Every path is relative to the folder of the job, the
+# treatment of an x of the reference (free or dont_care). Every path is relative to the folder of the job, the
 # netlists one folder below it.
 define EQ_JOB
 	{ echo "input_paths:"; \
@@ -25,11 +24,10 @@ define EQ_JOB
 	  echo "verilog_design2_top: '$(4)'"; \
 	  echo "liberty_files: [$(call eq_list,$(5))]"; \
 	  echo "mode: replace"; \
-	  echo "golden_x: $(9)"; \
+	  echo "golden_x: $(8)"; \
 	  echo "coarse_cells: true"; \
 	  echo "clock: ['clk']"; \
 	  echo "hints: ['$(6)']"; \
-	  $(if $(strip $(8)),echo "ignored_cells: [$(call eq_list,$(8))]";) \
 	  echo "budget_wall_s: $(7)"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "report_json: report.json"; \
