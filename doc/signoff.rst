@@ -64,8 +64,7 @@ serves, so the proof says nothing about reads past the end. The result line
 of each proof gives the count of open values.
 
 A routed netlist is copied next to its reference and proved with the hints
-of the unit's own synthesis. Tap, filler and decap cells hold no logic and
-are left out of the proof.
+of the unit's own synthesis in ``make equiv``.
 
 1.2 Reset from unknown state
 ----------------------------

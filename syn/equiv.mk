@@ -13,6 +13,7 @@ EQ_DIR     := $(BUILD)/equiv-$(EQ_BUILD)
 EQ_LIST    := rtl/azr_$(EQ_BUILD).f
 EQ_DEFINES := +define+AZR_SYNTH_MACROS
 EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACROS)
+
 # Threads of each synthesis and proof. Make runs JOBS of them at once.
 EQ_THREADS ?= 1
 
@@ -29,11 +30,6 @@ EQ_UNITS   ?= $(PNR_UNITS) azr_lms azr_sector_buffer azr_outer
 # in this build folder
 routed_netlist = $(call pnr_results,$(1))/6_final.v
 EQ_ROUTED  ?= $(strip $(foreach unit,$(PNR_UNITS),$(if $(wildcard $(call routed_netlist,$(unit))),$(unit))))
-
-# Cells of a routed netlist that hold no logic
-PHYSICAL_CELLS = TAPCELL_ASAP7_75t_R FILLERxp5_ASAP7_75t_R FILLER_ASAP7_75t_R \
-                 DECAPx1_ASAP7_75t_R DECAPx2_ASAP7_75t_R DECAPx4_ASAP7_75t_R \
-                 DECAPx6_ASAP7_75t_R DECAPx10_ASAP7_75t_R
 
 EQ_RTL      = $(shell grep -v '^+' $(EQ_LIST))
 
@@ -60,25 +56,25 @@ $(EQ_DIR)/%/in/ref.v: $(EQ_LIST) $(EQ_RTL)
 # Proofs
 # ============================================================================
 
-# Folder, candidate netlist below it, top module, cells to drop, label.
+# Folder, candidate netlist below it, top module, label.
 # Where the reference leaves a value open (EQ_OPEN), that value may be any
 # that serves in the proof, and the result line says so.
 define eq_prove
 	rm -f $(1)/report.json $(1)/eqcheck.log
-	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$(4),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
+	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
 	cd $(1) && start=$$(date +%s); status=0; \
 	$(EQ_RUN) job.yaml > run.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	open=$$(grep -cE '$(EQ_OPEN)' in/ref.v.findings || true); \
 	verdict=$$(grep -h -m1 -o '$(EQ_VERDICT).*' run.log | cut -c1-80 || true); \
-	echo "$(5): exit $$status, $$seconds s, $$open open values in the reference, $${verdict:-no verdict}" | tee result.txt; \
+	echo "$(4): exit $$status, $$seconds s, $$open open values in the reference, $${verdict:-no verdict}" | tee result.txt; \
 	test $$status = 0
 endef
 
 equiv: $(addprefix equiv-,$(EQ_UNITS))
 
 equiv-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
-	$(call eq_prove,$(EQ_DIR)/$*,in/net.v,$*,,equiv $* synthesized)
+	$(call eq_prove,$(EQ_DIR)/$*,in/net.v,$*,equiv $* synthesized)
 
 # A routed netlist is copied next to the reference and proved in its own
 # folder, with the hints of the unit's own synthesis.
@@ -94,7 +90,7 @@ equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
 	rm -rf $(EQ_DIR)/routed-$*/in/stages
 	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/$*/in/ref.v.findings $(EQ_DIR)/routed-$*/in/
 	cp $(call routed_netlist,$*) $(EQ_DIR)/routed-$*/in/routed.v
-	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,$(PHYSICAL_CELLS),equiv $* routed)
+	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,equiv $* routed)
 
 # ============================================================================
 # Probe of the checker
@@ -110,7 +106,7 @@ equiv-probe: $(EQ_DIR)/azr_regs/in/net.v $(EQ_DIR)/azr_regs/in/ref.v
 	cp -r $(EQ_DIR)/azr_regs/in/stages $(EQ_DIR)/azr_regs/in/ref.v $(EQ_DIR)/azr_regs/in/ref.v.boxes $(EQ_DIR)/azr_regs/in/ref.v.findings $(EQ_PROBE_DIR)/in/
 	awk '!done && /^  NOR2xp33_ASAP7_75t_R / { sub(/NOR2xp33_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1 } \
 	  { print } END { exit !done }' $< > $(EQ_PROBE_DIR)/in/net.v
-	$(call eq_prove,$(EQ_PROBE_DIR),in/net.v,azr_regs,,equiv-probe azr_regs with one cell changed) \
+	$(call eq_prove,$(EQ_PROBE_DIR),in/net.v,azr_regs,equiv-probe azr_regs with one cell changed) \
 	  && { echo "equiv-probe: the changed netlist was proved equal"; exit 1; } \
 	  || grep -q 'exit 1,' result.txt
 
