@@ -141,9 +141,13 @@ Unit                Cells    Result       Proof
                                           time (s)
 =================== ======== ============ ==========
 ``azr_regs``        4,334    Equivalent   24
+``azr_intake``      39,106   Equivalent   237
+``azr_output``      36,453   Equivalent   72
 =================== ======== ============ ==========
 
-The cells are those of the routed unit as the layout reports them.
+The cells are those of the routed unit as the layout reports them. The
+layout of ``azr_output`` was complete, but its report check failed on hold
+slack at both corners, so the netlist proved here may still change.
 
 2.3 Reset from unknown state
 ----------------------------
@@ -159,8 +163,8 @@ unit).
 Unit                Control bits     Synthesized netlist Routed netlist
 =================== ================ =================== ======================
 ``azr_regs``        455              Known               Known
-``azr_intake``      29               Known               Not run
-``azr_output``      15               Known               Not run
+``azr_intake``      29               Known               Known
+``azr_output``      15               Known               Known
 ``azr_sched``       31               Known               Not run
 ``azr_buf_samples`` 2                Known               Not run
 ``azr_lms``         81               Known               No layout
