@@ -93,7 +93,12 @@ def write_bench(ports, top, checked, cycles, no_reset, out):
     others = [(name, width) for direction, name, width in ports if direction == "output" and name not in checked_names]
     lines += ["  // Other outputs, counted only", "  task automatic count_others();", "    other_bits = 0;"]
     for name, width in others:
-        lines += [f"    for (int i = 0; i < {width}; i++) other_bits += $isunknown({name}[i]) ? 1 : 0;"]
+        lines += [
+            f"    if ($isunknown({name})) begin",
+            f"      for (int i = 0; i < {width}; i++) other_bits += $isunknown({name}[i]) ? 1 : 0;",
+            f"      $display(\"unknown other output: {name}\");",
+            "    end",
+        ]
     lines += ["  endtask", ""]
 
     control_count = sum(msb - lsb + 1 for _, msb, lsb in checked)
