@@ -55,13 +55,12 @@ passes only when the checker exits with 0, and it has a wall-clock budget of
 The references of ``azr_output``, ``azr_sched``, ``azr_lms`` and
 ``azr_buf_samples`` leave some values open, because a few arrays are
 indexed by values wider than their depth needs, and a read past the end has
-no defined value. Every such read is
-listed with its index in Azumaya-RDC Synthesis Results, Section 4.1, where
-each index is held in range by an assertion or by construction. The same
-holds for the tile rows of ``azr_ram_sp`` in ``azr_buf_samples``. For these
-units the proof lets an open value of the reference take whatever value
-serves, so the proof says nothing about reads past the end. The result line
-of each proof gives the count of open values.
+no defined value. Every such read is listed with its index in Azumaya-RDC
+Synthesis Results, Section 4.1, where each index is held in range by an
+assertion or by construction. For these units the proof lets an open value
+of the reference take whatever value serves, so the proof says nothing
+about reads past the end. The result line of each proof gives the count of
+open values.
 
 A routed netlist is copied next to its reference and proved with the hints
 of the unit's own synthesis in ``make equiv``.
@@ -75,12 +74,12 @@ timing checks and path delays off, in four states, so every register starts
 unknown. Ready inputs are held high and all other inputs low. ``rst_n`` is
 low from time 0 for four clocks and then high for 16 more. Every control
 output must be 0 or 1 at the fourth falling clock edge in reset and at each
-of the 16 falling edges after it. The
-control outputs are all outputs named after valid or ready, ``pready``,
-``pslverr`` and ``irq``, and those listed by unit in ``dv/gls/gls.mk``
-(the configuration of ``azr_regs``, the event and status outputs of the
-intake, output and scheduler, and the taps of ``azr_lms``). Unknown bits of
-the other outputs are counted and reported, but do not fail the check.
+of the 16 falling edges after it. The control outputs are all outputs named
+after valid or ready, ``pready``, ``pslverr`` and ``irq``, and those listed
+by unit in ``dv/gls/gls.mk`` (the configuration of ``azr_regs``, the event
+and status outputs of the intake, output and scheduler, and the taps of
+``azr_lms``). Unknown bits of the other outputs are counted and named, but
+do not fail the check.
 
 1.3 Top-level case with unit netlists
 -------------------------------------
@@ -90,8 +89,8 @@ under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. The
 wrapper takes the type parameters of the RTL where it has them. The cell
 models switch in zero time, so each wrapper delays its outputs by 10 ps.
 Without that delay a register of the RTL could take the value that a cell
-register sets on the same clock edge. The rest of the design stays RTL, on the
-simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
+register sets on the same clock edge. The rest of the design stays RTL, on
+the simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
 testbench and model run as in ``make test-top``. The case is ``smoke``
 (``GLS_CASE``), three sectors at 30 dB with the register checks, and it
 starts from unknown state in four states, not from a random two-state state
@@ -154,10 +153,11 @@ slack at both corners, so the netlist proved here may still change.
 
 Every unit netlist leaves reset with its control outputs known, as the
 following table shows (``make gls-reset`` for the synthesized netlists,
-``make gls-reset-routed`` for the routed ones). The unknown bits of other
-outputs are data outputs whose valid is low (the sample words of the intake
-and of the sample arrays, and the stream and read addresses of the output
-unit).
+``make gls-reset-routed`` for the routed ones). The other outputs that stay
+unknown are payloads whose valid is low: ``smp_wr`` of the intake,
+``det_smp_rsp_data`` of the sample arrays, and ``m_axis_tdata``,
+``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tdest`` and ``set_free_tag``
+of the output unit.
 
 =================== ================ =================== ======================
 Unit                Control bits     Synthesized netlist Routed netlist
@@ -187,12 +187,13 @@ over 16,422 clocks, and the run took 321 s.
 Two probes show that the checks can fail. ``make equiv-probe`` changes the
 first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
 only if the checker then exits with 1 (not equivalent). It did after 30 s,
-and named the changed cell as the suspect. ``make gls-reset-probe`` runs the reset
-bench of ``azr_regs`` with ``rst_n`` held high from time 0 and passes only
-if control outputs are then unknown. 453 of the 455 control bits were
-unknown at every check. The two known bits are ``pready``, which follows
-``rst_n``, and ``pslverr``, which is low while ``psel`` is low. Neither probe touches the design or the netlists
-that the other targets check.
+and named the changed cell as the suspect. ``make gls-reset-probe`` runs
+the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
+passes only if control outputs are then unknown. 453 of the 455 control
+bits were unknown at every check. The two known bits are ``pready``, which
+follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
+Neither probe touches the design or the netlists that the other targets
+check.
 
 3. Not run and known issues
 ===========================
