@@ -97,15 +97,19 @@ equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
 # ============================================================================
 
 # A copy of the azr_regs netlist with its first NOR2 cell made an OR2 must be
-# found not equal. Only exit 1 passes this probe.
+# found not equal. Only exit 1 passes this probe. make gls-top-probe runs the
+# same copy.
 EQ_PROBE_DIR := $(EQ_DIR)/probe
 
-equiv-probe: $(EQ_DIR)/azr_regs/in/net.v $(EQ_DIR)/azr_regs/in/ref.v
-	rm -rf $(EQ_PROBE_DIR)
-	mkdir -p $(EQ_PROBE_DIR)/in
-	cp -r $(EQ_DIR)/azr_regs/in/stages $(EQ_DIR)/azr_regs/in/ref.v $(EQ_DIR)/azr_regs/in/ref.v.boxes $(EQ_DIR)/azr_regs/in/ref.v.findings $(EQ_PROBE_DIR)/in/
+$(EQ_PROBE_DIR)/in/net.v: $(EQ_DIR)/azr_regs/in/net.v
+	mkdir -p $(@D)
 	awk '!done && /^  NOR2xp33_ASAP7_75t_R / { sub(/NOR2xp33_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1 } \
-	  { print } END { exit !done }' $< > $(EQ_PROBE_DIR)/in/net.v
+	  { print } END { exit !done }' $< > $@ || { rm -f $@; echo "$@: no NOR2 cell to change"; exit 1; }
+
+equiv-probe: $(EQ_PROBE_DIR)/in/net.v $(EQ_DIR)/azr_regs/in/ref.v
+	rm -rf $(EQ_PROBE_DIR)/in/stages
+	cp -r $(EQ_DIR)/azr_regs/in/stages $(EQ_DIR)/azr_regs/in/ref.v $(EQ_DIR)/azr_regs/in/ref.v.boxes \
+	  $(EQ_DIR)/azr_regs/in/ref.v.findings $(EQ_PROBE_DIR)/in/
 	$(call eq_prove,$(EQ_PROBE_DIR),in/net.v,azr_regs,equiv-probe azr_regs with one cell changed) \
 	  && { echo "equiv-probe: the changed netlist was proved equal"; exit 1; } \
 	  || grep -q 'exit 1,' result.txt

@@ -93,16 +93,36 @@ $(GLS_TOP_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v dv/gls/azr_gls_gen.py
 	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates \
 	  --type-params "$(GLS_TYPES_$*)" --out $@
 
-gls-top: $(GLS_TOP_GATES)
+# Folder, netlists and wrappers, units, label
+define gls_case
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	mkdir -p $(GLS_TOP_DIR)
+	mkdir -p $(1)
 	start=$$(date +%s); status=0; \
-	$(SIM_RUN) $(SIM_GATES) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) $(GLS_TOP_LIST) $(GLS_TOP_GATES) \
+	$(SIM_RUN) $(SIM_GATES) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) \
+	  $(filter-out $(foreach unit,$(3),rtl/$(unit).sv),$(shell cat $(EQ_LIST))) $(2) \
 	  -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) $(GLS_SEED) \
-	  +case=dv/tests/cases/$(GLS_CASE).txt > $(GLS_TOP_DIR)/$(GLS_CASE).log 2>&1 || status=$$?; \
-	verdict=$$(grep -m1 -E '^(PASS|FAIL)' $(GLS_TOP_DIR)/$(GLS_CASE).log || echo "no verdict"); \
-	echo "gls-top $(GLS_CASE) with $(GLS_TOP_UNITS): $$verdict, $$(( $$(date +%s) - start )) s"; \
-	test $$status = 0 || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }; \
-	grep -qE '^PASS' $(GLS_TOP_DIR)/$(GLS_CASE).log
+	  +case=dv/tests/cases/$(GLS_CASE).txt > $(1)/$(GLS_CASE).log 2>&1 || status=$$?; \
+	verdict=$$(grep -m1 -E '^(PASS|FAIL)' $(1)/$(GLS_CASE).log || echo "no verdict"); \
+	echo "$(4) $(GLS_CASE) with $(3): exit $$status, $$verdict, $$(( $$(date +%s) - start )) s" | tee $(1)/result.txt
+endef
 
-.PHONY: gls-top
+gls-top: $(GLS_TOP_GATES)
+	$(call gls_case,$(GLS_TOP_DIR),$(GLS_TOP_GATES),$(GLS_TOP_UNITS),gls-top)
+	grep -q ', PASS seed' $(GLS_TOP_DIR)/result.txt && grep -q 'exit 0,' $(GLS_TOP_DIR)/result.txt \
+	  || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }
+
+# The azr_regs netlist of make equiv-probe, with one cell changed, in place of
+# the RTL must fail the case with a mismatch, or the case says nothing of the
+# netlists. A build error is no such failure.
+GLS_PROBE_DIR  := $(GLS_DIR)/top-probe
+
+gls-top-probe: $(EQ_PROBE_DIR)/in/net.v dv/gls/azr_gls_gen.py
+	mkdir -p $(GLS_PROBE_DIR)
+	sed -E 's/^module azr_regs\(/module azr_regs_gates(/' $< > $(GLS_PROBE_DIR)/azr_regs_gates.v
+	python3 dv/gls/azr_gls_gen.py wrapper --netlist $(GLS_PROBE_DIR)/azr_regs_gates.v --top azr_regs \
+	  --gates azr_regs_gates --out $(GLS_PROBE_DIR)/azr_regs_wrapper.sv
+	$(call gls_case,$(GLS_PROBE_DIR),$(GLS_PROBE_DIR)/azr_regs_gates.v $(GLS_PROBE_DIR)/azr_regs_wrapper.sv,azr_regs,gls-top-probe)
+	grep -q ', FAIL seed' $(GLS_PROBE_DIR)/result.txt && ! grep -q 'exit 0,' $(GLS_PROBE_DIR)/result.txt \
+	  || { echo "gls-top-probe: the changed netlist was not caught"; exit 1; }
+
+.PHONY: gls-top gls-top-probe
