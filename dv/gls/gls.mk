@@ -93,12 +93,12 @@ $(GLS_TOP_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v dv/gls/azr_gls_gen.py
 	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates \
 	  --type-params "$(GLS_TYPES_$*)" --out $@
 
-# Folder, netlists and wrappers, units, label
+# Folder, netlists and wrappers, units, label, further simulator options
 define gls_case
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(1)
 	start=$$(date +%s); status=0; \
-	$(SIM_RUN) $(SIM_GATES) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) \
+	$(SIM_RUN) $(SIM_GATES) $(5) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) \
 	  $(filter-out $(foreach unit,$(3),rtl/$(unit).sv),$(shell cat $(EQ_LIST))) $(2) \
 	  -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) $(GLS_SEED) \
 	  +case=dv/tests/cases/$(GLS_CASE).txt > $(1)/$(GLS_CASE).log 2>&1 || status=$$?; \
@@ -112,8 +112,9 @@ gls-top: $(GLS_TOP_GATES)
 	  || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }
 
 # The azr_regs netlist of make equiv-probe, with one cell changed, in place of
-# the RTL must fail the case with a mismatch, or the case says nothing of the
-# netlists. A build error is no such failure.
+# the RTL must make the testbench report a mismatch, or the case says nothing
+# of the netlists. The run ends at the first error, and a build error is no
+# such failure.
 GLS_PROBE_DIR  := $(GLS_DIR)/top-probe
 
 gls-top-probe: $(EQ_PROBE_DIR)/in/net.v dv/gls/azr_gls_gen.py
@@ -121,8 +122,9 @@ gls-top-probe: $(EQ_PROBE_DIR)/in/net.v dv/gls/azr_gls_gen.py
 	sed -E 's/^module azr_regs\(/module azr_regs_gates(/' $< > $(GLS_PROBE_DIR)/azr_regs_gates.v
 	python3 dv/gls/azr_gls_gen.py wrapper --netlist $(GLS_PROBE_DIR)/azr_regs_gates.v --top azr_regs \
 	  --gates azr_regs_gates --out $(GLS_PROBE_DIR)/azr_regs_wrapper.sv
-	$(call gls_case,$(GLS_PROBE_DIR),$(GLS_PROBE_DIR)/azr_regs_gates.v $(GLS_PROBE_DIR)/azr_regs_wrapper.sv,azr_regs,gls-top-probe)
-	grep -q ', FAIL seed' $(GLS_PROBE_DIR)/result.txt && ! grep -q 'exit 0,' $(GLS_PROBE_DIR)/result.txt \
+	$(call gls_case,$(GLS_PROBE_DIR),$(GLS_PROBE_DIR)/azr_regs_gates.v $(GLS_PROBE_DIR)/azr_regs_wrapper.sv,azr_regs,gls-top-probe,$(SIM_STOP))
+	! grep -q 'exit 0,' $(GLS_PROBE_DIR)/result.txt \
+	  && grep -m1 -E 'seed $(GLS_SEED) cycle [0-9]+: ' $(GLS_PROBE_DIR)/$(GLS_CASE).log | sed 's/^.*seed/gls-top-probe: mismatch at seed/' \
 	  || { echo "gls-top-probe: the changed netlist was not caught"; exit 1; }
 
 .PHONY: gls-top gls-top-probe
