@@ -38,6 +38,7 @@ Target                   Check
                          ``azr_top``
 ``make equiv-probe``     A changed netlist must be found unequal
 ``make gls-reset-probe`` A netlist without reset must show unknown outputs
+``make gls-top-probe``   A changed netlist must fail the top-level case
 ======================== ====================================================
 
 1.1 Equivalence proofs
@@ -184,7 +185,7 @@ over 16,422 clocks, and the run took 321 s.
 2.5 Probes of the checks
 ------------------------
 
-Two probes show that the checks can fail. ``make equiv-probe`` changes the
+Three probes show that the checks can fail. ``make equiv-probe`` changes the
 first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
 only if the checker then exits with 1 (not equivalent). It did after 30 s,
 and named the changed cell as the suspect. ``make gls-reset-probe`` runs
@@ -192,8 +193,11 @@ the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
 passes only if control outputs are then unknown. 453 of the 455 control
 bits were unknown at every check. The two known bits are ``pready``, which
 follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
-Neither probe touches the design or the netlists that the other targets
-check.
+``make gls-top-probe`` runs the ``smoke`` case with the changed ``azr_regs``
+netlist of ``make equiv-probe`` in place of its RTL, ends the run at the
+first error, and passes only if the testbench reports a mismatch. The
+testbench reported a wrong register read in clock 6, and the run took 121 s.
+No probe touches the design or the netlists that the other targets check.
 
 3. Not run and known issues
 ===========================
