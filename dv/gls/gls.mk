@@ -70,7 +70,7 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 
 # Units whose netlist stands in for the RTL in azr_top. The other units stay
 # RTL, on the simulation models of the macros.
-GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_buf_samples
+GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
 GLS_CASE       ?= smoke
 GLS_SEED       ?= 1
 
