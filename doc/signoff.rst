@@ -20,7 +20,9 @@ fails unless every one of its checks passes.
 The checks run on the large build, which is the build that ``make pnr`` lays
 out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
 ``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
-equalizer adaptation ``azr_lms``, which no layout covers yet. Every unit is
+units of ``azr_top`` that no layout of this build folder covers and that
+synthesis and the proof handle whole (``azr_lms``, ``azr_sector_buffer`` and
+``azr_outer``). Every unit is
 synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
 slow-corner libraries and macros of ``make synth``, and with every register
 stored in its own polarity.
@@ -53,8 +55,9 @@ states. The one clock is ``clk``. Macros are compared at their pins. A proof
 passes only when the checker exits with 0, and it has a wall-clock budget of
 1,800 s (``EQ_WALL``). A proof that ends without an answer fails.
 
-The references of ``azr_output``, ``azr_sched``, ``azr_lms`` and
-``azr_buf_samples`` leave some values open, because a few arrays are
+The references of ``azr_output``, ``azr_sched``, ``azr_lms``,
+``azr_buf_samples``, ``azr_sector_buffer`` and ``azr_outer`` leave some
+values open, because a few arrays are
 indexed by values wider than their depth needs, and a read past the end has
 no defined value. Every such read is listed with its index in Azumaya-RDC
 Synthesis Results, Section 4.1, where each index is held in range by an
@@ -111,21 +114,25 @@ The proofs of the synthesized netlists are given in the following table
 (``make equiv``). Cells and registers are those that synthesis reports for
 the unit alone, and the open values are those of Section 1.1.
 
-=================== ======== ========== ========= ====== ============ ==========
-Unit                Cells    Registers  Synthesis Open   Result       Proof
-                                        time (s)  values              time (s)
-=================== ======== ========== ========= ====== ============ ==========
-``azr_regs``        3,042    719        11        0      Equivalent   15
-``azr_intake``      24,429   5,450      40        0      Equivalent   163
-``azr_output``      19,063   6,002      31        2      Equivalent   51
-``azr_sched``       13,467   3,442      38        2      Equivalent   66
-``azr_buf_samples`` 7,935    674        15        17     Equivalent   45
-``azr_lms``         17,853   5,387      41        2      Equivalent   110
-=================== ======== ========== ========= ====== ============ ==========
+===================== ========= ========== ========= ====== ============ ==========
+Unit                  Cells     Registers  Synthesis Open   Result       Proof
+                                           time (s)  values              time (s)
+===================== ========= ========== ========= ====== ============ ==========
+``azr_regs``          3,042     719        11        0      Equivalent   15
+``azr_intake``        24,429    5,450      40        0      Equivalent   163
+``azr_output``        19,063    6,002      31        2      Equivalent   51
+``azr_sched``         13,467    3,442      38        2      Equivalent   66
+``azr_buf_samples``   7,935     674        15        17     Equivalent   45
+``azr_lms``           17,853    5,387      41        2      Equivalent   110
+``azr_sector_buffer`` 59,946    5,368      76        77     Equivalent   290
+``azr_outer``         169,381   19,092     368       4      Equivalent   1,415
+===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
-fakeram7_256x256 and 16 fakeram_256x128), which the proof compares at their
-pins.
+fakeram7_256x256 and 16 fakeram_256x128), and those of
+``azr_sector_buffer`` its 168 macros. The proof compares every macro at its
+pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
+loaded machine, so a slower run can end without an answer and fail.
 
 2.2 Routed netlists
 -------------------
@@ -143,6 +150,7 @@ Unit                Cells    Result       Proof
 ``azr_regs``        4,334    Equivalent   24
 ``azr_intake``      39,106   Equivalent   237
 ``azr_output``      36,453   Equivalent   72
+``azr_sched``       20,850   Equivalent   93
 =================== ======== ============ ==========
 
 The cells are those of the routed unit as the layout reports them. The
@@ -155,32 +163,47 @@ slack at both corners, so the netlist proved here may still change.
 Every unit netlist leaves reset with its control outputs known, as the
 following table shows (``make gls-reset`` for the synthesized netlists,
 ``make gls-reset-routed`` for the routed ones). The other outputs that stay
-unknown are payloads whose valid is low: ``smp_wr`` of the intake,
-``det_smp_rsp_data`` of the sample arrays, and ``m_axis_tdata``,
+unknown are payloads and addresses whose valid is low: ``smp_wr`` of the
+intake, the read data of every array of the sector buffer, the read
+addresses and write data of the outer decoder, and ``m_axis_tdata``,
 ``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tdest`` and ``set_free_tag``
 of the output unit.
 
-=================== ================ =================== ======================
-Unit                Control bits     Synthesized netlist Routed netlist
-=================== ================ =================== ======================
-``azr_regs``        455              Known               Known
-``azr_intake``      29               Known               Known
-``azr_output``      15               Known               Known
-``azr_sched``       31               Known               Not run
-``azr_buf_samples`` 2                Known               Not run
-``azr_lms``         81               Known               No layout
-=================== ================ =================== ======================
+===================== ============ =================== ======================
+Unit                  Control bits Synthesized netlist Routed netlist
+===================== ============ =================== ======================
+``azr_regs``          455          Known               Known
+``azr_intake``        29           Known               Known
+``azr_output``        15           Known               Known
+``azr_sched``         31           Known               Known
+``azr_buf_samples``   2            Known               Not run
+``azr_lms``           81           Known               No layout
+``azr_sector_buffer`` 20           Known               No layout
+``azr_outer``         5            Known               No layout
+===================== ============ =================== ======================
 
-Each run takes about a second.
+Each run takes a few seconds.
 
 2.4 Top-level case
 ------------------
 
-The ``smoke`` case passed with the netlists of ``azr_regs``,
-``azr_intake``, ``azr_output``, ``azr_sched``, ``azr_lms`` and
-``azr_buf_samples`` in place of their RTL (``make gls-top``). Every data
-beat, LLR beat and status beat of its three sectors was equal to the model,
-over 16,422 clocks, and the run took 321 s.
+The ``smoke`` case passed with two sets of unit netlists in place of their
+RTL, as the following table shows (``make gls-top``, with ``GLS_TOP_UNITS``
+set for the first run). In both runs every data beat, LLR beat and status
+beat of the three sectors was equal to the model, over 16,422 clocks.
+
+======================================================== ========== =========
+Netlists in ``azr_top``                                  Result     Time (s)
+======================================================== ========== =========
+``azr_regs``, ``azr_intake``, ``azr_output``,            Pass       321
+``azr_sched``, ``azr_lms``, ``azr_buf_samples``
+``azr_regs``, ``azr_intake``, ``azr_output``,            Pass       583
+``azr_sched``, ``azr_lms``, ``azr_sector_buffer``,
+``azr_outer`` (the default)
+======================================================== ========== =========
+
+In the second run only the detector and the LDPC decoder stay RTL, and the
+whole sector buffer, including the sample arrays, is one netlist.
 
 2.5 Probes of the checks
 ------------------------
@@ -208,15 +231,16 @@ in the following table.
 =========================================== ==================================================
 Item                                        Reason or status
 =========================================== ==================================================
-Detector and LDPC decoder at gate level     The detector has about 1.8 million cells and the
+Detector and LDPC decoder                   The detector has about 1.8 million cells and the
                                             LDPC decoder about 1.2 million (Azumaya-RDC
                                             Synthesis Results, Section 2.1), so neither is
                                             synthesized alone here, and both stay RTL in
                                             ``make gls-top``. The window engine and the LDPC
                                             sub-units that layout covers are not yet proved.
-Outer decoder and whole sector buffer       Not yet proved or run at gate level.
 Routed netlists                             Only the units in Section 2.2 were laid out in
-                                            this build folder and proved.
+                                            this build folder and proved. ``azr_lms``,
+                                            ``azr_sector_buffer`` and ``azr_outer`` have no
+                                            layout here.
 Small build                                 Not run. Every check above is of the large build,
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
