@@ -90,15 +90,16 @@ do not fail the check.
 
 The netlist of each unit in ``GLS_TOP_UNITS`` replaces the unit's RTL file,
 under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. The
-wrapper takes the type parameters of the RTL where it has them. The cell
-models switch in zero time, so each wrapper delays its outputs by 10 ps.
+wrapper declares the type parameters that ``azr_top`` passes to the unit.
+The cell models switch in zero time, so each wrapper delays its outputs by
+10 ps.
 Without that delay a register of the RTL could take the value that a cell
 register sets on the same clock edge. The rest of the design stays RTL, on
 the simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
 testbench and model run as in ``make test-top``. The case is ``smoke``
-(``GLS_CASE``), three sectors at 30 dB with the register checks, and it
-starts from unknown state in four states, not from a random two-state state
-as in ``make test-top``.
+(``GLS_CASE``), three sectors at 30 dB with the register checks. The design
+starts from unknown values in four states, where ``make test-top`` starts it
+from a random two-state value.
 
 2. Results
 ==========
@@ -188,22 +189,21 @@ Each run takes a few seconds.
 ------------------
 
 The ``smoke`` case passed with two sets of unit netlists in place of their
-RTL, as the following table shows (``make gls-top``, with ``GLS_TOP_UNITS``
-set for the first run). In both runs every data beat, LLR beat and status
-beat of the three sectors was equal to the model, over 16,422 clocks.
+RTL (``make gls-top``). The first run took the netlists of ``azr_regs``,
+``azr_intake``, ``azr_output``, ``azr_sched``, ``azr_lms`` and
+``azr_buf_samples`` (``GLS_TOP_UNITS`` set on the command line). The second
+took those of ``azr_regs``, ``azr_intake``, ``azr_output``, ``azr_sched``,
+``azr_lms``, ``azr_sector_buffer`` and ``azr_outer``, which is the default,
+so only the detector and the LDPC decoder stayed RTL. The results are given
+in the following table. In both runs every data beat, LLR beat and status
+beat of the three sectors was equal to the model.
 
-======================================================== ========== =========
-Netlists in ``azr_top``                                  Result     Time (s)
-======================================================== ========== =========
-``azr_regs``, ``azr_intake``, ``azr_output``,            Pass       321
-``azr_sched``, ``azr_lms``, ``azr_buf_samples``
-``azr_regs``, ``azr_intake``, ``azr_output``,            Pass       583
-``azr_sched``, ``azr_lms``, ``azr_sector_buffer``,
-``azr_outer`` (the default)
-======================================================== ========== =========
-
-In the second run only the detector and the LDPC decoder stay RTL, and the
-whole sector buffer, including the sample arrays, is one netlist.
+========== ========= ========== ========= =========
+Run        Netlists  Result     Clocks    Time (s)
+========== ========= ========== ========= =========
+First      6         Pass       16,422    321
+Second     7         Pass       16,422    583
+========== ========= ========== ========= =========
 
 2.5 Probes of the checks
 ------------------------
