@@ -238,9 +238,12 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             ``make gls-top``. The window engine and the LDPC
                                             sub-units that layout covers are not yet proved.
 Routed netlists                             Only the units in Section 2.2 were laid out in
-                                            this build folder and proved. ``azr_lms``,
-                                            ``azr_sector_buffer`` and ``azr_outer`` have no
-                                            layout here.
+                                            this build folder and proved. The layout of
+                                            ``azr_buf_samples`` had not reached its final
+                                            netlist, with global routing still congested, so
+                                            its routed proof and reset run were not run.
+                                            ``azr_lms``, ``azr_sector_buffer`` and
+                                            ``azr_outer`` have no layout here.
 Small build                                 Not run. Every check above is of the large build,
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
