@@ -31,7 +31,7 @@ define EQ_JOB
 	  echo "budget_wall_s: $(7)"; \
 	  echo "threads: $(EQ_THREADS)"; \
 	  echo "report_json: report.json"; \
-	  echo "log_file: eqcheck.log"; } > $(1)
+	  echo "log_file: checker.log"; } > $(1)
 endef
 
 # Quoted YAML list of words
