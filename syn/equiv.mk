@@ -60,7 +60,7 @@ $(EQ_DIR)/%/in/ref.v: $(EQ_LIST) $(EQ_RTL)
 # Where the reference leaves a value open (EQ_OPEN), that value may be any
 # that serves in the proof, and the result line says so.
 define eq_prove
-	rm -f $(1)/report.json $(1)/eqcheck.log
+	rm -f $(1)/report.json $(1)/checker.log
 	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
 	cd $(1) && start=$$(date +%s); status=0; \
 	$(EQ_RUN) job.yaml > run.log 2>&1 || status=$$?; \
