@@ -20,9 +20,9 @@ fails unless every one of its checks passes.
 The checks run on the large build, which is the build that ``make pnr`` lays
 out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
 ``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
-units of ``azr_top`` that no layout of this build folder covers and that
-synthesis and the proof handle whole (``azr_lms``, ``azr_sector_buffer`` and
-``azr_outer``). Every unit is
+units that no layout of this build folder covers and that synthesis and the
+proof handle whole (``azr_lms``, ``azr_sector_buffer``, ``azr_outer`` and
+one window engine, ``azr_det_engine``). Every unit is
 synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
 slow-corner libraries and macros of ``make synth``, and with every register
 stored in its own polarity.
@@ -81,8 +81,9 @@ output must be 0 or 1 at the fourth falling clock edge in reset and at each
 of the 16 falling edges after it. The control outputs are all outputs named
 after valid or ready, ``pready``, ``pslverr`` and ``irq``, and those listed
 by unit in ``dv/gls/gls.mk`` (the configuration of ``azr_regs``, the event
-and status outputs of the intake, output and scheduler, and the taps of
-``azr_lms``). Unknown bits of the other outputs are counted and named, but
+and status outputs of the intake, output and scheduler, the taps of
+``azr_lms``, and the request, idle and acceptance outputs of the window
+engine). Unknown bits of the other outputs are counted and named, but
 do not fail the check.
 
 1.3 Top-level case with unit netlists
@@ -127,12 +128,14 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_lms``           17,853    5,387      41        2      Equivalent   110
 ``azr_sector_buffer`` 59,946    5,368      76        77     Equivalent   290
 ``azr_outer``         169,381   19,092     368       4      Equivalent   1,415
+``azr_det_engine``    113,096   19,097     227       3      Equivalent   450
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
 fakeram7_256x256 and 16 fakeram_256x128), and those of
-``azr_sector_buffer`` its 168 macros. The proof compares every macro at its
-pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
+``azr_sector_buffer`` its 168 macros, and those of ``azr_det_engine`` (one
+window engine) its four forward-metric macros (fakeregfile_64x64). The proof
+compares every macro at its pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
 loaded machine, so a slower run can end without an answer and fail.
 
 2.2 Routed netlists
@@ -152,11 +155,14 @@ Unit                Cells    Result       Proof
 ``azr_intake``      39,106   Equivalent   237
 ``azr_output``      36,453   Equivalent   72
 ``azr_sched``       20,850   Equivalent   93
+``azr_buf_samples`` 38,650   Equivalent   24
 =================== ======== ============ ==========
 
-The cells are those of the routed unit as the layout reports them. The
-layout of ``azr_output`` was complete, but its report check failed on hold
-slack at both corners, so the netlist proved here may still change.
+The cells are those of the routed unit as the layout reports them, with the
+48 macros of ``azr_buf_samples`` among them. Every unit of ``make pnr`` has
+a routed proof. The layouts of ``azr_output`` and ``azr_buf_samples`` were
+complete, but their report checks failed on hold slack at both corners, so
+the netlists proved here may still change.
 
 2.3 Reset from unknown state
 ----------------------------
@@ -166,7 +172,8 @@ following table shows (``make gls-reset`` for the synthesized netlists,
 ``make gls-reset-routed`` for the routed ones). The other outputs that stay
 unknown are payloads and addresses whose valid is low: ``smp_wr`` of the
 intake, the read data of every array of the sector buffer, the read
-addresses and write data of the outer decoder, and ``m_axis_tdata``,
+addresses and write data of the outer decoder, the write word ``wr`` of the
+window engine, and ``m_axis_tdata``,
 ``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tdest`` and ``set_free_tag``
 of the output unit.
 
@@ -177,10 +184,11 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_intake``        29           Known               Known
 ``azr_output``        15           Known               Known
 ``azr_sched``         31           Known               Known
-``azr_buf_samples``   2            Known               Not run
+``azr_buf_samples``   2            Known               Known
 ``azr_lms``           81           Known               No layout
 ``azr_sector_buffer`` 20           Known               No layout
 ``azr_outer``         5            Known               No layout
+``azr_det_engine``    6            Known               No layout
 ===================== ============ =================== ======================
 
 Each run takes a few seconds.
@@ -235,15 +243,13 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             LDPC decoder about 1.2 million (Azumaya-RDC
                                             Synthesis Results, Section 2.1), so neither is
                                             synthesized alone here, and both stay RTL in
-                                            ``make gls-top``. The window engine and the LDPC
-                                            sub-units that layout covers are not yet proved.
+                                            ``make gls-top``. One window engine is proved
+                                            (Section 2.1). The LDPC sub-units are not yet
+                                            proved.
 Routed netlists                             Only the units in Section 2.2 were laid out in
-                                            this build folder and proved. The layout of
-                                            ``azr_buf_samples`` had not reached its final
-                                            netlist, with global routing still congested, so
-                                            its routed proof and reset run were not run.
-                                            ``azr_lms``, ``azr_sector_buffer`` and
-                                            ``azr_outer`` have no layout here.
+                                            this build folder and proved. ``azr_lms``,
+                                            ``azr_sector_buffer``, ``azr_outer`` and
+                                            ``azr_det_engine`` have no layout here.
 Small build                                 Not run. Every check above is of the large build,
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
