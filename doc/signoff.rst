@@ -22,10 +22,10 @@ out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
 ``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
 units that no layout of this build folder covers and that synthesis and the
 proof handle whole (``azr_lms``, ``azr_sector_buffer``, ``azr_outer`` and
-one window engine, ``azr_det_engine``). Every unit is
-synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
-slow-corner libraries and macros of ``make synth``, and with every register
-stored in its own polarity.
+one window engine, ``azr_det_engine``). Every unit is synthesized alone,
+from the build's file list, with ``syn/azr.sdc`` and the slow-corner
+libraries and macros of ``make synth``, and with every register stored in
+its own polarity.
 
 The make targets are listed in the following table.
 
@@ -55,8 +55,7 @@ states. The one clock is ``clk``. Macros are compared at their pins. A proof
 passes only when the checker exits with 0, and it has a wall-clock budget of
 1,800 s (``EQ_WALL``). A proof that ends without an answer fails.
 
-The references of ``azr_output``, ``azr_sched``, ``azr_lms``,
-``azr_buf_samples``, ``azr_sector_buffer`` and ``azr_outer`` leave some
+The references of every unit but ``azr_regs`` and ``azr_intake`` leave some
 values open, because a few arrays are
 indexed by values wider than their depth needs, and a read past the end has
 no defined value. Every such read is listed with its index in Azumaya-RDC
@@ -254,9 +253,10 @@ Small build                                 Not run. Every check above is of the
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
 Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
-                                            its stages, and without the cells that layout
-                                            keeps out (``PNR_DONT_USE``), so its netlists are
-                                            not those that ``make pnr`` lays out. The routed
+                                            its stages and every cell of the libraries,
+                                            where ``make pnr`` keeps some cells out
+                                            (``PNR_DONT_USE``), so its netlists are not
+                                            those that ``make pnr`` lays out. The routed
                                             proofs close that gap for every unit that has
                                             been laid out. ``make gls-top`` runs the netlists
                                             of ``make equiv``.
