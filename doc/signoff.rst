@@ -150,10 +150,10 @@ repair.
 Unit                Cells    Result       Proof
                                           time (s)
 =================== ======== ============ ==========
-``azr_regs``        4,334    Equivalent   24
-``azr_intake``      39,106   Equivalent   237
-``azr_output``      36,453   Equivalent   72
-``azr_sched``       20,850   Equivalent   93
+``azr_regs``        4,334    Equivalent   14
+``azr_intake``      39,106   Equivalent   93
+``azr_output``      36,453   Equivalent   44
+``azr_sched``       20,850   Equivalent   32
 ``azr_buf_samples`` 38,650   Equivalent   24
 =================== ======== ============ ==========
 
