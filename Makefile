@@ -1,5 +1,5 @@
 # ============================================================================
-# Makefile : lint, test, elab and synthesis of Azumaya-RDC
+# Makefile : lint, test, elab, synthesis and layout of Azumaya-RDC
 # ============================================================================
 
 include tools/tools.mk
@@ -105,6 +105,13 @@ synth-%:
 	  || { echo "synth-$*: clock missed or no slack reported"; exit 1; }
 
 # ============================================================================
+# Layout, unit by unit
+# ============================================================================
+
+# Not part of CI. Flow, units and reports are described in doc/layout.rst.
+include syn/pnr.mk
+
+# ============================================================================
 # Tests
 # ============================================================================
 
@@ -117,6 +124,8 @@ test-model: $(BUILD)/model/azr_model_test
 	$<
 
 include dv/tests.mk
+include syn/equiv.mk
+include dv/gls/gls.mk
 
 test: test-model test-units test-top
 
