@@ -90,6 +90,7 @@ const std::map<std::string, double> kDefaults = {
     {"expect_cut_run", 0},   // least number of RSN 3 frames with a run cut below its cap
     {"expect_buffer_full", 0},  // least number of RSN 4 frames
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
+    {"expect_overrun_run", 0},  // least number of overrun frames whose last run is unconverged
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };

@@ -165,6 +165,7 @@ struct Model {
 
   // Sector last replayed
   bool             have_result = false;
+  bool             converged   = false;
   uint32_t         segmask     = kAllSegments;
   std::vector<int> le_det      = std::vector<int>(kN, 0);
   std::vector<int> le_ldpc     = std::vector<int>(kN, 0);
@@ -279,6 +280,7 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
   set_bits(out, kFLmsSrc[0], kFLmsSrc[1], static_cast<uint32_t>(lmssrc));
 
   have_result = false;
+  converged   = false;
   std::fill(le_det.begin(), le_det.end(), 0);
   std::fill(le_ldpc.begin(), le_ldpc.end(), 0);
   std::fill(hd.begin(), hd.end(), 0);
@@ -298,7 +300,7 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
   le_det  = result.le_det;
   le_ldpc = result.le_ldpc;
   hd      = result.hd;
-  const bool converged = result.converged;
+  converged = result.converged;
   for (int g = 0; g < result.gi; ++g) set_bits(out, kFIters + 4 * g, 4, static_cast<uint32_t>(result.iters[g]));
 
   int s1 = 0;
@@ -371,6 +373,8 @@ int Model::full_budget(int seq) {
 
 // Testbench entries beyond the model header
 extern "C" int azr_m_full_budget(int seq);
+// 1 when the last run of the sector last replayed converged
+extern "C" int azr_m_replay_converged(void);
 // ============================================================================
 
 using azr::kK;
@@ -408,6 +412,8 @@ void azr_m_schedule_beat(azr_vec_t *beat) {
 }
 
 int azr_m_full_budget(int seq) { return model().full_budget(seq); }
+
+int azr_m_replay_converged(void) { return model().converged ? 1 : 0; }
 
 void azr_m_data_beat(int b, azr_vec_t *beat) {
   auto &m = model();

@@ -91,6 +91,19 @@ module azr_tb;
   localparam int OUTER_CLOCKS = 800;
   localparam int SECTOR_OUT = OUTER_CLOCKS + FRAME_CLOCKS;
   localparam int LLR_CLOCKS = 2065;
+  localparam int JOB_CLOCKS = 1400;
+  localparam int STOP_DRAIN = JOB_CLOCKS > LDPC_DRAIN ? JOB_CLOCKS : LDPC_DRAIN;
+  localparam int STOP_LAT = 24;
+  localparam int STOP_REACH = 31;
+  localparam int SECTOR_SAMPLES = 37120;
+  // The specification gives no figure for the pipeline between the ports and
+  // the scheduler, so the upper stop-time bound allows this many clocks at
+  // the input and again at the output.
+  localparam int PORT_DELAY = 64;
+  // A marker this close after the last sample of the sector before comes
+  // long before that sector's first pass can end, because the job of its
+  // last segment covers 1,216 positions at one position per clock.
+  localparam int FIRST_PASS_GAP = 256;
 
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
@@ -213,6 +226,7 @@ module azr_tb;
   int             frame_beat;
   int             frame_seq;
   int             frame_errors;
+  longint         frame_start_cycle;
   bit     [127:0] frame_status;
   bit     [127:0] frame_status_in;
   bit             frame_latency_due;
@@ -230,6 +244,13 @@ module azr_tb;
   int             count_overrun;
   longint         last_sample_cycle  [int];
   longint         marker_cycle       [int];
+  longint         beat_cycle         [$];
+  int             marker_beat        [int];
+  longint         status_cycle_of    [int];
+  longint         prev_status_of     [int];
+  int             upper_pending      [$];
+  bit             open_at_marker     [int];
+  bit             full_frame_of      [int];
 
   // Totals over the run
   int             total_frames;
@@ -255,6 +276,13 @@ module azr_tb;
   int             cut_run_frames;
   int             no_end_pass_frames;
   int             stale_set_frames;
+  int             overrun_run_frames;
+  int             upper_checks;
+  int             first_pass_checks;
+  int             overrun_checks;
+  int             upper_bounded;
+  longint         upper_margin;
+  bit             upper_active;
   longint         steady_passes;
   longint         steady_iters;
   int             steady_frames;
@@ -311,6 +339,13 @@ module azr_tb;
     written_sector.delete();
     last_sample_cycle.delete();
     marker_cycle.delete();
+    beat_cycle.delete();
+    marker_beat.delete();
+    status_cycle_of.delete();
+    prev_status_of.delete();
+    upper_pending.delete();
+    open_at_marker.delete();
+    full_frame_of.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
@@ -340,8 +375,8 @@ module azr_tb;
         frame_status[54:23],
         frame_status[102:55]
     );
-    $display("sector %4d %s ERASED %0d LMS %0d/%0d %s", frame_status[11:0], fields,
-             frame_status[114:103], frame_status[115], frame_status[127:116],
+    $display("sector %4d %s ERASED %0d LMS %0d/%0d clock %0d %s", frame_status[11:0], fields,
+             frame_status[114:103], frame_status[115], frame_status[127:116], frame_start_cycle,
              frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", frame_errors));
   endfunction
 
@@ -385,6 +420,144 @@ module azr_tb;
       if (earliest < 0 || stop < earliest) earliest = stop;
     end
     return earliest;
+  endfunction
+
+  // The stop time that the younger sector y sets for sector seq in the
+  // first clock it is a candidate is already due, whatever k_Y is
+  function automatic bit due_at_marker(input int seq, input int y);
+    longint allow;
+    longint llr;
+
+    allow = longint'(shadow[REG_BUDGET][31:16]);
+    llr   = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
+    return longint'(SECTOR_CLOCKS - WORD_CLOCKS + 1) + allow - longint'(LDPC_DRAIN) -
+        run_clocks(cap_of(0)) - longint'(FRAME_CLOCKS) -
+        longint'(y - seq) * (longint'(SECTOR_OUT) + llr) <= 0;
+  endfunction
+
+  // Latest clock at which the status beat of sector seq may leave, from
+  // the stop time that the younger sector y sets for it, or -1 when y gives
+  // no bound. The block sees y's marker once the sample GUARD_BEFORE after
+  // it has arrived, and then it already holds L_Y exactly. When the stop
+  // time that y sets in that clock is due at once, the stop follows within
+  // STOP_LAT. A sector that converged in its first global iteration stays a
+  // candidate until its hand-off, so its stop time, no later than with the
+  // smallest X_Y and its real L_Y, is reached. After the stop come the
+  // drain, the outer decoding behind the frame before, and at most one LLR
+  // frame on the stream.
+  function automatic longint latest_status(input int seq, input int y,
+                                           input logic [127:0] y_status);
+    longint allow;
+    longint llr;
+    longint charge;
+    longint seen;
+    longint stop;
+    longint after_drain;
+    longint after_previous;
+    int     guard;
+    int     d;
+    int     first_beat;
+    int     last_beat;
+    bit     first_gi;
+
+    allow      = longint'(shadow[REG_BUDGET][31:16]);
+    llr        = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
+    guard      = int'(shadow[REG_ERASURE][23:16]);
+    d          = y - seq;
+    charge     = longint'(FRAME_CLOCKS) + longint'(d) * (longint'(SECTOR_OUT) + llr);
+    first_gi   = y_status[13:12] != OUT_STATUS_ONLY && y_status[22:19] == 4'd1 &&
+        (y_status[16:14] == RSN_NONE || y_status[16:14] == RSN_WRONG_CW);
+    if (y_status[13:12] == OUT_STATUS_ONLY || !marker_beat.exists(y) ||
+        !prev_status_of.exists(seq))
+      return -1;
+    first_beat = marker_beat[y] + guard / P;
+    last_beat  = marker_beat[y] + (SECTOR_SAMPLES - 1 + guard) / P;
+    if (last_beat >= beat_cycle.size()) return -1;
+    seen = beat_cycle[first_beat] + longint'(PORT_DELAY);
+
+    if (due_at_marker(seq, y)) stop = seen;
+    else if (first_gi) begin
+      stop = beat_cycle[last_beat] + longint'(PORT_DELAY) + allow - longint'(STOP_DRAIN) - charge;
+      if (stop < seen) stop = seen;
+    end else return -1;
+    stop += longint'(STOP_LAT);
+
+    after_drain    = stop + longint'(STOP_DRAIN);
+    after_previous = prev_status_of[seq] + longint'(FRAME_CLOCKS);
+    return (after_drain > after_previous ? after_drain : after_previous) + longint'(OUTER_CLOCKS) +
+        llr + longint'(PORT_DELAY);
+  endfunction
+
+  // A stop due as soon as y's marker is seen, with that marker right after
+  // the last sample of sector seq, falls in seq's first pass, so seq leaves
+  // stopped after one pass with no run
+  function automatic void first_pass_stop(input int seq, input int y);
+    logic [127:0] status;
+
+    if (m_axis_tlast || !due_at_marker(seq, y) || !last_sample_cycle.exists(seq) ||
+        !marker_cycle.exists(y) || marker_cycle[y] - last_sample_cycle[seq] > FIRST_PASS_GAP)
+      return;
+    first_pass_checks++;
+    status = status_of[seq];
+    if (status[16:14] != RSN_LATENCY)
+      mismatch(seq, $sformatf("RSN of a sector stopped in its first pass at sector %0d's marker", y),
+               wide(int'(RSN_LATENCY)), 128'(status[16:14]));
+    if (status[22:19] != 4'd1)
+      mismatch(seq, $sformatf("GI of a sector stopped in its first pass at sector %0d's marker", y),
+               wide(1), 128'(status[22:19]));
+    if (status[54:23] != '0)
+      mismatch(seq, $sformatf("ITERS of a sector stopped in its first pass at sector %0d's marker",
+                              y), '0, 128'(status[54:23]));
+  endfunction
+
+  // Older full frames against what the status beat of sector y, now in
+  // m_axis_tdata, shows of y's stop times. The bound on the status beat
+  // holds only while the sink keeps TREADY high.
+  function automatic void upper_stop_checks(input int y);
+    int     keep [$];
+    longint bound;
+
+    foreach (upper_pending[i]) begin
+      int seq;
+      seq = upper_pending[i];
+      if (seq < y) begin
+        first_pass_stop(seq, y);
+        bound = upper_active ? latest_status(seq, y, m_axis_tdata) : -1;
+        if (bound >= 0) begin
+          upper_checks++;
+          if (status_cycle_of[seq] > bound)
+            mismatch(seq, $sformatf("status beat after the latest stop time that sector %0d allows", y),
+                     wide(int'(bound)), wide(int'(status_cycle_of[seq])));
+          else if (upper_bounded == 0 || bound - status_cycle_of[seq] < upper_margin) begin
+            upper_margin = bound - status_cycle_of[seq];
+            upper_bounded = 1;
+          end
+        end
+      end
+      if (y - seq < STOP_REACH) keep.push_back(seq);
+    end
+    upper_pending = keep;
+  endfunction
+
+  // An overrun takes the oldest sector whose frame has not started. The
+  // last marker before this status beat is at or after the one that overran
+  // seq. When another frame was open on the stream at that marker, no older
+  // full frame whose status beat came after it had started, so seq was not
+  // the oldest.
+  function automatic void overrun_order(input int seq);
+    int last;
+
+    last = -1;
+    foreach (marker_cycle[m]) if (marker_cycle[m] < cycle) last = m;
+    if (last < 0 || !open_at_marker.exists(last) || !open_at_marker[last]) return;
+    overrun_checks++;
+    for (int older = seq - 1; older >= 0 && older > seq - STOP_REACH; older--) begin
+      if (!status_cycle_of.exists(older) || !full_frame_of[older]) continue;
+      if (status_cycle_of[older] > marker_cycle[last])
+        mismatch(seq, $sformatf(
+                 "overrun sector, older sector %0d had not started its frame at the marker of %0d",
+                 older, last), wide(older), wide(seq));
+    end
   endfunction
 
   // Sequence numbers away from both ends of the stream
@@ -521,6 +694,13 @@ module azr_tb;
       if (seq >= RESULT_SETS) stale_set_frames++;
     end
 
+    // Overrun sector whose last global iteration has an unconverged run
+    // below the limit. With credit to spare it was still in that run at the
+    // marker, because it would otherwise have begun its next pass.
+    if (outcome == OUT_STATUS_ONLY && reason == RSN_OVERRUN && gi >= 1 && gi < gi_allowed() &&
+        status[23+4*(gi-1)+:4] != 4'd0 && azr_m_replay_converged() == 0)
+      overrun_run_frames++;
+
     // Sectors written to fail, as a wrong codeword with expect_wrong_cw 1
     if (azr_tb_case_get("expect_wrong_cw") != 0.0 && sector >= 0 && azr_tb_special(sector) != 0) begin
       if (outcome != OUT_FAILED ||
@@ -602,14 +782,23 @@ module azr_tb;
     int seq;
 
     seq             = int'(m_axis_tdata[11:0]);
-    frame_seq       = seq;
-    frame_errors    = 0;
-    frame_status_in = m_axis_tdata;
+    frame_seq         = seq;
+    frame_errors      = 0;
+    frame_start_cycle = cycle;
+    frame_status_in   = m_axis_tdata;
     if (seq != next_seq % 4096) mismatch(seq, "sequence", wide(next_seq % 4096), wide(seq));
     next_seq = seq + 1;
 
     status_of[seq] = m_axis_tdata;
     frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
+
+    // Stop times that this sector set for older ones
+    status_cycle_of[seq] = cycle;
+    prev_status_of[seq]  = status_cycle_of.exists(seq - 1) ? status_cycle_of[seq-1] : 0;
+    full_frame_of[seq]   = !m_axis_tlast;
+    upper_stop_checks(seq);
+    if (!m_axis_tlast) upper_pending.push_back(seq);
+    if (m_axis_tlast && m_axis_tdata[16:14] == RSN_OVERRUN) overrun_order(seq);
     sector_frames++;
     total_frames++;
     if (m_axis_tlast) sector_status(1'b0, {96'h0, ALL_SEGMENTS});
@@ -681,9 +870,10 @@ module azr_tb;
     int seq;
 
     seq          = int'(m_axis_tdata[11:0]);
-    frame_seq    = seq;
-    frame_errors = 0;
-    frame_kind   = FRAME_LLR;
+    frame_seq         = seq;
+    frame_errors      = 0;
+    frame_start_cycle = cycle;
+    frame_kind        = FRAME_LLR;
     frame_dest   = 1'b1;
     frame_beat   = 0;
     if (m_axis_tdata[127:12] !== '0) mismatch(seq, "LLR header", '0, m_axis_tdata);
@@ -739,8 +929,8 @@ module azr_tb;
         if (llr_wanted) llr_pending.push_back(frame_seq);
       end else begin
         total_llr_frames++;
-        $display("llr    %4d %s", frame_seq, frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES",
-                                                                                  frame_errors));
+        $display("llr    %4d clock %0d %s", frame_seq, frame_start_cycle,
+                 frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", frame_errors));
       end
       frame_kind = FRAME_NONE;
     end else frame_beat++;
@@ -789,9 +979,12 @@ module azr_tb;
       // Samples
       if (rst_n && adc_valid) begin
         azr_m_push_beat(int'(adc_start), adc_data);
+        beat_cycle.push_back(cycle);
         if (adc_start && enabled) begin
           written_sector[markers] = driven_sector;
           marker_cycle[markers] = cycle;
+          marker_beat[markers] = beat_cycle.size() - 1;
+          open_at_marker[markers] = frame_kind != FRAME_NONE;
           if (first_marker_cycle < 0) first_marker_cycle = cycle;
           markers++;
         end
@@ -1292,12 +1485,29 @@ module azr_tb;
     $display(
         "summary: stop times %0d in a pass and %0d in a run, %0d frames without an end pass (%0d from a used result set)",
         cut_pass_frames, cut_run_frames, no_end_pass_frames, stale_set_frames);
+    $display(
+        "summary: %0d overrun frames whose last global iteration has an unconverged run, %0d checked for the oldest sector",
+        overrun_run_frames, overrun_checks);
+    if (!upper_active)
+      $display(
+          "summary: stop-time upper bound not checked, TREADY is not always high, %0d first-pass stops",
+          first_pass_checks);
+    else if (upper_bounded == 0)
+      $display(
+          "summary: stop-time upper bound checked on %0d pairs, none gave a bound, %0d first-pass stops",
+          upper_checks, first_pass_checks);
+    else
+      $display(
+          "summary: stop-time upper bound checked on %0d pairs, least margin %0d clocks, %0d first-pass stops",
+          upper_checks, upper_margin, first_pass_checks);
     expect_at_least("expect_corrected", "corrected frames", total_outcome[OUT_CORRECTED]);
     expect_at_least("expect_cut_pass", "frames stopped in a pass", cut_pass_frames);
     expect_at_least("expect_cut_run", "frames stopped in a run", cut_run_frames);
     expect_at_least("expect_buffer_full", "buffer-full frames", buffer_retired);
     expect_at_least("expect_no_end_pass", "frames without an end pass from a used result set",
                     stale_set_frames);
+    expect_at_least("expect_overrun_run", "overrun frames with an unconverged last run",
+                    overrun_run_frames);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
@@ -1377,6 +1587,7 @@ module azr_tb;
     frame_dest         = 1'b0;
     frame_seq          = 0;
     frame_errors       = 0;
+    frame_start_cycle  = 0;
     frame_status       = '0;
     frame_status_in    = '0;
     frame_latency_due  = 1'b0;
@@ -1403,6 +1614,13 @@ module azr_tb;
     cut_run_frames     = 0;
     no_end_pass_frames = 0;
     stale_set_frames   = 0;
+    overrun_run_frames = 0;
+    upper_checks       = 0;
+    first_pass_checks  = 0;
+    overrun_checks     = 0;
+    upper_bounded      = 0;
+    upper_margin       = 0;
+    upper_active       = 1'b0;
     steady_passes      = 0;
     steady_iters       = 0;
     steady_frames      = 0;
@@ -1446,6 +1664,7 @@ module azr_tb;
     first_clock        = azr_tb_case_get("first_clock") != 0.0;
     latency_check      = azr_tb_case_get("latency_check") != 0.0;
     budget_check       = azr_tb_case_get("budget_check") != 0.0;
+    upper_active       = azr_tb_case_get("bp") == 0.0 && azr_tb_case_get("stall_at") < 0.0;
     first_marker_cycle = -1;
     worst_latency_seq  = -1;
     if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)
