@@ -57,7 +57,7 @@ export PLACE_DENSITY    ?= 0.60
 # Units with macros leave room for the macro halos and the buffer trees on
 # their address and data pins.
 ifeq ($(AZR_UNIT),azr_buf_samples)
-export CORE_UTILIZATION = 30
+export CORE_UTILIZATION = 40
 endif
 
 # ============================================================================
@@ -68,5 +68,6 @@ export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 10
 
 # Recovery and removal from rst_n are timed from clock tree synthesis on
-export PRE_CTS_TCL          = $(AZR_ROOT)/syn/pnr_reset.tcl
+export PRE_CTS_TCL           = $(AZR_ROOT)/syn/pnr_reset.tcl
+export POST_CTS_TCL          = $(AZR_ROOT)/syn/pnr_hold.tcl
 export POST_FINAL_REPORT_TCL = $(AZR_ROOT)/syn/pnr_report.tcl

@@ -7,6 +7,7 @@
 PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
+PNR_TARGET    ?= finish
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Folder, results and reports of one unit
@@ -43,7 +44,7 @@ pnr-%:
 	  NUM_CORES=$(NUM_CORES) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v \
 	  -o $(call pnr_results,$*)/1_2_yosys.sdc \
-	  finish > $(call pnr_dir,$*)/flow.log 2>&1; \
+	  $(PNR_TARGET) > $(call pnr_dir,$*)/flow.log 2>&1; \
 	status=$$?; \
 	echo "runtime_s $$(( $$(date +%s) - start ))" > $(call pnr_dir,$*)/runtime.rpt; \
 	echo "flow_exit $$status" >> $(call pnr_dir,$*)/runtime.rpt; \

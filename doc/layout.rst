@@ -1,0 +1,165 @@
+.. ============================================================================
+.. layout.rst : unit by unit layout results on ASAP7
+.. ============================================================================
+
+==========================
+Azumaya-RDC Layout Results
+==========================
+
+1. Design
+=========
+
+The block is too large to lay out whole on this machine, so ``make pnr``
+lays it out unit by unit, each unit at full size from the large build's
+file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
+top module, at the ASAP7 slow corner (SS, RVT cells) and with the
+platform's dont-use cells left out. The netlist is handed to the stock
+OpenROAD flow with the ASAP7 platform as its synthesis result, and the flow
+runs floorplan, placement, clock tree synthesis, global and detailed
+routing, fill and the GDS merge. The router stands in as the flow's
+``OPENROAD_EXE`` (``tools/README.rst``). The flow is told that its own
+synthesis outputs are up to date, so it never synthesizes the unit again.
+
+Every unit is read with the same settings (``syn/config.mk``) and the same
+constraints (``syn/azr.sdc``), which also serve ``make synth`` of the whole
+design. The unit is chosen by ``AZR_UNIT``. Netlists, layouts and reports
+are written to ``build/pnr-<unit>/`` and are never committed.
+
+``make pnr`` is not part of CI. It lays out the units one after the other
+with ``NUM_CORES=2``, and ``make pnr-<unit>`` lays out one unit. A unit
+fails when synthesis or any stage of the flow stops, or when the report
+check of Section 1.3 fails.
+
+1.1 Settings
+------------
+
+The settings of ``syn/config.mk`` that layout uses are listed in the
+following table. The rest are the platform's defaults.
+
+============================== ============================================
+Setting                        Value
+============================== ============================================
+Platform                       ``asap7``, RVT cells
+Corners                        ``WC`` (slow, SS) and ``BC`` (fast, FF), each
+                               with the macro libraries
+Core utilization               50 %, 40 % for units with macros
+Core aspect ratio, margin      1, 2 um
+Placement density              0.60
+Setup slack margin             0 ps
+Hold slack margin              10 ps
+Macro halo                     2 um by 2 um
+Stage hooks                    ``PRE_CTS_TCL`` (``syn/pnr_reset.tcl``),
+                               ``POST_CTS_TCL`` (``syn/pnr_hold.tcl``),
+                               ``POST_FINAL_REPORT_TCL``
+                               (``syn/pnr_report.tcl``)
+============================== ============================================
+
+1.2 Constraints
+---------------
+
+The constraints are those of the whole design (``doc/synthesis.rst``,
+Section 1.1), applied at the ports of the unit. Every data input has a
+maximum input delay of 700 ps and a minimum of 50 ps, every output a
+maximum output delay of 700 ps and a minimum of 50 ps, against the clock
+``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A unit therefore
+meets a budget at its ports that leaves 1,328 ps for logic between a port
+and a register of the unit, which is tighter than inside ``azr_top``, where
+most unit ports are driven by registers.
+
+The false path from ``rst_n`` is the only timing exception. Before
+placement the reset net has no buffers, and one unbuffered net to every
+register would set the worst slack, so synthesis, floorplan and placement
+leave recovery and removal untimed. The hook ``syn/pnr_reset.tcl`` removes
+the exception at the start of clock tree synthesis, after placement has
+built the reset tree. The constraints that the flow writes from that stage
+on no longer hold it, and clock tree synthesis, routing and the final
+report time recovery, removal and every other path from ``rst_n``.
+
+1.3 Report check
+----------------
+
+The hook ``syn/pnr_report.tcl`` runs at the end of the final report stage,
+on the routed and extracted unit, and writes ``azr_pnr.rpt`` (one figure a
+line), the five worst setup and hold paths of each corner, and the worst
+paths from ``rst_n``. ``scripts/azr_pnr_check.py`` then reads these
+reports, the router's DRC report, the synthesis results and the run time,
+and fails the unit on any of the following:
+
+* a report that is missing, a figure that is missing, or a line that it
+  cannot parse,
+* a flow that did not finish,
+* a router DRC violation,
+* a signal net with two or more pins and no wire,
+* negative setup or hold slack at either corner,
+* no recovery or no removal check from ``rst_n``, or a negative slack on
+  either.
+
+Cells are the logic cells of the routed unit, buffers and clock tree
+included, with fill, tap and other physical-only cells left out.
+Utilization is the area of these cells and the macros over the core area.
+
+1.4 Hold repair at the unit ports
+---------------------------------
+
+A unit input arrives 50 ps after the ideal clock edge, while the registers
+behind it see the insertion delay of the unit's clock tree. Where one input
+feeds every entry of a queue, as the frame requests of ``azr_output`` do,
+thousands of ends miss hold after clock tree synthesis, and the stage's own
+hold repair stops at its default cap of buffers (20 % of the cells). The
+hook ``syn/pnr_hold.tcl`` runs hold repair again after clock tree
+synthesis with a cap of 60 %, followed by detailed placement. Inside
+``azr_top`` the registers that drive these inputs see the same tree, so
+most of these buffers guard against a launch earlier than the real one.
+
+2. Units
+========
+
+The units that ``make pnr`` lays out are listed in the following table.
+Every other unit exceeds the size that this machine lays out in a session
+and is left to a layout of its own (Section 5).
+
+=================== ======================== ==================================================
+Unit                Top module               Contents
+=================== ======================== ==================================================
+Intake              ``azr_intake``           Whole unit with its equalizer FIR (``azr_fir``)
+Output              ``azr_output``           Whole unit with ``azr_output_beat``
+Registers           ``azr_regs``             Whole unit
+Sector buffer slice ``azr_buf_samples``      The four sample arrays of the sector buffer, each
+                                             of four sub-banks with its arbiter
+                                             (``azr_buf_array``, ``azr_buf_arb``), and the
+                                             detector's response path (``azr_buf_rsp``)
+Scheduler           ``azr_sched``            Whole unit, as on this branch
+=================== ======================== ==================================================
+
+The sector buffer slice is one array unit at full size rather than the
+whole buffer at reduced size, because the buffer takes its sizes from the
+package and has no parameter that shrinks it. The Le_det, Le_ldpc and data
+arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
+the same array and response modules, with other widths and more agents,
+and are not laid out.
+
+4. Adding a unit
+================
+
+A unit is added to the layout as follows.
+
+1. The unit is a module of ``rtl/azr_large.f`` whose parameters default to
+   the large build, with the clock ``clk`` and the reset ``rst_n`` as
+   ports. No wrapper for layout is written inside ``rtl/``.
+2. Its module name is added to ``PNR_UNITS`` in ``syn/pnr.mk``. One unit is
+   laid out with ``make pnr-<module> NUM_CORES=2``, without editing the
+   list.
+3. A unit with macros gets its core utilization in ``syn/config.mk``,
+   under a test of ``AZR_UNIT`` as ``azr_buf_samples`` has. Every other
+   setting and the SDC stay shared, and a macro that the RAM wrappers can
+   place is already in ``AZR_MACROS``.
+4. The unit passes when ``make pnr-<module>`` ends without error, which
+   includes the report check of Section 1.3. Its figures go into the table
+   of Section 3 from the summary line that the check prints, and a unit
+   that fails is listed there with its figures and in Section 5.
+
+``PNR_TARGET`` names the last target of the stock flow (``finish`` by
+default). A large unit can first be taken to global routing with
+``make pnr-<module> PNR_TARGET=grt``, to see whether it fits the machine's
+memory and time. The report check then fails, because no routed figures
+exist.
