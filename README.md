@@ -92,7 +92,9 @@ line and branch coverage of the Verilator runs (`doc/coverage.rst`) and
 `make formal` runs the proofs (`doc/formal.rst`). Every case, seed and
 mutant is a make target of its own, so the whole suite shares the machine's
 cores. Outside CI, `make synth` synthesizes both builds
-(`doc/synthesis.rst`), `make perf` and `make perf-sweep` compare the
+(`doc/synthesis.rst`), `make pnr` lays out the smaller units one by one
+through the stock OpenROAD flow (`doc/layout.rst`), `make perf` and `make
+perf-sweep` compare the
 fixed-point and floating-point decoders and sweep the operating point
 (`doc/performance.rst`), `make test-outer-limit` measures the check limit
 over every global iteration, and `make test-long` and `make
@@ -132,8 +134,12 @@ beside the figure. The operating point is a user density of 1.75 with
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
 | Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
-`doc/synthesis.rst` gives the synthesis figures per unit and
-`doc/coverage.rst` the coverage per file.
+`doc/synthesis.rst` gives the synthesis figures per unit,
+`doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
+coverage per file. The design is too large to lay out whole, so layout runs
+unit by unit at full size from one configuration and one SDC, and the
+sector buffer is laid out as one slice, its four sample arrays
+(`doc/layout.rst`, Section 2).
 
 ## Known issues
 
