@@ -230,12 +230,18 @@ The open items of synthesis are listed in the following table.
 Issue                                           Reason or status
 =============================================== ==================================================
 Netlist slack negative in both builds           No buffers on wide nets before layout. The
-                                                estimate meets the clock. Layout has not been run,
-                                                so the final slack at both corners is not known.
-Layout (``make pnr``) not run                   Past 40,000 cells it must run unit by unit or at
-                                                reduced size. Neither has been set up yet.
-Reset timing not checked                        ``rst_n`` is a false path before placement
-                                                (Section 1.1).
+                                                estimate meets the clock. The units laid out so
+                                                far meet it at both corners after routing
+                                                (Azumaya-RDC Layout Results, Section 3). The
+                                                detector, LDPC decoder and outer decoder have not
+                                                been laid out there, so their final slack is not
+                                                known.
+Layout (``make pnr``) unit by unit              The design is laid out unit by unit, and the
+                                                sector buffer as one slice (Azumaya-RDC Layout
+                                                Results, Section 2).
+Reset timing after placement only               ``rst_n`` is a false path before placement
+                                                (Section 1.1). Layout times recovery and removal
+                                                from clock tree synthesis on.
 Small margin of the estimate                    The latest path has 5.5 ps to spare in the large
                                                 build and 13.0 ps in the small one by the
                                                 estimate (Section 3). Layout will show whether

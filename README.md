@@ -191,11 +191,19 @@ sector buffer is laid out as one slice, its four sample arrays
   framer's order is proved to 14 clocks only, which covers no whole frame,
   and runs over whole frames in simulation. The segment mask of a sector
   stopped in mid-pass is checked in simulation only.
-* Layout, equivalence checks and gate-level simulation have not been run.
-  Synthesis meets 360 MHz by its estimate of the layout only, the netlist
-  before buffering has negative slack on wide-fan-out nets (worst from the
-  LDPC check-node unit to the check-store macros), and recovery and removal
-  of `rst_n` are unchecked. Five groups of arrays read past their end in
+* Layout has been run unit by unit for the intake, output, registers and
+  scheduler units and for one slice of the sector buffer, its sample
+  arrays. Each passes at both corners after routing, with recovery and
+  removal of `rst_n` timed (`doc/layout.rst`). Most of the cells that layout
+  added to these units are hold buffers on the paths from their inputs,
+  because the unit's ports are timed from the ideal clock edge while its
+  registers see the insertion delay of its clock tree. The detector, the
+  LDPC and outer decoders and the rest of the sector buffer have not been
+  laid out on this branch, and equivalence checks and gate-level simulation
+  have not been run. Synthesis of the whole design meets 360 MHz by its
+  estimate of the layout only, and the netlist before buffering has
+  negative slack on wide-fan-out nets (worst from the LDPC check-node unit
+  to the check-store macros). Five groups of arrays read past their end in
   the netlist without an assertion in their own module
   (`doc/synthesis.rst`, Section 4.1).
 * Mutants M34, M35, M38, M43, M49 and M50 survive their tests and are
