@@ -128,7 +128,7 @@ Sector buffer slice ``azr_buf_samples``      The four sample arrays of the secto
                                              of four sub-banks with its arbiter
                                              (``azr_buf_array``, ``azr_buf_arb``), and the
                                              detector's response path (``azr_buf_rsp``)
-Scheduler           ``azr_sched``            Whole unit, as on this branch
+Scheduler           ``azr_sched``            Whole unit with its sector table (``azr_sched_table``)
 =================== ======================== ==================================================
 
 The sector buffer slice is one array unit at full size rather than the
@@ -137,6 +137,41 @@ package and has no parameter that shrinks it. The Le_det, Le_ldpc and data
 arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
 the same array and response modules, with other widths and more agents,
 and are not laid out.
+
+3. Results
+==========
+
+Every unit of Section 2 was laid out by ``make pnr-<unit> NUM_CORES=2``
+with the settings and constraints of Section 1, and every one passed the
+report check. Size, routing and run time are given in the following
+table. Synthesis cells are those of the unit's own synthesis, cells after
+layout include the buffers, clock tree and hold cells that layout added.
+Run time is the wall time of the stock flow alone on a shared machine,
+without the unit's synthesis, which took under a minute for each unit.
+
+=================== ========== ======== ======== ============ ======= ===== ========= ==========
+Unit                Synthesis  Cells    Macros   Core area    Util.   DRC   Unrouted  Run time
+                    cells                        (um^2)       (%)           nets      (s)
+=================== ========== ======== ======== ============ ======= ===== ========= ==========
+@ROWS_SIZE@
+=================== ========== ======== ======== ============ ======= ===== ========= ==========
+
+The worst setup and hold slack (WNS) of both corners are given in the
+following table, in picoseconds, after routing and extraction. The total
+negative slack (TNS) was 0 for setup and hold at both corners in every
+unit. The recovery and removal slacks are the worst of the checks from
+``rst_n`` over both corners.
+
+=================== ========= ========= ========= ========= ========= =========
+Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
+=================== ========= ========= ========= ========= ========= =========
+@ROWS_TIME@
+=================== ========= ========= ========= ========= ========= =========
+
+No path needed a fix in the RTL. Most of the cells that layout added are
+hold buffers. @HOLD_TEXT@ They sit on the paths from the unit's inputs and
+from ``rst_n`` (Section 1.4), and they are the main weakness of these
+results (Section 5).
 
 4. Adding a unit
 ================
@@ -163,3 +198,40 @@ default). A large unit can first be taken to global routing with
 ``make pnr-<module> PNR_TARGET=grt``, to see whether it fits the machine's
 memory and time. The report check then fails, because no routed figures
 exist.
+
+5. Known issues
+===============
+
+The open items of layout are listed in the following table.
+
+=============================================== ==================================================
+Issue                                           Reason or status
+=============================================== ==================================================
+Hold buffers on the unit inputs                 Port delays are measured from the ideal clock
+                                                edge, while the registers of a laid-out unit see
+                                                the insertion delay of its tree, so every path
+                                                from an input pays that delay as hold. Inside
+                                                ``azr_top`` the registers that drive these inputs
+                                                sit on the same tree, so most of these buffers
+                                                would not be needed there. Timing the ports
+                                                against a virtual clock that carries the
+                                                insertion delay of the tree was not tried.
+Unit ports timed by budget only                 The paths between units are timed against the
+                                                port budgets of Section 1.2 on each side, never
+                                                whole. No layout of ``azr_top`` was made.
+Units not laid out                              The detector, the LDPC decoder, the outer decoder
+                                                and the Le_det, Le_ldpc and data arrays of the
+                                                sector buffer. The small build was not laid out.
+Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
+                                                than the response registers behind them (clock
+                                                skew in the final report of
+                                                ``make pnr-azr_buf_samples``). Setup still has
+                                                377 ps to spare at WC.
+Equivalence and gate-level simulation           Not run on the routed netlists.
+Run times                                       Measured on a machine shared with other layout
+                                                and simulation runs, so they vary from run to
+                                                run.
+=============================================== ==================================================
+
+``make pnr`` stops at the first unit that fails. ``make -k pnr`` lays out
+the remaining units as well.
