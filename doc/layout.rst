@@ -141,20 +141,24 @@ and are not laid out.
 3. Results
 ==========
 
-Every unit of Section 2 was laid out by ``make pnr-<unit> NUM_CORES=2``
-with the settings and constraints of Section 1, and every one passed the
-report check. Size, routing and run time are given in the following
+Every unit of Section 2 was laid out by its own ``make pnr-<unit>
+NUM_CORES=2`` run with the settings and constraints of Section 1, and every
+one passed the report check. ``make pnr`` was not run as one call. Size, routing and run time are given in the following
 table. Synthesis cells are those of the unit's own synthesis, cells after
 layout include the buffers, clock tree and hold cells that layout added.
 Run time is the wall time of the stock flow alone on a shared machine,
 without the unit's synthesis, which took under a minute for each unit.
 
-=================== ========== ======== ======== ============ ======= ===== ========= ==========
-Unit                Synthesis  Cells    Macros   Core area    Util.   DRC   Unrouted  Run time
-                    cells                        (um^2)       (%)           nets      (s)
-=================== ========== ======== ======== ============ ======= ===== ========= ==========
-@ROWS_SIZE@
-=================== ========== ======== ======== ============ ======= ===== ========= ==========
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Unit                Synthesis  Cells    Macros   Area       Core area  Util. DRC   Unrouted Run time
+                    cells                        (um^2)     (um^2)     (%)         nets     (s)
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Intake              28,674     39,062   0        4,927      8,094      60.9  0     0        306
+Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
+Registers           2,811      4,327    0        601        941        63.9  0     0        119
+Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
+Scheduler           14,049     20,874   0        2,885      4,600      62.7  0     0        223
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
 following table, in picoseconds, after routing and extraction. The total
@@ -165,13 +169,21 @@ unit. The recovery and removal slacks are the worst of the checks from
 =================== ========= ========= ========= ========= ========= =========
 Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
 =================== ========= ========= ========= ========= ========= =========
-@ROWS_TIME@
+Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
+Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
+Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
+Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
+Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
 =================== ========= ========= ========= ========= ========= =========
 
 No path needed a fix in the RTL. Most of the cells that layout added are
-hold buffers. @HOLD_TEXT@ They sit on the paths from the unit's inputs and
-from ``rst_n`` (Section 1.4), and they are the main weakness of these
-results (Section 5).
+hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
+them inserted in the intake, 22,499 in the output unit, 878 in the
+registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
+summed over the repairs of clock tree synthesis, the hook of Section 1.4
+and global routing. They sit on the paths from the unit's inputs and from
+``rst_n`` (Section 1.4), and they are the main weakness of these results
+(Section 5).
 
 4. Adding a unit
 ================

@@ -15,7 +15,7 @@ pnr_dir        = $(abspath $(BUILD))/pnr-$(1)
 pnr_results    = $(call pnr_dir,$(1))/results/asap7/$(1)_$(PNR_BUILD)/base
 pnr_reports    = $(call pnr_dir,$(1))/reports/asap7/$(1)_$(PNR_BUILD)/base
 
-.PHONY: pnr pnr-check
+.PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 .NOTPARALLEL: pnr
 
