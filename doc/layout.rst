@@ -9,9 +9,10 @@ Azumaya-RDC Layout Results
 1. Design
 =========
 
-The block is too large to lay out whole on this machine, so ``make pnr``
-lays it out unit by unit, each unit at full size from the large build's
-file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
+The block has over three million cells (``doc/synthesis.rst``, Section 2),
+far past the 40,000 at which it is laid out unit by unit or at reduced
+size. ``make pnr`` lays it out unit by unit, each unit at full size from
+the large build's file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
 top module, at the ASAP7 slow corner (SS, RVT cells) and with the
 platform's dont-use cells left out. The netlist is handed to the stock
 OpenROAD flow with the ASAP7 platform as its synthesis result, and the flow
@@ -61,10 +62,11 @@ The constraints are those of the whole design (``doc/synthesis.rst``,
 Section 1.1), applied at the ports of the unit. Every data input has a
 maximum input delay of 700 ps and a minimum of 50 ps, every output a
 maximum output delay of 700 ps and a minimum of 50 ps, against the clock
-``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A unit therefore
-meets a budget at its ports that leaves 1,328 ps for logic between a port
-and a register of the unit, which is tighter than inside ``azr_top``, where
-most unit ports are driven by registers.
+``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A path from an
+input to a register of the unit therefore has about 2,000 ps, and a path
+from an input straight to an output 1,328 ps. Inside ``azr_top`` most unit
+ports are driven by registers, so the maximum budgets are the tighter
+case.
 
 The false path from ``rst_n`` is the only timing exception. Before
 placement the reset net has no buffers, and one unbuffered net to every
@@ -115,8 +117,8 @@ most of these buffers guard against a launch earlier than the real one.
 ========
 
 The units that ``make pnr`` lays out are listed in the following table.
-Every other unit exceeds the size that this machine lays out in a session
-and is left to a layout of its own (Section 5).
+The detector, the LDPC decoder and the outer decoder are not laid out here
+(Section 5).
 
 =================== ======================== ==================================================
 Unit                Top module               Contents
@@ -143,11 +145,13 @@ and are not laid out.
 
 Every unit of Section 2 was laid out by its own ``make pnr-<unit>
 NUM_CORES=2`` run with the settings and constraints of Section 1, and every
-one passed the report check. ``make pnr`` was not run as one call. Size, routing and run time are given in the following
-table. Synthesis cells are those of the unit's own synthesis, cells after
-layout include the buffers, clock tree and hold cells that layout added.
-Run time is the wall time of the stock flow alone on a shared machine,
-without the unit's synthesis, which took under a minute for each unit.
+one passed the report check. ``make pnr`` was not run as one call.
+
+Size, routing and run time are given in the following table. Synthesis
+cells are those of the unit's own synthesis, and cells after layout include
+the buffers, clock tree and hold cells that layout added. Run time is the
+wall time of the stock flow alone on a shared machine. The unit's own
+synthesis reported under 10 s of CPU time for each unit.
 
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 Unit                Synthesis  Cells    Macros   Area       Core area  Util. DRC   Unrouted Run time
