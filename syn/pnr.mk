@@ -10,8 +10,9 @@ NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Folder, results and reports of one unit
-pnr_dir        = $(abspath $(BUILD))/pnr-$(1)
+# Folder, results and reports of one unit; the small build's folders are
+# named apart so that both builds' results stay side by side
+pnr_dir        = $(abspath $(BUILD))/pnr-$(if $(filter small,$(PNR_BUILD)),small-)$(1)
 pnr_results    = $(call pnr_dir,$(1))/results/asap7/$(1)_$(PNR_BUILD)/base
 pnr_reports    = $(call pnr_dir,$(1))/reports/asap7/$(1)_$(PNR_BUILD)/base
 
