@@ -3,11 +3,12 @@
 # ============================================================================
 
 # Units laid out by make pnr, in this order. Each is synthesized alone at
-# full size from the large build's file list.
+# full size from the file list of PNR_BUILD.
 PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
+# The platform's dont-use cells, which the stock flow leaves out as well
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Folder, results and reports of one unit; the small build's folders are
