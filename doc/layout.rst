@@ -25,6 +25,8 @@ Every unit is read with the same settings (``syn/config.mk``) and the same
 constraints (``syn/azr.sdc``), which also serve ``make synth`` of the whole
 design. The unit is chosen by ``AZR_UNIT``. Netlists, layouts and reports
 are written to ``build/pnr-<unit>/`` and are never committed.
+``PNR_BUILD=small`` lays out the small build instead, from
+``rtl/azr_small.f`` and into ``build/pnr-small-<unit>/``.
 
 ``make pnr`` is not part of CI. It lays out the units one after the other
 with ``NUM_CORES=2``, and ``make pnr-<unit>`` lays out one unit. A unit
@@ -180,6 +182,22 @@ Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
 Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
 =================== ========= ========= ========= ========= ========= =========
 
+The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
+NUM_CORES=2`` for the units in the following table, and every one passed
+the report check with no router DRC violation, no unrouted net and a TNS
+of 0. Slacks are in picoseconds. The output unit takes no size from the
+build, so its netlist and figures equal those of the large build.
+
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
+                    cells                                                                           (s)
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      +1703.4   +41.3     245
+Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
+Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
+Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+
 No path needed a fix in the RTL. Most of the cells that layout added are
 hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
 them inserted in the intake, 22,499 in the output unit, 878 in the
@@ -237,7 +255,8 @@ Unit ports timed by budget only                 The paths between units are time
                                                 whole. No layout of ``azr_top`` was made.
 Units not laid out                              The detector, the LDPC decoder, the outer decoder
                                                 and the Le_det, Le_ldpc and data arrays of the
-                                                sector buffer. The small build was not laid out.
+                                                sector buffer, in both builds. The sample-array
+                                                slice of the small build was not laid out.
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of
