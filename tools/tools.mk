@@ -34,5 +34,4 @@ SYN_UNIT_RUN = gatesyn tools/syn_unit.tcl
 
 # Router and timer that the stock layout flow runs as its OPENROAD_EXE
 PNR_OPENROAD = /usr/local/bin/laypnr
-PNR_VERSION  = laypnr -version
 TOOLS_PNR    = gatesyn laypnr
