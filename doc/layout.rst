@@ -185,8 +185,9 @@ Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
 NUM_CORES=2`` for the units in the following table, and every one passed
 the report check with no router DRC violation, no unrouted net and a TNS
-of 0. Slacks are in picoseconds. The output unit takes no size from the
-build, so its netlist and figures equal those of the large build.
+of 0. Slacks are in picoseconds. The output unit and the sample arrays take
+no size from the build, so their netlists and figures equal those of the
+large build, except for the run time.
 
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
@@ -195,6 +196,7 @@ Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   
 Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      +1703.4   +41.3     245
 Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
 Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
+Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
@@ -255,8 +257,7 @@ Unit ports timed by budget only                 The paths between units are time
                                                 whole. No layout of ``azr_top`` was made.
 Units not laid out                              The detector, the LDPC decoder, the outer decoder
                                                 and the Le_det, Le_ldpc and data arrays of the
-                                                sector buffer, in both builds. The sample-array
-                                                slice of the small build was not laid out.
+                                                sector buffer, in both builds.
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of

@@ -132,7 +132,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
-| Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, large build, and of the first four in the small build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
+| Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit,
