@@ -183,7 +183,7 @@ Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
-NUM_CORES=2`` for the units in the following table, and every one passed
+NUM_CORES=2`` for all five units, as given in the following table, and every one passed
 the report check with no router DRC violation, no unrouted net and a TNS
 of 0. Slacks are in picoseconds. The output unit and the sample arrays take
 no size from the build, so their netlists and figures equal those of the
