@@ -1,0 +1,273 @@
+.. ============================================================================
+.. layout.rst : unit by unit layout results on ASAP7
+.. ============================================================================
+
+==========================
+Azumaya-RDC Layout Results
+==========================
+
+1. Design
+=========
+
+The block has over three million cells (``doc/synthesis.rst``, Section 2),
+far past the 40,000 at which it is laid out unit by unit or at reduced
+size. ``make pnr`` lays it out unit by unit, each unit at full size from
+the large build's file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
+top module, at the ASAP7 slow corner (SS, RVT cells) and with the
+platform's dont-use cells left out. The netlist is handed to the stock
+OpenROAD flow with the ASAP7 platform as its synthesis result, and the flow
+runs floorplan, placement, clock tree synthesis, global and detailed
+routing, fill and the GDS merge. The router stands in as the flow's
+``OPENROAD_EXE`` (``tools/README.rst``). The flow is told that its own
+synthesis outputs are up to date, so it never synthesizes the unit again.
+
+Every unit is read with the same settings (``syn/config.mk``) and the same
+constraints (``syn/azr.sdc``), which also serve ``make synth`` of the whole
+design. The unit is chosen by ``AZR_UNIT``. Netlists, layouts and reports
+are written to ``build/pnr-<unit>/`` and are never committed.
+``PNR_BUILD=small`` lays out the small build instead, from
+``rtl/azr_small.f`` and into ``build/pnr-small-<unit>/``.
+
+``make pnr`` is not part of CI. It lays out the units one after the other
+with ``NUM_CORES=2``, and ``make pnr-<unit>`` lays out one unit. A unit
+fails when synthesis or any stage of the flow stops, or when the report
+check of Section 1.3 fails.
+
+1.1 Settings
+------------
+
+The settings of ``syn/config.mk`` that layout uses are listed in the
+following table. The rest are the platform's defaults.
+
+============================== ============================================
+Setting                        Value
+============================== ============================================
+Platform                       ``asap7``, RVT cells
+Corners                        ``WC`` (slow, SS) and ``BC`` (fast, FF), each
+                               with the macro libraries
+Core utilization               50 %, 40 % for units with macros
+Core aspect ratio, margin      1, 2 um
+Placement density              0.60
+Setup slack margin             0 ps
+Hold slack margin              10 ps
+Macro halo                     2 um by 2 um
+Stage hooks                    ``PRE_CTS_TCL`` (``syn/pnr_reset.tcl``),
+                               ``POST_CTS_TCL`` (``syn/pnr_hold.tcl``),
+                               ``POST_FINAL_REPORT_TCL``
+                               (``syn/pnr_report.tcl``)
+============================== ============================================
+
+1.2 Constraints
+---------------
+
+The constraints are those of the whole design (``doc/synthesis.rst``,
+Section 1.1), applied at the ports of the unit. Every data input has a
+maximum input delay of 700 ps and a minimum of 50 ps, every output a
+maximum output delay of 700 ps and a minimum of 50 ps, against the clock
+``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A path from an
+input to a register of the unit therefore has about 2,000 ps, and a path
+from an input straight to an output 1,328 ps. Inside ``azr_top`` most unit
+ports are driven by registers, so the maximum budgets are the tighter
+case.
+
+The false path from ``rst_n`` is the only timing exception. Before
+placement the reset net has no buffers, and one unbuffered net to every
+register would set the worst slack, so synthesis, floorplan and placement
+leave recovery and removal untimed. The hook ``syn/pnr_reset.tcl`` removes
+the exception at the start of clock tree synthesis, after placement has
+built the reset tree. The constraints that the flow writes from that stage
+on no longer hold it, and clock tree synthesis, routing and the final
+report time recovery, removal and every other path from ``rst_n``.
+
+1.3 Report check
+----------------
+
+The hook ``syn/pnr_report.tcl`` runs at the end of the final report stage,
+on the routed and extracted unit, and writes ``azr_pnr.rpt`` (one figure a
+line), the five worst setup and hold paths of each corner, and the worst
+paths from ``rst_n``. ``scripts/azr_pnr_check.py`` then reads these
+reports, the router's DRC report, the synthesis results and the run time,
+and fails the unit on any of the following:
+
+* a report that is missing, a figure that is missing, or a line that it
+  cannot parse,
+* a flow that did not finish,
+* a router DRC violation,
+* a signal net with two or more pins and no wire,
+* negative setup or hold slack at either corner,
+* no recovery or no removal check from ``rst_n``, or a negative slack on
+  either.
+
+Cells are the logic cells of the routed unit, buffers and clock tree
+included, with fill, tap and other physical-only cells left out.
+Utilization is the area of these cells and the macros over the core area.
+
+1.4 Hold repair at the unit ports
+---------------------------------
+
+A unit input arrives 50 ps after the ideal clock edge, while the registers
+behind it see the insertion delay of the unit's clock tree. Where one input
+feeds every entry of a queue, as the frame requests of ``azr_output`` do,
+thousands of ends miss hold after clock tree synthesis, and the stage's own
+hold repair stops at its default cap of buffers (20 % of the cells). The
+hook ``syn/pnr_hold.tcl`` runs hold repair again after clock tree
+synthesis with a cap of 60 %, followed by detailed placement. Inside
+``azr_top`` the registers that drive these inputs see the same tree, so
+most of these buffers guard against a launch earlier than the real one.
+
+2. Units
+========
+
+The units that ``make pnr`` lays out are listed in the following table.
+The detector, the LDPC decoder and the outer decoder are not laid out here
+(Section 5).
+
+=================== ======================== ==================================================
+Unit                Top module               Contents
+=================== ======================== ==================================================
+Intake              ``azr_intake``           Whole unit with its equalizer FIR (``azr_fir``)
+Output              ``azr_output``           Whole unit with ``azr_output_beat``
+Registers           ``azr_regs``             Whole unit
+Sector buffer slice ``azr_buf_samples``      The four sample arrays of the sector buffer, each
+                                             of four sub-banks with its arbiter
+                                             (``azr_buf_array``, ``azr_buf_arb``), and the
+                                             detector's response path (``azr_buf_rsp``)
+Scheduler           ``azr_sched``            Whole unit with its sector table (``azr_sched_table``)
+=================== ======================== ==================================================
+
+The sector buffer slice is one array unit at full size rather than the
+whole buffer at reduced size, because the buffer takes its sizes from the
+package and has no parameter that shrinks it. The Le_det, Le_ldpc and data
+arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
+the same array and response modules, with other widths and more agents,
+and are not laid out.
+
+3. Results
+==========
+
+Every unit of Section 2 was laid out by its own ``make pnr-<unit>
+NUM_CORES=2`` run with the settings and constraints of Section 1, and every
+one passed the report check. ``make pnr`` was not run as one call.
+
+Size, routing and run time are given in the following table. Synthesis
+cells are those of the unit's own synthesis, and cells after layout include
+the buffers, clock tree and hold cells that layout added. Run time is the
+wall time of the stock flow alone on a shared machine. The unit's own
+synthesis reported under 10 s of CPU time for each unit.
+
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Unit                Synthesis  Cells    Macros   Area       Core area  Util. DRC   Unrouted Run time
+                    cells                        (um^2)     (um^2)     (%)         nets     (s)
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Intake              28,674     39,062   0        4,927      8,094      60.9  0     0        306
+Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
+Registers           2,811      4,327    0        601        941        63.9  0     0        119
+Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
+Scheduler           14,049     20,874   0        2,885      4,600      62.7  0     0        223
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+
+The worst setup and hold slack (WNS) of both corners are given in the
+following table, in picoseconds, after routing and extraction. The total
+negative slack (TNS) was 0 for setup and hold at both corners in every
+unit. The recovery and removal slacks are the worst of the checks from
+``rst_n`` over both corners.
+
+=================== ========= ========= ========= ========= ========= =========
+Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
+=================== ========= ========= ========= ========= ========= =========
+Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
+Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
+Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
+Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
+Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
+=================== ========= ========= ========= ========= ========= =========
+
+The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
+NUM_CORES=2`` for all five units, as given in the following table, and every one passed
+the report check with no router DRC violation, no unrouted net and a TNS
+of 0. Slacks are in picoseconds. The output unit and the sample arrays take
+no size from the build, so their netlists and figures equal those of the
+large build, except for the run time.
+
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
+                    cells                                                                           (s)
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      +1703.4   +41.3     245
+Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
+Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
+Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
+Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+
+No path needed a fix in the RTL. Most of the cells that layout added are
+hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
+them inserted in the intake, 22,499 in the output unit, 878 in the
+registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
+summed over the repairs of clock tree synthesis, the hook of Section 1.4
+and global routing. They sit on the paths from the unit's inputs and from
+``rst_n`` (Section 1.4), and they are the main weakness of these results
+(Section 5).
+
+4. Adding a unit
+================
+
+A unit is added to the layout as follows.
+
+1. The unit is a module of ``rtl/azr_large.f`` whose parameters default to
+   the large build, with the clock ``clk`` and the reset ``rst_n`` as
+   ports. No wrapper for layout is written inside ``rtl/``.
+2. Its module name is added to ``PNR_UNITS`` in ``syn/pnr.mk``. One unit is
+   laid out with ``make pnr-<module> NUM_CORES=2``, without editing the
+   list.
+3. A unit with macros gets its core utilization in ``syn/config.mk``,
+   under a test of ``AZR_UNIT`` as ``azr_buf_samples`` has. Every other
+   setting and the SDC stay shared, and a macro that the RAM wrappers can
+   place is already in ``AZR_MACROS``.
+4. The unit passes when ``make pnr-<module>`` ends without error, which
+   includes the report check of Section 1.3. Its figures go into the table
+   of Section 3 from the summary line that the check prints, and a unit
+   that fails is listed there with its figures and in Section 5.
+
+``PNR_TARGET`` names the last target of the stock flow (``finish`` by
+default). A large unit can first be taken to global routing with
+``make pnr-<module> PNR_TARGET=grt``, to see whether it fits the machine's
+memory and time. The report check then fails, because no routed figures
+exist.
+
+5. Known issues
+===============
+
+The open items of layout are listed in the following table.
+
+=============================================== ==================================================
+Issue                                           Reason or status
+=============================================== ==================================================
+Hold buffers on the unit inputs                 Port delays are measured from the ideal clock
+                                                edge, while the registers of a laid-out unit see
+                                                the insertion delay of its tree, so every path
+                                                from an input pays that delay as hold. Inside
+                                                ``azr_top`` the registers that drive these inputs
+                                                sit on the same tree, so most of these buffers
+                                                would not be needed there. Timing the ports
+                                                against a virtual clock that carries the
+                                                insertion delay of the tree was not tried.
+Unit ports timed by budget only                 The paths between units are timed against the
+                                                port budgets of Section 1.2 on each side, never
+                                                whole. No layout of ``azr_top`` was made.
+Units not laid out                              The detector, the LDPC decoder, the outer decoder
+                                                and the Le_det, Le_ldpc and data arrays of the
+                                                sector buffer, in both builds.
+Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
+                                                than the response registers behind them (clock
+                                                skew in the final report of
+                                                ``make pnr-azr_buf_samples``). Setup still has
+                                                377 ps to spare at WC.
+Equivalence and gate-level simulation           Not run on the routed netlists.
+Run times                                       Measured on a machine shared with other layout
+                                                and simulation runs, so they vary from run to
+                                                run.
+=============================================== ==================================================
+
+``make pnr`` stops at the first unit that fails. ``make -k pnr`` lays out
+the remaining units as well.
