@@ -188,11 +188,14 @@ module azr_sched
   // ==========================================================================
 
   set_mask_t new_cancel;
+  set_mask_t revoke_oh;
   set_mask_t job_oh;
   set_mask_t job_start;
   set_mask_t job_offered;
   logic      job_done_live;
   logic      job_done_take;
+
+  assign revoke_oh = trunc_oh | victim_oh | buf_full_oh;
 
   azr_sched_dispatch #(
       .job_t (job_t),
@@ -211,6 +214,7 @@ module azr_sched
       .entry_seg     (entry_seg),
       .entry_ran     (ran_mask),
       .new_cancel    (new_cancel),
+      .revoke        (revoke_oh),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),

@@ -27,6 +27,7 @@ module azr_sched_dispatch
     input  logic      [  SEG_W-1:0] entry_seg     [SETS],
     input  set_mask_t               entry_ran,
     input  set_mask_t               new_cancel,
+    input  set_mask_t               revoke,
     // Detector
     output logic                    job_valid,
     input  logic                    job_ready,
@@ -124,9 +125,13 @@ module azr_sched_dispatch
   assign job_tag  = TAG_W'(job_q.tag);
   assign pick_tag = index_of(pick);
   assign job_take = job_valid_q && job_ready;
-  assign job_drop = job_valid_q && !job_ready && withdraw[job_tag];
   assign job_load = (!job_valid_q || job_ready) && !hold && any_ready;
   assign job_oh   = job_load ? pick : '0;
+
+  // The table shows a marker's victims one clock late, so their offered job
+  // is withdrawn in the marker clock. Taken one clock later, it would read
+  // an array the new sector writes and count as the new sector's job.
+  assign job_drop = job_valid_q && !job_ready && (withdraw[job_tag] || revoke[job_tag]);
 
   // Payload of the picked entry, an AND-OR of the one-hot pick
   logic [ARRAY_W-1:0] pick_smp;
@@ -252,10 +257,11 @@ module azr_sched_dispatch
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(urgent))
   else $error("azr_sched_dispatch: more than one urgent later pass");
 
-  // An offered job may be withdrawn only when its sector has been stopped.
+  // An offered job may be withdrawn only when its sector has been stopped
+  // or loses its set or array at a marker.
   a_job_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      job_valid && !job_ready && !withdraw[job_tag] |=> job_valid && $stable(
+      job_valid && !job_ready && !withdraw[job_tag] && !revoke[job_tag] |=> job_valid && $stable(
       job
   ))
   else $error("azr_sched_dispatch: job changed while waiting");

@@ -188,8 +188,8 @@ module azr_sched_table
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
       holder_mask[i] = sect_q[i].has_smp;
       ran_mask[i] = sect_q[i].ran;
-      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran;
-      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran;
+      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran && !sect_q[i].stopped;
+      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran && !sect_q[i].stopped;
       first_ready[i] = in_pass && !sect_q[i].ran
           && (!rx_here || (rx_words >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
       later_in_pass[i] = in_pass && sect_q[i].ran;
@@ -388,11 +388,16 @@ module azr_sched_table
       end
 
       // Buffer-full victim. A started run ends after its current iteration.
+      // A victim that retires for another reason in this clock keeps that
+      // reason, so a pass cut by a stop keeps RSN 3 with its mask. One whose
+      // run has just ended goes no further, because its array is gone.
       if (buf_full_oh[i]) begin
-        sect_d[i].has_smp  = 1'b0;
-        sect_d[i].buf_full = 1'b1;
-        if (sect_q[i].state != SECT_RUN) begin
-          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
+        sect_d[i].has_smp = 1'b0;
+        if (sect_d[i].state != SECT_RETIRED) begin
+          sect_d[i].buf_full = 1'b1;
+          if ((sect_q[i].state != SECT_RUN) || run_done_oh[i]) begin
+            sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
+          end
         end
       end
 
@@ -491,6 +496,18 @@ module azr_sched_table
     assert property (@(posedge clk) disable iff (!rst_n)
         run_load_oh[i] |-> sect_q[i].jobs_done == JOBS_ALL)
     else $error("azr_sched_table: run of sector %0d started before its pass ended", i);
+
+    // Only a buffer-full victim whose run goes on decodes without an array.
+    a_decoding_holds_array :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        ((sect_q[i].state == SECT_PASS) || (sect_q[i].state == SECT_WAIT_RUN)
+        || (sect_q[i].state == SECT_DECIDE) || ((sect_q[i].state == SECT_RUN)
+        && !sect_q[i].buf_full)) |-> sect_q[i].has_smp)
+    else $error("azr_sched_table: sector %0d decodes without a sample array", i);
+
+    a_stopped_no_new_run :
+    assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].stopped |-> !run_load_oh[i])
+    else $error("azr_sched_table: run loaded for stopped sector %0d", i);
 
     a_stopped_no_new_job :
     assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].stopped |-> !job_oh[i])
