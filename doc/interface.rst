@@ -749,6 +749,12 @@ iteration with its end pass and is reported. A run that is ready but not
 yet offered is dropped, and an offered run is stopped once taken. When that run converges, the sector is retired with
 RSN 0.
 
+A holder that is retired for another reason in the clock of that marker
+keeps its reason, GI and SEGMASK. This happens to a sector stopped in mid-pass
+whose last started job reports in that clock, which leaves with RSN 3 and the
+segments of its cut pass. A holder whose run ends unconverged in that clock
+starts no further global iteration and is retired with RSN 4.
+
 7. Registers
 ============
 

@@ -120,7 +120,11 @@ terms at its segment boundary, which ``azr_lms`` combines.
 The detector reads the result set whose index equals the job's tag.
 The scheduler withdraws an offered job (``job_valid`` falls without a
 transfer) when its sector has been stopped, retired or cancelled, so a job
-that has not started is never started afterwards.
+that has not started is never started afterwards. A job of a sector that a
+marker truncates, or whose result set or sample array the marker gives to
+the new sector, is no longer offered in the clock after the marker, so it
+cannot start once the array or set has changed hands. A job taken in the
+marker clock itself is cancelled as a started job.
 
 A first-pass job for segment j is issued when the sector's words up to
 segment end + 32 positions (or the sector end) are written.
