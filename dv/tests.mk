@@ -298,9 +298,9 @@ formal-prove: $(addprefix formal-prove-,$(basename $(notdir $(FORMAL_JOBS))))
 
 formal-prove-%: dv/formal/%.sby
 	mkdir -p $(FORMAL_DIR)/prove
-	rm -rf $(FORMAL_DIR)/prove/$*_*
 	tasks=$$(sed -n '/^\[tasks\]/,/^\[/{/^\[/d;/^ *$$/d;p}' $<); \
 	test -n "$$tasks" || { echo "$<: no tasks"; exit 1; }; \
+	for task in $$tasks; do rm -rf $(FORMAL_DIR)/prove/$*_$$task; done; \
 	sby -f -j 1 --prefix $(FORMAL_DIR)/prove/$* $< > $(FORMAL_DIR)/prove/$*.log 2>&1 || true; \
 	for task in $$tasks; do \
 	  status=$$(cat $(FORMAL_DIR)/prove/$*_$$task/status 2>/dev/null | head -n 1 || true); \
