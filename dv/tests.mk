@@ -287,7 +287,7 @@ FORMAL_DIR   := $(BUILD)/formal
 FORMAL_JOBS  := $(wildcard dv/formal/azr_*.sby)
 FORMAL_SEEDS := 1 2 3
 FORMAL_CASES := truncation random
-FORMAL_KNOWN := azr_sched/jobs azr_sched_mask/prove
+FORMAL_KNOWN :=
 FORMAL_CHECK := dv/formal/azr_sched_own.sv dv/formal/azr_sched_stop_check.sv \
                 dv/formal/azr_sched_mask.sv
 

@@ -105,8 +105,8 @@ module azr_sched_mask
 
   // Lemmas for the induction: each entry agrees with the completions seen,
   // an entry holds an array while it decodes unless it is a buffer-full
-  // victim or a stopped one whose run was loaded as it retired, and the age
-  // order is strict and total over the entries in use.
+  // victim whose run goes on, and the age order is strict and total over
+  // the entries in use.
   always_comb begin
     entry_ok = '1;
     table_ok = '1;
@@ -141,10 +141,11 @@ module azr_sched_mask
       if (((count_q[i] == '0) != (done_q[i] == '0)) || (count_q[i] > JOBS_ALL)) begin
         entry_ok[i] = 1'b0;
       end
-      if ((entry[i].buf_full && entry[i].has_smp) || (((entry[i].state == SECT_PASS)
+      if ((entry[i].buf_full && (entry[i].has_smp || (entry[i].state == SECT_PASS)
+          || (entry[i].state == SECT_WAIT_RUN) || (entry[i].state == SECT_DECIDE)))
+          || (((entry[i].state == SECT_PASS)
           || (entry[i].state == SECT_WAIT_RUN) || (entry[i].state == SECT_RUN)
-          || (entry[i].state == SECT_DECIDE)) && !entry[i].has_smp && !entry[i].buf_full
-          && !((entry[i].state == SECT_RUN) && entry[i].stopped))) begin
+          || (entry[i].state == SECT_DECIDE)) && !entry[i].has_smp && !entry[i].buf_full)) begin
         table_ok[i] = 1'b0;
       end
     end

@@ -73,6 +73,7 @@ module azr_sched_own
   logic p_exclusive;
   logic p_rx_owner;
   logic p_job_owner;
+  logic p_job_offer;
   logic p_job_cancelled;
   logic p_run_owner;
   logic p_run_orphan;
@@ -99,6 +100,12 @@ module azr_sched_own
 
   // A job starts only on the set and array of the sector it was loaded for
   assign p_job_owner = !job_take || ((int'(job.tag) < SETS) && (entry[job.tag].seq == job_seq_q)
+      && (entry[job.tag].state == SECT_PASS) && entry[job.tag].has_smp
+      && (entry[job.tag].smp == job.smp_sel));
+
+  // Lemma for the induction: the job offered belongs to the sector that
+  // holds its set in its pass, with the same array.
+  assign p_job_offer = !job_valid || ((int'(job.tag) < SETS) && (entry[job.tag].seq == job_seq_q)
       && (entry[job.tag].state == SECT_PASS) && entry[job.tag].has_smp
       && (entry[job.tag].smp == job.smp_sel));
 
@@ -131,6 +138,9 @@ module azr_sched_own
 `endif
 `ifdef AZR_OWN_JOBS
       a_job_owner : assert (p_job_owner);
+      a_job_offer : assert (p_job_offer);
+`endif
+`ifdef AZR_OWN_RUNS
       a_run_owner : assert (p_run_owner);
 `endif
 `ifdef AZR_OWN_CANCEL
@@ -162,10 +172,16 @@ module azr_sched_own
   assert property (@(posedge clk) disable iff (!rst_n) p_run_orphan)
   else $error("azr_sched_own: run of set %0d started for another sector, not an orphan", run.tag);
 
-  // Jobs and runs that start for a sector no longer holding their set, a
-  // known issue shown by the jobs task, are counted here and not failed.
-  c_job_other :
-  cover property (@(posedge clk) disable iff (!rst_n) !p_job_owner);
+  a_job_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) p_job_owner)
+  else $error("azr_sched_own: job of set %0d started for another sector", job.tag);
+
+  a_job_offer :
+  assert property (@(posedge clk) disable iff (!rst_n) p_job_offer)
+  else $error("azr_sched_own: job of set %0d offered for another sector", job.tag);
+
+  // Runs that start for a sector no longer holding their set, as the run of
+  // an overrun victim may, are counted here and not failed.
   c_run_other :
   cover property (@(posedge clk) disable iff (!rst_n) !p_run_owner);
 `endif
