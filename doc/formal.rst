@@ -197,8 +197,8 @@ a_exclusive          No sample array is held by two sectors, and every array
 a_rx_owner           While a sector is received, the array the intake writes
                      is held by that sector.
 a_table              Lemma: only an entry that decodes holds an array, a
-                     buffer-full victim holds none, and every other entry that
-                     decodes holds one, except a stopped one in SECT_RUN.
+                     buffer-full victim holds none and decodes only in
+                     SECT_RUN, and every other entry that decodes holds one.
 a_order              Lemma: the age order is strict, transitive and total over
                      the entries in use.
 a_receiving          Lemma: the sector being received is in its first pass,
@@ -223,6 +223,8 @@ a_job_owner          A job starts only while its set is held, in its pass, by
                      the sector it was loaded for, with the same array.
 a_run_owner          A run starts only while its set is held, in SECT_RUN, by
                      the sector it was loaded for.
+a_job_offer          Lemma: the job offered belongs to the sector that holds
+                     its set in its pass, with the same array.
 a_job_cancelled      A job that starts for a sector no longer holding its set
                      or array has a cancel of its set pending.
 a_run_orphan         A run that starts for a sector no longer holding its set
@@ -231,29 +233,35 @@ a_offers             Lemma: the job and run offered belong to their set's
                      sector, or a cancel or stop of the set is on its way.
 ==================== ==========================================================
 
-``a_job_owner`` does not hold, and the ``jobs`` task fails on it as a listed
-known issue (Section 3). A sector truncated while its job waits in the job
-register gives its array to the new sector at once, and the job is taken 5
-clocks after reset and cancelled only then, so it reads an array the new
-sector is writing. The same happens to the job of an overrun victim, whose
-set then belongs to the new sector, and the new sector counts that job as
-one of its own started jobs. A scratch cover on the scheduler at its full
-size, run once before the split into units, reached that at step 9. By the
-RTL, the job's completion is then dropped, so the new sector never finds its
-started jobs drained if a stop time cuts its first pass, and it does not
-retire on that stop. ``a_run_owner`` cannot hold for the run of an overrun
-victim, which goes on as an orphan by design, and no trace of it was
-produced. The weaker ``a_job_cancelled`` and ``a_run_orphan`` hold to the
-bound of the ``cancelled`` task. Their induction stopped on a state the
-RTL appears to reach. A run that completes in the clock in which its sector
-is chosen as the buffer-full victim moves the sector to SECT_DECIDE without
-its array, since the run completion reads the victim flag of the clock
-before. The iteration decision does not look at that flag, so the sector can
-begin another pass and be offered jobs on an array that a new sector now
-holds, with no cancel pending. No trace reaches this, because a sector needs
-32 job completions before its first run, which puts it beyond the depth a
-bounded run finishes in. ``a_job_cancelled`` is therefore stated to 9 clocks
-only, and is expected to fail deeper.
+The ``jobs`` task proves ``a_job_owner`` by 3-induction, with the lemmas
+of the ``exclusive`` task and ``a_job_offer``, which states that the job
+offered belongs to the sector that holds its set in its pass, with the same
+array. A marker that truncates a sector, or gives its set or array to the
+new sector, withdraws that sector's offered job, which is no longer offered
+in the clock after the marker and cannot start once the set or array has
+changed hands. A job taken in the
+marker clock itself still starts for its own sector and is cancelled. Before
+that withdrawal, such a job could be taken in the clock after the marker and
+counted as a started job of the new sector, whose completion was then
+dropped. A stop that cut the new sector's first pass then left it waiting
+for that completion, so it never retired. The ``jobs`` task failed at step
+5 on that take.
+
+``a_run_owner`` cannot hold for the run of an overrun victim, which goes on
+as an orphan by design, and the ``runs`` task states it to 8 clocks only.
+The weaker ``a_job_cancelled`` and ``a_run_orphan`` hold to the bound of the
+``cancelled`` task.
+
+Two further faults were found in the RTL by reasoning from an induction
+counterexample, without a trace from reset. A run that ended unconverged in
+the clock in which its sector was chosen as the buffer-full victim moved the
+sector to SECT_DECIDE without its array, and the iteration decision could
+then begin another pass on an array a new sector held. Such a sector is now
+retired with reason buffer full in that clock. A stopped sector whose run
+was loaded in the clock in which it retired went to SECT_RUN with its array
+released. A stopped sector is now never offered a run, as Section 6.5 of the
+interface specification states. The lemma ``a_table`` no longer allows
+either state.
 
 The ``reach`` task measures a sector lifetime at this size. Its cover
 ``c_lifetime`` follows set 0 from reset through a marker, a stop of its
@@ -305,29 +313,28 @@ a_entry_mask         Lemma: an entry in its pass agrees with the completions
                      retired entry holds the mask it must carry.
 ==================== ==========================================================
 
-The property does not hold. A sector that a stop time cut in mid-pass
-retires with reason latency once its started jobs have completed. When a
-marker without a free array chooses it as the buffer-full victim in that same
-clock, the buffer-full retirement overrides the reason, and the sector leaves
-with reason buffer full and the partial mask of its cut pass. The RTL's own
-assertion ``a_mask_of_complete_pass`` forbids that combination in simulation.
-The ``prove`` task fails its induction on this state and is listed as a
-known issue (Section 3). The ``fault`` task covers it (``c_drain_buf_full``)
-and reaches it 13 clocks after reset. A scratch cover of the same state on
-the scheduler at its full size, run once before the scheduler was split into
-units, reached it at step 13 as well. In the other order, a sector stopped in
+A sector that a stop time cut in mid-pass retires with reason latency once
+its started jobs have completed. A marker without a free array may choose it
+as the buffer-full victim in that same clock. The sector then keeps reason
+latency and the mask of its cut pass, and its array goes to the new sector,
+as Section 6.6 of the interface specification states. Before this rule, the
+buffer-full retirement overrode the reason, and the sector left with reason
+buffer full and the partial mask, which the RTL's own assertion
+``a_mask_of_complete_pass`` forbids. The ``prove`` task failed its induction
+on that state. The ``fault`` task covers the coincidence
+(``c_drain_buf_full``) and reaches it at step 13, so the state over which
+the ``prove`` task now holds is reached from reset. In the other order, a sector stopped in
 mid-pass and then chosen as the buffer-full victim before its jobs complete
-leaves at once with reason buffer full and all ones, which agrees with the
-specification.
+leaves at once with reason buffer full and all ones.
 
 3. Results
 ==========
 
 ``make formal`` runs every task of every ``.sby`` file in ``dv/formal`` and
 fails unless each ends in PASS. A failed, undecided or timed-out task fails
-it, and so does a task without a status. The tasks in ``FORMAL_KNOWN``
-(``dv/tests.mk``) fail on the known faults of Sections 2.5 and 2.7. They run
-and report their status, and do not fail the target.
+it, and so does a task without a status. A task listed in ``FORMAL_KNOWN``
+(``dv/tests.mk``) runs and reports its status without failing the target.
+The list is empty, since every task passes.
 
 The following table lists each task with its size, its kind and its result.
 
@@ -348,11 +355,13 @@ azr_sched       exclusive      2 arrays,      unbounded, 2-induction     PASS
                                3 sets
 azr_sched       cancelled      2 arrays,      bounded, 9 clocks          PASS
                                3 sets
-azr_sched       jobs           2 arrays,      bounded, 8 clocks          FAIL, known
+azr_sched       jobs           2 arrays,      unbounded, 3-induction     PASS
+                               3 sets
+azr_sched       runs           2 arrays,      bounded, 8 clocks          PASS
                                3 sets
 azr_sched       reach          2 arrays,      cover, 20 clocks           PASS
                                3 sets
-azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     FAIL, known
+azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     PASS
                                3 sets
 azr_sched_mask  fault          2 arrays,      cover, 30 clocks           PASS
                                3 sets
@@ -363,16 +372,17 @@ azr_sched_stop  reach          5 sets         cover, 8 clocks            PASS
 The bound of the ``cancelled`` task, 9 clocks, is short of the 15-clock
 lifetime measured by ``c_lifetime``, because each further step of that
 bounded proof takes about twice as long as the one before (about 60 s for
-step 9 alone) and the target's time would pass 10 minutes. The ``jobs`` task
-fails at step 5. A cover task passes when every cover is reached within its
+step 9 alone) and the target's time would pass 10 minutes. A cover task passes when every cover is reached within its
 depth, at the step given in Sections 2.5 and 2.7.
 
-``make formal-prove JOBS=2`` took 5 min 41 s of wall time and 3 min 14 s of
+``make formal-prove JOBS=2`` took 10 min 1 s of wall time and 3 min 35 s of
 CPU time (user and system), measured with ``time`` on this machine while other
-work ran on it. ``make formal-sim JOBS=2`` took 6 min 0 s of wall time and 5 min 45 s of CPU
-time, so ``make formal`` takes about 9 CPU minutes in all. The longest
-tasks are the covers of ``azr_sched`` (``reach``, 121 s of process time) and
-``azr_sched_mask`` (``fault``, 33 s).
+work ran on it at a load average of about 30. ``make formal-sim JOBS=2``
+was not measured again after the owner checks of Section 4 became
+assertions. It took 6 min 0 s of wall time and 5 min 45 s of CPU time when
+last measured, so ``make formal`` takes about 9 CPU minutes in all.
+The longest tasks are the covers of ``azr_sched`` (``reach``, 136 s of
+process time) and ``azr_sched_mask`` (``fault``, 39 s).
 
 Each new proof was run against planted faults on a copy of the RTL. For the
 framer, an LLR descriptor that takes its sequence number from the request
@@ -410,10 +420,10 @@ formal`` runs them as follows.
 * ``azr_sched_own``, ``azr_sched_stop_check`` and ``azr_sched_mask`` are bound
   into the scheduler of the top-level testbench, at the build's size, which
   runs the ``truncation`` and ``random`` cases in the simulator. There
-  ``a_job_owner`` and ``a_run_owner`` are covers that count the jobs and runs
-  started for another sector, since they are known not to hold. The
-  segment mask properties are assertions, and the fault of Section 2.7 did
-  not occur in these two cases.
+  ``a_job_owner`` and ``a_job_offer`` are assertions, and ``a_run_owner`` is
+  a cover that counts the runs started for another sector, since the run of
+  an overrun victim goes on as an orphan. The segment mask properties are
+  assertions.
 
 The lemma ``l_jobs`` relates the scheduler to the environment of the formal
 wrapper and has no counterpart in simulation. The RTL's own assertions state
