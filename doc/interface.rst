@@ -752,8 +752,9 @@ RSN 0.
 A holder that is retired for another reason in the clock of that marker
 keeps its reason, GI and SEGMASK. This happens to a sector stopped in mid-pass
 whose last started job reports in that clock, which leaves with RSN 3 and the
-segments of its cut pass. A holder whose run ends unconverged in that clock
-starts no further global iteration and is retired with RSN 4.
+segments of its cut pass. A holder whose run ends unconverged in that clock,
+and that is not retired for another reason, is retired with RSN 4 and starts
+no further global iteration.
 
 7. Registers
 ============
