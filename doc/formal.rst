@@ -394,6 +394,11 @@ A frame selected before the reads of the previous one are issued passed
 ``order``, as it leaves the frame order unchanged. For the scheduler, a
 free-array search that picks a taken array gave a counterexample to
 ``a_exclusive`` at step 4 in a bounded run of the ``exclusive`` task.
+On the scheduler RTL before the fixes of Sections 2.5 and 2.7, the
+``jobs`` task, then a bounded run of ``a_job_owner`` and ``a_run_owner`` to 8
+clocks, failed, and the ``prove`` task of ``azr_sched_mask`` ended undecided
+in its induction. The ``jobs`` task in its present form, an induction with
+``a_job_offer``, was not run on that RTL.
 
 The FIFO, arbiter and response jobs were each run once against a planted
 fault on a copy of the RTL when they were written, and none ended in PASS.
