@@ -27,3 +27,7 @@ TOOLS_NEEDED = poppy gatesyn
 
 # Simulator elaboration only, used to tell a build error from a test failure
 SIM_ELAB     = poppy elab
+
+# Simulator: load DPI functions from the shared library $(1), named without
+# its .so suffix
+SIM_DPI_LIB  = -sv_lib $(1)
