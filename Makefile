@@ -24,18 +24,50 @@ VLT_WAIVERS  := rtl/azr_lint.vlt
 VLT_BASE     := --cc --exe --main --timing --assert -Wall --x-assign unique --x-initial unique $(VLT_WAIVERS)
 VLT_FLAGS    := $(VLT_BASE) -Wno-fatal -Wno-UNUSEDPARAM \
                 --coverage-line --coverage-user --output-split 3000 --output-split-cfuncs 3000 \
-                -CFLAGS "-O1 -I$(CURDIR)/dv/model" dv/coverage/azr_cov.vlt
+                -CFLAGS "-I$(CURDIR)/dv/model" dv/coverage/azr_cov.vlt
+
+# Optimization of the generated C++. The code run once at start-up is a
+# quarter of it and is compiled without optimization, which saves compile
+# time and no run time.
+VLT_OPT      := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
+
+# Reference model, compiled once for every testbench run. Verilator links
+# the archive and the simulator loads the shared library, so neither compiles
+# the model again for each build or run. The DPI header is the standard one
+# that Verilator ships.
+MODEL_OBJ_DIR := $(BUILD)/model-lib
+MODEL_VLT_LIB := $(MODEL_OBJ_DIR)/libazr_model.a
+MODEL_SIM_LIB := $(MODEL_OBJ_DIR)/libazr_model
+MODEL_OBJ     := $(patsubst dv/model/%.cpp,$(MODEL_OBJ_DIR)/%.o,$(MODEL_SRC))
+DPI_INCLUDE    = $(shell verilator --getenv VERILATOR_ROOT)/include/vltstd
+
+$(MODEL_OBJ_DIR)/%.o: dv/model/%.cpp $(MODEL_HDR)
+	mkdir -p $(@D)
+	g++ $(CXXFLAGS) -fPIC -I$(DPI_INCLUDE) -c -o $@ $<
+
+$(MODEL_VLT_LIB): $(MODEL_OBJ)
+	rm -f $@
+	ar rcs $@ $^
+
+$(MODEL_SIM_LIB).so: $(MODEL_OBJ)
+	g++ -shared -o $@ $^
 
 # Random initial state drawn from the run's seed
 VLT_RANDOM    = +verilator+rand+reset+2 +verilator+seed+$(1)
+
+# Wall and CPU time (user and system) of a timed step, children included
+export TIMEFORMAT := %R %U %S
+TIMES         = awk '{ wall += $$1; cpu += $$2 + $$3 } END { printf "%.0f s wall, %.0f s CPU", wall, cpu }'
 
 # Folder, top module, Verilator arguments. The C++ build takes its jobs from
 # the same pool as every other target.
 define vlt_build
 	mkdir -p $(1)
-	verilator $(3) --top-module $(2) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1 \
+	{ time verilator $(3) --top-module $(2) --Mdir $(1) -o $(2) > $(1)/build.log 2>&1; } 2> $(1)/verilate.time \
 	  || { tail -n 40 $(1)/build.log; exit 1; }
-	$(MAKE) --no-print-directory -C $(1) -f V$(2).mk > $(1)/make.log 2>&1 || { tail -n 40 $(1)/make.log; exit 1; }
+	{ time $(MAKE) --no-print-directory -C $(1) -f V$(2).mk $(VLT_OPT) > $(1)/make.log 2>&1; } 2> $(1)/compile.time \
+	  || { tail -n 40 $(1)/make.log; exit 1; }
+	echo "verilator build $(1): verilation $$($(TIMES) $(1)/verilate.time), C++ $$($(TIMES) $(1)/compile.time)"
 endef
 
 # ============================================================================

@@ -3,12 +3,18 @@
 # ============================================================================
 
 MODEL_DPI    := $(MODEL_SRC)
+SIM_MODEL     = $(call SIM_DPI_LIB,$(abspath $(MODEL_SIM_LIB)))
 DET_SEEDS    := 1 2 3
 LDPC_SEEDS   := 1 2
 OUTER_SEEDS  := 1 2
 OUTPUT_SEEDS := 1 2 3
 COV_DIR      := $(BUILD)/coverage
 COV_DATA     := $(COV_DIR)/data
+
+# The two top-level Verilator builds, the longest jobs, and the top-level
+# cases start first, so that a call does not end on one long job while the
+# other slots stand idle
+test: $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/vlt/azr_tb) test-top
 
 # ============================================================================
 # Unit testbenches
@@ -18,8 +24,8 @@ COV_DATA     := $(COV_DIR)/data
 # simulator. Arguments: unit, build, testbench top, file list, C++ sources of
 # the testbench, seeds, module run from a random state, other arguments.
 define UNIT_RULES
-$(BUILD)/$(1)-$(2)/vlt/$(3): $(MODEL_DPI) $(MODEL_HDR) $$(shell cat $(4)) $(5)
-	$$(call vlt_build,$$(@D),$(3),$(VLT_FLAGS) $(8) -f $(4) $$(abspath $(5) $(MODEL_DPI)))
+$(BUILD)/$(1)-$(2)/vlt/$(3): $(MODEL_VLT_LIB) $(MODEL_HDR) $$(shell cat $(4)) $(5)
+	$$(call vlt_build,$$(@D),$(3),$(VLT_FLAGS) $(8) -f $(4) $$(abspath $(5) $(MODEL_VLT_LIB)))
 
 test-$(1)-vlt-$(2): $$(addprefix $(1)-vlt-$(2)-seed,$(6))
 test-$(1)-sim-$(2): $$(addprefix $(1)-sim-$(2)-seed,$(6))
@@ -27,17 +33,19 @@ test-$(1)-sim-$(2): $$(addprefix $(1)-sim-$(2)-seed,$(6))
 $(1)-vlt-$(2)-seed%: $(BUILD)/$(1)-$(2)/vlt/$(3)
 	mkdir -p $(COV_DATA)
 	rm -f $(COV_DATA)/$(1)-$(2)-seed$$*.dat
-	$$< +seed=$$* $$(call VLT_RANDOM,$$*) +verilator+coverage+file+$(COV_DATA)/$(1)-$(2)-seed$$*.dat \
-	  > $$(dir $$<)/seed$$*.log 2>&1 || { tail -n 40 $$(dir $$<)/seed$$*.log; exit 1; }
+	{ time $$< +seed=$$* $$(call VLT_RANDOM,$$*) +verilator+coverage+file+$(COV_DATA)/$(1)-$(2)-seed$$*.dat \
+	  > $$(dir $$<)/seed$$*.log 2>&1; } 2> $$(dir $$<)/seed$$*.time || { tail -n 40 $$(dir $$<)/seed$$*.log; exit 1; }
 	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $$(dir $$<)/seed$$*.log | tail -n 6 | sed 's/^/verilator $(1) $(2) seed $$*: /'
+	echo "verilator $(1) $(2) seed $$*: $$$$($$(TIMES) $$(dir $$<)/seed$$*.time)"
 
-$(1)-sim-$(2)-seed%:
+$(1)-sim-$(2)-seed%: $(if $(5),,$(MODEL_SIM_LIB).so)
 	mkdir -p $(BUILD)/$(1)-$(2)/sim
-	$(SIM_RUN) $(8) -f $(4) $(5) $(MODEL_DPI) -I dv/model $(SIM_TOP) $(3) $(SIM_SEED) $$* \
-	  $$(call SIM_RANDOM,$$*,$(7)) +seed=$$* > $(BUILD)/$(1)-$(2)/sim/seed$$*.log 2>&1 \
-	  || { tail -n 40 $(BUILD)/$(1)-$(2)/sim/seed$$*.log; exit 1; }
+	{ time $(SIM_RUN) $(8) -f $(4) $(if $(5),$(5) $(MODEL_DPI),$$(SIM_MODEL)) -I dv/model $(SIM_TOP) $(3) $(SIM_SEED) $$* \
+	  $$(call SIM_RANDOM,$$*,$(7)) +seed=$$* > $(BUILD)/$(1)-$(2)/sim/seed$$*.log 2>&1; } \
+	  2> $(BUILD)/$(1)-$(2)/sim/seed$$*.time || { tail -n 40 $(BUILD)/$(1)-$(2)/sim/seed$$*.log; exit 1; }
 	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $(BUILD)/$(1)-$(2)/sim/seed$$*.log | tail -n 6 \
 	  | sed 's/^/simulator $(1) $(2) seed $$*: /'
+	echo "simulator $(1) $(2) seed $$*: $$$$($$(TIMES) $(BUILD)/$(1)-$(2)/sim/seed$$*.time)"
 
 .PHONY: test-$(1)-vlt-$(2) test-$(1)-sim-$(2)
 UNIT_VLT_RUNS += $$(addprefix $(1)-vlt-$(2)-seed,$(6))
@@ -136,8 +144,8 @@ TOP_KNOWN       := line_rate small_line_rate stop_hard stale_set
 
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 
-$(BUILD)/top-%/vlt/azr_tb: $(MODEL_DPI) $(MODEL_HDR) $(TOP_SRC)
-	$(call vlt_build,$(@D),azr_tb,$(VLT_FLAGS) -f rtl/azr_$*.f -f dv/tb/azr_tb.f $(abspath $(MODEL_DPI)))
+$(BUILD)/top-%/vlt/azr_tb: $(MODEL_VLT_LIB) $(TOP_SRC)
+	$(call vlt_build,$(@D),azr_tb,$(VLT_FLAGS) -f rtl/azr_$*.f -f dv/tb/azr_tb.f $(abspath $(MODEL_VLT_LIB)))
 
 # One target per case and simulator. The case runner puts the case's own seed
 # in place of {seed}, which also draws the random initial state.
@@ -151,9 +159,9 @@ top-vlt-$(1)-%: $(BUILD)/top-$(1)/vlt/azr_tb
 	scripts/azr_run_cases.sh verilator $(BUILD)/top-$(1)/vlt 1 "$$(TOP_KNOWN)" \
 	  "$$(abspath $$<) $$(call VLT_RANDOM,{seed}) +verilator+coverage+file+$(COV_DATA)/top-$(1)-$$*.dat" $$*
 
-top-sim-$(1)-%:
+top-sim-$(1)-%: $(MODEL_SIM_LIB).so
 	scripts/azr_run_cases.sh simulator $(BUILD)/top-$(1)/sim 1 "$$(TOP_KNOWN)" \
-	  "$(SIM_RUN) $(call small_define,$(1)) -f rtl/azr_$(1).f -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model \
+	  "$(SIM_RUN) $(call small_define,$(1)) -f rtl/azr_$(1).f -f dv/tb/azr_tb.f $$(SIM_MODEL) -I dv/model \
 	  $(SIM_TOP) azr_tb $(SIM_SEED) {seed} $$(call SIM_RANDOM,{seed},azr_top)" $$*
 
 .PHONY: test-top-vlt-$(1) test-top-sim-$(1)
@@ -161,13 +169,13 @@ endef
 $(foreach b,$(BUILDS),$(eval $(call TOP_RULES,$(b))))
 
 # Large build on the macro simulation models of the RAM wrapper
-test-top-macros:
+test-top-macros: $(MODEL_SIM_LIB).so
 	mkdir -p $(BUILD)/top-macros/sim
-	$(SIM_RUN) +define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f \
-	  $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) 1 $(call SIM_RANDOM,1,azr_top) \
-	  +case=dv/tests/cases/smoke.txt > $(BUILD)/top-macros/sim/smoke.log 2>&1 \
+	{ time $(SIM_RUN) +define+AZR_SYNTH_MACROS -f rtl/azr_large.f dv/ram/*.sv -f dv/tb/azr_tb.f \
+	  $(SIM_MODEL) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) 1 $(call SIM_RANDOM,1,azr_top) \
+	  +case=dv/tests/cases/smoke.txt > $(BUILD)/top-macros/sim/smoke.log 2>&1; } 2> $(BUILD)/top-macros/sim/smoke.time \
 	  || { tail -n 40 $(BUILD)/top-macros/sim/smoke.log; exit 1; }
-	echo "simulator macros smoke: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-macros/sim/smoke.log)"
+	echo "simulator macros smoke: $$(grep -E '^(PASS|FAIL)' $(BUILD)/top-macros/sim/smoke.log), $$($(TIMES) $(BUILD)/top-macros/sim/smoke.time)"
 
 test-top: $(foreach b,$(BUILDS),test-top-vlt-$(b) test-top-sim-$(b)) test-top-macros
 test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)

@@ -29,14 +29,20 @@ run_case() {
     return 1
   fi
 
-  local start=$SECONDS
-  if ${command//\{seed\}/$seed} "+case=$file" > "$log" 2>&1; then
-    echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict'), $((SECONDS - start)) s"
+  # Wall and CPU time (user and system) of the run and all its children
+  local TIMEFORMAT='%R %U %S'
+  local status=0
+  { time ${command//\{seed\}/$seed} "+case=$file" > "$log" 2>&1; } 2> "$log.time" || status=$?
+  local times
+  times=$(awk '{ printf "%.0f s wall, %.0f s CPU", $1, $2 + $3 }' "$log.time")
+
+  if [[ $status == 0 ]]; then
+    echo "$label $case: $(grep -E '^(PASS|FAIL)' "$log" || echo 'no verdict'), $times"
     grep -qE '^PASS' "$log"
   elif [[ "$known" == *" $case "* ]]; then
-    echo "$label $case: KNOWN ISSUE $(grep -m1 -E 'MISMATCH|FAIL|Error|ERROR' "$log")"
+    echo "$label $case: KNOWN ISSUE $(grep -m1 -E 'MISMATCH|FAIL|Error|ERROR' "$log"), $times"
   else
-    echo "$label $case: FAILED"
+    echo "$label $case: FAILED, $times"
     tail -n 30 "$log"
     return 1
   fi
