@@ -11,11 +11,6 @@ OUTPUT_SEEDS := 1 2 3
 COV_DIR      := $(BUILD)/coverage
 COV_DATA     := $(COV_DIR)/data
 
-# The two top-level Verilator builds, the longest jobs, and the top-level
-# cases start first, so that a call does not end on one long job while the
-# other slots stand idle
-test: $(foreach b,$(BUILDS),$(BUILD)/top-$(b)/vlt/azr_tb) test-top
-
 # ============================================================================
 # Unit testbenches
 # ============================================================================
