@@ -27,8 +27,7 @@ VLT_FLAGS    := $(VLT_BASE) -Wno-fatal -Wno-UNUSEDPARAM \
                 -CFLAGS "-I$(CURDIR)/dv/model" dv/coverage/azr_cov.vlt
 
 # Optimization of the generated C++. The code run once at start-up is a
-# quarter of it and is compiled without optimization, which saves compile
-# time and no run time.
+# quarter of it and is compiled without optimization.
 VLT_OPT      := OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
 
 # Reference model, compiled once for every testbench run. Verilator links
