@@ -35,3 +35,7 @@ SYN_UNIT_RUN = gatesyn tools/syn_unit.tcl
 # Router and timer that the stock layout flow runs as its OPENROAD_EXE
 PNR_OPENROAD = /usr/local/bin/laypnr
 TOOLS_PNR    = gatesyn laypnr
+
+# Simulator: load DPI functions from the shared library $(1), named without
+# its .so suffix
+SIM_DPI_LIB  = -sv_lib $(1)
