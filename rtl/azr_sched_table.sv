@@ -188,8 +188,12 @@ module azr_sched_table
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
       holder_mask[i] = sect_q[i].has_smp;
       ran_mask[i] = sect_q[i].ran;
-      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran && !sect_q[i].stopped;
-      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran && !sect_q[i].stopped;
+      // A stop due in this clock already holds back the run, so no run
+      // is offered in the clock the stop takes effect.
+      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran && !sect_q[i].stopped
+          && !stop_due[i];
+      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran && !sect_q[i].stopped
+          && !stop_due[i];
       first_ready[i] = in_pass && !sect_q[i].ran
           && (!rx_here || (rx_words >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
       later_in_pass[i] = in_pass && sect_q[i].ran;
@@ -508,6 +512,10 @@ module azr_sched_table
     a_stopped_no_new_run :
     assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].stopped |-> !run_load_oh[i])
     else $error("azr_sched_table: run loaded for stopped sector %0d", i);
+
+    a_stop_due_no_new_run :
+    assert property (@(posedge clk) disable iff (!rst_n) stop_due[i] |-> !run_load_oh[i])
+    else $error("azr_sched_table: run loaded for sector %0d in the clock of its stop", i);
 
     a_stopped_no_new_job :
     assert property (@(posedge clk) disable iff (!rst_n) sect_q[i].stopped |-> !job_oh[i])
