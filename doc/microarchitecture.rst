@@ -146,9 +146,13 @@ follows as usual, and ``run_done`` reports the iterations made with
 for a run whose outcome is already decided, or for a tag with no run, is
 ignored.
 
-An offered run is never withdrawn. When its sector is stopped or loses its
-sample array before the decoder has taken it, the scheduler sends the stop
-two clocks after the transfer.
+A run is offered only while its sector is not stopped and no stop for it
+is due in that clock. A sector whose stop takes effect before its run is
+offered is retired with RSN 3 and no run, so a stop in its first pass leaves
+ITERS at 0 and the sector without an end pass. An offered run is never
+withdrawn. When its sector is stopped or loses its sample array before the
+decoder has taken it, the scheduler sends the stop two clocks after the
+transfer.
 
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -167,8 +171,8 @@ azr_sched_arrival     Marker decisions (truncation, overrun and buffer-full vict
                       sample array of the new sector), the sector being received
 azr_sched_dispatch    Job order (urgent later pass, first passes, later passes),
                       withdrawal of offered jobs, cancels and live job reports
-azr_sched_run         Run order (first runs, then later runs), outstanding runs,
-                      withdrawal of offered runs and stop requests
+azr_sched_run         Run order (first runs, then later runs), outstanding runs and
+                      stop requests
 azr_sched_stop        Deadlines, the bound of every candidate, its stop time and the
                       stop of every older sector whose earliest stop time is reached
 azr_sched_credit      Credit pool and the buffer time of an urgent later pass
