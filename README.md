@@ -167,12 +167,11 @@ beside the figure. The operating point is a user density of 1.75 with
   small build's decoder its 16. The count takes each counted sector's work
   from its status beat, so work that spills over the ends of the window is
   counted with the sector that did it.
-* No sector leaves without a completed end pass at the top level. The case
-  `stale_set`, which needs one from a result set that held another sector,
-  does not reach that state, because a sector's first run is started before
-  a stop time can drop it, and it is listed in `TOP_KNOWN`. The values of
-  such a sector (Le_det alone) are checked by the model tests and the output
-  unit test.
+* Sectors that leave without an end pass are reached at the top level by
+  `stale_set` and `first_pass_stop`, in result sets that held another
+  sector. A stop that takes effect before a sector's run is offered drops
+  the run, but a run offered in the few clocks between the stop time and
+  the stop (at most `STOP_LAT`) still starts and makes one iteration.
 * The stop-time check of the testbench is a lower bound taken from the
   status beats. A late stop, or an early one hidden by the drain, is not
   caught at the top level. The stop time of a candidate is proved never to
