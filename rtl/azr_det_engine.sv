@@ -150,9 +150,14 @@ module azr_det_engine
   // beside a live one is dropped at the next slot boundary. Its words are
   // taken off the ring, from the head when they come first and from the
   // tail otherwise.
+  //
+  // The flush has priority over every other state update, so the next-state
+  // terms use drop_kill, which leaves the flush out. This keeps the cancel
+  // compare off the ring arithmetic, and only the request ports take drop.
   logic  [QUIET_W-1:0] quiet_clk;
   logic  [    CTX-1:0] ctx_dead;
   logic                decide;
+  logic                drop_kill;
   logic                drop;
   logic                drop_id;
   logic                keep_newer;
@@ -171,10 +176,11 @@ module azr_det_engine
   assign flush = cancel_valid && (&ctx_dead) && !idle;
 
   assign drop_id = !(ctx[0].valid && ctx[0].killed);
-  assign drop = decide && !flush && ctx[drop_id].valid && ctx[drop_id].killed;
+  assign drop_kill = decide && ctx[drop_id].valid && ctx[drop_id].killed;
+  assign drop = drop_kill && !flush;
   assign keep_newer = ctx[!drop_id].valid && (old_id == drop_id);
-  assign drop_head = drop && (count != '0) && (ent_ctx[head] == drop_id);
-  assign drop_tail = drop && (count != '0) && (ent_ctx[head] != drop_id) && !keep_newer &&
+  assign drop_head = drop_kill && (count != '0) && (ent_ctx[head] == drop_id);
+  assign drop_tail = drop_kill && (count != '0) && (ent_ctx[head] != drop_id) && !keep_newer &&
       (ctx[drop_id].alloc != '0);
   assign drop_all = !(keep_newer && (ctx[!drop_id].alloc != '0));
   assign drop_target = drop_all ? tail : ctx[!drop_id].base;
@@ -199,14 +205,16 @@ module azr_det_engine
   logic              load_id;
   logic [ WIN_W-1:0] load_off;
   logic [WORD_W-1:0] load_word;
+  logic              load_ready;
   logic              smp_take;
   logic              load_done;
   logic              load_free;
 
   assign load_word = ctx[load_id].load_word + WORD_W'(load_off);
-  assign smp_req   = load_active && !ctx[load_id].killed && (int'(count) < RING) && !drop && !flush;
-  assign smp_ref   = '{gen: !ent_gen[tail], entry: tail};
-  assign smp_take  = smp_req && smp_grant;
+  assign load_ready = load_active && !ctx[load_id].killed && (int'(count) < RING) && !drop_kill;
+  assign smp_req = load_ready && !flush;
+  assign smp_ref = '{gen: !ent_gen[tail], entry: tail};
+  assign smp_take = load_ready && smp_grant;
   assign load_done = smp_take && ((load_off + 1'b1) == ctx[load_id].load_words);
   assign load_free = load_done || !load_active || ctx[load_id].killed;
 
@@ -222,14 +230,16 @@ module azr_det_engine
   ring_t lel_ptr;
   fill_t lel_pending;
   logic  lel_pass;
+  logic  lel_ready;
   logic  lel_skip;
   logic  lel_take;
 
-  assign lel_pass = ent_first[lel_ptr] || ctx[ent_ctx[lel_ptr]].killed;
-  assign lel_skip = (lel_pending != '0) && lel_pass && !drop;
-  assign lel_req  = (lel_pending != '0) && !lel_pass && !drop;
-  assign lel_ref  = '{gen: ent_gen[lel_ptr], entry: lel_ptr};
-  assign lel_take = lel_skip || (lel_req && lel_grant);
+  assign lel_pass  = ent_first[lel_ptr] || ctx[ent_ctx[lel_ptr]].killed;
+  assign lel_ready = (lel_pending != '0) && !lel_pass && !drop_kill;
+  assign lel_skip  = (lel_pending != '0) && lel_pass && !drop_kill;
+  assign lel_req   = (lel_pending != '0) && !lel_pass && !drop;
+  assign lel_ref   = '{gen: ent_gen[lel_ptr], entry: lel_ptr};
+  assign lel_take  = lel_skip || (lel_ready && lel_grant);
 
   always_comb begin
     lel_addr     = '0;
@@ -411,7 +421,7 @@ module azr_det_engine
       count <= count_next;
 
       // A priori requests
-      if (drop) begin
+      if (drop_kill) begin
         lel_pending <= lel_left;
         lel_ptr     <= ring_back(tail_next, lel_left);
       end else begin
@@ -467,7 +477,7 @@ module azr_det_engine
         old_id  <= ctx[!free_id].valid ? !free_id : free_id;
         p_valid <= 1'b1;
         p_id    <= free_id;
-      end else if (joined || (drop && (p_id == drop_id))) begin
+      end else if (joined || (drop_kill && (p_id == drop_id))) begin
         p_valid <= 1'b0;
       end
 
@@ -477,7 +487,7 @@ module azr_det_engine
           ctx[c].killed <= 1'b1;
         end
       end
-      if (drop) begin
+      if (drop_kill) begin
         ctx[drop_id].valid <= 1'b0;
       end
 
@@ -691,7 +701,7 @@ module azr_det_engine
   cover property (@(posedge clk) disable iff (!rst_n) drop && ctx[!drop_id].valid);
 
   c_drop_tail :
-  cover property (@(posedge clk) disable iff (!rst_n) drop_tail);
+  cover property (@(posedge clk) disable iff (!rst_n) drop_tail && !flush);
 
   c_stale_response :
   cover property (@(posedge clk) disable iff (!rst_n)
