@@ -6,7 +6,7 @@ module azr_ldpc_cmem
   import azr_pkg::*;
 #(
     parameter  int SLOTS        = 2,
-    parameter  int SIGN_DEPTH   = 152,
+    parameter  int SIGN_DEPTH   = 164,
     localparam int SIGN_ADDR_W  = $clog2(SIGN_DEPTH),
     localparam int INDEX_W      = 6,
     localparam int RECORD_MAG_W = 5,

@@ -6,7 +6,7 @@ module azr_ldpc_ctrl
   import azr_pkg::*;
 #(
     parameter  int SLOTS          = 2,
-    parameter  int BUFFER_ENTRIES = 8,
+    parameter  int BUFFER_ENTRIES = 16,
     parameter  int BEAT_W         = 5,
     localparam int INDEX_W        = 6,
     localparam int SHIFT_W        = azr_ldpc_table_pkg::SHIFT_W,

@@ -6,7 +6,7 @@ module azr_ldpc_pmem
   import azr_pkg::*;
 #(
     parameter  int SLOTS  = 2,
-    parameter  int BUFFER_ENTRIES    = 8,
+    parameter  int BUFFER_ENTRIES    = 16,
     localparam int BANKS  = 4 * SLOTS,
     localparam int BANK_W = $clog2(BANKS),
     localparam int WORD_W = Z * POST_W,
