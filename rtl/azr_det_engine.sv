@@ -499,6 +499,24 @@ module azr_det_engine
   end
 
   // ==========================================================================
+  // Configuration copies
+  // ==========================================================================
+
+  // The branch-metric multiplies and the gradient compares start from these
+  // copies, not from the register block and ideal table across the detector.
+  // The configuration is locked while the block runs, so the extra clock is
+  // never seen.
+  azr_np_t    [PATTERNS-1:0] np_q;
+  ideal_vec_t                ideal_q;
+  tgt_vec_t                  tgt_q;
+
+  always_ff @(posedge clk) begin
+    np_q    <= np;
+    ideal_q <= ideal;
+    tgt_q   <= tgt;
+  end
+
+  // ==========================================================================
   // Datapath
   // ==========================================================================
 
@@ -511,8 +529,8 @@ module azr_det_engine
   azr_det_datapath u_datapath (
       .clk        (clk),
       .rst_n      (rst_n),
-      .np         (np),
-      .ideal      (ideal),
+      .np         (np_q),
+      .ideal      (ideal_q),
       .slot_active(slot_active),
       .slot_clk   (slot_clk),
       .d_f_valid  (d_f_valid),
@@ -565,7 +583,7 @@ module azr_det_engine
   ) u_writer (
       .clk          (clk),
       .rst_n        (rst_n),
-      .tgt          (tgt),
+      .tgt          (tgt_q),
       .flush        (flush),
       .quiet        (quiet),
       .idle         (idle),
