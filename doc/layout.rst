@@ -138,6 +138,61 @@ arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
 the same array and response modules, with other widths and more agents,
 and are not laid out.
 
+2.1 Detector, LDPC decoder and outer decoder
+--------------------------------------------
+
+The three largest units are laid out by their parts, as listed in the
+following table. Each part is a module of the unit at the size that the
+large build instantiates. None of the three has a parameter that shrinks
+it without changing its function, because the code, the trellis and the
+lane count come from the package.
+
+=================== ======================== ==================================================
+Unit                Top module               Contents
+=================== ======================== ==================================================
+Window engine       ``azr_det_engine``       One of the 16 engines of the detector, with its
+                                             four fakeregfile_64x64 forward-metric stores
+Outer decoder       ``azr_outer``            Whole unit
+LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and run control,
+                                             with the write-back queue
+                                             (``azr_ldpc_writeback``)
+LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
+                                             circulant slots
+LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
+=================== ======================== ==================================================
+
+The detector's arbiters and ideal table (``azr_detector``,
+``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
+the posterior memories (``azr_ldpc_pmem``), the check and Q stores
+(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), the run queue, preload and BCH
+syndrome modules, and the read and write-back arithmetic that sits in
+``azr_ldpc`` itself are not laid out. The lane shifter
+(``azr_ldpc_shift``) has no reset port, so the report check of Section 1.3
+cannot pass on it alone. A posterior memory holds 40,960 bits of write
+buffer beside its macros, and a synthesis run of one posterior memory,
+started from the command line, was stopped unfinished after nine minutes.
+It is left to a layout of its own.
+
+2.2 Results of the large units
+------------------------------
+
+The figures of each part, as printed by the report check of
+``make pnr-<module>``, are given in the following table. Slacks are in
+picoseconds, areas in square micrometres and run times in minutes of wall
+clock on the shared machine. Cells are counted after routing, as defined in
+Section 1.3.
+
+================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
+Top module        Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
+================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
+``azr_ldpc_ctrl`` 7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
+================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
+
+Setup and hold are the worst slacks, and the total negative slack of each
+is zero wherever the worst slack is positive. Area is the area of the
+logic cells, without the macros. ``azr_ldpc_ctrl`` ran with
+``NUM_CORES=1``.
+
 4. Adding a unit
 ================
 
