@@ -60,6 +60,16 @@ ifeq ($(AZR_UNIT),azr_buf_samples)
 export CORE_UTILIZATION = 40
 endif
 
+# Parts of the LDPC decoder with a port on every lane need the perimeter of
+# a larger die for their pins, not the area for their cells. At 50 % the
+# pins of the check nodes need twice the perimeter that the die has.
+ifeq ($(AZR_UNIT),azr_ldpc_cnu)
+export CORE_UTILIZATION = 12
+endif
+ifeq ($(AZR_UNIT),azr_ldpc_endpass)
+export CORE_UTILIZATION = 22
+endif
+
 # ============================================================================
 # Timing repair and stage hooks
 # ============================================================================

@@ -5,6 +5,10 @@
 # Units laid out by make pnr, in this order. Each is synthesized alone at
 # full size from the large build's file list.
 PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
+
+# Parts of the detector, LDPC decoder and outer decoder (doc/layout.rst,
+# Section 2.1)
+PNR_UNITS     += azr_det_engine azr_outer azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
