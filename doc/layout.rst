@@ -193,6 +193,28 @@ is zero wherever the worst slack is positive. Area is the area of the
 logic cells, without the macros. ``azr_ldpc_ctrl`` ran with
 ``NUM_CORES=1``.
 
+2.3 Timing fixes in the RTL
+---------------------------
+
+Two changes to the window engine came out of its layout. The first
+layout run, stopped after global routing, had +7 ps of setup slack after
+clock tree synthesis at the slow corner. Both changes keep the engine
+bit-exact with the model.
+
+* The next state of the window buffer ring, the loader and the a priori
+  pointer no longer depends on the cancel tag compare. The flush already
+  overrides every state update, so only the request ports keep the flush
+  term. The unit tests of the detector (``make test-det``, both builds,
+  both simulators, three seeds each) passed with this change.
+* The NP coefficients, the ideal values and the targets are registered at
+  the engine's inputs. Their path from the port ran through the hold
+  buffers of the port and the branch-metric multiply in one clock. The
+  configuration is locked while the block runs (Azumaya-RDC Interface
+  Specification, Section 7.1), so the added clock is not visible. With
+  both changes, ``det-sim-large-seed1``, ``det-sim-small-seed1``,
+  ``det-vlt-large-seed1``, ``top-sim-large-smoke``,
+  ``top-sim-large-random`` and ``top-sim-small-small_smoke`` passed.
+
 4. Adding a unit
 ================
 
