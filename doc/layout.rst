@@ -182,16 +182,41 @@ picoseconds, areas in square micrometres and run times in minutes of wall
 clock on the shared machine. Cells are counted after routing, as defined in
 Section 1.3.
 
-================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
-Top module        Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
-================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
-``azr_ldpc_ctrl`` 7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
-================= ======= ====== ======== ======== ======== ======== ======== === ======== ====== ======
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   58.3
+``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Fail   77.2
+``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
+``azr_ldpc_endpass`` 44,229  0      None     None     None     None     None     None None     Fail   None
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
 is zero wherever the worst slack is positive. Area is the area of the
-logic cells, without the macros. ``azr_ldpc_ctrl`` ran with
-``NUM_CORES=1``.
+logic cells, without the macros. The window engine and the outer decoder
+ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
+three layouts ran at once on a machine loaded far past its eight cores, so
+the run times are long. Recovery and removal from ``rst_n`` have positive
+slack in every unit that was routed. The worst removal slack is +70.2 ps
+in the window engine, +72.9 ps in the outer decoder and +55.6 ps in the
+LDPC control.
+
+The outer decoder fails ``make pnr-azr_outer`` although every layout
+figure meets its limit. Its synthesis netlist has negative slack before
+repair (-328 ps), and synthesis then writes a note line into
+``results.rpt`` that the report check cannot parse, so the check fails as
+Section 1.3 requires. The layout figures in the table are those that the
+check printed before it failed.
+
+The LDPC end pass stops at clock tree synthesis, so it has no routed
+figures, and its cell count is that of synthesis. After the reset
+exception is taken off, removal from ``rst_n`` misses by 284 ps at 11,700
+register ends, and hold repair stops at its cap of buffers (41,571 added)
+with the misses left. The die of this part is sized for its 6,970 pins
+(22 % utilization, ``syn/config.mk``), so its reset net spans a larger
+area than in the other parts. The check nodes (``azr_ldpc_cnu``, 12 %
+utilization for its 12,314 pins) were still in clock tree synthesis when
+this document was written, and have no figures.
 
 2.3 Timing fixes in the RTL
 ---------------------------
