@@ -9,9 +9,10 @@ Azumaya-RDC Layout Results
 1. Design
 =========
 
-The block is too large to lay out whole on this machine, so ``make pnr``
-lays it out unit by unit, each unit at full size from the large build's
-file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
+The block has over three million cells (``doc/synthesis.rst``, Section 2),
+far past the 40,000 at which it is laid out unit by unit or at reduced
+size. ``make pnr`` lays it out unit by unit, each unit at full size from
+the large build's file list (``rtl/azr_large.f``). Each unit is synthesized alone as its own
 top module, at the ASAP7 slow corner (SS, RVT cells) and with the
 platform's dont-use cells left out. The netlist is handed to the stock
 OpenROAD flow with the ASAP7 platform as its synthesis result, and the flow
@@ -24,6 +25,8 @@ Every unit is read with the same settings (``syn/config.mk``) and the same
 constraints (``syn/azr.sdc``), which also serve ``make synth`` of the whole
 design. The unit is chosen by ``AZR_UNIT``. Netlists, layouts and reports
 are written to ``build/pnr-<unit>/`` and are never committed.
+``PNR_BUILD=small`` lays out the small build instead, from
+``rtl/azr_small.f`` and into ``build/pnr-small-<unit>/``.
 
 ``make pnr`` is not part of CI. It lays out the units one after the other
 with ``NUM_CORES=2``, and ``make pnr-<unit>`` lays out one unit. A unit
@@ -61,10 +64,11 @@ The constraints are those of the whole design (``doc/synthesis.rst``,
 Section 1.1), applied at the ports of the unit. Every data input has a
 maximum input delay of 700 ps and a minimum of 50 ps, every output a
 maximum output delay of 700 ps and a minimum of 50 ps, against the clock
-``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A unit therefore
-meets a budget at its ports that leaves 1,328 ps for logic between a port
-and a register of the unit, which is tighter than inside ``azr_top``, where
-most unit ports are driven by registers.
+``clk`` of 2,778 ps (360 MHz) with 50 ps of uncertainty. A path from an
+input to a register of the unit therefore has about 2,000 ps, and a path
+from an input straight to an output 1,328 ps. Inside ``azr_top`` most unit
+ports are driven by registers, so the maximum budgets are the tighter
+case.
 
 The false path from ``rst_n`` is the only timing exception. Before
 placement the reset net has no buffers, and one unbuffered net to every
@@ -115,8 +119,8 @@ most of these buffers guard against a launch earlier than the real one.
 ========
 
 The units that ``make pnr`` lays out are listed in the following table.
-Every other unit exceeds the size that this machine lays out in a session
-and is left to a layout of its own (Section 5).
+The detector, the LDPC decoder and the outer decoder are not laid out here
+(Section 5).
 
 =================== ======================== ==================================================
 Unit                Top module               Contents
@@ -128,7 +132,7 @@ Sector buffer slice ``azr_buf_samples``      The four sample arrays of the secto
                                              of four sub-banks with its arbiter
                                              (``azr_buf_array``, ``azr_buf_arb``), and the
                                              detector's response path (``azr_buf_rsp``)
-Scheduler           ``azr_sched``            Whole unit, as on this branch
+Scheduler           ``azr_sched``            Whole unit with its sector table (``azr_sched_table``)
 =================== ======================== ==================================================
 
 The sector buffer slice is one array unit at full size rather than the
@@ -240,6 +244,74 @@ bit-exact with the model.
   ``det-vlt-large-seed1``, ``top-sim-large-smoke``,
   ``top-sim-large-random`` and ``top-sim-small-small_smoke`` passed.
 
+3. Results
+==========
+
+Every unit of the first table of Section 2 was laid out by its own
+``make pnr-<unit> NUM_CORES=2`` run with the settings and constraints of
+Section 1, and every one passed the report check. The parts of the larger
+units are given in Section 2.2. ``make pnr`` was not run as one call.
+
+Size, routing and run time are given in the following table. Synthesis
+cells are those of the unit's own synthesis, and cells after layout include
+the buffers, clock tree and hold cells that layout added. Run time is the
+wall time of the stock flow alone on a shared machine. The unit's own
+synthesis reported under 10 s of CPU time for each unit.
+
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Unit                Synthesis  Cells    Macros   Area       Core area  Util. DRC   Unrouted Run time
+                    cells                        (um^2)     (um^2)     (%)         nets     (s)
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+Intake              28,674     39,062   0        4,927      8,094      60.9  0     0        306
+Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
+Registers           2,811      4,327    0        601        941        63.9  0     0        119
+Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
+Scheduler           14,049     20,874   0        2,885      4,600      62.7  0     0        223
+=================== ========== ======== ======== ========== ========== ===== ===== ======== ========
+
+The worst setup and hold slack (WNS) of both corners are given in the
+following table, in picoseconds, after routing and extraction. The total
+negative slack (TNS) was 0 for setup and hold at both corners in every
+unit. The recovery and removal slacks are the worst of the checks from
+``rst_n`` over both corners.
+
+=================== ========= ========= ========= ========= ========= =========
+Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
+=================== ========= ========= ========= ========= ========= =========
+Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
+Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
+Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
+Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
+Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
+=================== ========= ========= ========= ========= ========= =========
+
+The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
+NUM_CORES=2`` for all five units, as given in the following table, and every one passed
+the report check with no router DRC violation, no unrouted net and a TNS
+of 0. Slacks are in picoseconds. The output unit and the sample arrays take
+no size from the build, so their netlists and figures equal those of the
+large build, except for the run time.
+
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
+                    cells                                                                           (s)
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      +1703.4   +41.3     245
+Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
+Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
+Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
+Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
+=================== ========== ======== ========= ========= ========= ========= ========= ========= ========
+
+No path needed a fix in the RTL. Most of the cells that layout added are
+hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
+them inserted in the intake, 22,499 in the output unit, 878 in the
+registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
+summed over the repairs of clock tree synthesis, the hook of Section 1.4
+and global routing. They sit on the paths from the unit's inputs and from
+``rst_n`` (Section 1.4), and they are the main weakness of these results
+(Section 5).
+
 4. Adding a unit
 ================
 
@@ -265,3 +337,55 @@ default). A large unit can first be taken to global routing with
 ``make pnr-<module> PNR_TARGET=grt``, to see whether it fits the machine's
 memory and time. The report check then fails, because no routed figures
 exist.
+
+5. Known issues
+===============
+
+The open items of layout are listed in the following table.
+
+=============================================== ==================================================
+Issue                                           Reason or status
+=============================================== ==================================================
+Hold buffers on the unit inputs                 Port delays are measured from the ideal clock
+                                                edge, while the registers of a laid-out unit see
+                                                the insertion delay of its tree, so every path
+                                                from an input pays that delay as hold. Inside
+                                                ``azr_top`` the registers that drive these inputs
+                                                sit on the same tree, so most of these buffers
+                                                would not be needed there. Timing the ports
+                                                against a virtual clock that carries the
+                                                insertion delay of the tree was not tried.
+Unit ports timed by budget only                 The paths between units are timed against the
+                                                port budgets of Section 1.2 on each side, never
+                                                whole. No layout of ``azr_top`` was made.
+Units not laid out                              The detector and the LDPC decoder as whole units,
+                                                and the Le_det, Le_ldpc and data arrays of the
+                                                sector buffer, in both builds. Of the detector
+                                                only one window engine, and of the LDPC decoder
+                                                only the parts of Section 2.1, were laid out,
+                                                in the large build alone.
+Report check of the outer decoder               Every layout figure meets its limit, but the
+                                                check cannot parse the note that synthesis adds
+                                                to ``results.rpt`` when its netlist slack is
+                                                negative, so ``make pnr-azr_outer`` fails.
+LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
+                                                11,700 ends, and hold repair stops at its
+                                                buffer cap (Section 2.2).
+LDPC check nodes without figures                The layout had not finished when this document
+                                                was written.
+LDPC posterior memory, stores and shifter       Not laid out. The shifter has no reset port, and
+                                                the posterior memory is far past the size of a
+                                                layout in a session (Section 2.1).
+Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
+                                                than the response registers behind them (clock
+                                                skew in the final report of
+                                                ``make pnr-azr_buf_samples``). Setup still has
+                                                377 ps to spare at WC.
+Equivalence and gate-level simulation           Not run on the routed netlists.
+Run times                                       Measured on a machine shared with other layout
+                                                and simulation runs, so they vary from run to
+                                                run.
+=============================================== ==================================================
+
+``make pnr`` stops at the first unit that fails. ``make -k pnr`` lays out
+the remaining units as well.

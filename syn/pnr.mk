@@ -3,7 +3,7 @@
 # ============================================================================
 
 # Units laid out by make pnr, in this order. Each is synthesized alone at
-# full size from the large build's file list.
+# full size from the file list of PNR_BUILD.
 PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 
 # Parts of the detector, LDPC decoder and outer decoder (doc/layout.rst,
@@ -12,14 +12,16 @@ PNR_UNITS     += azr_det_engine azr_outer azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_en
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
+# The platform's dont-use cells, which the stock flow leaves out as well
 PNR_DONT_USE  := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
-# Folder, results and reports of one unit
-pnr_dir        = $(abspath $(BUILD))/pnr-$(1)
+# Folder, results and reports of one unit; the small build's folders are
+# named apart so that both builds' results stay side by side
+pnr_dir        = $(abspath $(BUILD))/pnr-$(if $(filter small,$(PNR_BUILD)),small-)$(1)
 pnr_results    = $(call pnr_dir,$(1))/results/asap7/$(1)_$(PNR_BUILD)/base
 pnr_reports    = $(call pnr_dir,$(1))/reports/asap7/$(1)_$(PNR_BUILD)/base
 
-.PHONY: pnr pnr-check
+.PHONY: pnr
 pnr: $(addprefix pnr-,$(PNR_UNITS))
 .NOTPARALLEL: pnr
 

@@ -92,7 +92,9 @@ line and branch coverage of the Verilator runs (`doc/coverage.rst`) and
 `make formal` runs the proofs (`doc/formal.rst`). Every case, seed and
 mutant is a make target of its own, so the whole suite shares the machine's
 cores. Outside CI, `make synth` synthesizes both builds
-(`doc/synthesis.rst`), `make perf` and `make perf-sweep` compare the
+(`doc/synthesis.rst`), `make pnr` lays out the smaller units one by one
+through the stock OpenROAD flow (`doc/layout.rst`), `make perf` and `make
+perf-sweep` compare the
 fixed-point and floating-point decoders and sweep the operating point
 (`doc/performance.rst`), `make test-outer-limit` measures the check limit
 over every global iteration, and `make test-long` and `make
@@ -130,10 +132,15 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
+| Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
-`doc/synthesis.rst` gives the synthesis figures per unit and
-`doc/coverage.rst` the coverage per file.
+`doc/synthesis.rst` gives the synthesis figures per unit,
+`doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
+coverage per file. The design is too large to lay out whole, so layout runs
+unit by unit at full size from one configuration and one SDC, and the
+sector buffer is laid out as one slice, its four sample arrays
+(`doc/layout.rst`, Section 2).
 
 ## Known issues
 
@@ -185,11 +192,19 @@ beside the figure. The operating point is a user density of 1.75 with
   framer's order is proved to 14 clocks only, which covers no whole frame,
   and runs over whole frames in simulation. The segment mask of a sector
   stopped in mid-pass is checked in simulation only.
-* Layout, equivalence checks and gate-level simulation have not been run.
-  Synthesis meets 360 MHz by its estimate of the layout only, the netlist
-  before buffering has negative slack on wide-fan-out nets (worst from the
-  LDPC check-node unit to the check-store macros), and recovery and removal
-  of `rst_n` are unchecked. Five groups of arrays read past their end in
+* Layout has been run unit by unit for the intake, output, registers and
+  scheduler units and for one slice of the sector buffer, its sample
+  arrays. Each passes at both corners after routing, with recovery and
+  removal of `rst_n` timed (`doc/layout.rst`). Most of the cells that layout
+  added to these units are hold buffers on the paths from their inputs,
+  because the unit's ports are timed from the ideal clock edge while its
+  registers see the insertion delay of its clock tree. The detector, the
+  LDPC and outer decoders and the rest of the sector buffer have not been
+  laid out on this branch, and equivalence checks and gate-level simulation
+  have not been run. Synthesis of the whole design meets 360 MHz by its
+  estimate of the layout only, and the netlist before buffering has
+  negative slack on wide-fan-out nets (worst from the LDPC check-node unit
+  to the check-store macros). Five groups of arrays read past their end in
   the netlist without an assertion in their own module
   (`doc/synthesis.rst`, Section 4.1).
 * Mutants M34, M35, M38, M43, M49 and M50 survive their tests and are
