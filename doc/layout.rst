@@ -177,6 +177,10 @@ buffer beside its macros, and a synthesis run of one posterior memory,
 started from the command line, was stopped unfinished after nine minutes.
 It is left to a layout of its own.
 
+The LDPC parts default to the two circulant slots of the large build, so
+``make pnr PNR_BUILD=small`` lays out only the window engine and the outer
+decoder of these parts. Neither was laid out in the small build.
+
 2.2 Results of the large units
 ------------------------------
 
@@ -241,8 +245,9 @@ bit-exact with the model.
   configuration is locked while the block runs (Azumaya-RDC Interface
   Specification, Section 7.1), so the added clock is not visible. With
   both changes, ``det-sim-large-seed1``, ``det-sim-small-seed1``,
-  ``det-vlt-large-seed1``, ``top-sim-large-smoke``,
-  ``top-sim-large-random`` and ``top-sim-small-small_smoke`` passed.
+  ``det-vlt-large-seed1``, ``top-vlt-large-smoke``,
+  ``top-sim-large-smoke``, ``top-sim-large-random`` and
+  ``top-sim-small-small_smoke`` passed.
 
 3. Results
 ==========
@@ -303,10 +308,10 @@ Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-No path needed a fix in the RTL. Most of the cells that layout added are
-hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
-them inserted in the intake, 22,499 in the output unit, 878 in the
-registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
+No path of these units needed a fix in the RTL. Most of the cells that
+layout added are hold buffers. The flow log of each ``make pnr-<unit>`` run
+counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
+in the registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
 summed over the repairs of clock tree synthesis, the hook of Section 1.4
 and global routing. They sit on the paths from the unit's inputs and from
 ``rst_n`` (Section 1.4), and they are the main weakness of these results

@@ -7,8 +7,10 @@
 PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 
 # Parts of the detector, LDPC decoder and outer decoder (doc/layout.rst,
-# Section 2.1)
-PNR_UNITS     += azr_det_engine azr_outer azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass
+# Section 2.1). The LDPC parts default to the two circulant slots of the
+# large build, so the small build leaves them out.
+PNR_UNITS     += azr_det_engine azr_outer
+PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass)
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
