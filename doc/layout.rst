@@ -196,6 +196,7 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   58.3
 ``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Fail   77.2
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
+``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_ldpc_endpass`` 44,229  0                                                                 Fail
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
@@ -206,8 +207,10 @@ ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long. Recovery and removal from ``rst_n`` have positive
 slack in every unit that was routed. The worst removal slack is +70.2 ps
-in the window engine, +72.9 ps in the outer decoder and +55.6 ps in the
-LDPC control.
+in the window engine, +72.9 ps in the outer decoder, +55.6 ps in the LDPC
+control and +70.7 ps in the check nodes. Most of the cells that layout
+added to the check nodes (89,832 after synthesis) are hold buffers on the
+paths from its inputs (Section 1.4).
 
 The outer decoder fails ``make pnr-azr_outer`` although every layout
 figure meets its limit. Its synthesis netlist has negative slack before
@@ -222,9 +225,9 @@ exception is taken off, removal from ``rst_n`` misses by 284 ps at 11,700
 register ends, and hold repair stops at its cap of buffers (41,571 added)
 with the misses left. The die of this part is sized for its 6,970 pins
 (22 % utilization, ``syn/config.mk``), so its reset net spans a larger
-area than in the other parts. The check nodes (``azr_ldpc_cnu``, 12 %
-utilization for its 12,314 pins) were still in clock tree synthesis when
-this document was written, and have no figures.
+area than in most other parts. The check nodes were laid out at 12 %
+utilization for their 12,314 pins and passed, so the die size alone does
+not explain the miss, and its cause was not found.
 
 2.3 Timing fixes in the RTL
 ---------------------------
@@ -376,8 +379,6 @@ Report check of the outer decoder               Every layout figure meets its li
 LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
                                                 11,700 ends, and hold repair stops at its
                                                 buffer cap (Section 2.2).
-LDPC check nodes without figures                The layout had not finished when this document
-                                                was written.
 LDPC posterior memory, stores and shifter       Not laid out. The shifter has no reset port, and
                                                 the posterior memory is far past the size of a
                                                 layout in a session (Section 2.1).
