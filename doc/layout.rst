@@ -208,9 +208,9 @@ three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long. Recovery and removal from ``rst_n`` have positive
 slack in every unit that was routed. The worst removal slack is +70.2 ps
 in the window engine, +72.9 ps in the outer decoder, +55.6 ps in the LDPC
-control and +70.7 ps in the check nodes. Most of the cells that layout
-added to the check nodes (89,832 after synthesis) are hold buffers on the
-paths from its inputs (Section 1.4).
+control and +70.7 ps in the check nodes. The flow log of the check nodes
+counts over 100,000 hold buffers inserted over its repairs, against 89,832
+cells after synthesis.
 
 The outer decoder fails ``make pnr-azr_outer`` although every layout
 figure meets its limit. Its synthesis netlist has negative slack before
