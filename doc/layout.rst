@@ -142,12 +142,123 @@ arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
 the same array and response modules, with other widths and more agents,
 and are not laid out.
 
+2.1 Detector, LDPC decoder and outer decoder
+--------------------------------------------
+
+The three largest units are laid out by their parts, as listed in the
+following table. Each part is a module of the unit at the size that the
+large build instantiates. None of the three has a parameter that shrinks
+it without changing its function, because the code, the trellis and the
+lane count come from the package.
+
+=================== ======================== ==================================================
+Unit                Top module               Contents
+=================== ======================== ==================================================
+Window engine       ``azr_det_engine``       One of the 16 engines of the detector, with its
+                                             four fakeregfile_64x64 forward-metric stores
+Outer decoder       ``azr_outer``            Whole unit
+LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and run control,
+                                             with the write-back queue
+                                             (``azr_ldpc_writeback``)
+LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
+                                             circulant slots
+LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
+=================== ======================== ==================================================
+
+The detector's arbiters and ideal table (``azr_detector``,
+``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
+the posterior memories (``azr_ldpc_pmem``), the check and Q stores
+(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), the run queue, preload and BCH
+syndrome modules, and the read and write-back arithmetic that sits in
+``azr_ldpc`` itself are not laid out. The lane shifter
+(``azr_ldpc_shift``) has no reset port, so the report check of Section 1.3
+cannot pass on it alone. A posterior memory holds 40,960 bits of write
+buffer beside its macros, and a synthesis run of one posterior memory,
+started from the command line, was stopped unfinished after nine minutes.
+It is left to a layout of its own.
+
+The LDPC parts default to the two circulant slots of the large build, so
+``make pnr PNR_BUILD=small`` lays out only the window engine and the outer
+decoder of these parts. Neither was laid out in the small build.
+
+2.2 Results of the large units
+------------------------------
+
+The figures of each part, as printed by the report check of
+``make pnr-<module>``, are given in the following table. Slacks are in
+picoseconds, areas in square micrometres and run times in minutes of wall
+clock on the shared machine. Cells are counted after routing, as defined in
+Section 1.3.
+
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   58.3
+``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Fail   77.2
+``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
+``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
+``azr_ldpc_endpass`` 44,229  0                                                                 Fail
+==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+
+Setup and hold are the worst slacks, and the total negative slack of each
+is zero wherever the worst slack is positive. Area is the area of the
+logic cells, without the macros. The window engine and the outer decoder
+ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
+three layouts ran at once on a machine loaded far past its eight cores, so
+the run times are long. Recovery and removal from ``rst_n`` have positive
+slack in every unit that was routed. The worst removal slack is +70.2 ps
+in the window engine, +72.9 ps in the outer decoder, +55.6 ps in the LDPC
+control and +70.7 ps in the check nodes. The flow log of the check nodes
+counts over 100,000 hold buffers inserted over its repairs, against 89,832
+cells after synthesis.
+
+The outer decoder fails ``make pnr-azr_outer`` although every layout
+figure meets its limit. Its synthesis netlist has negative slack before
+repair (-328 ps), and synthesis then writes a note line into
+``results.rpt`` that the report check cannot parse, so the check fails as
+Section 1.3 requires. The layout figures in the table are those that the
+check printed before it failed.
+
+The LDPC end pass stops at clock tree synthesis, so it has no routed
+figures, and its cell count is that of synthesis. After the reset
+exception is taken off, removal from ``rst_n`` misses by 284 ps at 11,700
+register ends, and hold repair stops at its cap of buffers (41,571 added)
+with the misses left. The die of this part is sized for its 6,970 pins
+(22 % utilization, ``syn/config.mk``), so its reset net spans a larger
+area than in most other parts. The check nodes were laid out at 12 %
+utilization for their 12,314 pins and passed, so the die size alone does
+not explain the miss, and its cause was not found.
+
+2.3 Timing fixes in the RTL
+---------------------------
+
+Two changes to the window engine came out of its layout. The first
+layout run, stopped after global routing, had +7 ps of setup slack after
+clock tree synthesis at the slow corner. Both changes keep the engine
+bit-exact with the model.
+
+* The next state of the window buffer ring, the loader and the a priori
+  pointer no longer depends on the cancel tag compare. The flush already
+  overrides every state update, so only the request ports keep the flush
+  term. The unit tests of the detector (``make test-det``, both builds,
+  both simulators, three seeds each) passed with this change.
+* The NP coefficients, the ideal values and the targets are registered at
+  the engine's inputs. Their path from the port ran through the hold
+  buffers of the port and the branch-metric multiply in one clock. The
+  configuration is locked while the block runs (Azumaya-RDC Interface
+  Specification, Section 7.1), so the added clock is not visible. With
+  both changes, ``det-sim-large-seed1``, ``det-sim-small-seed1``,
+  ``det-vlt-large-seed1``, ``top-vlt-large-smoke``,
+  ``top-sim-large-smoke``, ``top-sim-large-random`` and
+  ``top-sim-small-small_smoke`` passed.
+
 3. Results
 ==========
 
-Every unit of Section 2 was laid out by its own ``make pnr-<unit>
-NUM_CORES=2`` run with the settings and constraints of Section 1, and every
-one passed the report check. ``make pnr`` was not run as one call.
+Every unit of the first table of Section 2 was laid out by its own
+``make pnr-<unit> NUM_CORES=2`` run with the settings and constraints of
+Section 1, and every one passed the report check. The parts of the larger
+units are given in Section 2.2. ``make pnr`` was not run as one call.
 
 Size, routing and run time are given in the following table. Synthesis
 cells are those of the unit's own synthesis, and cells after layout include
@@ -200,10 +311,10 @@ Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-No path needed a fix in the RTL. Most of the cells that layout added are
-hold buffers. The flow log of each ``make pnr-<unit>`` run counts 7,962 of
-them inserted in the intake, 22,499 in the output unit, 878 in the
-registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
+No path of these units needed a fix in the RTL. Most of the cells that
+layout added are hold buffers. The flow log of each ``make pnr-<unit>`` run
+counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
+in the registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
 summed over the repairs of clock tree synthesis, the hook of Section 1.4
 and global routing. They sit on the paths from the unit's inputs and from
 ``rst_n`` (Section 1.4), and they are the main weakness of these results
@@ -255,9 +366,22 @@ Hold buffers on the unit inputs                 Port delays are measured from th
 Unit ports timed by budget only                 The paths between units are timed against the
                                                 port budgets of Section 1.2 on each side, never
                                                 whole. No layout of ``azr_top`` was made.
-Units not laid out                              The detector, the LDPC decoder, the outer decoder
+Units not laid out                              The detector and the LDPC decoder as whole units,
                                                 and the Le_det, Le_ldpc and data arrays of the
-                                                sector buffer, in both builds.
+                                                sector buffer, in both builds. Of the detector
+                                                only one window engine, and of the LDPC decoder
+                                                only the parts of Section 2.1, were laid out,
+                                                in the large build alone.
+Report check of the outer decoder               Every layout figure meets its limit, but the
+                                                check cannot parse the note that synthesis adds
+                                                to ``results.rpt`` when its netlist slack is
+                                                negative, so ``make pnr-azr_outer`` fails.
+LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
+                                                11,700 ends, and hold repair stops at its
+                                                buffer cap (Section 2.2).
+LDPC posterior memory, stores and shifter       Not laid out. The shifter has no reset port, and
+                                                the posterior memory is far past the size of a
+                                                layout in a session (Section 2.1).
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of
