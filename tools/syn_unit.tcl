@@ -73,6 +73,21 @@ write_netlist -flat $out_dir/$top_module.v
 # ============================================================================
 
 report_results                > $out_dir/results.rpt
+
+# Notes of the results report become comments, so that the layout check
+# finds a key and a number on every other line
+set handle [open $out_dir/results.rpt r]
+set lines  [split [string trimright [read $handle] "\n"] "\n"]
+close $handle
+set handle [open $out_dir/results.rpt w]
+foreach line $lines {
+  if {$line ne "" && ![string match "#*" $line]
+      && ![regexp {^[a-z ]+ -?[0-9.]+( s| MB)?$} $line]} {
+    set line "# $line"
+  }
+  puts $handle $line
+}
+close $handle
 report_cell_usage -flat       > $out_dir/cells.rpt
 report_memories               > $out_dir/memories.rpt
 report_estimate -path_count 4 > $out_dir/estimate.rpt
