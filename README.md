@@ -92,12 +92,13 @@ line and branch coverage of the Verilator runs (`doc/coverage.rst`) and
 `make formal` runs the proofs (`doc/formal.rst`). Every case, seed and
 mutant is a make target of its own, so the whole suite shares the machine's
 cores. Outside CI, `make synth` synthesizes both builds
-(`doc/synthesis.rst`), `make pnr` lays out the smaller units one by one
-through the stock OpenROAD flow (`doc/layout.rst`), `make perf` and `make
-perf-sweep` compare the
-fixed-point and floating-point decoders and sweep the operating point
-(`doc/performance.rst`), `make test-outer-limit` measures the check limit
-over every global iteration, and `make test-long` and `make
+(`doc/synthesis.rst`), `make pnr` lays out the units one by one through the
+stock OpenROAD flow (`doc/layout.rst`), `make equiv`, `make equiv-routed`,
+`make gls-reset` and `make gls-top` check the unit netlists against the RTL
+and at gate level (`doc/signoff.rst`), `make perf` and `make perf-sweep`
+compare the fixed-point and floating-point decoders and sweep the operating
+point (`doc/performance.rst`), `make test-outer-limit` measures the check
+limit over every global iteration, and `make test-long` and `make
 test-throughput` run the 200-sector and full-load measurements. `make gen`
 regenerates the constant tables. The tools behind each target and their
 versions are listed in `tools/README.rst`.
@@ -129,10 +130,14 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL, cover points | 98.4 % and 97.5 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
-| Proofs | FIFO, arbiter, response timing, framer frame lengths and stop time unbounded; framer order and scheduler ownership bounded at 14 clocks | | `make formal` |
+| Proofs | FIFO, arbiter, response timing, framer order and frame lengths, stop time and segment mask of a cut pass unbounded; scheduler ownership of arrays and sets and of offered and started jobs unbounded at 2 sample arrays and 3 result sets; cancelled jobs bounded at 9 clocks, run ownership at 8 | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
+| Layout of one window engine, the outer decoder, the LDPC control and the LDPC check nodes, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +61.2 ps, worst hold +4.2 ps); the LDPC end pass stops at clock tree synthesis | no negative slack | `make pnr-<unit>` |
+| Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, LDPC control proved equal; routed: the five units of the first layout row proved equal | equal | `make equiv`, `make equiv-routed` |
+| Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
+| Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
 | Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit,
@@ -160,6 +165,9 @@ sector buffer is laid out as one slice, its four sample arrays
   The large build used 1.49 passes and 7.95 LDPC iterations per sector time
   and the small build 1.98 and 11.91, so most of the loss comes from the
   stop times and not from the engines or the decoder.
+  Both figures and those of `make test-throughput` were measured before
+  the last scheduler fixes (a marker victim's offered job withdrawn, no run
+  offered once a stop is due) and were not measured again.
 * The stop-time bounds of the specification (Section 6.5) are conservative.
   A hard sector followed by an easy one gets its second pass on the spare
   engines, but the stop time that the easy sector sets cuts the hard
@@ -179,37 +187,53 @@ sector buffer is laid out as one slice, its four sample arrays
   sector. A stop that takes effect before a sector's run is offered drops
   the run, but a run offered in the few clocks between the stop time and
   the stop (at most `STOP_LAT`) still starts and makes one iteration.
-* The stop-time check of the testbench is a lower bound taken from the
-  status beats. A late stop, or an early one hidden by the drain, is not
-  caught at the top level. The stop time of a candidate is proved never to
-  move earlier, but the rule for the older sector it stops is checked in
-  simulation only.
-* The scheduler's ownership properties are proved only to 14 clocks after
-  reset, which does not reach one sector's lifetime, and the proof at a
-  reduced size by induction was not attempted, because the scheduler takes
-  its sizes from the package and has no parameters to shrink it. The output
-  framer's order is proved to 14 clocks only, which covers no whole frame,
-  and runs over whole frames in simulation. The segment mask of a sector
-  stopped in mid-pass is checked in simulation only.
-* Layout has been run unit by unit for the intake, output, registers and
-  scheduler units and for one slice of the sector buffer, its sample
-  arrays. Each passes at both corners after routing, with recovery and
-  removal of `rst_n` timed (`doc/layout.rst`). Most of the cells that layout
-  added to these units are hold buffers on the paths from their inputs,
-  because the unit's ports are timed from the ideal clock edge while its
-  registers see the insertion delay of its clock tree. The detector, the
-  LDPC and outer decoders and the rest of the sector buffer have not been
-  laid out on this branch, and equivalence checks and gate-level simulation
-  have not been run. Synthesis of the whole design meets 360 MHz by its
-  estimate of the layout only, and the netlist before buffering has
-  negative slack on wide-fan-out nets (worst from the LDPC check-node unit
-  to the check-store macros). Five groups of arrays read past their end in
-  the netlist without an assertion in their own module
-  (`doc/synthesis.rst`, Section 4.1).
-* Mutants M34, M35, M38, M43, M49 and M50 survive their tests and are
-  listed in `dv/mutants/README.rst`. None is proved equivalent. M50 hangs
-  the LDPC, and its test's cycle watchdog is not reached within the
-  runner's wall-clock limit.
+* A marker that finds no free result set overruns the new sector itself
+  when the oldest sector whose frame has not started is still decoding,
+  and that older sector at a later marker. The specification (Section 6.2)
+  names the older sector as the victim, so `overrun_victim` fails and is
+  listed in `TOP_KNOWN`. The design never hands over a result set whose
+  end pass may still be pending, so no sector's values are overwritten.
+  The specification does not yet say when a frame counts as started.
+* The testbench bounds the status beat of a stopped sector from below and,
+  while the sink keeps TREADY high, from above, and checks that a stop due
+  at a marker close behind a sector's last sample falls in its first pass.
+  A late stop of an easy sector that still leaves within the upper bound is
+  not seen.
+* Of the scheduler proofs, the ownership of arrays, sets and jobs is
+  unbounded at 2 sample arrays and 3 result sets, but the cancelled-job
+  property is bounded at 9 clocks, short of the 15-clock sector lifetime
+  at that size, and run ownership at 8 clocks. Run ownership cannot hold
+  without bound, because the run of an overrun victim goes on without an
+  owner, and in simulation it is a counting cover. The RTL's own
+  assertions that no run is offered to a stopped sector or in the clock a
+  stop is due run in simulation only.
+* Layout covers the intake, output, registers, scheduler and the sample
+  arrays of the sector buffer in both builds, and one window engine, the
+  outer decoder, the LDPC control and the LDPC check nodes in the large
+  build (`doc/layout.rst`). The detector and the LDPC decoder are not laid
+  out whole, the LDPC posterior memories, stores, shifter and run queue
+  and the Le_det, Le_ldpc and data arrays of the sector buffer are not
+  laid out, and the LDPC end pass stops at clock tree synthesis with
+  removal from `rst_n` missed by 284 ps. Most cells that layout adds are
+  hold buffers on unit inputs, because the ports are timed from the ideal
+  clock edge while the registers see the insertion delay of the clock
+  tree. Paths between units are timed against port budgets only. The
+  routed proofs were run once, before the last scheduler fixes, and the
+  detector and LDPC do not take part in the top-level case with netlists
+  (`doc/signoff.rst`).
+* `make synth` of the whole design was not run again after the last
+  changes (the scheduler fixes and the window engine's registered
+  configuration). Its figures are those of the previous RTL, which met
+  360 MHz by the estimate of the layout only, with negative netlist slack
+  before buffering on wide-fan-out nets.
+* Mutants M34, M38 and M43 survive their tests, and none of them is proved
+  equivalent (`dv/mutants/README.rst`, Section 8). M35 is proved
+  equivalent with eqy, and M49 and M50 are killed.
+* The suite does not fit the CI time aims. The estimate for two cores is
+  about 50 minutes for lint, test, elab and coverage and about 75 minutes
+  for all six targets, against the requirements' 10 and 30 minutes
+  (`dv/tests/README.rst`, Section 9). Verilator builds take about half of
+  the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one. A correct correction that
   leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
@@ -219,10 +243,8 @@ sector buffer is laid out as one slice, its four sample arrays
   dropped job's clocks as well (up to 2,519 clocks seen). The parity check
   that discards a late read response of a dropped job has not been reached
   by any test, so the engine's cover point `c_stale_response` is never hit.
+  By reading the RTL it looks unreachable, because a dropped job's read is
+  withdrawn in the cancel clock and responses take a fixed two clocks, but
+  this is not proved.
   It is listed in `COV_KNOWN` of `dv/tests.mk`, and `make coverage` fails
   if any other cover point is missed.
-* The end pass of a stopped run of an overrun sector writes into the result
-  set that has gone to the new sector. The new sector overwrites or ignores
-  those values before it reads them, which was reasoned but not tested.
-* `azr_sched.sv` is longer than the 600-line guide (862 lines, about 180 of
-  them assertions).
