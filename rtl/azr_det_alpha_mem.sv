@@ -118,6 +118,10 @@ module azr_det_alpha_mem
     end
   end
 
+  a_no_write_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !wr_en)
+  else $error("azr_det_alpha_mem: store written in reset");
+
   a_bypass_loaded :
   assert property (@(posedge clk) disable iff (!rst_n) use_q |-> last_ready)
   else $error("azr_det_alpha_mem: last position used before the forward run formed it");

@@ -234,6 +234,10 @@ module azr_sched_dispatch
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
+  a_no_cancel_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !cancel_valid)
+  else $error("azr_sched_dispatch: cancel offered in reset");
+
   a_pick_onehot :
   assert property (@(posedge clk) disable iff (!rst_n) job_load |-> $onehot(pick))
   else $error("azr_sched_dispatch: job pick is not one-hot");

@@ -138,7 +138,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, LDPC control proved equal; routed: the five units of the first layout row proved equal | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
-| Mutants | 39 killed, 6 surviving, 1 waived (`dv/mutants/README.rst`) | | `make mutants` |
+| Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit,
 `doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
@@ -226,9 +226,9 @@ sector buffer is laid out as one slice, its four sample arrays
   configuration). Its figures are those of the previous RTL, which met
   360 MHz by the estimate of the layout only, with negative netlist slack
   before buffering on wide-fan-out nets.
-* Mutants M34, M38 and M43 survive their tests, and none of them is proved
-  equivalent (`dv/mutants/README.rst`, Section 8). M35 is proved
-  equivalent with eqy, and M49 and M50 are killed.
+* Mutant M34 survives its test and is not proved equivalent
+  (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy,
+  and the other rows are killed or, M08 alone, waived.
 * The suite does not fit the CI time aims. The estimate for two cores is
   about 50 minutes for lint, test, elab and coverage and about 75 minutes
   for all six targets, against the requirements' 10 and 30 minutes
