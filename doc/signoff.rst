@@ -158,10 +158,12 @@ Unit                Cells    Result       Proof
 =================== ======== ============ ==========
 
 The cells are those of the routed unit as the layout reports them, with the
-48 macros of ``azr_buf_samples`` among them. Every unit of ``make pnr`` has
-a routed proof. The layouts of ``azr_output`` and ``azr_buf_samples`` were
-complete, but their report checks failed on hold slack at both corners, so
-the netlists proved here may still change.
+48 macros of ``azr_buf_samples`` among them. These layouts were made before
+the hold repair after clock tree synthesis was added to the flow, and their
+report checks of ``azr_output`` and ``azr_buf_samples`` failed on hold slack
+at both corners. The layouts of Azumaya-RDC Layout Results, which pass, and
+the parts that it adds (window engine, outer decoder and LDPC parts) have
+no routed proof.
 
 2.3 Reset from unknown state
 ----------------------------
@@ -212,7 +214,20 @@ First      6         Pass       16,422    321
 Second     7         Pass       16,422    583
 ========== ========= ========== ========= =========
 
-2.5 Probes of the checks
+2.5 Proofs on the present RTL
+-----------------------------
+
+The runs above were made before the last changes to the scheduler and the
+window engine. On the present RTL, ``make equiv-azr_sched``,
+``make equiv-azr_det_engine`` and ``make equiv-azr_ldpc_ctrl`` proved these
+units equivalent (24 s, 369 s and 15 s, with 2, 3 and 0 open values), ``make
+gls-reset`` of the same three units found every control output known, and
+``make gls-top`` passed again with the seven netlists of the second run
+(16,422 clocks, 146 s). The assertions added later to
+``azr_sched_dispatch`` and ``azr_det_alpha_mem`` are not read by
+synthesis. The routed proofs of Section 2.2 were not repeated.
+
+2.6 Probes of the checks
 ------------------------
 
 Three probes show that the checks can fail. ``make equiv-probe`` changes the
