@@ -383,14 +383,13 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 skew in the final report of
                                                 ``make pnr-azr_buf_samples``). Setup still has
                                                 377 ps to spare at WC.
-Equivalence and gate-level simulation           The routed netlists of the five units of Section
-                                                2 were proved equal to their RTL, and started
-                                                from unknown state, by ``make equiv-routed``
-                                                and ``make gls-reset-routed`` (Gate-Level
-                                                Sign-Off, Section 1), on the RTL of that run.
-                                                The scheduler changed after it, and its
-                                                routed proof was not repeated. The parts of
-                                                Section 2.1 have no routed proof.
+Equivalence and gate-level simulation           The routed netlists of the intake, output,
+                                                registers, sample-array slice and LDPC control
+                                                are proved equal to their RTL (Gate-Level
+                                                Sign-Off, Section 2.5). The scheduler was laid
+                                                out from its RTL before the last fixes, and the
+                                                window engine, outer decoder and check nodes
+                                                have no routed proof.
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.
