@@ -260,6 +260,10 @@ Every unit of the first table of Section 2 was laid out by its own
 Section 1, and every one passed the report check. The parts of the larger
 units are given in Section 2.2. ``make pnr`` was not run as one call.
 
+The large build's scheduler was laid out again on the present RTL, after
+the last scheduler fixes, and its rows below are from that run. The
+small build's scheduler row is from the RTL before those fixes.
+
 Size, routing and run time are given in the following table. Synthesis
 cells are those of the unit's own synthesis, and cells after layout include
 the buffers, clock tree and hold cells that layout added. Run time is the
@@ -274,7 +278,7 @@ Intake              28,674     39,062   0        4,927      8,094      60.9  0  
 Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
 Registers           2,811      4,327    0        601        941        63.9  0     0        119
 Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
-Scheduler           14,049     20,874   0        2,885      4,600      62.7  0     0        223
+Scheduler           14,097     20,659   0        2,874      4,604      62.4  0     0        198
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
@@ -290,7 +294,7 @@ Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
 Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
 Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
 Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
-Scheduler           +769.5    +75.1     +1063.5   +8.2      +1634.4   +33.7
+Scheduler           +613.5    +74.1     +1046.6   +7.6      +1547.3   +41.4
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
@@ -384,11 +388,10 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 ``make pnr-azr_buf_samples``). Setup still has
                                                 377 ps to spare at WC.
 Equivalence and gate-level simulation           The routed netlists of the intake, output,
-                                                registers, sample-array slice and LDPC control
-                                                are proved equal to their RTL (Gate-Level
-                                                Sign-Off, Section 2.5). The scheduler was laid
-                                                out from its RTL before the last fixes, and the
-                                                window engine, outer decoder and check nodes
+                                                registers, sample-array slice, scheduler,
+                                                LDPC control and check nodes are proved equal
+                                                to their RTL (Gate-Level Sign-Off, Section
+                                                2.5). The window engine and the outer decoder
                                                 have no routed proof.
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to

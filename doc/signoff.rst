@@ -230,9 +230,11 @@ pass their report checks, were proved equivalent to the present RTL by
 into the build folder: ``azr_regs`` (8 s), ``azr_intake`` (59 s),
 ``azr_output`` (24 s), ``azr_buf_samples`` (15 s) and ``azr_ldpc_ctrl``
 (27 s). The RTL of these units is the one they were laid out from. The
-scheduler's layout was made from its RTL before the last fixes, so it has no
-routed proof on the present RTL, and ``make equiv-azr_ldpc_cnu`` proved the
-synthesized check nodes equivalent (148 s).
+scheduler was laid out again from the present RTL and its routed netlist
+proved equivalent (73 s). ``make equiv-azr_ldpc_cnu`` proved the
+synthesized check nodes equivalent (148 s) and
+``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The window
+engine and the outer decoder have no routed proof.
 
 2.6 Probes of the checks
 ------------------------
