@@ -65,11 +65,12 @@ script fails when the cover points never hit differ from that list.
 3. Results
 ==========
 
-The figures below were measured by ``make coverage`` from every Verilator run
-of ``make test`` but the four top-level cases listed as known issues, which
-stop at their first mismatch and write no coverage file. The totals are
-98.4 % of the line points (1,752 of 1,780), 97.5 % of the branch points
-(2,585 of 2,652) and 13 of 15 cover points.
+The figures below were measured by ``make coverage`` in a clean-clone run of
+``.ci/run``, from every Verilator run of ``make test`` but the four
+top-level cases listed as known issues, which stop at their first mismatch
+and write no coverage file. The totals are 98.2 % of the line points (1,840
+of 1,873), 97.0 % of the branch points (2,695 of 2,778) and 13 of 15 cover
+points.
 
 The figures of each module, as the tool reports them, are given in the
 following table.
@@ -110,7 +111,7 @@ azr_det_arb__Tz4_TBz5                    6 / 6         100.0   12 / 12       100
 azr_det_arb__Tz5_TBz6                    6 / 6         100.0   10 / 12       83.3
 azr_det_bmu                              38 / 38       100.0   20 / 20       100.0
 azr_det_datapath                         22 / 22       100.0   24 / 24       100.0
-azr_det_engine\_                         58 / 58       100.0   86 / 92       93.5
+azr_det_engine\_                         60 / 60       100.0   86 / 92       93.5
 azr_det_ideal                            12 / 12       100.0   8 / 8         100.0
 azr_det_slot                             22 / 22       100.0   48 / 48       100.0
 azr_det_winbuf                           30 / 30       100.0   28 / 28       100.0
@@ -151,19 +152,19 @@ azr_gf_pkg                               8 / 8         100.0   6 / 6         100
 azr_intake                               36 / 36       100.0   70 / 70       100.0
 azr_ldpc                                 36 / 36       100.0   44 / 44       100.0
 azr_ldpc_bch                             24 / 24       100.0   24 / 24       100.0
+azr_ldpc_cmem                            14 / 14       100.0   24 / 24       100.0
 azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   24 / 24       100.0
-azr_ldpc_cmem__SBa4                      14 / 14       100.0   24 / 24       100.0
 azr_ldpc_cnu                             18 / 18       100.0   56 / 60       93.3
 azr_ldpc_cnu__S1                         18 / 18       100.0   54 / 60       90.0
-azr_ldpc_ctrl__B10                       74 / 76       97.4    122 / 124     98.4
-azr_ldpc_ctrl__S1_B10_BB6                74 / 76       97.4    122 / 124     98.4
+azr_ldpc_ctrl                            74 / 76       97.4    122 / 124     98.4
+azr_ldpc_ctrl__S1_BB6                    74 / 76       97.4    122 / 124     98.4
 azr_ldpc_endpass\_                       18 / 18       100.0   48 / 48       100.0
-azr_ldpc_pmem__B10                       81 / 81       100.0   77 / 78       98.7
-azr_ldpc_pmem__S1_B10                    81 / 81       100.0   77 / 78       98.7
+azr_ldpc_pmem                            81 / 81       100.0   77 / 78       98.7
+azr_ldpc_pmem__S1                        81 / 81       100.0   77 / 78       98.7
 azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
 azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
 azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
-azr_ldpc_runs\_                          38 / 38       100.0   77 / 84       91.7
+azr_ldpc_runs\_                          38 / 38       100.0   76 / 84       90.5
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
 azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
 azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
@@ -173,7 +174,7 @@ azr_outer_fetch__Tz1                     1 / 1         100.0   2 / 2         100
 azr_outer_fetch__Tz7                     1 / 1         100.0   2 / 2         100.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         44 / 44       100.0   48 / 48       100.0
-azr_outer_select\_                       80 / 80       100.0   119 / 120     99.2
+azr_outer_select\_                       80 / 80       100.0   120 / 120     100.0
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
 azr_output                               14 / 14       100.0   32 / 32       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0
@@ -190,13 +191,17 @@ azr_ram_sp__D91_W200                     1 / 1         100.0   4 / 4         100
 azr_ram_sp__D91_W280                     1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__W100                         2 / 2         100.0   8 / 8         100.0
 azr_regs                                 77 / 79       97.5    21 / 22       95.5
-azr_sched\_                              28 / 31       90.3    62 / 64       96.9
-azr_sched_arrival\_                      13 / 13       100.0   22 / 22       100.0
-azr_sched_credit                         4 / 4         100.0   12 / 12       100.0
-azr_sched_dispatch\_                     10 / 10       100.0   12 / 12       100.0
-azr_sched_handoff\_                      4 / 4         100.0   10 / 10       100.0
-azr_sched_run\_                          8 / 8         100.0   18 / 18       100.0
-azr_sched_stop                           28 / 28       100.0   27 / 28       96.4
+azr_sched\_                              2 / 2         100.0   4 / 4         100.0
+azr_sched_arrival__pi1                   20 / 20       100.0   28 / 28       100.0
+azr_sched_credit__S1220                  4 / 4         100.0   12 / 12       100.0
+azr_sched_credit__S2440                  4 / 4         100.0   11 / 12       91.7
+azr_sched_dispatch__A4_S5                17 / 17       100.0   18 / 18       100.0
+azr_sched_handoff__S5                    9 / 9         100.0   14 / 14       100.0
+azr_sched_run__S5                        15 / 15       100.0   28 / 28       100.0
+azr_sched_stop__S5_SB1220                28 / 28       100.0   27 / 28       96.4
+azr_sched_stop__S5_SB2440                27 / 28       96.4    26 / 28       92.9
+azr_sched_table__A4_S5_SB1220            29 / 31       93.5    57 / 60       95.0
+azr_sched_table__A4_S5_SB2440            26 / 31       83.9    48 / 60       80.0
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
@@ -223,7 +228,8 @@ azr_det_arb__Tz5_TBz6                    100.0   83.3
 azr_fifo__Tz20_D10                       100.0   85.7
 azr_fir__S4_Tz1                          88.2    100.0
 azr_fir__S8_Tz1                          88.2    100.0
-azr_gf_log_                              66.7    100.0
+azr_gf_log\_                             66.7    100.0
 azr_gf_log__Tz24                         66.7    100.0
 azr_gf_log__Tz7                          66.7    100.0
+azr_sched_table__A4_S5_SB2440            83.9    80.0
 ======================================== ======= =======
