@@ -229,9 +229,10 @@ sector buffer is laid out as one slice, its four sample arrays
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy,
   and the other rows are killed or, M08 alone, waived.
-* The suite does not fit the CI time aims. The estimate for two cores is
-  about 50 minutes for lint, test, elab and coverage and about 75 minutes
-  for all six targets, against the requirements' 10 and 30 minutes
+* The suite does not fit the CI time aims. A clean-clone `.ci/run` took
+  15 minutes and 103 CPU minutes on 8 cores, which gives about 52 minutes
+  for all six targets on two cores, against the requirements' 10 minutes
+  for lint, test and elab and 30 minutes for all six
   (`dv/tests/README.rst`, Section 9). Verilator builds take about half of
   the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
