@@ -32,32 +32,8 @@ set_thread_count $threads
 set_memory_limit 4096
 set_design_rules -same_polarity
 
-# File list: one source or +define+ a line, paths from the repository root
-set sources {}
-set defines {AZR_SYNTH_MACROS}
-set list_handle [open $file_list r]
-foreach line [split [read $list_handle] "\n"] {
-  set line [string trim $line]
-  if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
-    continue
-  }
-  if {[string match "+define+*" $line]} {
-    foreach name [lrange [split $line "+"] 2 end] {
-      if {$name ne ""} {
-        lappend defines $name
-      }
-    }
-  } else {
-    lappend sources $line
-  }
-}
-close $list_handle
-
-set rtl_options {}
-foreach name $defines {
-  lappend rtl_options -define $name
-}
-read_rtl -top $top_module {*}$rtl_options {*}$sources
+source [file join [file dirname [info script]] syn_read.tcl]
+azr_read_rtl $top_module $file_list
 read_sdc $sdc_file
 
 # ============================================================================
