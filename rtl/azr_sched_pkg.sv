@@ -1,5 +1,5 @@
 // ============================================================================
-// azr_sched_pkg.sv : scheduler table types and selection helpers
+// azr_sched_pkg.sv : scheduler table types and functions
 // ============================================================================
 
 package azr_sched_pkg;
