@@ -482,8 +482,8 @@ When two updates are due at one marker, they are applied one after the other
 in sequence order.
 
 A truncated sector gives no update, and neither does a sector whose first
-pass does not run to its end (a sector that finds every result set taken, or
-whose first pass is stopped because it is retired or overrun). An update that
+pass does not run to its end (a sector whose first pass is stopped because
+it is retired or overrun). An update that
 is due while ``LMS_STEP`` is zero is dropped and counts as not applied. The
 updates still due when ``CTRL.ENABLE`` is set from 0 to 1 are kept, and they
 apply to the reloaded taps at their markers. The reload takes effect from the
@@ -548,6 +548,11 @@ is due                                         set, interrupt source LOST raised
 APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
 address
 ============================================== =================================================
+
+A sector's frame has started once the sector has been handed to the outer
+decoder and output, which read its result set from then on. The sector
+whose marker finds no free result set is itself the victim only when the
+frames of every older sector have started.
 
 6.3 Dispatch and retirement
 ---------------------------

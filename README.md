@@ -193,7 +193,8 @@ sector buffer is laid out as one slice, its four sample arrays
   names the older sector as the victim, so `overrun_victim` fails and is
   listed in `TOP_KNOWN`. The design never hands over a result set whose
   end pass may still be pending, so no sector's values are overwritten.
-  The specification does not yet say when a frame counts as started.
+  The specification now counts a frame as started once its sector is
+  handed to the outer decoder and output.
 * The testbench bounds the status beat of a stopped sector from below and,
   while the sink keeps TREADY high, from above, and checks that a stop due
   at a marker close behind a sector's last sample falls in its first pass.
