@@ -71,24 +71,24 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,332,598      2,001,322
-Registers (bits)                    520,330        341,120
-Area (um^2)                         1,615,577      1,120,946
+Cells, macros included              3,382,220      1,997,151
+Registers (bits)                    522,913        342,001
+Area (um^2)                         1,622,715      1,121,731
 Macros                              540            392
-Estimated worst slack (ps)          +5.5           +13.0
-Netlist worst slack (ps)            -2769          -2298
-Netlist total negative slack (ns)   -3,303         -2,445
-CPU time                            22.7 min       12.2 min
-Peak memory                         11,705 MB      7,209 MB
+Estimated worst slack (ps)          +8.8           +23.9
+Netlist worst slack (ps)            -2858          -2334
+Netlist total negative slack (ns)   -3,459         -2,716
+CPU time                            23.2 min       12.5 min
+Peak memory                         11,160 MB      7,494 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
-(Section 3). A full-size run is therefore
-feasible on this machine, and no unit had to be synthesized alone. The
-registers are fewer than in the previous run, because the forward-metric
-stores moved from flip-flops onto the register-file macros, while the area
-is larger, mainly because the LDPC decoder's second posterior memory adds
-80 fakeram7_256x256 macros to the large build.
+(Section 3). A full-size run is therefore feasible on this machine, and no
+unit had to be synthesized alone. The forward-metric stores sit on the
+register-file macros, and the LDPC decoder's second posterior memory adds
+80 fakeram7_256x256 macros to the large build. Each window engine registers
+its pattern filters, ideal values and targets at its inputs, which adds
+about 57,000 cells to the detector of the large build.
 
 The macros of each build are counted by type in the following table
 (``make synth``).
@@ -115,15 +115,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,774     0        -137       18,355     0        +114
-Sector buffer     60,072     168      -1159      60,055     168      -1329
-Detector          1,838,791  64       -907       923,825    32       -646
-LDPC decoder      1,183,066  308      -2769      769,112    192      -2298
-Scheduler         13,754     0        -101       13,495     0        -173
-Outer decoder     170,127    0        -806       175,732    0        -970
-Output            18,897     0        -87        18,820     0        -576
-Registers         3,050      0        +36        3,087      0        -396
-Whole design      3,332,598  540      -2769      2,001,322  392      -2298
+Intake            25,758     0        -122       18,272     0        -333
+Sector buffer     60,065     168      -1086      60,036     168      -1488
+Detector          1,896,409  64       -781       928,741    32       -769
+LDPC decoder      1,168,189  308      -2858      760,552    192      -2334
+Scheduler         13,797     0        -225       13,521     0        -132
+Outer decoder     177,549    0        -1038      175,386    0        -707
+Output            18,889     0        -176       18,767     0        +143
+Registers         3,045      0        -636       3,072      0        -509
+Whole design      3,382,220  540      -2858      1,997,151  392      -2334
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -133,8 +133,8 @@ picoseconds.
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 5.5 ps to spare and that of the small build
-13.0 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 8.8 ps to spare and that of the small build
+23.9 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -146,25 +146,20 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Slot clock select into the window-buffer read  Detector         +5.5
-              position (``u_slot.slot_clk`` to
-              ``u_winbuf.rd_pos``)
-Large         Candidate column into the bypass data of       LDPC decoder     +10.4
-              posterior memory 0 (``u_ctrl.candidate_col``
-              to ``u_pmem.bypass_data_q``)
-Large         Write-back stage into the posterior update     LDPC decoder     +10.9
+Large         Candidate column into the address of a bank    LDPC decoder     +8.8
+              macro of posterior memory 0
+              (``u_ctrl.candidate_col`` to ``u_pmem``)
+Large         Candidate column into the write data of a      LDPC decoder     +10.4
+              bank macro of posterior memory 1
+Large         End-pass stage into the bypass data of         LDPC decoder     +13.3
+              posterior memory 1 (``u_endpass`` to
+              ``u_pmem.bypass_data_q``)
+Small         ``paddr`` to ``prdata``                        Registers        +23.9
+Small         Write-back stage into the posterior update     LDPC decoder     +21.2
               (``u_writeback.write_stage`` to
-              ``post_update``)
-Large         ``paddr`` to ``prdata``                        Registers        +25.9
-Small         Selection state into the first confirmation    Outer decoder    +13.0
-              stage (``u_select.state_q`` to
-              ``u_select.l1_check_q``)
-Small         Run tag into the acquisition forward metric    Detector         +26.1
-              (``u_datapath.tag_q`` to ``u_acq_fwd.metric``)
-Small         Write-back queue head into the write data of   LDPC decoder     +31.1
-              a posterior bank macro
-              (``u_writeback.queue_head``)
-Small         ``paddr`` to ``prdata``                        Registers        +39.7
+              ``change_update``)
+Small         Candidate column into the write data of a      LDPC decoder     +30.1
+              posterior bank macro
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -175,42 +170,42 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -137       |
+| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -122       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | +114       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -333       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_ldpc/u_endpass.issue_col``     | Address of an Le_det bank macro    | -1159      |
+| Sector buffer | Large | ``u_ldpc/u_endpass.count``         | Address of an Le_det bank macro    | -1086      |
 |               |       |                                    | (``u_led``)                        |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_intake/wr_valid_q``            | Address of a sample bank macro     | -1329      |
+| Sector buffer | Small | ``u_intake/wr_valid_q``            | Address of a sample bank macro     | -1488      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 1       | -907       |
-|               |       | 1                                  |                                    |            |
+| Detector      | Large | ``u_slot.f_id`` of engine 7        | ``u_slot.par`` of engine 7         | -781       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_slot.f_id`` of engine 2        | ``lel_ptr`` of engine 2            | -646       |
+| Detector      | Small | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 4       | -769       |
+|               |       | 4                                  |                                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2769      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2858      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2298      |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2334      |
 |               |       |                                    | (``u_cmem``)                       |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_credit.run_charge_q``  | ``u_sched/u_credit.decoder_q``     | -101       |
+| Scheduler     | Large | ``u_sched/u_arrival.rx_valid_q``   | ``u_sched/u_table.sect_q``         | -225       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -173       |
+| Scheduler     | Small | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -132       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_select.lookup_cand_q`` | ``u_outer/u_select.l1_check_q``    | -806       |
+| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -1038      |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -970       |
+| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -707       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.q_head``        | ``u_output/dat_used_q``            | -87        |
+| Output        | Large | ``u_ldpc/u_endpass.tag_q``         | ``u_output/lel_word_q``            | -176       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.tag_q``         | ``u_output/lel_word_q``            | -576       |
+| Output        | Small | ``u_ldpc/u_endpass.q_head``        | ``u_output/dat_used_q``            | +143       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | +36        |
+| Registers     | Large | Port ``paddr``                     | ``u_regs/cfg_q``                   | -636       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | Port ``paddr``                     | ``u_regs/cfg_q``                   | -396       |
+| Registers     | Small | ``u_regs/counter_q``               | ``u_regs/counter_q``               | -509       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
@@ -242,12 +237,12 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 5.5 ps to spare in the large
-                                                build and 13.0 ps in the small one by the
-                                                estimate (Section 3). Layout will show whether
-                                                the buffer trees on the slot clock select, the
-                                                LDPC candidate column and the outer decoder's
-                                                selection state hold.
+Small margin of the estimate                    The latest path has 8.8 ps to spare in the large
+                                                build and 23.9 ps in the small one by the
+                                                estimate (Section 3). The window engine and the
+                                                outer decoder meet the clock after layout, but
+                                                the LDPC posterior memories, which hold the
+                                                latest paths, have not been laid out.
 Reads that can pass the end of an array         Synthesis still warns of 34 such reads in each
                                                 build. Every array is listed in Section 4.1 with
                                                 the assertion that holds its index in range.

@@ -131,8 +131,8 @@ beside the figure. The operating point is a user density of 1.75 with
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Line and branch coverage of the RTL, cover points | 98.2 % and 97.0 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths, stop time and segment mask of a cut pass unbounded; scheduler ownership of arrays and sets and of offered and started jobs unbounded at 2 sample arrays and 3 result sets; cancelled jobs bounded at 9 clocks, run ownership at 8 | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,332,598 cells, 540 macros, +5.5 ps estimated, -2,769 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 2,001,322 cells, 392 macros, +13.0 ps estimated, -2,298 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of one window engine, the outer decoder, the LDPC control and the LDPC check nodes, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +61.2 ps, worst hold +4.2 ps); the LDPC end pass stops at clock tree synthesis | no negative slack | `make pnr-<unit>` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, LDPC control and check nodes proved equal; routed: intake, registers, output, sample-array slice, scheduler, LDPC control and check nodes proved equal | equal | `make equiv`, `make equiv-routed` |
@@ -165,9 +165,8 @@ sector buffer is laid out as one slice, its four sample arrays
   The large build used 1.49 passes and 7.95 LDPC iterations per sector time
   and the small build 1.98 and 11.91, so most of the loss comes from the
   stop times and not from the engines or the decoder.
-  Both figures and those of `make test-throughput` were measured before
-  the last scheduler fixes (a marker victim's offered job withdrawn, no run
-  offered once a stop is due) and were not measured again.
+  Both builds gave the same figures, and `make test-throughput` the same
+  as well, when run again after the last scheduler fixes.
 * The stop-time bounds of the specification (Section 6.5) are conservative.
   A hard sector followed by an easy one gets its second pass on the spare
   engines, but the stop time that the easy sector sets cuts the hard
@@ -222,11 +221,10 @@ sector buffer is laid out as one slice, its four sample arrays
   window engine and the outer decoder have no routed proof, and the
   detector and LDPC do not take part in the top-level case with netlists
   (`doc/signoff.rst`).
-* `make synth` of the whole design was not run again after the last
-  changes (the scheduler fixes and the window engine's registered
-  configuration). Its figures are those of the previous RTL, which met
-  360 MHz by the estimate of the layout only, with negative netlist slack
-  before buffering on wide-fan-out nets.
+* Synthesis of the whole design meets 360 MHz by its estimate of the
+  layout only, and the netlist before buffering has negative slack on
+  wide-fan-out nets, worst from the LDPC check-node unit to the
+  check-store macros (`doc/synthesis.rst`).
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy,
   and the other rows are killed or, M08 alone, waived.
