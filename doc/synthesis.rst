@@ -86,9 +86,10 @@ Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The forward-metric stores sit on the
 register-file macros, and the LDPC decoder's second posterior memory adds
-80 fakeram7_256x256 macros to the large build. Each window engine registers
-its pattern filters, ideal values and targets at its inputs, which adds
-about 57,000 cells to the detector of the large build.
+80 fakeram7_256x256 macros to the large build. The detector of the large
+build has about 57,000 more cells than in the previous run, in which the
+window engines did not yet register their pattern filters, ideal values and
+targets at their inputs.
 
 The macros of each build are counted by type in the following table
 (``make synth``).
