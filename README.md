@@ -190,8 +190,9 @@ sector buffer is laid out as one slice, its four sample arrays
   when the oldest sector whose frame has not started is still decoding,
   and that older sector at a later marker. The specification (Section 6.2)
   names the older sector as the victim, so `overrun_victim` fails and is
-  listed in `TOP_KNOWN`. The design never hands over a result set whose
-  end pass may still be pending, so no sector's values are overwritten.
+  listed in `TOP_KNOWN`. In that case no sector decodes in a result set
+  whose end pass may still be pending, and the frames of the other sectors
+  are bit-exact.
   The specification now counts a frame as started once its sector is
   handed to the outer decoder and output.
 * The testbench bounds the status beat of a stopped sector from below and,
@@ -226,8 +227,8 @@ sector buffer is laid out as one slice, its four sample arrays
   wide-fan-out nets, worst from the LDPC check-node unit to the
   check-store macros (`doc/synthesis.rst`).
 * Mutant M34 survives its test and is not proved equivalent
-  (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy,
-  and the other rows are killed or, M08 alone, waived.
+  (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
+  and M08 is waived. Every other row is killed.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   15 minutes and 103 CPU minutes on 8 cores, which gives about 52 minutes
   for all six targets on two cores, against the requirements' 10 minutes
