@@ -391,8 +391,9 @@ Equivalence and gate-level simulation           The routed netlists of the intak
                                                 registers, sample-array slice, scheduler,
                                                 LDPC control and check nodes are proved equal
                                                 to their RTL (Gate-Level Sign-Off, Section
-                                                2.5). The window engine and the outer decoder
-                                                have no routed proof.
+                                                2.5). The proof of the window engine's routed
+                                                netlist ran out of its budget without an answer,
+                                                and the outer decoder's was not tried.
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.

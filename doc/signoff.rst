@@ -233,8 +233,10 @@ into the build folder: ``azr_regs`` (8 s), ``azr_intake`` (59 s),
 scheduler was laid out again from the present RTL and its routed netlist
 proved equivalent (73 s). ``make equiv-azr_ldpc_cnu`` proved the
 synthesized check nodes equivalent (148 s) and
-``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The window
-engine and the outer decoder have no routed proof.
+``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The proof
+of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
+ended without an answer when its budget ran out after 1,794 s, which counts
+as a failure, and the outer decoder's routed netlist was not tried.
 
 2.6 Probes of the checks
 ------------------------

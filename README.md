@@ -219,7 +219,8 @@ sector buffer is laid out as one slice, its four sample arrays
   hold buffers on unit inputs, because the ports are timed from the ideal
   clock edge while the registers see the insertion delay of the clock
   tree. Paths between units are timed against port budgets only. The
-  window engine and the outer decoder have no routed proof, and the
+  proof of the window engine's routed netlist ran out of its 1,800 s
+  budget without an answer, the outer decoder's was not tried, and the
   detector and LDPC do not take part in the top-level case with netlists
   (`doc/signoff.rst`).
 * Synthesis of the whole design meets 360 MHz by its estimate of the
