@@ -40,7 +40,8 @@ read_sdc $sdc_file
 # Synthesis
 # ============================================================================
 
-synthesize -profile
+# Inner stages are kept for the proof of the routed netlist
+synthesize -profile -stages $out_dir/stages
 
 write_netlist -flat $out_dir/$top_module.v
 
