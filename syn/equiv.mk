@@ -18,8 +18,10 @@ EQ_LIBS     = $(SYNTH_LIBS) $(SYNTH_MACROS)
 EQ_THREADS ?= 1
 
 # Wall-clock budget of one proof in seconds. A proof that runs out of it
-# ends without an answer and fails.
+# ends without an answer and fails. EQ_WALL_<unit> gives one unit a budget
+# of its own (doc/signoff.rst, Section 1.1).
 EQ_WALL    ?= 1800
+eq_wall     = $(or $(EQ_WALL_$(1)),$(EQ_WALL))
 
 # Units proved one by one, each synthesized alone from the build's file
 # list: those of make pnr, then the units of azr_top that no layout covers
@@ -61,13 +63,13 @@ $(EQ_DIR)/%/in/ref.v: $(EQ_LIST) $(EQ_RTL)
 # that serves in the proof, and the result line says so.
 define eq_prove
 	rm -f $(1)/report.json $(1)/checker.log
-	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(EQ_WALL),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
+	$(call EQ_JOB,$(1)/job.yaml,in/ref.v,$(2),$(3),$(EQ_LIBS),in/stages,$(call eq_wall,$(3)),$$(grep -qE '$(EQ_OPEN)' $(1)/in/ref.v.findings && echo dont_care || echo free))
 	cd $(1) && start=$$(date +%s); status=0; \
 	$(EQ_RUN) job.yaml > run.log 2>&1 || status=$$?; \
 	seconds=$$(( $$(date +%s) - start )); \
 	open=$$(grep -cE '$(EQ_OPEN)' in/ref.v.findings || true); \
 	verdict=$$(grep -h -m1 -o '$(EQ_VERDICT).*' run.log | cut -c1-80 || true); \
-	echo "$(4): exit $$status, $$seconds s, $$open open values in the reference, $${verdict:-no verdict}" | tee result.txt; \
+	echo "$(4): exit $$status, $$seconds s of $(call eq_wall,$(3)) s, $$open open values in the reference, $${verdict:-no verdict}" | tee result.txt; \
 	test $$status = 0
 endef
 
@@ -77,20 +79,39 @@ equiv-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
 	$(call eq_prove,$(EQ_DIR)/$*,in/net.v,$*,equiv $* synthesized)
 
 # A routed netlist is copied next to the reference and proved in its own
-# folder, with the hints of the unit's own synthesis.
+# folder, with the hints of the synthesis that was laid out.
 equiv-routed: $(if $(EQ_ROUTED),$(addprefix equiv-routed-,$(EQ_ROUTED)),equiv-routed-none)
 
 equiv-routed-none:
 	echo "equiv-routed: no unit laid out in $(BUILD), run make pnr first"
 	exit 1
 
-equiv-routed-%: $(EQ_DIR)/%/in/net.v $(EQ_DIR)/%/in/ref.v
+equiv-routed-%: $(EQ_DIR)/%/in/ref.v
 	test -s "$(call routed_netlist,$*)" || { echo "equiv-routed-$*: no routed netlist, run make pnr-$* first"; exit 1; }
+	test -d $(call layout_stages,$*) || $(MAKE) --no-print-directory equiv-layout-stages-$*
 	mkdir -p $(EQ_DIR)/routed-$*/in
 	rm -rf $(EQ_DIR)/routed-$*/in/stages
-	cp -r $(EQ_DIR)/$*/in/stages $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/$*/in/ref.v.findings $(EQ_DIR)/routed-$*/in/
+	cp -r $(or $(wildcard $(call layout_stages,$*)),$(EQ_DIR)/routed-$*/synth/stages) $(EQ_DIR)/routed-$*/in/
+	cp $(EQ_DIR)/$*/in/ref.v $(EQ_DIR)/$*/in/ref.v.boxes $(EQ_DIR)/$*/in/ref.v.findings $(EQ_DIR)/routed-$*/in/
 	cp $(call routed_netlist,$*) $(EQ_DIR)/routed-$*/in/routed.v
 	$(call eq_prove,$(EQ_DIR)/routed-$*,in/routed.v,$*,equiv $* routed)
+
+# Stages of the synthesis that a unit was laid out from
+layout_stages = $(call pnr_dir,$(1))/synth/stages
+
+# A layout whose synthesis kept no stages gets them from a second run of the
+# same synthesis. That run must write the netlist that was laid out, byte for
+# byte, so that the hints describe the netlist under proof.
+equiv-layout-stages-%:
+	test -s "$(call pnr_results,$*)/1_2_yosys.v" || { echo "equiv-layout-stages-$*: no layout of $* in $(BUILD)"; exit 1; }
+	rm -rf $(EQ_DIR)/routed-$*/synth
+	mkdir -p $(EQ_DIR)/routed-$*/synth
+	DONT_USE_CELLS='$(PNR_DONT_USE)' SYNTH_SDC=syn/azr.sdc \
+	  $(SYN_UNIT_RUN) $* rtl/azr_$(PNR_BUILD).f $(EQ_DIR)/routed-$*/synth $(EQ_THREADS) \
+	  $(SYNTH_LIBS) $(SYNTH_MACROS) > $(EQ_DIR)/routed-$*/synth/synth.log 2>&1 \
+	  || { tail -n 30 $(EQ_DIR)/routed-$*/synth/synth.log; exit 1; }
+	cmp -s $(EQ_DIR)/routed-$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v \
+	  || { echo "equiv-layout-stages-$*: synthesis did not give the netlist that was laid out"; exit 1; }
 
 # ============================================================================
 # Probe of the checker
