@@ -23,6 +23,11 @@ EQ_THREADS ?= 1
 EQ_WALL    ?= 1800
 eq_wall     = $(or $(EQ_WALL_$(1)),$(EQ_WALL))
 
+# The outer decoder's synthesized netlist took 1,169 s and, in an earlier
+# run, 1,415 s of the 1,800 s on a loaded machine, too close to the budget
+# for its routed netlist, which holds some 50,000 cells more.
+EQ_WALL_azr_outer ?= 3600
+
 # Units proved one by one, each synthesized alone from the build's file
 # list: those of make pnr, then the units of azr_top that no layout covers
 # yet and whose proofs end within the budget
@@ -101,17 +106,23 @@ layout_stages = $(call pnr_dir,$(1))/synth/stages
 
 # A layout whose synthesis kept no stages gets them from a second run of the
 # same synthesis. That run must write the netlist that was laid out, byte for
-# byte, so that the hints describe the netlist under proof.
+# byte, so that the hints describe the netlist under proof. A run that did is
+# kept until the layout changes.
 equiv-layout-stages-%:
 	test -s "$(call pnr_results,$*)/1_2_yosys.v" || { echo "equiv-layout-stages-$*: no layout of $* in $(BUILD)"; exit 1; }
-	rm -rf $(EQ_DIR)/routed-$*/synth
-	mkdir -p $(EQ_DIR)/routed-$*/synth
-	DONT_USE_CELLS='$(PNR_DONT_USE)' SYNTH_SDC=syn/azr.sdc \
-	  $(SYN_UNIT_RUN) $* rtl/azr_$(PNR_BUILD).f $(EQ_DIR)/routed-$*/synth $(EQ_THREADS) \
-	  $(SYNTH_LIBS) $(SYNTH_MACROS) > $(EQ_DIR)/routed-$*/synth/synth.log 2>&1 \
-	  || { tail -n 30 $(EQ_DIR)/routed-$*/synth/synth.log; exit 1; }
-	cmp -s $(EQ_DIR)/routed-$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v \
-	  || { echo "equiv-layout-stages-$*: synthesis did not give the netlist that was laid out"; exit 1; }
+	if cmp -s $(EQ_DIR)/routed-$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v \
+	  && test -s $(EQ_DIR)/routed-$*/synth/stages/hints.lec; then \
+	  echo "equiv-layout-stages-$*: stages of the laid-out netlist are up to date"; \
+	else \
+	  rm -rf $(EQ_DIR)/routed-$*/synth; \
+	  mkdir -p $(EQ_DIR)/routed-$*/synth; \
+	  DONT_USE_CELLS='$(PNR_DONT_USE)' SYNTH_SDC=syn/azr.sdc \
+	    $(SYN_UNIT_RUN) $* rtl/azr_$(PNR_BUILD).f $(EQ_DIR)/routed-$*/synth $(EQ_THREADS) \
+	    $(SYNTH_LIBS) $(SYNTH_MACROS) > $(EQ_DIR)/routed-$*/synth/synth.log 2>&1 \
+	    || { tail -n 30 $(EQ_DIR)/routed-$*/synth/synth.log; exit 1; }; \
+	  cmp -s $(EQ_DIR)/routed-$*/synth/$*.v $(call pnr_results,$*)/1_2_yosys.v \
+	    || { echo "equiv-layout-stages-$*: synthesis did not give the netlist that was laid out"; exit 1; }; \
+	fi
 
 # ============================================================================
 # Probe of the checker
