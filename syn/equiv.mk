@@ -24,8 +24,8 @@ EQ_WALL    ?= 1800
 eq_wall     = $(or $(EQ_WALL_$(1)),$(EQ_WALL))
 
 # The outer decoder's synthesized netlist took 1,169 s and, in an earlier
-# run, 1,415 s of the 1,800 s on a loaded machine, too close to the budget
-# for its routed netlist, which holds some 50,000 cells more.
+# run, 1,415 s of the 1,800 s on a loaded machine, which leaves too little
+# margin for a slower run.
 EQ_WALL_azr_outer ?= 3600
 
 # Units proved one by one, each synthesized alone from the build's file
