@@ -193,8 +193,8 @@ Section 1.3.
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
-``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   58.3
-``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Pass   77.2
+``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
+``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Pass   41.0
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_ldpc_endpass`` 44,229  0                                                                 Fail
@@ -212,12 +212,28 @@ control and +70.7 ps in the check nodes. The flow log of the check nodes
 counts over 100,000 hold buffers inserted over its repairs, against 89,832
 cells after synthesis.
 
+The window engine and the outer decoder were laid out a second time from
+the present RTL (``make pnr-azr_det_engine NUM_CORES=2`` and
+``make pnr-azr_outer NUM_CORES=2``, both at once), because no routed
+netlist of the first runs was kept. Both passed the report check again
+with the same cells, areas and slacks as before, and their rows give the
+run times of the second runs (58.3 and 77.2 minutes in the first). Their
+further figures from the same summary lines are given in the following
+table.
+
+==================== ========== ===== ========= ========
+Top module           Core area  Util. Recovery  Removal
+                     (um^2)     (%)   (ps)      (ps)
+==================== ========== ===== ========= ========
+``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
+``azr_outer``        45,762.2   59.3  +990.2    +72.9
+==================== ========== ===== ========= ========
+
 The outer decoder's synthesis netlist has negative slack before repair
 (-328 ps), and synthesis then adds a note line to its results. That line
 failed the report check of the first run as unparsed. The unit synthesis
-script now writes such notes as comments, and the check was then run again
-on the reports of that same layout, which passed. The layout itself was
-not run again after the change.
+script now writes such notes as comments, and the second layout passed
+the report check with them.
 
 The LDPC end pass stops at clock tree synthesis, so it has no routed
 figures, and its cell count is that of synthesis. After the reset
@@ -389,11 +405,9 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 377 ps to spare at WC.
 Equivalence and gate-level simulation           The routed netlists of the intake, output,
                                                 registers, sample-array slice, scheduler,
-                                                LDPC control and check nodes are proved equal
-                                                to their RTL (Gate-Level Sign-Off, Section
-                                                2.5). The proof of the window engine's routed
-                                                netlist ran out of its budget without an answer,
-                                                and the outer decoder's was not tried.
+                                                LDPC control, check nodes, window engine and
+                                                outer decoder are proved equal to their RTL
+                                                (Gate-Level Sign-Off, Sections 2.5 and 2.6).
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.
