@@ -65,8 +65,30 @@ of the reference take whatever value serves, so the proof says nothing
 about reads past the end. The result line of each proof gives the count of
 open values.
 
-A routed netlist is copied next to its reference and proved with the hints
-of the unit's own synthesis in ``make equiv``.
+A routed netlist is copied next to its reference and proved with the
+stages of the synthesis that it was laid out from as hints. The unit
+synthesis of ``make pnr`` keeps these stages beside its netlist. For a
+layout whose synthesis kept none, ``make equiv-routed-<unit>`` first runs
+that synthesis again (``make equiv-layout-stages-<unit>``) and goes on only
+if the run writes the laid-out netlist byte for byte. The stages of ``make
+equiv`` are not used for a routed netlist, because ``make equiv``
+synthesizes with every cell of the libraries and so builds another netlist.
+The checker takes nothing in the hints as given, so they change the time
+of a proof and not its result.
+
+A unit can be given a budget of its own (``EQ_WALL_<unit>`` in
+``syn/equiv.mk``). The units with such a budget are listed in the following
+table with the reason.
+
+=============== ======= ==================================================
+Unit            Budget  Reason
+                (s)
+=============== ======= ==================================================
+``azr_outer``   3,600   The synthesized netlist took 1,169 s of 1,800 s
+                        (Section 2.6) and 1,415 s in an earlier run
+                        (Section 2.1) on the loaded machine, which leaves
+                        too little margin for a slower run.
+=============== ======= ==================================================
 
 1.2 Reset from unknown state
 ----------------------------
@@ -187,8 +209,8 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_buf_samples``   2            Known               Known
 ``azr_lms``           81           Known               No layout
 ``azr_sector_buffer`` 20           Known               No layout
-``azr_outer``         5            Known               No layout
-``azr_det_engine``    6            Known               No layout
+``azr_outer``         5            Known               Known
+``azr_det_engine``    6            Known               Known
 ===================== ============ =================== ======================
 
 Each run takes a few seconds.
@@ -233,12 +255,42 @@ into the build folder: ``azr_regs`` (8 s), ``azr_intake`` (59 s),
 scheduler was laid out again from the present RTL and its routed netlist
 proved equivalent (73 s). ``make equiv-azr_ldpc_cnu`` proved the
 synthesized check nodes equivalent (148 s) and
-``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The proof
-of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
-ended without an answer when its budget ran out after 1,794 s, which counts
-as a failure, and the outer decoder's routed netlist was not tried.
+``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The
+window engine and the outer decoder are given in Section 2.6.
 
-2.6 Probes of the checks
+2.6 Window engine and outer decoder
+-----------------------------------
+
+The window engine and the outer decoder were laid out again from the
+present RTL (Azumaya-RDC Layout Results, Section 2.2). Their synthesized
+netlists (``make equiv-<unit>``) and routed netlists
+(``make equiv-routed-<unit>``) were proved as given in the following
+table. Cells are those that synthesis reports and those of the routed unit
+as the layout reports them.
+
+==================== =========== ======== ============ =========== ========
+Unit                 Netlist     Cells    Result       Proof time  Budget
+                                                       (s)         (s)
+==================== =========== ======== ============ =========== ========
+``azr_det_engine``   Synthesized 116,788  Equivalent   242         1,800
+``azr_det_engine``   Routed      167,755  Equivalent   301         1,800
+``azr_outer``        Synthesized 169,381  Equivalent   1,169       1,800
+``azr_outer``        Routed      219,460  Equivalent   630         3,600
+==================== =========== ======== ============ =========== ========
+
+The synthesized netlists took 81 s (window engine) and 197 s (outer
+decoder) to synthesize, and the references leave 3 and 4 values open. The
+routed proofs took their hints from the synthesis that was laid out
+(Section 1.1). The layouts were started before the unit synthesis kept its
+stages, so ``make equiv-layout-stages-<unit>`` ran that synthesis again,
+and both runs wrote the laid-out netlist byte for byte. An earlier proof of
+the window engine's routed netlist, with the stages of ``make equiv`` as
+hints, ended without an answer when its budget ran out after 1,794 s.
+``make gls-reset-routed-azr_det_engine`` and
+``make gls-reset-routed-azr_outer`` found every control output of both
+routed netlists known (Section 2.3).
+
+2.7 Probes of the checks
 ------------------------
 
 Three probes show that the checks can fail. ``make equiv-probe`` changes the
@@ -271,10 +323,9 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             ``make gls-top``. One window engine is proved
                                             (Section 2.1). The LDPC sub-units are not yet
                                             proved.
-Routed netlists                             Only the units in Section 2.2 were laid out in
-                                            this build folder and proved. ``azr_lms``,
-                                            ``azr_sector_buffer``, ``azr_outer`` and
-                                            ``azr_det_engine`` have no layout here.
+Routed netlists                             Only the layouts of Sections 2.2, 2.5 and 2.6
+                                            were proved. ``azr_lms`` and
+                                            ``azr_sector_buffer`` have no layout.
 Small build                                 Not run. Every check above is of the large build,
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
