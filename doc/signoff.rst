@@ -18,14 +18,12 @@ be bit-exact with the model. None of these targets is part of CI, and each
 fails unless every one of its checks passes.
 
 The checks run on the large build, which is the build that ``make pnr`` lays
-out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
-``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
-units that no layout of this build folder covers and that synthesis and the
-proof handle whole (``azr_lms``, ``azr_sector_buffer``, ``azr_outer`` and
-one window engine, ``azr_det_engine``). Every unit is synthesized alone,
-from the build's file list, with ``syn/azr.sdc`` and the slow-corner
-libraries and macros of ``make synth``, and with every register stored in
-its own polarity.
+out. The units are those of ``make pnr`` (Azumaya-RDC Layout Results,
+Section 2), together with ``azr_lms`` and ``azr_sector_buffer``, which no
+layout covers and which synthesis and the proof handle whole. Every unit is
+synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
+slow-corner libraries and macros of ``make synth``, and with every register
+stored in its own polarity.
 
 The make targets are listed in the following table.
 
@@ -266,7 +264,8 @@ present RTL (Azumaya-RDC Layout Results, Section 2.2). Their synthesized
 netlists (``make equiv-<unit>``) and routed netlists
 (``make equiv-routed-<unit>``) were proved as given in the following
 table. Cells are those that synthesis reports and those of the routed unit
-as the layout reports them.
+as the layout reports them. The load average of the machine was about 40
+during these runs.
 
 ==================== =========== ======== ============ =========== ========
 Unit                 Netlist     Cells    Result       Proof time  Budget
@@ -320,9 +319,9 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             LDPC decoder about 1.2 million (Azumaya-RDC
                                             Synthesis Results, Section 2.1), so neither is
                                             synthesized alone here, and both stay RTL in
-                                            ``make gls-top``. One window engine is proved
-                                            (Section 2.1). The LDPC sub-units are not yet
-                                            proved.
+                                            ``make gls-top``. One window engine and the
+                                            LDPC control and check nodes are proved
+                                            (Sections 2.5 and 2.6).
 Routed netlists                             Only the layouts of Sections 2.2, 2.5 and 2.6
                                             were proved. ``azr_lms`` and
                                             ``azr_sector_buffer`` have no layout.
