@@ -289,6 +289,12 @@ hints, ended without an answer when its budget ran out after 1,794 s.
 ``make gls-reset-routed-azr_outer`` found every control output of both
 routed netlists known (Section 2.3).
 
+The registers were laid out once more after the unit synthesis began to
+keep its stages (``make pnr-azr_regs NUM_CORES=2``). The layout passed its
+report check with the figures of Azumaya-RDC Layout Results, Section 3, and
+``make equiv-routed-azr_regs`` proved its routed netlist equivalent in
+10 s with the stages that the layout kept.
+
 2.7 Probes of the checks
 ------------------------
 
