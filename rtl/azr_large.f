@@ -24,6 +24,7 @@ rtl/azr_det_slot.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_ideal.sv
 rtl/azr_det_winbuf.sv
+rtl/azr_det_dispatch.sv
 rtl/azr_detector.sv
 rtl/azr_fifo.sv
 rtl/azr_fir.sv

@@ -12,5 +12,6 @@ rtl/azr_det_writer.sv
 rtl/azr_det_slot.sv
 rtl/azr_det_engine.sv
 rtl/azr_det_arb.sv
+rtl/azr_det_dispatch.sv
 rtl/azr_detector.sv
 dv/unit/det/azr_detector_tb.sv
