@@ -23,7 +23,8 @@ Adaptation         azr_lms                 Working taps, per-sector gradient sum
 Sector buffer      azr_sector_buffer       4 sample arrays, 5 result sets, arbiters, one
                                            unit per array kind (azr_buf_samples,
                                            azr_buf_led, azr_buf_lel, azr_buf_data)
-Detector           azr_detector            Job dispatch, E window engines
+Detector           azr_detector            E window engines, job dispatch and port
+                                           arbiters (azr_det_dispatch)
 LDPC               azr_ldpc                Layered decoder, end pass, syndrome unit
 Scheduler          azr_sched               Sector table, grants, retirement, hand-off
 Outer decoder      azr_outer               Read pass, least-reliable list, BCH candidates,
@@ -465,8 +466,7 @@ one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
 
 7. Detector
-====
-
+===========
 
 ``azr_detector`` passes each job to one of its E engines
 (``azr_det_engine``) and arbitrates the engines' sample reads, a priori
@@ -476,6 +476,16 @@ types are the type parameters ``job_t``, ``job_done_t``, ``smp_rd_t``,
 Section 5.3. An idle engine is preferred. Otherwise a job goes to an engine
 whose running job is in its last four windows, and waits there as the
 engine's second job.
+
+``azr_detector`` holds the engines and one module for the rest of the unit,
+``azr_det_dispatch``. That module picks the engine of each job, holds jobs
+off for 64 clocks after reset while the ideal table (``azr_det_ideal``)
+fills, and forms the target sums. It arbitrates the three buffer ports
+with one ``azr_det_arb`` each, routes each read response to its engine
+``BUF_RD_LAT`` clocks after the request, and reports a job done in the
+clock after its last Le_det write is taken, unless the job is cancelled in
+that clock. Its engine-side ports carry the prefix ``eng_`` and are packed
+arrays of E entries.
 
 7.1 Engine
 ----------
