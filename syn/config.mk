@@ -70,6 +70,13 @@ ifeq ($(AZR_UNIT),azr_ldpc_endpass)
 export CORE_UTILIZATION = 22
 endif
 
+# The detector's dispatch takes the Le_det writes of every engine, 12,207
+# port bits of the large build on 1,486 um^2 of cells, so its die is sized
+# for the pins and not for the cells.
+ifeq ($(AZR_UNIT),azr_det_dispatch)
+export CORE_UTILIZATION = 1
+endif
+
 # ============================================================================
 # Timing repair and stage hooks
 # ============================================================================

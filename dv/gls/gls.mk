@@ -21,6 +21,7 @@ GLS_CONTROL_azr_output := events busy
 GLS_CONTROL_azr_sched  := smp_sel cancel_tag stop_tag idle receiving held events alloc_tag
 GLS_CONTROL_azr_lms    := taps
 GLS_CONTROL_azr_det_engine := can_accept idle smp_req lel_req wr_req wr_last
+GLS_CONTROL_azr_det_dispatch := eng_accept eng_smp_grant eng_lel_grant eng_wr_grant
 
 GLS_UNITS      ?= $(EQ_UNITS)
 
