@@ -163,10 +163,14 @@ LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and ru
 LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
                                              circulant slots
 LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
+Detector dispatch   ``azr_det_dispatch``     Job dispatch, ideal table (``azr_det_ideal``),
+                                             target sums, the three buffer port arbiters
+                                             (``azr_det_arb``) and response routing
 =================== ======================== ==================================================
 
-The detector's arbiters and ideal table (``azr_detector``,
-``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
+The window engine and the detector dispatch together hold all the logic of
+the detector, whose top module ``azr_detector`` only wires 16 engines to
+one dispatch. Of the LDPC decoder,
 the posterior memories (``azr_ldpc_pmem``), the check and Q stores
 (``azr_ldpc_cmem``, ``azr_ldpc_qstore``), the run queue, preload and BCH
 syndrome modules, and the read and write-back arithmetic that sits in
@@ -178,8 +182,9 @@ started from the command line, was stopped unfinished after nine minutes.
 It is left to a layout of its own.
 
 The LDPC parts default to the two circulant slots of the large build, so
-``make pnr PNR_BUILD=small`` lays out only the window engine and the outer
-decoder of these parts. Neither was laid out in the small build.
+``make pnr PNR_BUILD=small`` lays out only the window engine, the outer
+decoder and the detector dispatch of these parts. Of these, only the
+detector dispatch was laid out in the small build (Section 2.2).
 
 2.2 Results of the large units
 ------------------------------
@@ -198,6 +203,7 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_ldpc_endpass`` 44,229  0                                                                 Fail
+``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
@@ -228,6 +234,34 @@ with the misses left. The die of this part is sized for its 6,970 pins
 area than in most other parts. The check nodes were laid out at 12 %
 utilization for their 12,314 pins and passed, so the die size alone does
 not explain the miss, and its cause was not found.
+
+The detector dispatch takes the Le_det write of every engine, so the large
+build's dispatch has 12,207 port bits on 1,486 um^2 of cells after
+synthesis. Its die is sized for the pins at 1 % utilization
+(``syn/config.mk``), a core of 148,490 um^2 of which its cells fill 3 %.
+Its registers spread over that die, and the clock tree has an insertion
+delay of 459 to 468 ps, so after clock tree synthesis 1,475 ends missed
+hold by up to 401 ps on paths from the inputs. The flow log counts 24,009
+hold buffers inserted (22,764 at clock tree synthesis and its hook, 1,245
+at global routing), against 9,871 cells after synthesis. The worst setup
+paths at WC run from the write requests of the engines through the
+round-robin choice and the select of the write word into the output
+register of the write arbiter. Removal from ``rst_n`` has +137.2 ps of
+slack and recovery +741.8 ps. No path needed a fix in the RTL.
+
+The detector dispatch was also laid out in the small build, with eight
+engines and 6,815 port bits, by ``make pnr-azr_det_dispatch
+PNR_BUILD=small NUM_CORES=2``. It passed the report check with the figures
+of the following table, with no router DRC violation and no unrouted net.
+Its clock tree has an insertion delay of 352 to 359 ps, and the flow log
+counts 11,792 hold buffers inserted.
+
+==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
+Top module           Cells   Area     Setup WC Hold WC  Setup BC Hold BC  Removal  Util.   Run
+                             (um^2)                                                (%)
+==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
+``azr_det_dispatch`` 26,541  2,731.7  +606.7   +48.1    +971.3   +1.8     +59.5    2.5     29.3
+==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 
 2.3 Timing fixes in the RTL
 ---------------------------
@@ -373,9 +407,10 @@ Unit ports timed by budget only                 The paths between units are time
 Units not laid out                              The detector and the LDPC decoder as whole units,
                                                 and the Le_det, Le_ldpc and data arrays of the
                                                 sector buffer, in both builds. Of the detector
-                                                only one window engine, and of the LDPC decoder
-                                                only the parts of Section 2.1, were laid out,
-                                                in the large build alone.
+                                                only one window engine and the dispatch, and of
+                                                the LDPC decoder only the parts of Section 2.1,
+                                                were laid out. All but the dispatch were laid
+                                                out in the large build alone.
 LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
                                                 11,700 ends, and hold repair stops at its
                                                 buffer cap (Section 2.2).
