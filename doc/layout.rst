@@ -428,7 +428,9 @@ Equivalence and gate-level simulation           The routed netlists of the intak
                                                 to their RTL (Gate-Level Sign-Off, Section
                                                 2.5). The proof of the window engine's routed
                                                 netlist ran out of its budget without an answer,
-                                                and the outer decoder's was not tried.
+                                                and the outer decoder's was not tried. Those of
+                                                the detector dispatch are proved in both builds
+                                                (Gate-Level Sign-Off, Section 2.7).
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.

@@ -255,6 +255,35 @@ first error, and passes only if the testbench reports a mismatch. The
 testbench reported a wrong register read in clock 6, and the run took 121 s.
 No probe touches the design or the netlists that the other targets check.
 
+2.7 Detector dispatch
+---------------------
+
+The detector dispatch (``azr_det_dispatch``) holds all the logic of the
+detector beside its window engines. It was checked on the present RTL in
+both builds by ``make equiv-azr_det_dispatch``,
+``make equiv-routed-azr_det_dispatch``, ``make gls-reset-azr_det_dispatch``
+and ``make gls-reset-routed-azr_det_dispatch``, with ``PNR_BUILD=small``
+added for the small build. The routed netlists are those of the layouts in
+Azumaya-RDC Layout Results, Section 2.2. The results are given in the
+following table, with the proof times in seconds.
+
+===== ======= ========== ========= ====== ============ ============ ======= ==============
+Build Cells   Registers  Synthesis Open   Synthesized  Routed       Control Reset, both
+                         time (s)  values proof        proof        bits    netlists
+===== ======= ========== ========= ====== ============ ============ ======= ==============
+Large 12,016  1,456      39        0      Equivalent,  Equivalent,  101     Known
+                                          768          340
+Small 7,936   1,447      22        0      Equivalent,  Equivalent,  53      Known
+                                          239          238
+===== ======= ========== ========= ====== ============ ============ ======= ==============
+
+The control bits are the valid and ready outputs and the acceptance and
+grant outputs to the engines (``dv/gls/gls.mk``). The outputs that stay
+unknown through the 16 clocks after reset are data whose valid is low: the
+three buffer port payloads, ``job_done``, the ring references of the
+responses, and the ideal values, which take 64 clocks to fill while jobs
+are held off.
+
 3. Not run and known issues
 ===========================
 
@@ -275,9 +304,11 @@ Routed netlists                             Only the units in Section 2.2 were l
                                             this build folder and proved. ``azr_lms``,
                                             ``azr_sector_buffer``, ``azr_outer`` and
                                             ``azr_det_engine`` have no layout here.
-Small build                                 Not run. Every check above is of the large build,
-                                            which ``make pnr`` lays out. The targets take
-                                            ``EQ_BUILD=small``, which has not been run.
+Small build                                 Run for the detector dispatch alone (Section
+                                            2.7). Every other check above is of the large
+                                            build, which ``make pnr`` lays out. The targets
+                                            take ``EQ_BUILD=small``, which has not been run
+                                            for any other unit.
 Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
                                             its stages and every cell of the libraries,
                                             where ``make pnr`` keeps some cells out
