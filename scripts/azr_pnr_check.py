@@ -14,7 +14,8 @@ NUMBER = r"-?[0-9]+(?:\.[0-9]+)?(?:e[-+]?[0-9]+)?"
 
 LAYOUT_KEYS = (
     ["cells", "macros", "cell_area_um2", "macro_area_um2", "core_area_um2",
-     "die_area_um2", "utilization_pct", "unrouted_nets"]
+     "die_area_um2", "utilization_pct", "unrouted_nets", "reset_ports",
+     "async_registers"]
     + [f"{kind}_{corner}" for corner in CORNERS
        for kind in ("setup_wns", "setup_tns", "hold_wns", "hold_tns")])
 
@@ -92,6 +93,22 @@ def reset_checks(check, path):
     return found
 
 
+def netlist_has_reset(check, path):
+    """Whether the synthesis netlist declares the input rst_n."""
+    if not path.is_file():
+        check.fail(f"missing netlist {path}")
+        return None
+    declaration = re.compile(r"\s*input\s+(?:\[[^\]]*\]\s*)?([^;]*);")
+    with path.open() as netlist:
+        for line in netlist:
+            match = declaration.match(line)
+            if match and "rst_n" in re.split(r"[\s,]+", match.group(1)):
+                return True
+            if line.lstrip().startswith("endmodule"):
+                break
+    return False
+
+
 def parse_layout(check, path, unit):
     """Layout figures of the report hook; every line must parse."""
     lines = check.read(path)
@@ -130,7 +147,28 @@ def main():
                         rf"([a-z ]+?) ({NUMBER})(?: (?:s|MB))?")
     layout = parse_layout(check, args.reports / "azr_pnr.rpt", args.unit)
     drc = count_drc(check, args.reports / "5_route_drc.rpt")
-    reset = reset_checks(check, args.reports / "azr_reset.rpt")
+    synth_reset = netlist_has_reset(check, args.synth / f"{args.unit}.v")
+
+    # A unit without rst_n is accepted without recovery and removal checks
+    # only when neither netlist has the port and no register has an
+    # asynchronous set or reset pin.
+    reset = {}
+    reset_ports = layout.get("reset_ports")
+    async_registers = layout.get("async_registers")
+    if reset_ports is None or async_registers is None:
+        reset_mode = "unknown"
+    elif reset_ports > 0:
+        reset_mode = "timed"
+        reset = reset_checks(check, args.reports / "azr_reset.rpt")
+        if synth_reset is False:
+            check.fail("routed unit has rst_n but the synthesis netlist has not")
+    else:
+        reset_mode = "no_rst_n_port"
+        if async_registers > 0:
+            check.fail(f"{async_registers:g} asynchronously reset registers "
+                       "in a unit without rst_n")
+        if synth_reset:
+            check.fail("synthesis netlist has rst_n but the routed unit has not")
     for corner in CORNERS:
         for kind in ("setup", "hold"):
             check.read(args.reports / f"azr_{kind}_{corner}.rpt")
@@ -159,6 +197,7 @@ def main():
         if key in layout:
             fields.append(f"{key}={layout[key]:g}")
     fields.append(f"drc={drc}")
+    fields.append(f"reset={reset_mode}")
     for kind in ("recovery", "removal"):
         fields.append(f"{kind}={reset.get(kind, 'none')}")
     fields.append(f"runtime_s={runtime.get('runtime_s', 'none')}")

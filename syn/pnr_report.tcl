@@ -73,7 +73,23 @@ foreach corner $::env(CORNERS) {
   report_checks -path_delay min -corner $corner -group_path_count 5 > $report_dir/azr_hold_$corner.rpt
 }
 
-# Recovery and removal from rst_n, which the checker requires to be timed
-report_checks -from [get_ports rst_n] -path_delay min_max -no_line_splits > $report_dir/azr_reset.rpt
+# ============================================================================
+# Reset
+# ============================================================================
+
+# A unit without rst_n may have no asynchronously reset register, so both
+# are counted for the checker. Recovery and removal are reported only where
+# the port exists, because a path report from a missing port is an error.
+set reset_ports [llength [get_ports -quiet rst_n]]
+set async_registers [dict create]
+foreach pin [all_registers -async_pins] {
+  dict set async_registers [get_full_name [$pin instance]] 1
+}
+puts $summary "reset_ports $reset_ports"
+puts $summary "async_registers [dict size $async_registers]"
+
+if {$reset_ports > 0} {
+  report_checks -from [get_ports rst_n] -path_delay min_max -no_line_splits > $report_dir/azr_reset.rpt
+}
 
 close $summary
