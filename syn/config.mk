@@ -67,7 +67,7 @@ ifeq ($(AZR_UNIT),azr_ldpc_cnu)
 export CORE_UTILIZATION = 12
 endif
 ifeq ($(AZR_UNIT),azr_ldpc_endpass)
-export CORE_UTILIZATION = 22
+export CORE_UTILIZATION = 19
 endif
 
 # ============================================================================
