@@ -9,8 +9,9 @@ module azr_ldpc_endpass
     parameter type lel_wr_t = azr_lel_wrw_t,
     parameter type dat_wr_t = azr_dat_wrw_t,
     localparam int WORD_W = Z * POST_W,
-    localparam int DEPTH = 4,
-    localparam int CNT_W = 3
+    localparam int QUEUE_DEPTH = 3,
+    localparam int QUEUE_PTR_W = 2,
+    localparam int CREDIT_W = 3
 ) (
     input  logic                     clk,
     input  logic                     rst_n,
@@ -40,6 +41,12 @@ module azr_ldpc_endpass
     output logic    [         Z-1:0] decision_bits
 );
 
+  // The stage register and the queue together hold every column in flight.
+  // A column is issued only while fewer than CREDITS are held or on their
+  // way, which keeps one column a clock with the stage bypassing an empty
+  // queue.
+  localparam int CREDITS = QUEUE_DEPTH + 1;
+
   // ==========================================================================
   // Issue
   // ==========================================================================
@@ -52,17 +59,24 @@ module azr_ldpc_endpass
   logic                 v2;
   logic [    COL_W-1:0] col1;
   logic [    COL_W-1:0] col2;
-  logic [    CNT_W-1:0] count;
+  logic                 stage_valid;
+  logic [QUEUE_PTR_W:0] count;
   logic                 issue;
   logic                 pop;
+  logic [ CREDIT_W-1:0] held;
 
-  assign reserve_valid = active && (int'(issue_col) < BLOCK_COLS);
-  assign led_rd_valid  = reserve_valid && ((int'(count) + int'(v1) + int'(v2)) < DEPTH);
+  assign held          = CREDIT_W'(count) + CREDIT_W'(v1) + CREDIT_W'(v2) + CREDIT_W'(stage_valid);
+  assign led_rd_valid  = active && (int'(issue_col) < BLOCK_COLS) && (int'(held) < CREDITS);
   assign led_rd.sel    = tag_q;
   assign led_rd.col    = issue_col;
   assign issue         = led_rd_valid && led_rd_ready;
-  assign rd_valid      = issue;
-  assign rd_col        = issue_col;
+
+  // The posterior read trails the Le_det request by one clock, so both words
+  // arrive together and only the registered result sees the input ports.
+  // Between reads the bank of the next column stays reserved.
+  assign reserve_valid = (active && (int'(issue_col) < BLOCK_COLS)) || v1;
+  assign rd_valid      = v1;
+  assign rd_col        = v1 ? col1 : issue_col;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -72,15 +86,11 @@ module azr_ldpc_endpass
       tag_q     <= '0;
       v1        <= 1'b0;
       v2        <= 1'b0;
-      col1      <= '0;
-      col2      <= '0;
       done      <= 1'b0;
     end else begin
       done <= 1'b0;
       v1   <= issue;
       v2   <= v1;
-      col1 <= issue_col;
-      col2 <= col1;
       if (start) begin
         active    <= 1'b1;
         issue_col <= '0;
@@ -101,26 +111,24 @@ module azr_ldpc_endpass
     end
   end
 
+  always_ff @(posedge clk) begin
+    col1 <= issue_col;
+    col2 <= col1;
+  end
+
   // ==========================================================================
   // Extrinsic values and hard decisions
   // ==========================================================================
 
-  logic [    WORD_W-1:0] post_q;
   logic [LEL_WIDE_W-1:0] lel_word;
   logic [         Z-1:0] decision_word;
-
-  always_ff @(posedge clk) begin
-    if (v1) begin
-      post_q <= rd_data;
-    end
-  end
 
   always_comb begin
     for (int i = 0; i < Z; i++) begin
       logic signed [POST_W-1:0] post;
       logic signed [LE_DET_W-1:0] lambda;
       logic signed [POST_W:0] diff;
-      post   = $signed(post_q[i*POST_W+:POST_W]);
+      post   = $signed(rd_data[i*POST_W+:POST_W]);
       lambda = $signed(led_rsp_data[i*LE_DET_W+:LE_DET_W]);
       diff   = (POST_W + 1)'(post) - (POST_W + 1)'(lambda);
       if (diff > (POST_W + 1)'(LE_LDPC_MAX)) begin
@@ -134,73 +142,124 @@ module azr_ldpc_endpass
     end
   end
 
-  assign decision_valid = v2 && (int'(col2) < INFO_COLS);
-  assign decision_bits  = decision_word;
+  // ==========================================================================
+  // Stage register
+  // ==========================================================================
+
+  logic [     COL_W-1:0] stage_col;
+  logic [LEL_WIDE_W-1:0] stage_lel;
+  logic [         Z-1:0] stage_decision;
+  logic                  stage_hold;
+  logic                  stage_new;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stage_valid <= 1'b0;
+      stage_new   <= 1'b0;
+    end else begin
+      stage_valid <= !start && (v2 || stage_hold);
+      stage_new   <= !start && v2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (v2) begin
+      stage_col      <= col2;
+      stage_lel      <= lel_word;
+      stage_decision <= decision_word;
+    end
+  end
+
+  assign decision_valid = stage_new && (int'(stage_col) < INFO_COLS);
+  assign decision_bits  = stage_decision;
 
   // ==========================================================================
   // Write queue
   // ==========================================================================
 
-  logic [DEPTH-1:0][     COL_W-1:0] q_col;
-  logic [DEPTH-1:0][LEL_WIDE_W-1:0] q_lel;
-  logic [DEPTH-1:0][         Z-1:0] queue_decision;
-  logic [      1:0]                 q_head;
-  logic [      1:0]                 q_tail;
-  logic                             lel_sent;
-  logic                             dat_sent;
-  logic                             head_info;
-  logic                             lel_fin;
-  logic                             dat_fin;
+  // The stage register is the head while the queue is empty. A stage word
+  // that is not written in its own clock moves to the queue tail, or stays
+  // while the queue is full, when the credits leave no column on its way.
+  logic [QUEUE_DEPTH-1:0][     COL_W-1:0] queue_col;
+  logic [QUEUE_DEPTH-1:0][LEL_WIDE_W-1:0] queue_lel;
+  logic [QUEUE_DEPTH-1:0][         Z-1:0] queue_decision;
+  logic [QUEUE_PTR_W-1:0]                 queue_head;
+  logic [QUEUE_PTR_W-1:0]                 queue_tail;
+  logic                                   queue_empty;
+  logic                                   head_valid;
+  logic [      COL_W-1:0]                 head_col;
+  logic [ LEL_WIDE_W-1:0]                 head_lel;
+  logic [          Z-1:0]                 head_decision;
+  logic                                   head_info;
+  logic                                   push;
+  logic                                   stage_left;
+  logic                                   queue_room;
+  logic                                   queue_pop;
+  logic                                   lel_sent;
+  logic                                   dat_sent;
+  logic                                   lel_fin;
+  logic                                   dat_fin;
 
-  assign head_info       = int'(q_col[q_head]) < INFO_COLS;
-  assign lel_wr_valid    = (count != '0) && !lel_sent;
-  assign dat_wr_valid    = (count != '0) && head_info && !dat_sent;
+  assign queue_empty     = (count == '0);
+  assign head_valid      = !queue_empty || stage_valid;
+  assign head_col        = queue_empty ? stage_col : queue_col[queue_head];
+  assign head_lel        = queue_empty ? stage_lel : queue_lel[queue_head];
+  assign head_decision   = queue_empty ? stage_decision : queue_decision[queue_head];
+  assign head_info       = int'(head_col) < INFO_COLS;
+
+  assign lel_wr_valid    = head_valid && !lel_sent;
+  assign dat_wr_valid    = head_valid && head_info && !dat_sent;
   assign lel_wr.addr.sel = tag_q;
-  assign lel_wr.addr.col = q_col[q_head];
-  assign lel_wr.data     = q_lel[q_head];
+  assign lel_wr.addr.col = head_col;
+  assign lel_wr.data     = head_lel;
   assign dat_wr.addr.sel = tag_q;
-  assign dat_wr.addr.col = q_col[q_head];
-  assign dat_wr.data     = queue_decision[q_head];
+  assign dat_wr.addr.col = head_col;
+  assign dat_wr.data     = head_decision;
   assign lel_fin         = lel_sent || (lel_wr_valid && lel_wr_ready);
   assign dat_fin         = !head_info || dat_sent || (dat_wr_valid && dat_wr_ready);
-  assign pop             = (count != '0) && lel_fin && dat_fin;
+  assign pop             = head_valid && lel_fin && dat_fin;
+  assign queue_pop       = pop && !queue_empty;
+  assign stage_left      = stage_valid && !(pop && queue_empty);
+  assign queue_room      = (int'(count) < QUEUE_DEPTH) || queue_pop;
+  assign push            = stage_left && queue_room;
+  assign stage_hold      = stage_left && !queue_room;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      q_head   <= '0;
-      q_tail   <= '0;
-      count    <= '0;
-      lel_sent <= 1'b0;
-      dat_sent <= 1'b0;
+      queue_head <= '0;
+      queue_tail <= '0;
+      count      <= '0;
+      lel_sent   <= 1'b0;
+      dat_sent   <= 1'b0;
     end else begin
       if (start) begin
-        q_head <= '0;
-        q_tail <= '0;
-        count  <= '0;
+        queue_head <= '0;
+        queue_tail <= '0;
+        count      <= '0;
       end else begin
-        if (v2) begin
-          q_tail <= q_tail + 1'b1;
+        if (push) begin
+          queue_tail <= (int'(queue_tail) == QUEUE_DEPTH - 1) ? '0 : queue_tail + 1'b1;
         end
-        if (pop) begin
-          q_head <= q_head + 1'b1;
+        if (queue_pop) begin
+          queue_head <= (int'(queue_head) == QUEUE_DEPTH - 1) ? '0 : queue_head + 1'b1;
         end
-        count <= count + CNT_W'(v2) - CNT_W'(pop);
+        count <= count + (QUEUE_PTR_W + 1)'(push) - (QUEUE_PTR_W + 1)'(queue_pop);
       end
       if (pop || start) begin
         lel_sent <= 1'b0;
         dat_sent <= 1'b0;
       end else begin
-        lel_sent <= lel_fin && (count != '0);
+        lel_sent <= lel_fin && head_valid;
         dat_sent <= dat_sent || (dat_wr_valid && dat_wr_ready);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (v2) begin
-      q_col[q_tail] <= col2;
-      q_lel[q_tail] <= lel_word;
-      queue_decision[q_tail] <= decision_word;
+    if (push) begin
+      queue_col[queue_tail]      <= stage_col;
+      queue_lel[queue_tail]      <= stage_lel;
+      queue_decision[queue_tail] <= stage_decision;
     end
   end
 
@@ -216,8 +275,20 @@ module azr_ldpc_endpass
   else $error("azr_ldpc_endpass: Le_det response missing two clocks after the request");
 
   a_queue_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) v2 |-> ((int'(count) < DEPTH) || pop))
+  assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= QUEUE_DEPTH)
   else $error("azr_ldpc_endpass: write queue overflow");
+
+  a_credits :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= CREDITS)
+  else $error("azr_ldpc_endpass: more columns in flight than credits");
+
+  a_stage_held :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_hold |-> !v2)
+  else $error("azr_ldpc_endpass: stage word overwritten");
+
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> (queue_empty && !stage_valid && !v1 && !v2))
+  else $error("azr_ldpc_endpass: end pass done with columns in flight");
 
   a_led_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
