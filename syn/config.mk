@@ -70,6 +70,12 @@ ifeq ($(AZR_UNIT),azr_ldpc_endpass)
 export CORE_UTILIZATION = 19
 endif
 
+# The preload passes each Le_det word to a posterior write port, so its 4,384
+# pins set a die many times the area of its cells.
+ifeq ($(AZR_UNIT),azr_ldpc_preload)
+export CORE_UTILIZATION = 1.5
+endif
+
 # ============================================================================
 # Timing repair and stage hooks
 # ============================================================================

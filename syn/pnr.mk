@@ -10,7 +10,8 @@ PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 # Section 2.1). The LDPC parts default to the two circulant slots of the
 # large build, so the small build leaves them out.
 PNR_UNITS     += azr_det_engine azr_outer
-PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass)
+PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass \
+                   azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch)
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
