@@ -180,6 +180,8 @@ module azr_ldpc_endpass
   // The stage register is the head while the queue is empty. A stage word
   // that is not written in its own clock moves to the queue tail, or stays
   // while the queue is full, when the credits leave no column on its way.
+  // The free tail entry takes the stage word whether or not the ports take
+  // it, so that no queue register waits on a ready input.
   logic [QUEUE_DEPTH-1:0][     COL_W-1:0] queue_col;
   logic [QUEUE_DEPTH-1:0][LEL_WIDE_W-1:0] queue_lel;
   logic [QUEUE_DEPTH-1:0][         Z-1:0] queue_decision;
@@ -220,7 +222,7 @@ module azr_ldpc_endpass
   assign pop             = head_valid && lel_fin && dat_fin;
   assign queue_pop       = pop && !queue_empty;
   assign stage_left      = stage_valid && !(pop && queue_empty);
-  assign queue_room      = (int'(count) < QUEUE_DEPTH) || queue_pop;
+  assign queue_room      = int'(count) < QUEUE_DEPTH;
   assign push            = stage_left && queue_room;
   assign stage_hold      = stage_left && !queue_room;
 
@@ -256,7 +258,7 @@ module azr_ldpc_endpass
   end
 
   always_ff @(posedge clk) begin
-    if (push) begin
+    if (stage_valid && queue_room) begin
       queue_col[queue_tail]      <= stage_col;
       queue_lel[queue_tail]      <= stage_lel;
       queue_decision[queue_tail] <= stage_decision;
