@@ -21,6 +21,10 @@ GLS_CONTROL_azr_output := events busy
 GLS_CONTROL_azr_sched  := smp_sel cancel_tag stop_tag idle receiving held events alloc_tag
 GLS_CONTROL_azr_lms    := taps
 GLS_CONTROL_azr_det_engine := can_accept idle smp_req lel_req wr_req wr_last
+GLS_CONTROL_azr_ldpc_runs := preload_start stop_request release_run end_start
+GLS_CONTROL_azr_ldpc_preload := done
+GLS_CONTROL_azr_ldpc_endpass := done
+GLS_CONTROL_azr_ldpc_bch := done
 
 GLS_UNITS      ?= $(EQ_UNITS)
 
