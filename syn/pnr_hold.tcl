@@ -8,9 +8,9 @@
 
 # Where rst_n reaches few registers, placement builds no tree on it, and the
 # reset arrives long before the clock at the end of a large tree, so removal
-# fails. Hold repair leaves the net of an input port alone. Buffers are put in
-# after the port one at a time until removal meets the hold margin at every
-# corner, and kept from later repairs.
+# fails. Hold repair does not always mend it. Buffers are put in after the
+# port one at a time until removal meets the hold margin at every corner, and
+# kept from later repairs.
 proc azr_removal_slack {} {
   set worst ""
   foreach corner $::env(CORNERS) {
