@@ -280,6 +280,11 @@ module azr_ldpc_endpass
   assert property (@(posedge clk) disable iff (!rst_n) int'(count) <= QUEUE_DEPTH)
   else $error("azr_ldpc_endpass: write queue overflow");
 
+  a_queue_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (int'(queue_head) < QUEUE_DEPTH) && (int'(queue_tail) < QUEUE_DEPTH))
+  else $error("azr_ldpc_endpass: queue pointer past the last entry");
+
   a_credits :
   assert property (@(posedge clk) disable iff (!rst_n) int'(held) <= CREDITS)
   else $error("azr_ldpc_endpass: more columns in flight than credits");
