@@ -45,7 +45,8 @@ Setting                        Value
 Platform                       ``asap7``, RVT cells
 Corners                        ``WC`` (slow, SS) and ``BC`` (fast, FF), each
                                with the macro libraries
-Core utilization               50 %, 40 % for units with macros
+Core utilization               50 %, 40 % for units with macros, lower
+                               for units whose pins set the die
 Core aspect ratio, margin      1, 2 um
 Placement density              0.60
 Setup slack margin             0 ps
@@ -98,21 +99,47 @@ and fails the unit on any of the following:
 * no recovery or no removal check from ``rst_n``, or a negative slack on
   either.
 
+A unit without a reset port, such as the lane shifter
+(``azr_ldpc_shift``), has no path from ``rst_n`` to time. The check accepts
+this only when neither the routed unit nor its synthesis netlist has an
+input ``rst_n`` and no register of the routed unit has an asynchronous set
+or reset pin. The hook counts both in ``azr_pnr.rpt`` (``reset_ports``,
+``async_registers``), and the summary line of the check says which case
+applied (``reset=timed`` or ``reset=no_rst_n_port``). A unit with
+``rst_n`` and without reset checks still fails.
+
 Cells are the logic cells of the routed unit, buffers and clock tree
 included, with fill, tap and other physical-only cells left out.
 Utilization is the area of these cells and the macros over the core area.
 
-1.4 Hold repair at the unit ports
----------------------------------
+1.4 Reset delay and hold repair
+-------------------------------
+
+The reset tree of a unit is built by placement, which buffers ``rst_n``
+for its fanout only. Where the unit resets few registers, the net is a
+single port buffer, and the reset reaches the registers about 100 ps after
+the ideal clock edge, while the clock reaches them through the whole
+insertion delay of the tree. Removal then fails by about that delay. The
+stage's hold repair mends it in some runs and not in others, and in the
+first layout of the end pass it left the miss as it was after 53,115
+buffers (Section 2.2). The hook ``syn/pnr_hold.tcl`` therefore puts
+buffers (BUFx2) in after the ``rst_n`` port one at a time, after clock tree
+synthesis, until the worst removal slack at both corners reaches the hold
+margin, and marks them so that later repairs keep them. It stops after 64
+buffers, and the report check then fails on removal. A unit whose removal
+meets the margin after clock tree synthesis gets no buffer. The flow log
+gives the count (``azr_reset_delay``). With this step in the flow,
+``make pnr-azr_regs``, whose removal slack is the lowest of Section 3, was
+run again. It got no buffer, passed, and gave the figures of Section 3
+again to the last digit.
 
 A unit input arrives 50 ps after the ideal clock edge, while the registers
 behind it see the insertion delay of the unit's clock tree. Where one input
 feeds every entry of a queue, as the frame requests of ``azr_output`` do,
 thousands of ends miss hold after clock tree synthesis, and the stage's own
-hold repair stops at its default cap of buffers (20 % of the cells). The
-hook ``syn/pnr_hold.tcl`` runs hold repair again after clock tree
-synthesis with a cap of 60 %, followed by detailed placement. Inside
-``azr_top`` the registers that drive these inputs see the same tree, so
+hold repair stops at its default cap of buffers (20 % of the cells). After
+the reset delay, the hook runs hold repair again with a cap of 60 %,
+followed by detailed placement. Inside ``azr_top`` the registers that drive these inputs see the same tree, so
 most of these buffers guard against a launch earlier than the real one.
 
 2. Units
@@ -163,16 +190,20 @@ LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and ru
 LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
                                              circulant slots
 LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
+LDPC run queue      ``azr_ldpc_runs``        Run acceptance, memory assignment and end-pass
+                                             hand-off
+LDPC preload        ``azr_ldpc_preload``     Le_det load of the idle posterior memory
+LDPC syndromes      ``azr_ldpc_bch``         BCH syndromes s1 and s3 of the end pass
 =================== ======================== ==================================================
 
 The detector's arbiters and ideal table (``azr_detector``,
 ``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
 the posterior memories (``azr_ldpc_pmem``), the check and Q stores
-(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), the run queue, preload and BCH
-syndrome modules, and the read and write-back arithmetic that sits in
-``azr_ldpc`` itself are not laid out. The lane shifter
-(``azr_ldpc_shift``) has no reset port, so the report check of Section 1.3
-cannot pass on it alone. A posterior memory holds 40,960 bits of write
+(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), and the read and write-back
+arithmetic that sits in ``azr_ldpc`` itself are not laid out here. The lane
+shifter (``azr_ldpc_shift``) has no reset port, and the report check of
+Section 1.3 accepts it without reset checks only as long as it has no
+asynchronously reset register. A posterior memory holds 40,960 bits of write
 buffer beside its macros, and a synthesis run of one posterior memory,
 started from the command line, was stopped unfinished after nine minutes.
 It is left to a layout of its own.
@@ -197,7 +228,10 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Pass   77.2
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
-``azr_ldpc_endpass`` 44,229  0                                                                 Fail
+``azr_ldpc_endpass`` 85,310  0      9,764.4  +1052.1  +80.4    +1583.6  +9.7     0   0        Pass   14.0
+``azr_ldpc_runs``    929     0      123.9    +1115.4  +30.9    +1224.2  +9.9     0   0        Pass   6.5
+``azr_ldpc_preload`` 220     0      29.1     +1268.8  +42.3    +1300.5  +9.9     0   0        Pass   4.4
+``azr_ldpc_bch``     4,328   0      611.5    +1534.5  +45.9    +1795.2  +13.9    0   0        Pass   5.0
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
@@ -219,18 +253,72 @@ script now writes such notes as comments, and the check was then run again
 on the reports of that same layout, which passed. The layout itself was
 not run again after the change.
 
-The LDPC end pass stops at clock tree synthesis, so it has no routed
-figures, and its cell count is that of synthesis. After the reset
-exception is taken off, removal from ``rst_n`` misses by 284 ps at 11,700
-register ends, and hold repair stops at its cap of buffers (41,571 added)
-with the misses left. The die of this part is sized for its 6,970 pins
-(22 % utilization, ``syn/config.mk``), so its reset net spans a larger
-area than in most other parts. The check nodes were laid out at 12 %
-utilization for their 12,314 pins and passed, so the die size alone does
-not explain the miss, and its cause was not found.
+The end pass, the run queue, the preload and the syndrome unit were laid
+out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
+the end pass on the RTL of Section 2.3. Their removal slacks are +57.5 ps,
++24.5 ps, +20.0 ps and +22.2 ps, and their recovery slacks +1,324.0 ps,
++1,841.9 ps, +1,860.1 ps and +1,837.0 ps. The end pass got 17 reset delay
+buffers and the other three none. The flow log of the end pass counts
+34,665 hold buffers over its repairs, against 42,010 cells after
+synthesis. Its core utilization is 19 % (31.6 % after layout), which keeps
+the die of its first layout (about 176 um on a side) for the same 6,970
+pins on a smaller cell area.
+
+The preload passes each Le_det word to a posterior write port with only a
+sign extension. Synthesis puts a buffer (BUFx2) on each of the 2,560 bits
+of the write word, which layout removes, so 220 of its 2,697 synthesis
+cells remain. Its 4,384 pins set a core of 13,877 um^2 at 1.5 % utilization
+(``syn/config.mk``), 0.2 % after layout.
+
+The first layout of the end pass, on the RTL before Section 2.3, stopped in
+clock tree synthesis. Its flow log counts 11,700 ends that missed hold
+after the tree was built, with an insertion delay of about 297 ps. Only 46
+of them were removal checks, those of the registers that ``rst_n``
+resets. The others were data ends that the input ports loaded: the 2,560
+bits of the posterior register behind ``rd_data`` and the four 2,312-bit
+write queue entries, each loaded through the extrinsic arithmetic from
+``led_rsp_data`` and enabled through the ready inputs. Hold repair spent its
+buffer cap on these ends (11,544 buffers in the stage and 41,571 in the
+hook) and left the worst removal miss (-284.7 ps at ``tag_q``) as it was.
+The reset net was one port buffer driving the 46 registers, so the reset
+reached them about 110 ps after the clock edge at WC, while the clock
+reached them 299 ps after it. The die, sized for the pins, sets the long
+tree, and the few reset registers give the reset no tree of its own, so
+the reset misses removal by about the whole insertion delay in any unit
+built this way.
 
 2.3 Timing fixes in the RTL
 ---------------------------
+
+The end pass was changed so that only one register set is loaded from its
+input ports and no wide register waits on a ready input. Both changes keep
+the block bit-exact with the model.
+
+* The posterior read trails the Le_det request by one clock, so both words
+  arrive in the same clock. The extrinsic word and the hard decisions are
+  formed from the ports and held in one stage register of 2,312 bits, which
+  writes to the Le_ldpc and data ports while the write queue is empty. The
+  posterior register and one queue entry are gone, the registers drop from
+  11,854 to 9,297, and four credits cover the stage, three queue entries
+  and the two reads in flight, so the end pass still takes one column a
+  clock. The shortest end pass of the LDPC unit test, from start to done,
+  took 149 clocks before and after the change.
+* The free tail entry of the queue takes the stage word in every clock in
+  which the stage holds one and the queue has room, and only the tail
+  pointer follows the ready inputs. A stage word that meets a full queue
+  stays in the stage, which the credits allow. This change did not lower
+  the hold repair. A layout with the first change alone passed clock tree
+  synthesis with 9,318 hold ends and 34,262 hold buffers and was stopped in
+  global routing, and the layout with both changes counted 9,329 ends and
+  34,665 buffers. A path between two registers with little logic between
+  them misses hold by up to the 50 ps clock uncertainty and the 10 ps
+  margin, so most of these ends are taken to be such paths. The split of
+  the ends by start point was not measured.
+
+With both changes, the LDPC unit tests (``make test-ldpc-sim-large`` and
+``make test-ldpc-vlt-large``, two seeds each) passed. The stage held a word
+at a full queue in 135 clocks of seed 1, counted in a copy of the module
+outside the repository.
 
 Two changes to the window engine came out of its layout. The first
 layout run, stopped after global routing, had +7 ps of setup slack after
@@ -376,12 +464,14 @@ Units not laid out                              The detector and the LDPC decode
                                                 only one window engine, and of the LDPC decoder
                                                 only the parts of Section 2.1, were laid out,
                                                 in the large build alone.
-LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
-                                                11,700 ends, and hold repair stops at its
-                                                buffer cap (Section 2.2).
-LDPC posterior memory, stores and shifter       Not laid out. The shifter has no reset port, and
-                                                the posterior memory is far past the size of a
-                                                layout in a session (Section 2.1).
+LDPC posterior memory, stores and shifter       Not laid out here. The posterior memory is far
+                                                past the size of a layout in a session
+                                                (Section 2.1).
+Reset delay buffers                             The reset of the end pass passes through 17
+                                                buffers that the hook of Section 1.4 added.
+                                                Inside ``azr_top`` the reset of every unit comes
+                                                from one net, and its removal there is timed by
+                                                no layout.
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of
@@ -389,9 +479,10 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 377 ps to spare at WC.
 Equivalence and gate-level simulation           The routed netlists of the intake, output,
                                                 registers, sample-array slice, scheduler,
-                                                LDPC control and check nodes are proved equal
-                                                to their RTL (Gate-Level Sign-Off, Section
-                                                2.5). The proof of the window engine's routed
+                                                LDPC control, check nodes, end pass, run
+                                                queue, preload and syndrome unit are proved
+                                                equal to their RTL (Gate-Level Sign-Off,
+                                                Section 2.5). The proof of the window engine's routed
                                                 netlist ran out of its budget without an answer,
                                                 and the outer decoder's was not tried.
 Run times                                       Measured on a machine shared with other layout
