@@ -238,6 +238,31 @@ of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
 ended without an answer when its budget ran out after 1,794 s, which counts
 as a failure, and the outer decoder's routed netlist was not tried.
 
+The four LDPC parts laid out last (Azumaya-RDC Layout Results, Section
+2.2) were proved on the present RTL, both as synthesized
+(``make equiv-<unit>``) and as routed (``make equiv-routed-<unit>``), and
+each netlist passed ``make gls-reset-<unit>`` and
+``make gls-reset-routed-<unit>``. The results are given in the following
+table, with the proof times in seconds.
+
+===================== ============ ============ ====== ============ ============
+Unit                  Synthesized  Routed       Open   Control bits Reset
+                      proof (s)    proof (s)    values known        from X
+===================== ============ ============ ====== ============ ============
+``azr_ldpc_endpass``  143          138          1      7            Pass, both
+``azr_ldpc_runs``     29           16           1      9            Pass, both
+``azr_ldpc_preload``  12           7            0      3            Pass, both
+``azr_ldpc_bch``      20           29           0      1            Pass, both
+===================== ============ ============ ====== ============ ============
+
+The open value of the end pass is the read of its three-entry write queue
+by a two-bit pointer (Azumaya-RDC Synthesis Results, Section 4.1). The open
+value of the run queue is a constant, not an index, and where it arises in
+the RTL was not traced. The 2,576 output bits of the end pass that stay
+unknown after reset are the write words, addresses and hard decisions,
+whose valid outputs are low. The synthesized proof of the end pass ran
+before its queue index assertion was added, which synthesis does not read.
+
 2.6 Probes of the checks
 ------------------------
 
@@ -269,8 +294,10 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             Synthesis Results, Section 2.1), so neither is
                                             synthesized alone here, and both stay RTL in
                                             ``make gls-top``. One window engine is proved
-                                            (Section 2.1). The LDPC sub-units are not yet
-                                            proved.
+                                            (Section 2.1). Of the LDPC decoder, the control,
+                                            check nodes, end pass, run queue, preload and
+                                            syndrome unit are proved (Section 2.5), and the
+                                            memories, stores and shifter are not.
 Routed netlists                             Only the units in Section 2.2 were laid out in
                                             this build folder and proved. ``azr_lms``,
                                             ``azr_sector_buffer``, ``azr_outer`` and
