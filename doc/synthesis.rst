@@ -337,7 +337,15 @@ check simulation only, so the netlist still holds the warned reads.
 | ``azr_output``)                |       |                        | instance. Run in ``make                        |
 |                                |       |                        | test-output-vlt-unit``.                        |
 +--------------------------------+-------+------------------------+------------------------------------------------+
+| End-pass write queue           | 3     | Held by an assertion   | ``a_queue_index`` of ``azr_ldpc_endpass``      |
+| (``queue_col``, ``queue_lel``, |       |                        | asserts both pointers below 3. Run in ``make   |
+| ``queue_decision`` of          |       |                        | test-ldpc-sim-large``.                         |
+| ``azr_ldpc_endpass``)          |       |                        |                                                |
++--------------------------------+-------+------------------------+------------------------------------------------+
 
+The end-pass write queue came later than the listing above, and its read
+past the end was found as the one open value of the reference in ``make
+equiv-azr_ldpc_endpass``.
 
 Arrays that are sized to the whole range of their index no longer appear
 in the log. These are the LDPC schedule and posterior tables, whose
