@@ -131,7 +131,7 @@ meets the margin after clock tree synthesis gets no buffer. The flow log
 gives the count (``azr_reset_delay``). With this step in the flow,
 ``make pnr-azr_regs``, whose removal slack is the lowest of Section 3, was
 run again. It got no buffer, passed, and gave the figures of Section 3
-again to the last digit.
+again, apart from the run time (295 s).
 
 A unit input arrives 50 ps after the ideal clock edge, while the registers
 behind it see the insertion delay of the unit's clock tree. Where one input
