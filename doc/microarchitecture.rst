@@ -692,7 +692,24 @@ whole range of their address, of which the schedule uses the first words.
 The circulant counters, the sign-memory and Q store addresses and every
 posterior column also carry assertions that they stay in the range the
 schedule uses, and the unit tests exercise them.
-=======
+
+8.7 End pass
+------------
+
+The end pass requests Le_det one block column a clock and reads the same
+column of the posterior memory one clock later, so both words arrive two
+clocks after the request. The extrinsic word, saturated to the Le_ldpc
+width, and the hard decisions are formed from these inputs and held in a
+stage register, which also sends the decisions of the information columns
+to the syndrome unit. The stage writes to the Le_ldpc and data ports while
+the write queue behind it is empty. A word that a port does not take moves
+to the queue (three entries), or stays in the stage while the queue is
+full. A column is requested only while fewer than four columns are held
+or on their way, which keeps one column a clock when the ports take every
+write. Only the stage register is loaded from the input ports, and no
+register of the queue is enabled through a ready input (Azumaya-RDC Layout
+Results, Section 2.3).
+
 9. Output
 =========
 
