@@ -129,9 +129,10 @@ margin, and marks them so that later repairs keep them. It stops after 64
 buffers, and the report check then fails on removal. A unit whose removal
 meets the margin after clock tree synthesis gets no buffer. The flow log
 gives the count (``azr_reset_delay``). With this step in the flow,
-``make pnr-azr_regs``, whose removal slack is the lowest of Section 3, was
-run again. It got no buffer, passed, and gave the figures of Section 3
-again, apart from the run time (295 s).
+``make pnr-azr_regs`` and ``make pnr-azr_intake``, whose removal slacks
+are the two lowest of Section 3, were run again. Neither got a buffer, and
+both passed with the figures of Section 3, apart from the run times (295 s
+and 374 s).
 
 A unit input arrives 50 ps after the ideal clock edge, while the registers
 behind it see the insertion delay of the unit's clock tree. Where one input
@@ -315,8 +316,11 @@ the block bit-exact with the model.
   margin, so most of these ends are taken to be such paths. The split of
   the ends by start point was not measured.
 
-With both changes, the LDPC unit tests (``make test-ldpc-sim-large`` and
-``make test-ldpc-vlt-large``, two seeds each) passed. The stage held a word
+With both changes, the LDPC unit tests of both builds in both simulators
+(``make test-ldpc-sim-large``, ``make test-ldpc-vlt-large`` and their
+small forms, two seeds each), ``top-sim-large-smoke``,
+``top-sim-large-random``, ``top-sim-small-small_smoke``, their Verilator
+forms (``top-vlt-...``) and ``make lint`` passed. The stage held a word
 at a full queue in 135 clocks of seed 1, counted in a copy of the module
 outside the repository.
 
