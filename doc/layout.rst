@@ -422,13 +422,17 @@ and global routing. They sit on the paths from the unit's inputs and from
 A unit is added to the layout as follows.
 
 1. The unit is a module of ``rtl/azr_large.f`` whose parameters default to
-   the large build, with the clock ``clk`` and the reset ``rst_n`` as
-   ports. No wrapper for layout is written inside ``rtl/``.
+   the large build, with the clock ``clk`` and, where it has reset state,
+   the reset ``rst_n`` as ports. No wrapper for layout is written inside
+   ``rtl/``.
 2. Its module name is added to ``PNR_UNITS`` in ``syn/pnr.mk``. One unit is
    laid out with ``make pnr-<module> NUM_CORES=2``, without editing the
    list.
-3. A unit with macros gets its core utilization in ``syn/config.mk``,
-   under a test of ``AZR_UNIT`` as ``azr_buf_samples`` has. Every other
+3. A unit with macros, or with more pins than the perimeter of its die at
+   50 % holds, gets its core utilization in ``syn/config.mk``, under a test
+   of ``AZR_UNIT`` as ``azr_buf_samples`` and ``azr_ldpc_endpass`` have.
+   The end pass and the preload were laid out with about ten pins to a
+   micrometre of core perimeter. Every other
    setting and the SDC stay shared, and a macro that the RAM wrappers can
    place is already in ``AZR_MACROS``.
 4. The unit passes when ``make pnr-<module>`` ends without error, which
