@@ -106,7 +106,9 @@ input ``rst_n`` and no register of the routed unit has an asynchronous set
 or reset pin. The hook counts both in ``azr_pnr.rpt`` (``reset_ports``,
 ``async_registers``), and the summary line of the check says which case
 applied (``reset=timed`` or ``reset=no_rst_n_port``). A unit with
-``rst_n`` and without reset checks still fails.
+``rst_n`` and without reset checks still fails. The lane shifter was laid
+out once to try this case, with its core utilization set to 25 % from the
+environment, and its check passed with ``reset=no_rst_n_port``.
 
 Cells are the logic cells of the routed unit, buffers and clock tree
 included, with fill, tap and other physical-only cells left out.
