@@ -280,7 +280,7 @@ of them were removal checks, those of the registers that ``rst_n``
 resets. The others were data ends that the input ports loaded: the 2,560
 bits of the posterior register behind ``rd_data`` and the four 2,312-bit
 write queue entries, each loaded through the extrinsic arithmetic from
-``led_rsp_data`` and enabled through the ready inputs. Hold repair spent its
+``led_rsp_data``. Hold repair spent its
 buffer cap on these ends (11,544 buffers in the stage and 41,571 in the
 hook) and left the worst removal miss (-284.7 ps at ``tag_q``) as it was.
 The reset net was one port buffer driving the 46 registers, so the reset
@@ -294,8 +294,7 @@ built this way.
 ---------------------------
 
 The end pass was changed so that only one register set is loaded from its
-input ports and no wide register waits on a ready input. Both changes keep
-the block bit-exact with the model.
+input ports. Both changes below keep the block bit-exact with the model.
 
 * The posterior read trails the Le_det request by one clock, so both words
   arrive in the same clock. The extrinsic word and the hard decisions are
@@ -306,11 +305,13 @@ the block bit-exact with the model.
   and the two reads in flight, so the end pass still takes one column a
   clock. The shortest end pass of the LDPC unit test, from start to done,
   took 149 clocks before and after the change.
-* The free tail entry of the queue takes the stage word in every clock in
-  which the stage holds one and the queue has room, and only the tail
-  pointer follows the ready inputs. A stage word that meets a full queue
-  stays in the stage, which the credits allow. This change did not lower
-  the hold repair. A layout with the first change alone passed clock tree
+* As first written, the stage word went to the queue only when the ports
+  had not taken it, so every queue register was enabled through the ready
+  inputs. The free tail entry of the queue now takes the stage word in
+  every clock in which the stage holds one and the queue has room, and
+  only the tail pointer follows the ready inputs. A stage word that meets
+  a full queue stays in the stage, which the credits allow. This change
+  did not lower the hold repair. A layout with the first change alone passed clock tree
   synthesis with 9,318 hold ends and 34,262 hold buffers and was stopped in
   global routing, and the layout with both changes counted 9,329 ends and
   34,665 buffers. A path between two registers with little logic between
