@@ -311,10 +311,10 @@ input ports. Both changes below keep the block bit-exact with the model.
   every clock in which the stage holds one and the queue has room, and
   only the tail pointer follows the ready inputs. A stage word that meets
   a full queue stays in the stage, which the credits allow. This change
-  did not lower the hold repair. A layout with the first change alone passed clock tree
-  synthesis with 9,318 hold ends and 34,262 hold buffers and was stopped in
-  global routing, and the layout with both changes counted 9,329 ends and
-  34,665 buffers. A path between two registers with little logic between
+  did not lower the hold repair. A layout with the first change alone
+  passed clock tree synthesis with 9,318 hold ends and 34,262 hold buffers
+  and was stopped in global routing, and the layout with both changes
+  counted 9,329 ends and 34,665 buffers. A path between two registers with little logic between
   them misses hold by up to the 50 ps clock uncertainty and the 10 ps
   margin, so most of these ends are taken to be such paths. The split of
   the ends by start point was not measured.
@@ -325,7 +325,7 @@ small forms, two seeds each), ``top-sim-large-smoke``,
 ``top-sim-large-random``, ``top-sim-small-small_smoke``, their Verilator
 forms (``top-vlt-...``) and ``make lint`` passed. The stage held a word
 at a full queue in 135 clocks of seed 1, counted in a copy of the module
-outside the repository.
+with a counter added.
 
 Two changes to the window engine came out of its layout. The first
 layout run, stopped after global routing, had +7 ps of setup slack after
