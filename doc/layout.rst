@@ -314,7 +314,8 @@ input ports. Both changes below keep the block bit-exact with the model.
   did not lower the hold repair. A layout with the first change alone
   passed clock tree synthesis with 9,318 hold ends and 34,262 hold buffers
   and was stopped in global routing, and the layout with both changes
-  counted 9,329 ends and 34,665 buffers. A path between two registers with little logic between
+  counted 9,329 ends and 33,410 buffers up to the same stage (34,665 in
+  all). A path between two registers with little logic between
   them misses hold by up to the 50 ps clock uncertainty and the 10 ps
   margin, so most of these ends are taken to be such paths. The split of
   the ends by start point was not measured.
