@@ -253,6 +253,36 @@ into the build folder: ``azr_regs`` (8 s), ``azr_intake`` (59 s),
 scheduler was laid out again from the present RTL and its routed netlist
 proved equivalent (73 s). ``make equiv-azr_ldpc_cnu`` proved the
 synthesized check nodes equivalent (148 s) and
+``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The proof
+of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
+ended without an answer when its budget ran out after 1,794 s, which counts
+as a failure, and the outer decoder's routed netlist was not tried.
+
+The four LDPC parts laid out last (Azumaya-RDC Layout Results, Section
+2.2) were proved on the present RTL, both as synthesized
+(``make equiv-<unit>``) and as routed (``make equiv-routed-<unit>``), and
+each netlist passed ``make gls-reset-<unit>`` and
+``make gls-reset-routed-<unit>``. The results are given in the following
+table, with the proof times in seconds.
+
+===================== ============ ============ ====== ============ ============
+Unit                  Synthesized  Routed       Open   Control bits Reset
+                      proof (s)    proof (s)    values known        from X
+===================== ============ ============ ====== ============ ============
+``azr_ldpc_endpass``  143          138          1      7            Pass, both
+``azr_ldpc_runs``     29           16           1      9            Pass, both
+``azr_ldpc_preload``  12           7            0      3            Pass, both
+``azr_ldpc_bch``      20           29           0      1            Pass, both
+===================== ============ ============ ====== ============ ============
+
+The open value of the end pass is the read of its three-entry write queue
+by a two-bit pointer (Azumaya-RDC Synthesis Results, Section 4.1). The open
+value of the run queue is a constant, not an index, and where it arises in
+the RTL was not traced. The 2,576 output bits of the end pass that stay
+unknown after reset are the write words, addresses and hard decisions,
+whose valid outputs are low. The synthesized proof of the end pass ran
+before its queue index assertion was added, which synthesis does not read.
+
 ``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The
 window engine and the outer decoder are given in Section 2.6.
 
@@ -355,11 +385,12 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             Synthesis Results, Section 2.1), so neither is
                                             synthesized alone here, and both stay RTL in
                                             ``make gls-top``. One window engine and the
-                                            LDPC control and check nodes are proved
-                                            (Sections 2.5 and 2.6), and so is the detector
-                                            dispatch (Section 2.8).
-Routed netlists                             Only the layouts of Sections 2.2, 2.5 and 2.6
-                                            were proved. ``azr_lms`` and
+                                            detector dispatch are proved (Sections 2.6 and
+                                            2.8). Of the LDPC decoder, the control, check
+                                            nodes, end pass, run queue, preload and syndrome
+                                            unit are proved (Section 2.5).
+Routed netlists                             Only the layouts of Sections 2.2, 2.5, 2.6 and
+                                            2.8 were proved. ``azr_lms`` and
                                             ``azr_sector_buffer`` have no layout.
 Small build                                 Run for the detector dispatch alone (Section
                                             2.8). Every other check above is of the large
