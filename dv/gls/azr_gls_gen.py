@@ -10,6 +10,7 @@ import sys
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 SPEC = re.compile(r"^(\w+)(?:\[(\d+):(\d+)\])?$")
 CONTROL = re.compile(r"(valid|ready)$|^(pready|pslverr|irq)$")
+PARAMETER = re.compile(r"^\s*parameter\s+(type\s+|int\s+|integer\s+|bit\s+|logic\s+(?:\[[^]]*\]\s*)?)?(\w+)\s*=\s*(.+?)\s*,?\s*$")
 
 
 def read_ports(netlist, top):
@@ -131,20 +132,69 @@ def write_bench(ports, top, checked, cycles, no_reset, out):
         handle.write("\n".join(lines) + "\n")
 
 
-def write_wrapper(ports, top, gates, type_params, delay, out):
+def read_header(rtl, top):
+    # Package imports and parameters of the RTL module, one per line as
+    # Verible writes them. Local parameters are not settable and are skipped.
+    imports = []
+    params = []
+    inside = False
+    with open(rtl) as handle:
+        for line in handle:
+            if re.match(rf"^\s*module\s+{top}\b", line):
+                inside = True
+                continue
+            if not inside:
+                continue
+            if re.match(r"^\s*\)\s*(\(|;)", line):
+                break
+            match = re.match(r"^\s*import\s+(\w+::\*)\s*;", line)
+            if match:
+                imports.append(match.group(1))
+                continue
+            if not re.match(r"^\s*parameter\b", line):
+                continue
+            match = PARAMETER.match(line)
+            if not match:
+                sys.exit(f"azr_gls_gen.py: parameter line of {rtl} not read: {line.strip()}")
+            kind, name, default = match.groups()
+            params.append(("type" if kind.strip() == "type" else kind.strip(), name, default.strip()))
+    if not inside:
+        sys.exit(f"azr_gls_gen.py: module {top} not found in {rtl}")
+    return imports, params
+
+
+def write_wrapper(ports, top, gates, imports, params, delay, out):
     lines = ["// " + "=" * 76, f"// {out.split('/')[-1]} : netlist of {top} in place of its RTL", "// " + "=" * 76, ""]
-    lines += ["`timescale 1ns / 1ps", ""]
-    if type_params:
-        lines += [f"module {top} #("]
-        lines += [f"    parameter type {name} = logic," for name in type_params]
+    lines += ["`timescale 1ns / 1ps", "", f"module {top}"]
+    lines += [f"  import {package};" for package in imports]
+    if params:
+        lines += ["#("]
+        lines += [f"    parameter {kind} {name} = {default}," for kind, name, default in params]
         lines[-1] = lines[-1].rstrip(",")
         lines += [") ("]
+    elif imports:
+        lines += ["("]
     else:
-        lines += [f"module {top} ("]
+        lines[-1] += " ("
     for direction, name, width in ports:
         lines.append(f"    {direction} wire [{width - 1}:0] {name},")
     lines[-1] = lines[-1].rstrip(",")
     lines += [");", ""]
+
+    # The netlist was synthesized with the RTL's defaults, so an instance
+    # that sets other values or types must stop the run.
+    if params:
+        lines += ["  // Parameters of the netlist", "  initial begin"]
+        for kind, name, default in params:
+            if kind == "type":
+                lines += [f"    if ($bits({name}) != $bits({default})) begin",
+                          f"      $fatal(1, \"{top}: type {name} differs from the netlist's {default}\");",
+                          "    end"]
+            else:
+                lines += [f"    if ({name} != ({default})) begin",
+                          f"      $fatal(1, \"{top}: {name} is %0d, the netlist's is %0d\", {name}, {default});",
+                          "    end"]
+        lines += ["  end", ""]
 
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     for name, width in outputs:
@@ -176,22 +226,23 @@ def main():
     parser.add_argument("--cycles", type=int, default=16)
     parser.add_argument("--no-reset", action="store_true", help="reset: keep rst_n high, for a probe of the check")
     parser.add_argument("--gates", help="wrapper: module name of the netlist")
-    parser.add_argument("--type-params", default="", help="wrapper: type parameters that the RTL takes")
+    parser.add_argument("--rtl", help="wrapper: RTL file of the module, for its imports and parameters")
     parser.add_argument("--delay", default="0.01", help="wrapper: output delay in ns")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
 
     ports = read_ports(args.netlist, args.gates if args.kind == "wrapper" and args.gates else args.top)
     names = {name for _, name, _ in ports}
-    if "clk" not in names or "rst_n" not in names:
-        sys.exit(f"azr_gls_gen.py: {args.top} lacks clk or rst_n")
     if args.kind == "reset":
+        if "clk" not in names or "rst_n" not in names:
+            sys.exit(f"azr_gls_gen.py: {args.top} lacks clk or rst_n")
         checked = control_bits(ports, args.control.split())
         write_bench(ports, args.top, checked, args.cycles, args.no_reset, args.out)
     else:
-        if not args.gates:
-            sys.exit("azr_gls_gen.py: a wrapper needs --gates")
-        write_wrapper(ports, args.top, args.gates, args.type_params.split(), args.delay, args.out)
+        if not args.gates or not args.rtl:
+            sys.exit("azr_gls_gen.py: a wrapper needs --gates and --rtl")
+        imports, params = read_header(args.rtl, args.top)
+        write_wrapper(ports, args.top, args.gates, imports, params, args.delay, args.out)
 
 
 if __name__ == "__main__":

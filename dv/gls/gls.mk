@@ -69,63 +69,82 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 # Top-level case with unit netlists
 # ============================================================================
 
-# Units whose netlist stands in for the RTL in azr_top. The other units stay
-# RTL, on the simulation models of the macros.
-GLS_TOP_UNITS  ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
-GLS_CASE       ?= smoke
-GLS_SEED       ?= 1
+# Units whose netlist stands in for the RTL in azr_top. One netlist serves
+# every instance of its unit, so that of the window engine stands in for all
+# engines of the detector. The other units stay RTL, on the simulation models
+# of the macros. A unit is added by its module name, which must also be the
+# name of its file in rtl/ (GLS_EXTRA_UNITS on the command line).
+GLS_OTHER_UNITS ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
+GLS_DET_UNITS   ?= azr_det_engine
+GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass
+GLS_EXTRA_UNITS ?=
+GLS_TOP_UNITS   ?= $(GLS_OTHER_UNITS) $(GLS_DET_UNITS) $(GLS_LDPC_UNITS) $(GLS_EXTRA_UNITS)
+GLS_CASE        ?= smoke
+GLS_SEED        ?= 1
 
-# Type parameters that azr_top gives a unit
-GLS_TYPES_azr_sched       := evt_t job_t job_done_t run_t run_done_t handoff_t
-GLS_TYPES_azr_buf_samples := smp_wr_t smp_addr_t
+GLS_TOP_DIR     := $(GLS_DIR)/top
+GLS_TOP_GATES    = $(foreach unit,$(GLS_TOP_UNITS),$(GLS_TOP_DIR)/$(unit)_gates.v $(GLS_TOP_DIR)/$(unit)_wrapper.sv)
 
-GLS_TOP_DIR    := $(GLS_DIR)/top
-GLS_TOP_LIST    = $(filter-out $(foreach unit,$(GLS_TOP_UNITS),rtl/$(unit).sv),$(shell cat $(EQ_LIST)))
-GLS_TOP_GATES   = $(foreach unit,$(GLS_TOP_UNITS),$(GLS_TOP_DIR)/$(unit)_gates.v $(GLS_TOP_DIR)/$(unit)_wrapper.sv)
-
-# The netlist's module is renamed, and a wrapper of the RTL's name delays its
-# outputs.
+# The netlist's module is renamed, and a wrapper of the RTL's name, with the
+# RTL's parameters, delays its outputs.
 $(GLS_TOP_DIR)/%_gates.v: $(EQ_DIR)/%/in/net.v
 	mkdir -p $(@D)
 	sed -E 's/^module $*\(/module $*_gates(/' $< > $@
 	grep -q '^module $*_gates(' $@ || { echo "$@: module $* not renamed"; exit 1; }
 
-$(GLS_TOP_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v dv/gls/azr_gls_gen.py
-	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates \
-	  --type-params "$(GLS_TYPES_$*)" --out $@
+$(GLS_TOP_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v rtl/%.sv dv/gls/azr_gls_gen.py
+	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates --rtl rtl/$*.sv --out $@
 
-# Folder, netlists and wrappers, units, label, further simulator options
+# Folder, netlists and wrappers, units, label, further simulator options.
+# Wall time, CPU time and peak memory are those of the whole simulator run,
+# compilation included.
 define gls_case
 	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	mkdir -p $(1)
-	start=$$(date +%s); status=0; \
+	status=0; \
+	/usr/bin/time -f '%e %U %S %M' -o $(1)/$(GLS_CASE).time \
 	$(SIM_RUN) $(SIM_GATES) $(5) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) \
 	  $(filter-out $(foreach unit,$(3),rtl/$(unit).sv),$(shell cat $(EQ_LIST))) $(2) \
-	  -f dv/tb/azr_tb.f $(MODEL_DPI) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) $(GLS_SEED) \
+	  -f dv/tb/azr_tb.f $(SIM_MODEL) -I dv/model $(SIM_TOP) azr_tb $(SIM_SEED) $(GLS_SEED) \
 	  +case=dv/tests/cases/$(GLS_CASE).txt > $(1)/$(GLS_CASE).log 2>&1 || status=$$?; \
 	verdict=$$(grep -m1 -E '^(PASS|FAIL)' $(1)/$(GLS_CASE).log || echo "no verdict"); \
-	echo "$(4) $(GLS_CASE) with $(3): exit $$status, $$verdict, $$(( $$(date +%s) - start )) s" | tee $(1)/result.txt
+	usage=$$(tail -n 1 $(1)/$(GLS_CASE).time \
+	  | awk '{ printf "%.0f s wall, %.0f s CPU, %.1f GB", $$1, $$2 + $$3, $$4 / 1048576 }'); \
+	echo "$(4) $(GLS_CASE) with $(strip $(3)): exit $$status, $$verdict, $$usage" | tee $(1)/result.txt
 endef
 
-gls-top: $(GLS_TOP_GATES)
+gls-top: $(GLS_TOP_GATES) $(MODEL_SIM_LIB).so
 	$(call gls_case,$(GLS_TOP_DIR),$(GLS_TOP_GATES),$(GLS_TOP_UNITS),gls-top)
 	grep -q ', PASS seed' $(GLS_TOP_DIR)/result.txt && grep -q 'exit 0,' $(GLS_TOP_DIR)/result.txt \
 	  || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }
 
-# The azr_regs netlist of make equiv-probe, with one cell changed, in place of
-# the RTL must make the testbench report a mismatch, or the case says nothing
-# of the netlists. The run ends at the first error, and a build error is no
-# such failure.
+# A unit netlist with one cell changed, alone in place of the RTL, must make
+# the testbench report a mismatch, or the case says nothing of that unit's
+# netlist. The run ends at the first error, and a build error is no such
+# failure. The azr_regs copy is that of make equiv-probe. The window engine's
+# copy has its first NOR2 cell made an OR2, and it stands in for all engines.
 GLS_PROBE_DIR  := $(GLS_DIR)/top-probe
+GLS_PROBES     ?= azr_regs azr_det_engine
 
-gls-top-probe: $(EQ_PROBE_DIR)/in/net.v dv/gls/azr_gls_gen.py
-	mkdir -p $(GLS_PROBE_DIR)
-	sed -E 's/^module azr_regs\(/module azr_regs_gates(/' $< > $(GLS_PROBE_DIR)/azr_regs_gates.v
-	python3 dv/gls/azr_gls_gen.py wrapper --netlist $(GLS_PROBE_DIR)/azr_regs_gates.v --top azr_regs \
-	  --gates azr_regs_gates --out $(GLS_PROBE_DIR)/azr_regs_wrapper.sv
-	$(call gls_case,$(GLS_PROBE_DIR),$(GLS_PROBE_DIR)/azr_regs_gates.v $(GLS_PROBE_DIR)/azr_regs_wrapper.sv,azr_regs,gls-top-probe,$(SIM_STOP))
-	! grep -q 'exit 0,' $(GLS_PROBE_DIR)/result.txt \
-	  && grep -m1 -E 'seed $(GLS_SEED) cycle [0-9]+: ' $(GLS_PROBE_DIR)/$(GLS_CASE).log | sed 's/^.*seed/gls-top-probe: mismatch at seed/' \
-	  || { echo "gls-top-probe: the changed netlist was not caught"; exit 1; }
+$(GLS_PROBE_DIR)-azr_regs/changed.v: $(EQ_PROBE_DIR)/in/net.v
+	mkdir -p $(@D)
+	cp $< $@
+
+$(GLS_PROBE_DIR)-%/changed.v: $(EQ_DIR)/%/in/net.v
+	mkdir -p $(@D)
+	awk '!done && /^ *NOR2xp33_ASAP7_75t_R / { sub(/NOR2xp33_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1 } \
+	  { print } END { exit !done }' $< > $@ || { rm -f $@; echo "$@: no NOR2 cell to change"; exit 1; }
+
+gls-top-probe: $(addprefix gls-top-probe-,$(GLS_PROBES))
+
+gls-top-probe-%: $(GLS_PROBE_DIR)-%/changed.v rtl/%.sv dv/gls/azr_gls_gen.py $(MODEL_SIM_LIB).so
+	mkdir -p $(GLS_PROBE_DIR)-$*
+	sed -E 's/^module $*\(/module $*_gates(/' $< > $(GLS_PROBE_DIR)-$*/$*_gates.v
+	python3 dv/gls/azr_gls_gen.py wrapper --netlist $(GLS_PROBE_DIR)-$*/$*_gates.v --top $* \
+	  --gates $*_gates --rtl rtl/$*.sv --out $(GLS_PROBE_DIR)-$*/$*_wrapper.sv
+	$(call gls_case,$(GLS_PROBE_DIR)-$*,$(GLS_PROBE_DIR)-$*/$*_gates.v $(GLS_PROBE_DIR)-$*/$*_wrapper.sv,$*,$@,$(SIM_STOP))
+	! grep -q 'exit 0,' $(GLS_PROBE_DIR)-$*/result.txt \
+	  && grep -m1 -E 'seed $(GLS_SEED) cycle [0-9]+: ' $(GLS_PROBE_DIR)-$*/$(GLS_CASE).log | sed 's/^.*seed/$@: mismatch at seed/' \
+	  || { echo "$@: the changed netlist was not caught"; exit 1; }
 
 .PHONY: gls-top gls-top-probe
