@@ -10,6 +10,28 @@ import sys
 PORT = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\w+)\s*;")
 SPEC = re.compile(r"^(\w+)(?:\[(\d+):(\d+)\])?$")
 CONTROL = re.compile(r"(valid|ready)$|^(pready|pslverr|irq)$")
+INSTANCE = re.compile(r"^\s*(\w+)\s+(\S+)\s*\($")
+
+# Cells and their complements, with the same pins
+COMPLEMENT = {
+    "INVxp33": "BUFx2",
+    "INVx1": "BUFx2",
+    "BUFx2": "INVx1",
+    "NAND2xp33": "AND2x2",
+    "AND2x2": "NAND2xp33",
+    "NOR2xp33": "OR2x2",
+    "OR2x2": "NOR2xp33",
+    "XOR2xp5": "XNOR2xp5",
+    "XNOR2xp5": "XOR2xp5",
+    "AOI21xp33": "AO21x1",
+    "AO21x1": "AOI21xp33",
+    "OAI21xp33": "OA21x2",
+    "OA21x2": "OAI21xp33",
+    "AOI22xp33": "AO22x1",
+    "AO22x1": "AOI22xp33",
+    "OAI22xp33": "OA22x2",
+    "OA22x2": "OAI22xp33",
+}
 PARAMETER = re.compile(r"^\s*parameter\s+(type\s+|int\s+|integer\s+|bit\s+|logic\s+(?:\[[^]]*\]\s*)?)?(\w+)\s*=\s*(.+?)\s*,?\s*$")
 
 
@@ -217,19 +239,51 @@ def write_wrapper(ports, top, gates, imports, params, delay, out):
         handle.write("\n".join(lines) + "\n")
 
 
+def write_probe(netlist, net, out):
+    # The cell whose output pin Y drives the net becomes its complement
+    with open(netlist) as handle:
+        lines = handle.readlines()
+    start = None
+    for index, line in enumerate(lines):
+        match = INSTANCE.match(line)
+        if match:
+            start = index
+        elif start is not None and line.strip().rstrip(",") == f".Y({net})":
+            cell, instance = INSTANCE.match(lines[start]).groups()
+            base, suffix = (cell.split("_", 1) + [""])[:2]
+            if base not in COMPLEMENT:
+                sys.exit(f"azr_gls_gen.py: {cell} {instance} drives {net} and has no complement to take")
+            changed = f"{COMPLEMENT[base]}_{suffix}" if suffix else COMPLEMENT[base]
+            lines[start] = lines[start].replace(cell, changed, 1)
+            with open(out, "w") as handle:
+                handle.writelines(lines)
+            print(f"azr_gls_gen.py: {instance} driving {net} changed from {cell} to {changed}")
+            return
+    sys.exit(f"azr_gls_gen.py: no cell output Y drives {net} in {netlist}")
+
+
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("kind", choices=("reset", "wrapper"))
+    parser.add_argument("kind", choices=("reset", "wrapper", "probe"))
     parser.add_argument("--netlist", required=True)
-    parser.add_argument("--top", required=True)
+    parser.add_argument("--top", help="reset, wrapper: module name of the unit")
     parser.add_argument("--control", default="", help="reset: further outputs to check, NAME or NAME[MSB:LSB]")
     parser.add_argument("--cycles", type=int, default=16)
     parser.add_argument("--no-reset", action="store_true", help="reset: keep rst_n high, for a probe of the check")
     parser.add_argument("--gates", help="wrapper: module name of the netlist")
     parser.add_argument("--rtl", help="wrapper: RTL file of the module, for its imports and parameters")
     parser.add_argument("--delay", default="0.01", help="wrapper: output delay in ns")
+    parser.add_argument("--net", help="probe: net whose driving cell is made its complement")
     parser.add_argument("--out", required=True)
     args = parser.parse_args()
+
+    if args.kind == "probe":
+        if not args.net:
+            sys.exit("azr_gls_gen.py: a probe needs --net")
+        write_probe(args.netlist, args.net, args.out)
+        return
+    if not args.top:
+        sys.exit("azr_gls_gen.py: a bench or wrapper needs --top")
 
     ports = read_ports(args.netlist, args.gates if args.kind == "wrapper" and args.gates else args.top)
     names = {name for _, name, _ in ports}

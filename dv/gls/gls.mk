@@ -113,7 +113,17 @@ define gls_case
 	echo "$(4) $(GLS_CASE) with $(strip $(3)): exit $$status, $$verdict, $$usage" | tee $(1)/result.txt
 endef
 
+# Elaboration alone is timed first, so that the compile time of the design
+# is known apart from the run.
 gls-top: $(GLS_TOP_GATES) $(MODEL_SIM_LIB).so
+	mkdir -p $(GLS_TOP_DIR)
+	/usr/bin/time -f '%e %M' -o $(GLS_TOP_DIR)/elab.time \
+	$(SIM_ELAB) $(SIM_GATES) +define+AZR_SYNTH_MACROS $(GLS_LIBRARY) \
+	  $(filter-out $(foreach unit,$(GLS_TOP_UNITS),rtl/$(unit).sv),$(shell cat $(EQ_LIST))) $(GLS_TOP_GATES) \
+	  -f dv/tb/azr_tb.f -I dv/model $(SIM_TOP) azr_tb > $(GLS_TOP_DIR)/elab.log 2>&1 \
+	  || { tail -n 30 $(GLS_TOP_DIR)/elab.log; exit 1; }
+	echo "gls-top elaboration alone: $$(tail -n 1 $(GLS_TOP_DIR)/elab.time \
+	  | awk '{ printf "%.0f s wall, %.1f GB", $$1, $$2 / 1048576 }')" | tee $(GLS_TOP_DIR)/elab.txt
 	$(call gls_case,$(GLS_TOP_DIR),$(GLS_TOP_GATES),$(GLS_TOP_UNITS),gls-top)
 	grep -q ', PASS seed' $(GLS_TOP_DIR)/result.txt && grep -q 'exit 0,' $(GLS_TOP_DIR)/result.txt \
 	  || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }
@@ -121,19 +131,23 @@ gls-top: $(GLS_TOP_GATES) $(MODEL_SIM_LIB).so
 # A unit netlist with one cell changed, alone in place of the RTL, must make
 # the testbench report a mismatch, or the case says nothing of that unit's
 # netlist. The run ends at the first error, and a build error is no such
-# failure. The azr_regs copy is that of make equiv-probe. The window engine's
-# copy has its first NOR2 cell made an OR2, and it stands in for all engines.
+# failure. The azr_regs copy is that of make equiv-probe. In the window
+# engine's copy, which stands in for all engines, the cell that drives bit 0
+# of the sample read address becomes its complement (GLS_PROBE_NET). A
+# complemented cell on the least significant bit of the extrinsic write word
+# was not caught by smoke, whose sectors at 30 dB leave that bit unseen.
 GLS_PROBE_DIR  := $(GLS_DIR)/top-probe
 GLS_PROBES     ?= azr_regs azr_det_engine
+GLS_PROBE_NET_azr_det_engine := smp_addr[0]
 
 $(GLS_PROBE_DIR)-azr_regs/changed.v: $(EQ_PROBE_DIR)/in/net.v
 	mkdir -p $(@D)
 	cp $< $@
 
-$(GLS_PROBE_DIR)-%/changed.v: $(EQ_DIR)/%/in/net.v
+$(GLS_PROBE_DIR)-%/changed.v: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py dv/gls/gls.mk
+	test -n '$(GLS_PROBE_NET_$*)' || { echo "$@: no net to change in $*"; exit 1; }
 	mkdir -p $(@D)
-	awk '!done && /^ *NOR2xp33_ASAP7_75t_R / { sub(/NOR2xp33_ASAP7_75t_R/, "OR2x2_ASAP7_75t_R"); done = 1 } \
-	  { print } END { exit !done }' $< > $@ || { rm -f $@; echo "$@: no NOR2 cell to change"; exit 1; }
+	python3 dv/gls/azr_gls_gen.py probe --netlist $< --net '$(GLS_PROBE_NET_$*)' --out $@
 
 gls-top-probe: $(addprefix gls-top-probe-,$(GLS_PROBES))
 
@@ -144,7 +158,8 @@ gls-top-probe-%: $(GLS_PROBE_DIR)-%/changed.v rtl/%.sv dv/gls/azr_gls_gen.py $(M
 	  --gates $*_gates --rtl rtl/$*.sv --out $(GLS_PROBE_DIR)-$*/$*_wrapper.sv
 	$(call gls_case,$(GLS_PROBE_DIR)-$*,$(GLS_PROBE_DIR)-$*/$*_gates.v $(GLS_PROBE_DIR)-$*/$*_wrapper.sv,$*,$@,$(SIM_STOP))
 	! grep -q 'exit 0,' $(GLS_PROBE_DIR)-$*/result.txt \
-	  && grep -m1 -E 'seed $(GLS_SEED) cycle [0-9]+: ' $(GLS_PROBE_DIR)-$*/$(GLS_CASE).log | sed 's/^.*seed/$@: mismatch at seed/' \
+	  && grep -m1 -oE '(MISMATCH seed $(GLS_SEED) sector|seed $(GLS_SEED) cycle [0-9]+:) .*' $(GLS_PROBE_DIR)-$*/$(GLS_CASE).log \
+	  | sed 's/^/$@: /' | grep . \
 	  || { echo "$@: the changed netlist was not caught"; exit 1; }
 
 .PHONY: gls-top gls-top-probe
