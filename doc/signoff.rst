@@ -40,7 +40,8 @@ Target                   Check
                          ``azr_top``
 ``make equiv-probe``     A changed netlist must be found unequal
 ``make gls-reset-probe`` A netlist without reset must show unknown outputs
-``make gls-top-probe``   A changed netlist must fail the top-level case
+``make gls-top-probe``   A changed netlist of ``azr_regs`` and of the window
+                         engine must each fail the top-level case
 ======================== ====================================================
 
 1.1 Equivalence proofs
@@ -89,17 +90,36 @@ do not fail the check.
 -------------------------------------
 
 The netlist of each unit in ``GLS_TOP_UNITS`` replaces the unit's RTL file,
-under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. The
-wrapper declares the type parameters that ``azr_top`` passes to the unit.
-The cell models switch in zero time, so each wrapper delays its outputs by
-10 ps.
-Without that delay a register of the RTL could take the value that a cell
-register sets on the same clock edge. The rest of the design stays RTL, on
-the simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
-testbench and model run as in ``make test-top``. The case is ``smoke``
-(``GLS_CASE``), three sectors at 30 dB with the register checks. The design
-starts from unknown values in four states, where ``make test-top`` starts it
-from a random two-state value.
+under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. One
+netlist serves every instance of its unit, so the netlist of one window
+engine stands in for all 16 engines of the detector. The wrapper declares
+the package imports and parameters of the RTL module with the RTL's
+defaults, which are the values the unit was synthesized with. An instance
+that sets another value, or a type of another width, stops the run at time
+0. The cell models switch in zero time, so each wrapper delays its outputs
+by 10 ps. Without that delay a register of the RTL could take the value that
+a cell register sets on the same clock edge. The rest of the design stays
+RTL, on the simulation models of the macros (``AZR_SYNTH_MACROS``), and the
+top-level testbench and model run as in ``make test-top``. The case is
+``smoke`` (``GLS_CASE``), three sectors at 30 dB with the register checks.
+The design starts from unknown values in four states, where ``make
+test-top`` starts it from a random two-state value.
+
+The units are named in four make variables, given in the following table.
+A unit is added by its module name, which must also name its file in
+``rtl/``, and its netlist is synthesized alone as for ``make equiv``.
+
+=================== =========================================================
+Variable            Units by default
+=================== =========================================================
+``GLS_OTHER_UNITS`` ``azr_regs``, ``azr_intake``, ``azr_output``,
+                    ``azr_sched``, ``azr_lms``, ``azr_sector_buffer``,
+                    ``azr_outer``
+``GLS_DET_UNITS``   ``azr_det_engine``
+``GLS_LDPC_UNITS``  ``azr_ldpc_ctrl`` (with its write-back queue),
+                    ``azr_ldpc_cnu``, ``azr_ldpc_endpass``
+``GLS_EXTRA_UNITS`` None, for modules added on the command line
+=================== =========================================================
 
 2. Results
 ==========
@@ -196,28 +216,59 @@ Each run takes a few seconds.
 2.4 Top-level case
 ------------------
 
-The ``smoke`` case passed with two sets of unit netlists in place of their
-RTL (``make gls-top``). The first run took the netlists of ``azr_regs``,
-``azr_intake``, ``azr_output``, ``azr_sched``, ``azr_lms`` and
-``azr_buf_samples`` (``GLS_TOP_UNITS`` set on the command line). The second
-took those of ``azr_regs``, ``azr_intake``, ``azr_output``, ``azr_sched``,
-``azr_lms``, ``azr_sector_buffer`` and ``azr_outer``, which is the default,
-so only the detector and the LDPC decoder stayed RTL. The results are given
-in the following table. In both runs every data beat, LLR beat and status
-beat of the three sectors was equal to the model.
+The ``smoke`` case passed on the present RTL with the netlists of the
+following table in place of their RTL (``make gls-top``, default units).
+Every data beat and status beat of the three sectors was equal to the
+model. The cells are those that synthesis reports for one instance of the
+unit, with the macros among them. The 16 window engines run on one netlist,
+so 2.31 million cells stood in for RTL, and the detector's own logic and the
+rest of the LDPC decoder stayed RTL (Section 3).
 
-========== ========= ========== ========= =========
-Run        Netlists  Result     Clocks    Time (s)
-========== ========= ========== ========= =========
-First      6         Pass       16,422    321
-Second     7         Pass       16,422    583
-========== ========= ========== ========= =========
+===================== =========== ============ ============
+Unit                  Instances   Cells        Synthesis
+                                               time (s)
+===================== =========== ============ ============
+``azr_regs``          1           3,042        4
+``azr_intake``        1           24,429       24
+``azr_output``        1           19,063       15
+``azr_sched``         1           13,511       17
+``azr_lms``           1           17,853       20
+``azr_sector_buffer`` 1           59,946       32
+``azr_outer``         1           169,381      295
+``azr_det_engine``    16          116,788      101
+``azr_ldpc_ctrl``     1           5,710        16
+``azr_ldpc_cnu``      1           81,707       101
+``azr_ldpc_endpass``  1           43,737       37
+===================== =========== ============ ============
+
+The figures of the run are given in the following table. The simulator
+compiles and runs the case in one step, so the target first times the
+elaboration alone on the same files. Wall time and peak memory are those of
+one process. The eleven netlists were synthesized before the run, two at a
+time (``make equiv`` synthesis, times in the table above).
+
+================================== ==========================================
+Figure                             ``make gls-top``
+================================== ==========================================
+Result                             Pass, 16,422 clocks
+Elaboration alone                  14 s wall, 1.1 GB
+Compile and run, wall time         300 s
+Compile and run, CPU time          196 s
+Compile and run, peak memory       2.8 GB
+================================== ==========================================
+
+The case passed in each of three runs of the same netlists, which took 300
+to 394 s wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. So the
+run stays well within 30 minutes and 6 GB, and the four-state simulator is
+used for it. Before the window engine and the LDPC parts were added, ``make
+gls-top`` had passed the same case with six and with seven netlists (321 s
+and 583 s), and with seven again on the present RTL (146 s, Section 2.5).
 
 2.5 Proofs on the present RTL
 -----------------------------
 
-The runs above were made before the last changes to the scheduler and the
-window engine. On the present RTL, ``make equiv-azr_sched``,
+The runs of Sections 2.1 to 2.3 were made before the last changes to the
+scheduler and the window engine. On the present RTL, ``make equiv-azr_sched``,
 ``make equiv-azr_det_engine`` and ``make equiv-azr_ldpc_ctrl`` proved these
 units equivalent (24 s, 369 s and 15 s, with 2, 3 and 0 open values), ``make
 gls-reset`` of the same three units found every control output known, and
@@ -241,19 +292,34 @@ as a failure, and the outer decoder's routed netlist was not tried.
 2.6 Probes of the checks
 ------------------------
 
-Three probes show that the checks can fail. ``make equiv-probe`` changes the
-first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
+Three probe targets, with four runs, show that the checks can fail. ``make
+equiv-probe`` changes the first NOR2 cell of the ``azr_regs`` netlist into
+an OR2 in a copy and passes
 only if the checker then exits with 1 (not equivalent). It did after 30 s,
 and named the changed cell as the suspect. ``make gls-reset-probe`` runs
 the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
 passes only if control outputs are then unknown. 453 of the 455 control
 bits were unknown at every check. The two known bits are ``pready``, which
 follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
-``make gls-top-probe`` runs the ``smoke`` case with the changed ``azr_regs``
-netlist of ``make equiv-probe`` in place of its RTL, ends the run at the
-first error, and passes only if the testbench reports a mismatch. The
-testbench reported a wrong register read in clock 6, and the run took 121 s.
-No probe touches the design or the netlists that the other targets check.
+``make gls-top-probe`` runs the ``smoke`` case twice, each time with one
+changed netlist in place of its unit's RTL and the rest of the design RTL.
+It ends each run at the first error and passes only if the testbench reports
+a mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
+equiv-probe``. The testbench reported a wrong register read in clock 6,
+and the run took 7 s. The second takes a copy of the window engine's
+netlist, in which the cell that drives bit 0 of the sample read address
+(``smp_addr``) is made its complement (an INVxp33 made a BUFx2), and which
+stands in for all 16 engines. The testbench reported sector 0 as failed
+where the model had it clean, and the run took 194 s.
+
+Two other single-cell changes of the engine's netlist were not caught by
+``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0 of
+the extrinsic write word (``wr``) made its complement (an OAI22xp33 made an
+OA22x2). With either, all three sectors were equal to the model. The case
+therefore shows that the engines' netlist is the one simulated and that a
+fault on its sample addressing is seen, but not that every cell of the
+netlist is observed. Section 3 lists this limit. No probe touches the
+design or the netlists that the other targets check.
 
 3. Not run and known issues
 ===========================
@@ -264,13 +330,21 @@ in the following table.
 =========================================== ==================================================
 Item                                        Reason or status
 =========================================== ==================================================
-Detector and LDPC decoder                   The detector has about 1.8 million cells and the
-                                            LDPC decoder about 1.2 million (Azumaya-RDC
-                                            Synthesis Results, Section 2.1), so neither is
-                                            synthesized alone here, and both stay RTL in
-                                            ``make gls-top``. One window engine is proved
-                                            (Section 2.1). The LDPC sub-units are not yet
-                                            proved.
+Detector and LDPC decoder                   Neither is synthesized whole here. The detector
+                                            has about 1.8 million cells and the LDPC decoder
+                                            about 1.2 million (Azumaya-RDC Synthesis Results,
+                                            Section 2.1). In ``make gls-top`` the 16 window
+                                            engines, ``azr_ldpc_ctrl``, ``azr_ldpc_cnu`` and
+                                            ``azr_ldpc_endpass`` are netlists. The detector's
+                                            own logic in ``azr_detector``, its arbiters
+                                            ``azr_det_arb`` and ``azr_det_ideal`` stay RTL.
+                                            The three arbiters differ in their parameters,
+                                            so one netlist cannot serve them. Of the LDPC
+                                            decoder, the logic in ``azr_ldpc`` itself, the
+                                            posterior memories, check and Q stores, shifters,
+                                            ``azr_ldpc_runs``, ``azr_ldpc_preload`` and
+                                            ``azr_ldpc_bch`` stay RTL, because their
+                                            netlists were not part of this run.
 Routed netlists                             Only the units in Section 2.2 were laid out in
                                             this build folder and proved. ``azr_lms``,
                                             ``azr_sector_buffer``, ``azr_outer`` and
@@ -303,6 +377,13 @@ Gate timing                                 The gate-level runs use zero-delay c
 Inputs of the reset bench                   The inputs are held at known idle values during
                                             and after reset. A control output that depends on
                                             an unknown data input is not checked.
-One top-level case                          ``make gls-top`` runs ``smoke`` only. Other cases
-                                            can be run with ``GLS_CASE``, and none was.
+One top-level case                          ``make gls-top`` runs ``smoke`` only, three sectors
+                                            at 30 dB that converge in their first global
+                                            iteration. Other cases can be run with
+                                            ``GLS_CASE``, and none was. Two single-cell
+                                            changes of the window engine's netlist, one on
+                                            the least significant bit of its extrinsic
+                                            output, passed this case (Section 2.6), so a
+                                            fault that changes only small extrinsic values
+                                            can pass it.
 =========================================== ==================================================
