@@ -117,7 +117,10 @@ Variable            Units by default
                     ``azr_outer``
 ``GLS_DET_UNITS``   ``azr_det_engine``
 ``GLS_LDPC_UNITS``  ``azr_ldpc_ctrl`` (with its write-back queue),
-                    ``azr_ldpc_cnu``, ``azr_ldpc_endpass``
+                    ``azr_ldpc_cnu``, ``azr_ldpc_endpass``,
+                    ``azr_ldpc_runs``, ``azr_ldpc_preload``,
+                    ``azr_ldpc_bch``, ``azr_ldpc_shift``, ``azr_ldpc_cmem``,
+                    ``azr_ldpc_qstore``
 ``GLS_EXTRA_UNITS`` None, for modules added on the command line
 =================== =========================================================
 
@@ -220,9 +223,10 @@ The ``smoke`` case passed on the present RTL with the netlists of the
 following table in place of their RTL (``make gls-top``, default units).
 Every data beat and status beat of the three sectors was equal to the
 model. The cells are those that synthesis reports for one instance of the
-unit, with the macros among them. The 16 window engines run on one netlist,
-so 2.31 million cells stood in for RTL, and the detector's own logic and the
-rest of the LDPC decoder stayed RTL (Section 3).
+unit, with the macros among them. All instances of a unit run on one
+netlist, so 2.48 million cells stood in for RTL. The detector's own logic
+and that of ``azr_ldpc``, with the posterior memories, stayed RTL
+(Section 3).
 
 ===================== =========== ============ ============
 Unit                  Instances   Cells        Synthesis
@@ -239,30 +243,39 @@ Unit                  Instances   Cells        Synthesis
 ``azr_ldpc_ctrl``     1           5,710        16
 ``azr_ldpc_cnu``      1           81,707       101
 ``azr_ldpc_endpass``  1           43,737       37
+``azr_ldpc_runs``     1           613          1
+``azr_ldpc_preload``  1           2,684        1
+``azr_ldpc_bch``      1           3,121        4
+``azr_ldpc_shift``    4           29,065       11
+``azr_ldpc_cmem``     1           48,867       37
+``azr_ldpc_qstore``   1           6,379        16
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
 compiles and runs the case in one step, so the target first times the
 elaboration alone on the same files. Wall time and peak memory are those of
-one process. The eleven netlists were synthesized before the run, two at a
-time (``make equiv`` synthesis, times in the table above).
+one process. The netlists were synthesized before the run, two at a time
+for the first eleven and one at a time for the rest (``make equiv``
+synthesis, times in the table above).
 
 ================================== ==========================================
 Figure                             ``make gls-top``
 ================================== ==========================================
 Result                             Pass, 16,422 clocks
-Elaboration alone                  14 s wall, 1.1 GB
-Compile and run, wall time         300 s
-Compile and run, CPU time          196 s
-Compile and run, peak memory       2.8 GB
+Elaboration alone                  13 s wall, 1.3 GB
+Compile and run, wall time         289 s
+Compile and run, CPU time          264 s
+Compile and run, peak memory       3.1 GB
 ================================== ==========================================
 
-The case passed in each of three runs of the same netlists, which took 300
-to 394 s wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. So the
-run stays well within 30 minutes and 6 GB, and the four-state simulator is
-used for it. Before the window engine and the LDPC parts were added, ``make
-gls-top`` had passed the same case with six and with seven netlists (321 s
-and 583 s), and with seven again on the present RTL (146 s, Section 2.5).
+The same case passed once before with the same netlists, the last six
+given in ``GLS_EXTRA_UNITS`` (360 s wall, 269 s CPU time, 3.0 GB), and in
+three runs with the first eleven units of the table, which took 300 to 394 s
+wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. So the run stays well within 30 minutes and 6 GB, and
+the four-state simulator is used for it. Before the window engine and the
+LDPC parts were added, ``make gls-top`` had passed the same case with six
+and with seven netlists (321 s and 583 s), and with seven again on the
+present RTL (146 s, Section 2.5).
 
 2.5 Proofs on the present RTL
 -----------------------------
@@ -334,17 +347,16 @@ Detector and LDPC decoder                   Neither is synthesized whole here. T
                                             has about 1.8 million cells and the LDPC decoder
                                             about 1.2 million (Azumaya-RDC Synthesis Results,
                                             Section 2.1). In ``make gls-top`` the 16 window
-                                            engines, ``azr_ldpc_ctrl``, ``azr_ldpc_cnu`` and
-                                            ``azr_ldpc_endpass`` are netlists. The detector's
-                                            own logic in ``azr_detector``, its arbiters
-                                            ``azr_det_arb`` and ``azr_det_ideal`` stay RTL.
-                                            The three arbiters differ in their parameters,
-                                            so one netlist cannot serve them. Of the LDPC
-                                            decoder, the logic in ``azr_ldpc`` itself, the
-                                            posterior memories, check and Q stores, shifters,
-                                            ``azr_ldpc_runs``, ``azr_ldpc_preload`` and
-                                            ``azr_ldpc_bch`` stay RTL, because their
-                                            netlists were not part of this run.
+                                            engines and every LDPC part in ``GLS_LDPC_UNITS``
+                                            are netlists. The detector's own logic in
+                                            ``azr_detector``, its arbiters ``azr_det_arb``
+                                            and ``azr_det_ideal`` stay RTL. The three
+                                            arbiters differ in their parameters, so one
+                                            netlist cannot serve them. Of the LDPC decoder,
+                                            the logic in ``azr_ldpc`` itself and the two
+                                            posterior memories (``azr_ldpc_pmem``) stay RTL,
+                                            and no netlist of the posterior memory was made
+                                            for this run.
 Routed netlists                             Only the units in Section 2.2 were laid out in
                                             this build folder and proved. ``azr_lms``,
                                             ``azr_sector_buffer``, ``azr_outer`` and

@@ -76,7 +76,8 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 # name of its file in rtl/ (GLS_EXTRA_UNITS on the command line).
 GLS_OTHER_UNITS ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
 GLS_DET_UNITS   ?= azr_det_engine
-GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass
+GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch \
+                   azr_ldpc_shift azr_ldpc_cmem azr_ldpc_qstore
 GLS_EXTRA_UNITS ?=
 GLS_TOP_UNITS   ?= $(GLS_OTHER_UNITS) $(GLS_DET_UNITS) $(GLS_LDPC_UNITS) $(GLS_EXTRA_UNITS)
 GLS_CASE        ?= smoke
