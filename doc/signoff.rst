@@ -40,6 +40,7 @@ Target                   Check
                          ``azr_top``
 ``make equiv-probe``     A changed netlist must be found unequal
 ``make gls-reset-probe`` A netlist without reset must show unknown outputs
+``make gls-top-vlt``     The top-level case with unit netlists in Verilator
 ``make gls-top-probe``   A changed netlist of ``azr_regs`` and of the window
                          engine must each fail the top-level case
 ======================== ====================================================
@@ -94,10 +95,10 @@ under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. One
 netlist serves every instance of its unit, so the netlist of one window
 engine stands in for all 16 engines of the detector. The wrapper declares
 the package imports and parameters of the RTL module with the RTL's
-defaults, which are the values the unit was synthesized with. An instance
-that sets another value, or a type of another width, stops the run at time
-0. The cell models switch in zero time, so each wrapper delays its outputs
-by 10 ps. Without that delay a register of the RTL could take the value that
+defaults, which are the values the unit was synthesized with. The run
+stops at its start where an instance sets another value, or a type of
+another width. The cell models switch in zero time, so each wrapper delays
+its outputs by 10 ps. Without that delay a register of the RTL could take the value that
 a cell register sets on the same clock edge. The rest of the design stays
 RTL, on the simulation models of the macros (``AZR_SYNTH_MACROS``), and the
 top-level testbench and model run as in ``make test-top``. The case is
@@ -123,6 +124,14 @@ Variable            Units by default
                     ``azr_ldpc_qstore``
 ``GLS_EXTRA_UNITS`` None, for modules added on the command line
 =================== =========================================================
+
+``make gls-top-vlt`` runs the same case in Verilator, which takes no UDP
+tables. There the cells run on two-state models that
+``dv/gls/azr_gls_cells.py`` writes from the Liberty files of synthesis, the
+wrappers add no delay, and the design starts from a random two-state value
+as in ``make test-top-vlt-large``. Its units are those of
+``GLS_VLT_UNITS``, by default ``azr_regs`` and ``azr_ldpc_ctrl`` (Section
+3).
 
 2. Results
 ==========
@@ -378,11 +387,20 @@ Open values of the reference                Where the RTL reads past the end of 
                                             there is not caught. The ranges rest on the
                                             assertions and reasons of Azumaya-RDC Synthesis
                                             Results, Section 4.1.
-Verilator at gate level                     Not run. The kit's cell models describe their
-                                            registers by UDP tables, which Verilator does not
-                                            take, and a start from unknown state needs four
-                                            states. ``make gls-reset`` and ``make gls-top``
-                                            run in the simulator alone.
+Verilator at gate level                     ``make gls-top-vlt`` runs ``smoke`` with the
+                                            netlists of ``azr_regs`` and ``azr_ldpc_ctrl``
+                                            only (``GLS_VLT_UNITS``). It passed, 16,422
+                                            clocks in 12 s and 22 MB after a build of
+                                            157 s verilation and 739 s C++ compile (wall
+                                            times). A verilation with every netlist of
+                                            ``make gls-top`` grew past 9 GB and was
+                                            stopped, and one with eight netlists (about
+                                            210,000 cells) had not ended after 15 minutes
+                                            of CPU time, so the full set runs in the
+                                            four-state simulator alone. No probe was run in
+                                            Verilator. The start from unknown state needs
+                                            four states, so ``make gls-reset`` runs in the
+                                            simulator alone.
 Gate timing                                 The gate-level runs use zero-delay cell models
                                             without SDF, so they check function and reset, not
                                             timing. Timing is signed off by ``make pnr``.

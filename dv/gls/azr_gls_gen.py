@@ -223,12 +223,13 @@ def write_wrapper(ports, top, gates, imports, params, delay, out):
         lines.append(f"  wire [{width - 1}:0] gates_{name};")
     lines += [""]
 
-    # The cell models switch in zero time, so each output is delayed, or a
-    # register of the RTL could take the value that a cell register sets on
-    # the same clock edge.
-    lines += ["  // Outputs behind the same edge"]
+    # The kit's cell models switch in zero time, so each output is delayed,
+    # or a register of the RTL could take the value that a cell register sets
+    # on the same clock edge. Models whose registers update by nonblocking
+    # assignment need no delay (--delay 0).
+    lines += ["  // Outputs behind the same edge" if delay != "0" else "  // Outputs"]
     for name, _ in outputs:
-        lines.append(f"  assign #{delay} {name} = gates_{name};")
+        lines.append(f"  assign #{delay} {name} = gates_{name};" if delay != "0" else f"  assign {name} = gates_{name};")
     lines += ["", f"  {gates} u_gates ("]
     for direction, name, _ in ports:
         signal = name if direction == "input" else f"gates_{name}"

@@ -129,6 +129,56 @@ gls-top: $(GLS_TOP_GATES) $(MODEL_SIM_LIB).so
 	grep -q ', PASS seed' $(GLS_TOP_DIR)/result.txt && grep -q 'exit 0,' $(GLS_TOP_DIR)/result.txt \
 	  || { tail -n 30 $(GLS_TOP_DIR)/$(GLS_CASE).log; exit 1; }
 
+# ============================================================================
+# Top-level case in Verilator
+# ============================================================================
+
+# Verilator takes no UDP tables, so the cells run on two-state models that
+# dv/gls/azr_gls_cells.py writes from the Liberty files of synthesis. The
+# design starts from a random two-state value, as in make test-top-vlt-large.
+# Every cell register updates by nonblocking assignment, so the wrappers
+# delay nothing. A verilation of every netlist of gls-top needs more than
+# 9 GB, so Verilator runs a small set by default (GLS_VLT_UNITS).
+GLS_VLT_UNITS   ?= azr_regs azr_ldpc_ctrl
+GLS_VLT_DIR     := $(GLS_DIR)/top-vlt
+GLS_CELLS       := $(GLS_VLT_DIR)/azr_gls_cells.v
+GLS_VLT_GATES    = $(foreach unit,$(GLS_VLT_UNITS),$(GLS_TOP_DIR)/$(unit)_gates.v $(GLS_VLT_DIR)/$(unit)_wrapper.sv)
+GLS_VLT_FLAGS   := --cc --exe --main --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+                   -Wno-style --output-split 3000 --output-split-cfuncs 3000 -CFLAGS "-I$(CURDIR)/dv/model"
+
+$(GLS_CELLS): dv/gls/azr_gls_cells.py
+	mkdir -p $(@D)
+	python3 dv/gls/azr_gls_cells.py $(addprefix --lib ,$(SYNTH_LIBS)) --out $@
+
+$(GLS_VLT_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v rtl/%.sv dv/gls/azr_gls_gen.py
+	mkdir -p $(@D)
+	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates --rtl rtl/$*.sv --delay 0 --out $@
+
+# The build is redone when the set of units changes
+$(GLS_VLT_DIR)/units.txt: FORCE
+	mkdir -p $(@D)
+	echo "$(strip $(GLS_VLT_UNITS))" > $@.new
+	cmp -s $@.new $@ || mv $@.new $@
+	rm -f $@.new
+
+$(GLS_VLT_DIR)/azr_tb: $(GLS_VLT_DIR)/units.txt $(GLS_CELLS) $(GLS_VLT_GATES) $(MODEL_VLT_LIB) $(TOP_SRC)
+	$(call vlt_build,$(@D),azr_tb,$(GLS_VLT_FLAGS) +define+AZR_SYNTH_MACROS $(GLS_CELLS) $(wildcard dv/ram/*.sv) \
+	  $(filter-out $(foreach unit,$(GLS_VLT_UNITS),rtl/$(unit).sv),$(shell cat $(EQ_LIST))) $(GLS_VLT_GATES) \
+	  -f dv/tb/azr_tb.f $(abspath $(MODEL_VLT_LIB)))
+
+gls-top-vlt: $(GLS_VLT_DIR)/azr_tb
+	status=0; \
+	/usr/bin/time -f '%e %U %S %M' -o $(GLS_VLT_DIR)/$(GLS_CASE).time \
+	$< $(call VLT_RANDOM,$(GLS_SEED)) +case=dv/tests/cases/$(GLS_CASE).txt > $(GLS_VLT_DIR)/$(GLS_CASE).log 2>&1 || status=$$?; \
+	verdict=$$(grep -m1 -E '^(PASS|FAIL)' $(GLS_VLT_DIR)/$(GLS_CASE).log || echo "no verdict"); \
+	usage=$$(tail -n 1 $(GLS_VLT_DIR)/$(GLS_CASE).time \
+	  | awk '{ printf "%.0f s wall, %.0f s CPU, %.0f MB", $$1, $$2 + $$3, $$4 / 1024 }'); \
+	echo "gls-top-vlt $(GLS_CASE) with $(strip $(GLS_VLT_UNITS)): exit $$status, $$verdict, $$usage" | tee $(GLS_VLT_DIR)/result.txt; \
+	test $$status = 0 && grep -q ', PASS seed' $(GLS_VLT_DIR)/result.txt \
+	  || { tail -n 30 $(GLS_VLT_DIR)/$(GLS_CASE).log; exit 1; }
+
+.PHONY: gls-top-vlt FORCE
+
 # A unit netlist with one cell changed, alone in place of the RTL, must make
 # the testbench report a mismatch, or the case says nothing of that unit's
 # netlist. The run ends at the first error, and a build error is no such
