@@ -277,7 +277,13 @@ Compile and run, CPU time          264 s
 Compile and run, peak memory       3.1 GB
 ================================== ==========================================
 
-The same case passed once before with the same netlists, the last six
+The ``random`` case, eight sectors at 19.4 dB with backpressure on the
+output stream, also passed with the same netlists (``make gls-top GLS_CASE=random
+GLS_SEED=7``): 41,266 clocks in 497 s wall and 464 s CPU time, with 3.1 GB
+at peak and 10 s of elaboration alone. Every data beat and status beat of
+the eight sectors was equal to the model.
+
+The ``smoke`` case passed once before with the same netlists, the last six
 given in ``GLS_EXTRA_UNITS`` (360 s wall, 269 s CPU time, 3.0 GB), and in
 three runs with the first eleven units of the table, which took 300 to 394 s
 wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. So the run stays well within 30 minutes and 6 GB, and
@@ -328,11 +334,11 @@ changed netlist in place of its unit's RTL and the rest of the design RTL.
 It ends each run at the first error and passes only if the testbench reports
 a mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
 equiv-probe``. The testbench reported a wrong register read in clock 6,
-and the run took 7 s. The second takes a copy of the window engine's
+and the run took 5 s. The second takes a copy of the window engine's
 netlist, in which the cell that drives bit 0 of the sample read address
 (``smp_addr``) is made its complement (an INVxp33 made a BUFx2), and which
 stands in for all 16 engines. The testbench reported sector 0 as failed
-where the model had it clean, and the run took 194 s.
+where the model had it clean, and the run took 89 s.
 
 Two other single-cell changes of the engine's netlist were not caught by
 ``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0 of
@@ -340,7 +346,10 @@ the extrinsic write word (``wr``) made its complement (an OAI22xp33 made an
 OA22x2). With either, all three sectors were equal to the model. The case
 therefore shows that the engines' netlist is the one simulated and that a
 fault on its sample addressing is seen, but not that every cell of the
-netlist is observed. Section 3 lists this limit. No probe touches the
+netlist is observed. The change on bit 0 of ``wr`` was also run in the
+``random`` case (eight sectors at 19.4 dB, ``GLS_CASE=random GLS_SEED=7``
+and ``GLS_PROBE_NET_azr_det_engine=wr[0]``), where the testbench reported a
+wrong data beat in sector 4 after 184 s. Section 3 lists this limit. No probe touches the
 design or the netlists that the other targets check.
 
 3. Not run and known issues
@@ -407,13 +416,15 @@ Gate timing                                 The gate-level runs use zero-delay c
 Inputs of the reset bench                   The inputs are held at known idle values during
                                             and after reset. A control output that depends on
                                             an unknown data input is not checked.
-One top-level case                          ``make gls-top`` runs ``smoke`` only, three sectors
-                                            at 30 dB that converge in their first global
-                                            iteration. Other cases can be run with
-                                            ``GLS_CASE``, and none was. Two single-cell
-                                            changes of the window engine's netlist, one on
-                                            the least significant bit of its extrinsic
-                                            output, passed this case (Section 2.6), so a
-                                            fault that changes only small extrinsic values
-                                            can pass it.
+One top-level case                          ``make gls-top`` runs ``smoke`` by default, three
+                                            sectors at 30 dB that converge in their first
+                                            global iteration. Two single-cell changes of the
+                                            window engine's netlist, one on the least
+                                            significant bit of its extrinsic output, passed
+                                            it (Section 2.6), so a fault that changes only
+                                            small extrinsic values can pass ``smoke``. The
+                                            ``random`` case caught that change, and it
+                                            passed with every netlist (Section 2.4), but
+                                            it is not the default. No other case was run
+                                            with the netlists.
 =========================================== ==================================================

@@ -184,9 +184,9 @@ gls-top-vlt: $(GLS_VLT_DIR)/azr_tb
 # netlist. The run ends at the first error, and a build error is no such
 # failure. The azr_regs copy is that of make equiv-probe. In the window
 # engine's copy, which stands in for all engines, the cell that drives bit 0
-# of the sample read address becomes its complement (GLS_PROBE_NET). A
-# complemented cell on the least significant bit of the extrinsic write word
-# was not caught by smoke, whose sectors at 30 dB leave that bit unseen.
+# of the sample read address becomes its complement (GLS_PROBE_NET). The
+# same change on bit 0 of the extrinsic write word passes smoke and fails
+# random.
 GLS_PROBE_DIR  := $(GLS_DIR)/top-probe
 GLS_PROBES     ?= azr_regs azr_det_engine
 GLS_PROBE_NET_azr_det_engine := smp_addr[0]
@@ -195,7 +195,9 @@ $(GLS_PROBE_DIR)-azr_regs/changed.v: $(EQ_PROBE_DIR)/in/net.v
 	mkdir -p $(@D)
 	cp $< $@
 
-$(GLS_PROBE_DIR)-%/changed.v: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py dv/gls/gls.mk
+# The copy is made again in every run, since the net can be set on the
+# command line.
+$(GLS_PROBE_DIR)-%/changed.v: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py FORCE
 	test -n '$(GLS_PROBE_NET_$*)' || { echo "$@: no net to change in $*"; exit 1; }
 	mkdir -p $(@D)
 	python3 dv/gls/azr_gls_gen.py probe --netlist $< --net '$(GLS_PROBE_NET_$*)' --out $@
