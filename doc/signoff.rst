@@ -95,16 +95,16 @@ under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. One
 netlist serves every instance of its unit, so the netlist of one window
 engine stands in for all 16 engines of the detector. The wrapper declares
 the package imports and parameters of the RTL module with the RTL's
-defaults, which are the values the unit was synthesized with. The run
-stops at its start where an instance sets another value, or a type of
-another width. The cell models switch in zero time, so each wrapper delays
-its outputs by 10 ps. Without that delay a register of the RTL could take the value that
-a cell register sets on the same clock edge. The rest of the design stays
-RTL, on the simulation models of the macros (``AZR_SYNTH_MACROS``), and the
-top-level testbench and model run as in ``make test-top``. The case is
-``smoke`` (``GLS_CASE``), three sectors at 30 dB with the register checks.
-The design starts from unknown values in four states, where ``make
-test-top`` starts it from a random two-state value.
+defaults, which are the values the unit was synthesized with. The run stops
+at its start where an instance sets another value, or a type of another
+width. The cell models switch in zero time, so each wrapper delays its
+outputs by 10 ps. Without that delay a register of the RTL could take the
+value that a cell register sets on the same clock edge. The rest of the
+design stays RTL, on the simulation models of the macros
+(``AZR_SYNTH_MACROS``), and the top-level testbench and model run as in
+``make test-top``. The case is ``smoke`` (``GLS_CASE``), three sectors at 30
+dB with the register checks. The design starts from unknown values in four
+states, where ``make test-top`` starts it from a random two-state value.
 
 The units are named in four make variables, given in the following table.
 A unit is added by its module name, which must also name its file in
@@ -278,19 +278,19 @@ Compile and run, peak memory       3.1 GB
 ================================== ==========================================
 
 The ``random`` case, eight sectors at 19.4 dB with backpressure on the
-output stream, also passed with the same netlists (``make gls-top GLS_CASE=random
-GLS_SEED=7``): 41,266 clocks in 497 s wall and 464 s CPU time, with 3.1 GB
-at peak and 10 s of elaboration alone. Every data beat and status beat of
-the eight sectors was equal to the model.
+output stream, also passed with the same netlists (``make gls-top
+GLS_CASE=random GLS_SEED=7``): 41,266 clocks in 497 s wall and 464 s CPU
+time, with 3.1 GB at peak and 10 s of elaboration alone. Every data beat and
+status beat of the eight sectors was equal to the model.
 
 The ``smoke`` case passed once before with the same netlists, the last six
 given in ``GLS_EXTRA_UNITS`` (360 s wall, 269 s CPU time, 3.0 GB), and in
 three runs with the first eleven units of the table, which took 300 to 394 s
-wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. So the run stays well within 30 minutes and 6 GB, and
-the four-state simulator is used for it. Before the window engine and the
-LDPC parts were added, ``make gls-top`` had passed the same case with six
-and with seven netlists (321 s and 583 s), and with seven again on the
-present RTL (146 s, Section 2.5).
+wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. Each run stayed
+within 30 minutes and 6 GB, so the four-state simulator runs the case.
+Before the window engine and the LDPC parts were added, ``make gls-top`` had
+passed the same case with six and with seven netlists (321 s and 583 s), and
+with seven again on the present RTL (146 s, Section 2.5).
 
 2.5 Proofs on the present RTL
 -----------------------------
@@ -341,16 +341,16 @@ stands in for all 16 engines. The testbench reported sector 0 as failed
 where the model had it clean, and the run took 89 s.
 
 Two other single-cell changes of the engine's netlist were not caught by
-``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0 of
-the extrinsic write word (``wr``) made its complement (an OAI22xp33 made an
-OA22x2). With either, all three sectors were equal to the model. The case
+``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0
+of the extrinsic write word (``wr``) made its complement (an OAI22xp33 made
+an OA22x2). With either, all three sectors were equal to the model. The case
 therefore shows that the engines' netlist is the one simulated and that a
 fault on its sample addressing is seen, but not that every cell of the
 netlist is observed. The change on bit 0 of ``wr`` was also run in the
 ``random`` case (eight sectors at 19.4 dB, ``GLS_CASE=random GLS_SEED=7``
 and ``GLS_PROBE_NET_azr_det_engine=wr[0]``), where the testbench reported a
-wrong data beat in sector 4 after 184 s. Section 3 lists this limit. No probe touches the
-design or the netlists that the other targets check.
+wrong data beat in sector 4 after 184 s. Section 3 lists this limit. No
+probe touches the design or the netlists that the other targets check.
 
 3. Not run and known issues
 ===========================
