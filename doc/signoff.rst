@@ -221,9 +221,21 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_sector_buffer`` 20           Known               No layout
 ``azr_outer``         5            Known               No layout
 ``azr_det_engine``    6            Known               No layout
+``azr_ldpc_ctrl``     16           Known               Not run
+``azr_ldpc_cnu``      2            Known               Not run
+``azr_ldpc_endpass``  6            Known               Not run
+``azr_ldpc_runs``     3            Known               Not run
+``azr_ldpc_preload``  2            Known               Not run
+``azr_ldpc_bch``      1            Known               Not run
 ===================== ============ =================== ======================
 
-Each run takes a few seconds.
+Each run takes a few seconds. The LDPC rows were run on the present RTL with
+the netlists of Section 2.4. The control outputs of the check nodes are
+``layer_done`` and ``layer_unsatisfied``, and that of the syndrome unit is
+``done``. The records of the check nodes and the words ``lel_wr``,
+``dat_wr`` and ``decision_bits`` of the end pass stay unknown while their
+valid is low. The check and Q stores have data outputs only and the lane
+shifter has no reset, so the check does not apply to them and was not run.
 
 2.4 Top-level case
 ------------------

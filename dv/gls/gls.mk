@@ -21,6 +21,8 @@ GLS_CONTROL_azr_output := events busy
 GLS_CONTROL_azr_sched  := smp_sel cancel_tag stop_tag idle receiving held events alloc_tag
 GLS_CONTROL_azr_lms    := taps
 GLS_CONTROL_azr_det_engine := can_accept idle smp_req lel_req wr_req wr_last
+GLS_CONTROL_azr_ldpc_cnu   := layer_done layer_unsatisfied
+GLS_CONTROL_azr_ldpc_bch   := done
 
 GLS_UNITS      ?= $(EQ_UNITS)
 
