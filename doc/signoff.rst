@@ -41,6 +41,8 @@ Target                   Check
 ``make equiv-probe``     A changed netlist must be found unequal
 ``make gls-reset-probe`` A netlist without reset must show unknown outputs
 ``make gls-top-vlt``     The top-level case with unit netlists in Verilator
+``make gls-cells``       The cell models of ``make gls-top-vlt`` against the
+                         kit's cells
 ``make gls-top-probe``   A changed netlist of ``azr_regs`` and of the window
                          engine must each fail the top-level case
 ======================== ====================================================
@@ -131,7 +133,10 @@ tables. There the cells run on two-state models that
 wrappers add no delay, and the design starts from a random two-state value
 as in ``make test-top-vlt-large``. Its units are those of
 ``GLS_VLT_UNITS``, by default ``azr_regs`` and ``azr_ldpc_ctrl`` (Section
-3).
+3). ``make gls-cells`` compares each model with the kit's cell in the
+four-state simulator, over every input pattern of a gate and 64 random
+clocks of a register, with the asynchronous controls asserted in about one
+clock in eight.
 
 2. Results
 ==========
@@ -419,7 +424,11 @@ Verilator at gate level                     ``make gls-top-vlt`` runs ``smoke`` 
                                             210,000 cells) had not ended after 15 minutes
                                             of CPU time, so the full set runs in the
                                             four-state simulator alone. No probe was run in
-                                            Verilator. The start from unknown state needs
+                                            Verilator. ``make gls-cells`` found all 186
+                                            models equal to the kit's cells, and a copy of
+                                            the models with one gate and one register
+                                            changed by hand failed it. The 16 latch and
+                                            clock-gate cells have no model. The start from unknown state needs
                                             four states, so ``make gls-reset`` runs in the
                                             simulator alone.
 Gate timing                                 The gate-level runs use zero-delay cell models

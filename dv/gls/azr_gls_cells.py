@@ -90,12 +90,20 @@ def read_library(path, cells):
                     cell = None
 
 
-def write_cell(cell):
+def ports(cell):
     inputs = [name for name, pin in cell.pins.items() if pin.get("direction") == "input"]
     outputs = [name for name, pin in cell.pins.items() if pin.get("direction") == "output"]
-    if cell.unsupported or not outputs or any("function" not in cell.pins[name] for name in outputs):
-        return None
-    lines = [f"module {cell.name} ("]
+    return inputs, outputs
+
+
+def modeled(cell):
+    _, outputs = ports(cell)
+    return not cell.unsupported and outputs and all("function" in cell.pins[name] for name in outputs)
+
+
+def write_cell(cell, suffix):
+    inputs, outputs = ports(cell)
+    lines = [f"module {cell.name}{suffix} ("]
     lines += [f"    input  wire {name}," for name in inputs]
     lines += [f"    output wire {name}," for name in outputs]
     lines[-1] = lines[-1].rstrip(",")
@@ -139,29 +147,73 @@ def write_cell(cell):
     return lines
 
 
+def write_bench(cells, out):
+    # Each model against the kit's cell, every input pattern of a gate and
+    # random stimulus of a register, in four states
+    lines = ["// " + "=" * 76, f"// {out.split('/')[-1]} : cell models against the kit's cells", "// " + "=" * 76, ""]
+    lines += ["`timescale 1ns / 1ps", "", "module azr_gls_cells_tb;", "", "  int errors = 0;", ""]
+    body = []
+    for index, cell in enumerate(cells):
+        inputs, outputs = ports(cell)
+        width = max(len(inputs), 1)
+        lines.append(f"  logic [{width - 1}:0] in_{index};")
+        for name in outputs:
+            lines.append(f"  wire kit_{index}_{name}, model_{index}_{name};")
+        for kind in ("kit", "model"):
+            suffix = "_model" if kind == "model" else ""
+            connections = [f".{name}(in_{index}[{bit}])" for bit, name in enumerate(inputs)]
+            connections += [f".{name}({kind}_{index}_{name})" for name in outputs]
+            lines.append(f"  {cell.name}{suffix} u_{kind}_{index} ({', '.join(connections)});")
+        lines.append("")
+        compare = " || ".join(f"kit_{index}_{name} !== model_{index}_{name}" for name in outputs)
+        report = f"$error(\"{cell.name}: inputs %b differ\", in_{index}); errors++;"
+        if cell.state:
+            # Asynchronous controls stay inactive but for one pattern in eight
+            controls = [edge(cell.state[control], cell.name)[1] for control in ("clear", "preset") if control in cell.state]
+            _, clock, falling = edge(cell.state["clocked_on"], cell.name)
+            idle, active = ("1'b1", "1'b0") if falling else ("1'b0", "1'b1")
+            body += [f"    in_{index} = '0;", f"    in_{index}[{inputs.index(clock)}] = {idle};"]
+            body += [f"    in_{index}[{inputs.index(name)}] = 1'b1;" for name in controls]
+            body += ["    #1;", "    repeat (64) begin", f"      in_{index} = {width}'($urandom);",
+                     f"      in_{index}[{inputs.index(clock)}] = {idle};"]
+            body += [f"      if ($urandom_range(7) != 0) in_{index}[{inputs.index(name)}] = 1'b1;" for name in controls]
+            body += ["      #1;", f"      in_{index}[{inputs.index(clock)}] = {active};", "      #1;",
+                     f"      if ({compare}) begin {report} end", "    end"]
+        else:
+            body += [f"    for (int value = 0; value < {2 ** len(inputs)}; value++) begin",
+                     f"      in_{index} = {width}'(value);", "      #1;",
+                     f"      if ({compare}) begin {report} end", "    end"]
+    lines += ["  initial begin"] + body
+    lines += ["    if (errors == 0) $display(\"PASS %0d cell models equal to the kit's cells\", " + str(len(cells)) + ");",
+              "    else $display(\"FAIL %0d differences\", errors);", "    $finish;", "  end", "", "endmodule", ""]
+    with open(out, "w") as handle:
+        handle.write("\n".join(lines))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--lib", action="append", required=True, help="Liberty file, plain or gzip")
     parser.add_argument("--out", required=True)
+    parser.add_argument("--bench", help="also write a bench of the models, named with _model, against the kit's cells")
     args = parser.parse_args()
 
     cells = {}
     for path in args.lib:
         read_library(path, cells)
+    chosen = [cells[name] for name in sorted(cells) if modeled(cells[name])]
+    if not chosen:
+        sys.exit("azr_gls_cells.py: no cell read")
+    suffix = "_model" if args.bench else ""
     lines = ["// " + "=" * 76, f"// {args.out.split('/')[-1]} : two-state cell models for Verilator", "// " + "=" * 76, ""]
     lines += ["`timescale 1ns / 1ps", ""]
-    written = 0
-    for name in sorted(cells):
-        model = write_cell(cells[name])
-        if model:
-            lines += model
-            written += 1
-    if not written:
-        sys.exit("azr_gls_cells.py: no cell read")
+    for cell in chosen:
+        lines += write_cell(cell, suffix)
     with open(args.out, "w") as handle:
         handle.write("\n".join(lines))
-    skipped = len(cells) - written
-    print(f"azr_gls_cells.py: {written} cells written, {skipped} without a model (latches, clock gates)")
+    if args.bench:
+        write_bench(chosen, args.bench)
+    skipped = len(cells) - len(chosen)
+    print(f"azr_gls_cells.py: {len(chosen)} cells written, {skipped} without a model (latches, clock gates)")
 
 
 if __name__ == "__main__":

@@ -156,6 +156,19 @@ $(GLS_VLT_DIR)/%_wrapper.sv: $(GLS_TOP_DIR)/%_gates.v rtl/%.sv dv/gls/azr_gls_ge
 	mkdir -p $(@D)
 	python3 dv/gls/azr_gls_gen.py wrapper --netlist $< --top $* --gates $*_gates --rtl rtl/$*.sv --delay 0 --out $@
 
+# The models against the kit's cells, in the four-state simulator: every
+# input pattern of each gate, random stimulus of each register
+GLS_CELLS_CHECK := $(GLS_VLT_DIR)/cells-check
+
+gls-cells: dv/gls/azr_gls_cells.py
+	test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(GLS_CELLS_CHECK)
+	python3 dv/gls/azr_gls_cells.py $(addprefix --lib ,$(SYNTH_LIBS)) --out $(GLS_CELLS_CHECK)/azr_gls_cells_model.v \
+	  --bench $(GLS_CELLS_CHECK)/azr_gls_cells_tb.sv
+	$(SIM_RUN) $(SIM_GATES) $(GLS_LIBRARY) $(GLS_CELLS_CHECK)/azr_gls_cells_model.v $(GLS_CELLS_CHECK)/azr_gls_cells_tb.sv \
+	  $(SIM_TOP) azr_gls_cells_tb > $(GLS_CELLS_CHECK)/run.log 2>&1 || { grep -m 20 -E 'differ|rror' $(GLS_CELLS_CHECK)/run.log; exit 1; }
+	grep -E '^PASS' $(GLS_CELLS_CHECK)/run.log | sed 's/^/gls-cells: /' || { echo "gls-cells: no verdict"; exit 1; }
+
 # The build is redone when the set of units changes
 $(GLS_VLT_DIR)/units.txt: FORCE
 	mkdir -p $(@D)
@@ -179,7 +192,7 @@ gls-top-vlt: $(GLS_VLT_DIR)/azr_tb
 	test $$status = 0 && grep -q ', PASS seed' $(GLS_VLT_DIR)/result.txt \
 	  || { tail -n 30 $(GLS_VLT_DIR)/$(GLS_CASE).log; exit 1; }
 
-.PHONY: gls-top-vlt FORCE
+.PHONY: gls-top-vlt gls-cells FORCE
 
 # A unit netlist with one cell changed, alone in place of the RTL, must make
 # the testbench report a mismatch, or the case says nothing of that unit's
