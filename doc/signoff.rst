@@ -296,8 +296,8 @@ Compile and run, peak memory       3.1 GB
 
 The ``random`` case, eight sectors at 19.4 dB with backpressure on the
 output stream, also passed with the same netlists (``make gls-top
-GLS_CASE=random GLS_SEED=7``): 41,266 clocks in 497 s wall and 464 s CPU
-time, with 3.1 GB at peak and 10 s of elaboration alone. Every data beat and
+GLS_CASE=random GLS_SEED=7``). It ran 41,266 clocks in 497 s wall and 464 s
+CPU time, with 3.1 GB at peak and 10 s of elaboration alone. Every data beat and
 status beat of the eight sectors was equal to the model.
 
 The ``smoke`` case passed once before with the same netlists, the last six
