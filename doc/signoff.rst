@@ -38,7 +38,11 @@ Target                   Check
                          ``azr_top``
 ``make equiv-probe``     A changed netlist must be found unequal
 ``make gls-reset-probe`` A netlist without reset must show unknown outputs
-``make gls-top-probe``   A changed netlist must fail the top-level case
+``make gls-top-vlt``     The top-level case with unit netlists in Verilator
+``make gls-cells``       The cell models of ``make gls-top-vlt`` against the
+                         kit's cells
+``make gls-top-probe``   A changed netlist of ``azr_regs`` and of the window
+                         engine must each fail the top-level case
 ======================== ====================================================
 
 1.1 Equivalence proofs
@@ -109,17 +113,50 @@ do not fail the check.
 -------------------------------------
 
 The netlist of each unit in ``GLS_TOP_UNITS`` replaces the unit's RTL file,
-under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. The
-wrapper declares the type parameters that ``azr_top`` passes to the unit.
-The cell models switch in zero time, so each wrapper delays its outputs by
-10 ps.
-Without that delay a register of the RTL could take the value that a cell
-register sets on the same clock edge. The rest of the design stays RTL, on
-the simulation models of the macros (``AZR_SYNTH_MACROS``), and the top-level
-testbench and model run as in ``make test-top``. The case is ``smoke``
-(``GLS_CASE``), three sectors at 30 dB with the register checks. The design
-starts from unknown values in four states, where ``make test-top`` starts it
-from a random two-state value.
+under a wrapper of the RTL's name that ``dv/gls/azr_gls_gen.py`` writes. One
+netlist serves every instance of its unit, so the netlist of one window
+engine stands in for all 16 engines of the detector. The wrapper declares
+the package imports and parameters of the RTL module with the RTL's
+defaults, which are the values the unit was synthesized with. The run stops
+at its start where an instance sets another value, or a type of another
+width. The cell models switch in zero time, so each wrapper delays its
+outputs by 10 ps. Without that delay a register of the RTL could take the
+value that a cell register sets on the same clock edge. The rest of the
+design stays RTL, on the simulation models of the macros
+(``AZR_SYNTH_MACROS``), and the top-level testbench and model run as in
+``make test-top``. The case is ``smoke`` (``GLS_CASE``), three sectors at 30
+dB with the register checks. The design starts from unknown values in four
+states, where ``make test-top`` starts it from a random two-state value.
+
+The units are named in four make variables, given in the following table.
+A unit is added by its module name, which must also name its file in
+``rtl/``, and its netlist is synthesized alone as for ``make equiv``.
+
+=================== =========================================================
+Variable            Units by default
+=================== =========================================================
+``GLS_OTHER_UNITS`` ``azr_regs``, ``azr_intake``, ``azr_output``,
+                    ``azr_sched``, ``azr_lms``, ``azr_sector_buffer``,
+                    ``azr_outer``
+``GLS_DET_UNITS``   ``azr_det_engine``
+``GLS_LDPC_UNITS``  ``azr_ldpc_ctrl`` (with its write-back queue),
+                    ``azr_ldpc_cnu``, ``azr_ldpc_endpass``,
+                    ``azr_ldpc_runs``, ``azr_ldpc_preload``,
+                    ``azr_ldpc_bch``, ``azr_ldpc_shift``, ``azr_ldpc_cmem``,
+                    ``azr_ldpc_qstore``
+``GLS_EXTRA_UNITS`` None, for modules added on the command line
+=================== =========================================================
+
+``make gls-top-vlt`` runs the same case in Verilator, which takes no UDP
+tables. There the cells run on two-state models that
+``dv/gls/azr_gls_cells.py`` writes from the Liberty files of synthesis, the
+wrappers add no delay, and the design starts from a random two-state value
+as in ``make test-top-vlt-large``. Its units are those of
+``GLS_VLT_UNITS``, by default ``azr_regs`` and ``azr_ldpc_ctrl`` (Section
+3). ``make gls-cells`` compares each model with the kit's cell in the
+four-state simulator, over every input pattern of a gate and 64 random
+clocks of a register, with the asynchronous controls asserted in about one
+clock in eight.
 
 2. Results
 ==========
@@ -209,35 +246,94 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_sector_buffer`` 20           Known               No layout
 ``azr_outer``         5            Known               Known
 ``azr_det_engine``    6            Known               Known
+``azr_ldpc_ctrl``     16           Known               Not run
+``azr_ldpc_cnu``      2            Known               Not run
+``azr_ldpc_endpass``  7            Known               Known
+``azr_ldpc_runs``     9            Known               Known
+``azr_ldpc_preload``  3            Known               Known
+``azr_ldpc_bch``      1            Known               Known
 ===================== ============ =================== ======================
 
-Each run takes a few seconds.
+Each run takes a few seconds. The LDPC rows were run on the present RTL with
+the netlists of Section 2.4. The control outputs of the check nodes are
+``layer_done`` and ``layer_unsatisfied``, and that of the syndrome unit is
+``done``. The records of the check nodes and the words ``lel_wr``,
+``dat_wr`` and ``decision_bits`` of the end pass stay unknown while their
+valid is low. The check and Q stores have data outputs only and the lane
+shifter has no reset, so the check does not apply to them and was not run.
 
 2.4 Top-level case
 ------------------
 
-The ``smoke`` case passed with two sets of unit netlists in place of their
-RTL (``make gls-top``). The first run took the netlists of ``azr_regs``,
-``azr_intake``, ``azr_output``, ``azr_sched``, ``azr_lms`` and
-``azr_buf_samples`` (``GLS_TOP_UNITS`` set on the command line). The second
-took those of ``azr_regs``, ``azr_intake``, ``azr_output``, ``azr_sched``,
-``azr_lms``, ``azr_sector_buffer`` and ``azr_outer``, which is the default,
-so only the detector and the LDPC decoder stayed RTL. The results are given
-in the following table. In both runs every data beat, LLR beat and status
-beat of the three sectors was equal to the model.
+The ``smoke`` case passed on the present RTL with the netlists of the
+following table in place of their RTL (``make gls-top``, default units).
+Every data beat and status beat of the three sectors was equal to the
+model. The cells are those that synthesis reports for one instance of the
+unit, with the macros among them. All instances of a unit run on one
+netlist, so 2.48 million cells stood in for RTL. The detector's own logic
+and that of ``azr_ldpc``, with the posterior memories, stayed RTL
+(Section 3).
 
-========== ========= ========== ========= =========
-Run        Netlists  Result     Clocks    Time (s)
-========== ========= ========== ========= =========
-First      6         Pass       16,422    321
-Second     7         Pass       16,422    583
-========== ========= ========== ========= =========
+===================== =========== ============ ============
+Unit                  Instances   Cells        Synthesis
+                                               time (s)
+===================== =========== ============ ============
+``azr_regs``          1           3,042        4
+``azr_intake``        1           24,429       24
+``azr_output``        1           19,063       15
+``azr_sched``         1           13,511       17
+``azr_lms``           1           17,853       20
+``azr_sector_buffer`` 1           59,946       32
+``azr_outer``         1           169,381      295
+``azr_det_engine``    16          116,788      101
+``azr_ldpc_ctrl``     1           5,710        16
+``azr_ldpc_cnu``      1           81,707       101
+``azr_ldpc_endpass``  1           43,737       37
+``azr_ldpc_runs``     1           613          1
+``azr_ldpc_preload``  1           2,684        1
+``azr_ldpc_bch``      1           3,121        4
+``azr_ldpc_shift``    4           29,065       11
+``azr_ldpc_cmem``     1           48,867       37
+``azr_ldpc_qstore``   1           6,379        16
+===================== =========== ============ ============
+
+The figures of the run are given in the following table. The simulator
+compiles and runs the case in one step, so the target first times the
+elaboration alone on the same files. Wall time and peak memory are those of
+one process. The netlists were synthesized before the run, two at a time
+for the first eleven and one at a time for the rest (``make equiv``
+synthesis, times in the table above).
+
+================================== ==========================================
+Figure                             ``make gls-top``
+================================== ==========================================
+Result                             Pass, 16,422 clocks
+Elaboration alone                  13 s wall, 1.3 GB
+Compile and run, wall time         289 s
+Compile and run, CPU time          264 s
+Compile and run, peak memory       3.1 GB
+================================== ==========================================
+
+The ``random`` case, eight sectors at 19.4 dB with backpressure on the
+output stream, also passed with the same netlists (``make gls-top
+GLS_CASE=random GLS_SEED=7``). It ran 41,266 clocks in 497 s wall and 464 s
+CPU time, with 3.1 GB at peak and 10 s of elaboration alone. Every data beat and
+status beat of the eight sectors was equal to the model.
+
+The ``smoke`` case passed once before with the same netlists, the last six
+given in ``GLS_EXTRA_UNITS`` (360 s wall, 269 s CPU time, 3.0 GB), and in
+three runs with the first eleven units of the table, which took 300 to 394 s
+wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. Each run stayed
+within 30 minutes and 6 GB, so the four-state simulator runs the case.
+Before the window engine and the LDPC parts were added, ``make gls-top`` had
+passed the same case with six and with seven netlists (321 s and 583 s), and
+with seven again on the present RTL (146 s, Section 2.5).
 
 2.5 Proofs on the present RTL
 -----------------------------
 
-The runs above were made before the last changes to the scheduler and the
-window engine. On the present RTL, ``make equiv-azr_sched``,
+The runs of Sections 2.1 to 2.3 were made before the last changes to the
+scheduler and the window engine. On the present RTL, ``make equiv-azr_sched``,
 ``make equiv-azr_det_engine`` and ``make equiv-azr_ldpc_ctrl`` proved these
 units equivalent (24 s, 369 s and 15 s, with 2, 3 and 0 open values), ``make
 gls-reset`` of the same three units found every control output known, and
@@ -328,19 +424,37 @@ report check with the figures of Azumaya-RDC Layout Results, Section 3, and
 2.7 Probes of the checks
 ------------------------
 
-Three probes show that the checks can fail. ``make equiv-probe`` changes the
-first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and passes
+Three probe targets, with four runs, show that the checks can fail. ``make
+equiv-probe`` changes the first NOR2 cell of the ``azr_regs`` netlist into
+an OR2 in a copy and passes
 only if the checker then exits with 1 (not equivalent). It did after 30 s,
 and named the changed cell as the suspect. ``make gls-reset-probe`` runs
 the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
 passes only if control outputs are then unknown. 453 of the 455 control
 bits were unknown at every check. The two known bits are ``pready``, which
 follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
-``make gls-top-probe`` runs the ``smoke`` case with the changed ``azr_regs``
-netlist of ``make equiv-probe`` in place of its RTL, ends the run at the
-first error, and passes only if the testbench reports a mismatch. The
-testbench reported a wrong register read in clock 6, and the run took 121 s.
-No probe touches the design or the netlists that the other targets check.
+``make gls-top-probe`` runs the ``smoke`` case twice, each time with one
+changed netlist in place of its unit's RTL and the rest of the design RTL.
+It ends each run at the first error and passes only if the testbench reports
+a mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
+equiv-probe``. The testbench reported a wrong register read in clock 6,
+and the run took 5 s. The second takes a copy of the window engine's
+netlist, in which the cell that drives bit 0 of the sample read address
+(``smp_addr``) is made its complement (an INVxp33 made a BUFx2), and which
+stands in for all 16 engines. The testbench reported sector 0 as failed
+where the model had it clean, and the run took 89 s.
+
+Two other single-cell changes of the engine's netlist were not caught by
+``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0
+of the extrinsic write word (``wr``) made its complement (an OAI22xp33 made
+an OA22x2). With either, all three sectors were equal to the model. The case
+therefore shows that the engines' netlist is the one simulated and that a
+fault on its sample addressing is seen, but not that every cell of the
+netlist is observed. The change on bit 0 of ``wr`` was also run in the
+``random`` case (eight sectors at 19.4 dB, ``GLS_CASE=random GLS_SEED=7``
+and ``GLS_PROBE_NET_azr_det_engine=wr[0]``), where the testbench reported a
+wrong data beat in sector 4 after 184 s. Section 3 lists this limit. No
+probe touches the design or the netlists that the other targets check.
 
 2.8 Detector dispatch
 ---------------------
@@ -380,15 +494,20 @@ in the following table.
 =========================================== ==================================================
 Item                                        Reason or status
 =========================================== ==================================================
-Detector and LDPC decoder                   The detector has about 1.8 million cells and the
-                                            LDPC decoder about 1.2 million (Azumaya-RDC
-                                            Synthesis Results, Section 2.1), so neither is
-                                            synthesized alone here, and both stay RTL in
-                                            ``make gls-top``. One window engine and the
-                                            detector dispatch are proved (Sections 2.6 and
-                                            2.8). Of the LDPC decoder, the control, check
-                                            nodes, end pass, run queue, preload and syndrome
-                                            unit are proved (Section 2.5).
+Detector and LDPC decoder                   Neither is synthesized whole here. The detector
+                                            has about 1.8 million cells and the LDPC decoder
+                                            about 1.2 million (Azumaya-RDC Synthesis Results,
+                                            Section 2.1). In ``make gls-top`` the 16 window
+                                            engines and every LDPC part in ``GLS_LDPC_UNITS``
+                                            are netlists. The detector's own logic in
+                                            ``azr_detector``, its arbiters ``azr_det_arb``
+                                            and ``azr_det_ideal`` stay RTL. The three
+                                            arbiters differ in their parameters, so one
+                                            netlist cannot serve them. Of the LDPC decoder,
+                                            the logic in ``azr_ldpc`` itself and the two
+                                            posterior memories (``azr_ldpc_pmem``) stay RTL,
+                                            and no netlist of the posterior memory was made
+                                            for this run.
 Routed netlists                             Only the layouts of Sections 2.2, 2.5, 2.6 and
                                             2.8 were proved. ``azr_lms`` and
                                             ``azr_sector_buffer`` have no layout.
@@ -411,17 +530,39 @@ Open values of the reference                Where the RTL reads past the end of 
                                             there is not caught. The ranges rest on the
                                             assertions and reasons of Azumaya-RDC Synthesis
                                             Results, Section 4.1.
-Verilator at gate level                     Not run. The kit's cell models describe their
-                                            registers by UDP tables, which Verilator does not
-                                            take, and a start from unknown state needs four
-                                            states. ``make gls-reset`` and ``make gls-top``
-                                            run in the simulator alone.
+Verilator at gate level                     ``make gls-top-vlt`` runs ``smoke`` with the
+                                            netlists of ``azr_regs`` and ``azr_ldpc_ctrl``
+                                            only (``GLS_VLT_UNITS``). It passed, 16,422
+                                            clocks in 12 s and 22 MB after a build of
+                                            157 s verilation and 739 s C++ compile (wall
+                                            times). A verilation with every netlist of
+                                            ``make gls-top`` grew past 9 GB and was
+                                            stopped, and one with eight netlists (about
+                                            210,000 cells) had not ended after 15 minutes
+                                            of CPU time, so the full set runs in the
+                                            four-state simulator alone. No probe was run in
+                                            Verilator. ``make gls-cells`` found all 186
+                                            models equal to the kit's cells, and a copy of
+                                            the models with one gate and one register
+                                            changed by hand failed it. The 16 latch and
+                                            clock-gate cells have no model. The start from unknown state needs
+                                            four states, so ``make gls-reset`` runs in the
+                                            simulator alone.
 Gate timing                                 The gate-level runs use zero-delay cell models
                                             without SDF, so they check function and reset, not
                                             timing. Timing is signed off by ``make pnr``.
 Inputs of the reset bench                   The inputs are held at known idle values during
                                             and after reset. A control output that depends on
                                             an unknown data input is not checked.
-One top-level case                          ``make gls-top`` runs ``smoke`` only. Other cases
-                                            can be run with ``GLS_CASE``, and none was.
+One top-level case                          ``make gls-top`` runs ``smoke`` by default, three
+                                            sectors at 30 dB that converge in their first
+                                            global iteration. Two single-cell changes of the
+                                            window engine's netlist, one on the least
+                                            significant bit of its extrinsic output, passed
+                                            it (Section 2.6), so a fault that changes only
+                                            small extrinsic values can pass ``smoke``. The
+                                            ``random`` case caught that change, and it
+                                            passed with every netlist (Section 2.4), but
+                                            it is not the default. No other case was run
+                                            with the netlists.
 =========================================== ==================================================
