@@ -294,6 +294,7 @@ module azr_sched
   set_mask_t run_take_oh;
   logic      run_take_behind;
   set_mask_t run_done_oh;
+  set_mask_t orphan;
   logic      runs_idle;
 
   azr_sched_run #(
@@ -324,6 +325,7 @@ module azr_sched
       .run_take_behind(run_take_behind),
       .run_done_oh    (run_done_oh),
       .run_offered    (run_offered),
+      .orphan         (orphan),
       .runs_idle      (runs_idle)
   );
 
@@ -402,6 +404,7 @@ module azr_sched
       .run_done       (run_done),
       .run_done_oh    (run_done_oh),
       .run_offered    (run_offered),
+      .orphan         (orphan),
       .credit_ok      (credit_ok),
       .handoff_take_oh(handoff_take_oh),
       .entry          (sect_q),
@@ -579,6 +582,13 @@ module azr_sched
         in_flight[i] != '0 && !cancel_pending[i] && !(cancel_valid && (cancel_tag == TAG_W'(i)))
         |-> sect_q[i].has_smp)
     else $error("azr_sched: a job of sector %0d reads an array handed to another sector", i);
+
+    // The set of an overrun victim whose run goes on is written by no job
+    // or run of its new sector until that run has reported.
+    a_orphan_set_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        orphan[i] |-> !job_oh[i] && !job_start[i] && !run_load_oh[i])
+    else $error("azr_sched: set %0d used before the run of its overrun victim ended", i);
 
     a_buffer_full_no_jobs :
     assert property (@(posedge clk) disable iff (!rst_n)

@@ -116,9 +116,13 @@ module azr_sched_handoff
     end
   end
 
+  // A sector is loaded only while the outer decoder is ready and the
+  // register is empty, so it is taken in the next clock. A sector left
+  // waiting in the register would count as started while the outer decoder
+  // had not yet taken it, and could not be chosen as an overrun victim.
   assign queue_first = !status_empty && (!head_any || seq_before(status_head.seq, head.seq));
   assign entry_ready = head_any && (head.state == SECT_RETIRED);
-  assign handoff_load = (!handoff_valid_q || handoff_ready) && !hold && (queue_first || entry_ready);
+  assign handoff_load = !handoff_valid_q && handoff_ready && !hold && (queue_first || entry_ready);
   assign status_pop = handoff_load && queue_first;
   assign handoff_take_oh = (handoff_load && !queue_first) ? head_oh : '0;
 
@@ -178,6 +182,11 @@ module azr_sched_handoff
       handoff
   ))
   else $error("azr_sched_handoff: hand-off changed while waiting");
+
+  // The outer decoder keeps ready high until it takes a hand-off.
+  a_handoff_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |-> handoff_ready)
+  else $error("azr_sched_handoff: hand-off not taken in the clock after its load");
 
   a_queue_no_push_pop_full :
   assert property (@(posedge clk) disable iff (!rst_n) status_pop |-> !status_empty)

@@ -45,6 +45,7 @@ module azr_sched_run
     output logic                  run_take_behind,
     output set_mask_t             run_done_oh,
     output set_mask_t             run_offered,
+    output set_mask_t             orphan,
     output logic                  runs_idle
 );
 
@@ -138,6 +139,7 @@ module azr_sched_run
   assign run_take_behind = (runs_out_q > RUNS_W'(run_done_valid));
   assign run_done_oh = done_oh & ~orphan_q & in_run;
   assign run_offered = offered_oh;
+  assign orphan = orphan_q;
   assign runs_idle = (runs_out_q == '0) && !run_valid_q;
 
   // ==========================================================================
@@ -189,7 +191,8 @@ module azr_sched_run
       end
       runs_out_q <= runs_out_q + RUNS_W'(run_take) - RUNS_W'(run_done_valid);
 
-      // The run of an overrun victim goes on without a table entry.
+      // The run of an overrun victim goes on without a table entry, and the
+      // new sector of its set waits for its report.
       for (int i = 0; i < SETS; i++) begin
         if (done_oh[i]) begin
           orphan_q[i] <= 1'b0;

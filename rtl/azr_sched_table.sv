@@ -69,6 +69,7 @@ module azr_sched_table
     /* verilator lint_on UNUSEDSIGNAL */
     input  set_mask_t               run_done_oh,
     input  set_mask_t               run_offered,
+    input  set_mask_t               orphan,
     input  logic                    credit_ok,
     // Hand-off
     input  set_mask_t               handoff_take_oh,
@@ -182,8 +183,11 @@ module azr_sched_table
       rx_here = rx_valid && (rx_tag == TAG_W'(i));
       active = (sect_q[i].state == SECT_PASS) || (sect_q[i].state == SECT_WAIT_RUN)
           || (sect_q[i].state == SECT_RUN);
+      // The run of an overrun victim can still write Le_ldpc and data of the
+      // set, so the new sector's jobs wait until that run has reported. Its
+      // samples go to its own array meanwhile.
       in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
-          && !cancel_pending[i] && !sect_q[i].stopped;
+          && !cancel_pending[i] && !sect_q[i].stopped && !orphan[i];
       free_mask[i] = (sect_q[i].state == SECT_FREE);
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
       holder_mask[i] = sect_q[i].has_smp;
