@@ -78,6 +78,7 @@ module azr_sched_own
   logic p_run_owner;
   logic p_run_orphan;
   logic p_offers;
+  logic p_orphan_quiet;
 
   // No sample array is held by two sectors, and each held array exists
   always_comb begin
@@ -129,6 +130,20 @@ module azr_sched_own
       && (!run_valid || ((int'(run.tag) < SETS) && (orphan[run.tag]
       || ((entry[run.tag].seq == run_seq_q) && (entry[run.tag].state == SECT_RUN)))));
 
+  // The set of an orphan run is not used by its new sector: no job of the
+  // set is offered or has started, and the sector has no run of its own.
+  always_comb begin
+    p_orphan_quiet = 1'b1;
+    for (int i = 0; i < SETS; i++) begin
+      if (orphan[i] && ((entry[i].jobs_issued != '0) || (entry[i].jobs_started != '0)
+          || entry[i].ran || (entry[i].state == SECT_WAIT_RUN) || (entry[i].state == SECT_RUN)
+          || (entry[i].state == SECT_DECIDE) || (job_valid && (int'(job.tag) == i))
+          || run_load_oh[i])) begin
+        p_orphan_quiet = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -147,6 +162,9 @@ module azr_sched_own
       a_job_cancelled : assert (p_job_cancelled);
       a_run_orphan : assert (p_run_orphan);
       a_offers : assert (p_offers);
+`endif
+`ifdef AZR_OWN_QUIET
+      a_orphan_quiet : assert (p_orphan_quiet);
 `endif
     end
   end
@@ -171,6 +189,10 @@ module azr_sched_own
   a_run_orphan :
   assert property (@(posedge clk) disable iff (!rst_n) p_run_orphan)
   else $error("azr_sched_own: run of set %0d started for another sector, not an orphan", run.tag);
+
+  a_orphan_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n) p_orphan_quiet)
+  else $error("azr_sched_own: set with an orphan run used by its new sector");
 
   a_job_owner :
   assert property (@(posedge clk) disable iff (!rst_n) p_job_owner)
