@@ -231,6 +231,9 @@ a_run_orphan         A run that starts for a sector no longer holding its set
                      is an orphan, which the run unit stops.
 a_offers             Lemma: the job and run offered belong to their set's
                      sector, or a cancel or stop of the set is on its way.
+a_orphan_quiet       While a set has an orphan run, the sector that holds the
+                     set has no job offered, issued or started, no run and no
+                     end pass.
 ==================== ==========================================================
 
 The ``jobs`` task proves ``a_job_owner`` by 3-induction, with the lemmas
@@ -247,10 +250,20 @@ dropped. A stop that cut the new sector's first pass then left it waiting
 for that completion, so it never retired. The ``jobs`` task failed at step
 5 on that take.
 
-``a_run_owner`` cannot hold for the run of an overrun victim, which goes on
-as an orphan by design, and the ``runs`` task states it to 8 clocks only.
-The weaker ``a_job_cancelled`` and ``a_run_orphan`` hold to the bound of the
-``cancelled`` task.
+``a_run_owner`` cannot hold for the run of an overrun victim. An offered
+run is never withdrawn, so the decoder may take it after the marker has given
+its set to the new sector, and the run goes on as an orphan. The ``runs``
+task states ``a_run_owner`` to 8 clocks only. The weaker ``a_job_cancelled``
+and ``a_run_orphan`` hold to the bound of the ``cancelled`` task. The
+``quiet`` task proves by 3-induction, with the lemmas of the ``jobs`` task,
+that the new sector leaves the set alone until the orphan run has reported
+(``a_orphan_quiet``), so no job or run of the new sector writes the set
+while the orphan's end pass still can. With the new sector's jobs not held
+back on a copy of the RTL, the induction of the ``quiet`` task failed at
+``a_orphan_quiet``. That counterexample is an induction step and not a
+trace from reset. No cover task reaches an orphan run, because the victim
+needs a whole pass of 32 jobs before its run, over 40 clocks after reset. A
+cover run stopped after ten minutes at step 12.
 
 Two further faults were found in the RTL by reasoning from an induction
 counterexample, without a trace from reset. A run that ended unconverged in
@@ -359,6 +372,8 @@ azr_sched       jobs           2 arrays,      unbounded, 3-induction     PASS
                                3 sets
 azr_sched       runs           2 arrays,      bounded, 8 clocks          PASS
                                3 sets
+azr_sched       quiet          2 arrays,      unbounded, 3-induction     PASS
+                               3 sets
 azr_sched       reach          2 arrays,      cover, 20 clocks           PASS
                                3 sets
 azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     PASS
@@ -425,7 +440,8 @@ formal`` runs them as follows.
 * ``azr_sched_own``, ``azr_sched_stop_check`` and ``azr_sched_mask`` are bound
   into the scheduler of the top-level testbench, at the build's size, which
   runs the ``truncation`` and ``random`` cases in the simulator. There
-  ``a_job_owner`` and ``a_job_offer`` are assertions, and ``a_run_owner`` is
+  ``a_job_owner``, ``a_job_offer`` and ``a_orphan_quiet`` are assertions,
+  and ``a_run_owner`` is
   a cover that counts the runs started for another sector, since the run of
   an overrun victim goes on as an orphan. The segment mask properties are
   assertions.

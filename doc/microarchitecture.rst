@@ -154,6 +154,21 @@ withdrawn. When its sector is stopped or loses its sample array before the
 decoder has taken it, the scheduler sends the stop two clocks after the
 transfer.
 
+A marker that finds no free result set gives the set of the oldest sector
+whose frame has not started to the new sector (Interface Specification,
+Section 6.2), whatever that sector's state. Its queued and running jobs are
+cancelled as for a truncated sector. When it has a run offered or taken,
+that run goes on without a table entry (an orphan run). It is stopped once
+taken, and its ``run_done`` is dropped. Its end pass still writes Le_ldpc
+and the data area of the set, so the new sector offers no detector job
+until that ``run_done`` has arrived. The wait ends after the runs the
+decoder took before the orphan run and one iteration and the end pass of
+the orphan run itself. The new sector's samples are written into its own
+sample array meanwhile, so the input never stalls, and its first-pass jobs
+then start in segment order with every segment whose words are stored. A
+first-pass job of that sector is therefore ready later than Section 6.3 of
+the specification states, by the length of the wait.
+
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -225,7 +240,13 @@ build.
 
 ``handoff`` (``azr_handoff_t``, valid and ready) passes retired sectors in
 sequence order to ``azr_outer``, which completes OUT, BCH and CORR and issues
-``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. Both
+``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. The
+scheduler loads its hand-off register only while the register is empty and
+``handoff_ready`` is high. The outer decoder keeps ``handoff_ready`` high
+until it takes a hand-off, so each sector is taken in the clock after its
+load and its frame has started from then on. A converged sector that waits
+for the outer decoder stays in the sector table, where a marker can still
+choose it as the overrun victim. Both
 records carry the sector's segment mask, which the output sends as SEGMASK
 in the schedule beat, and the ``end_pass`` flag. When ``end_pass`` is 0 the
 outer decoder and the output take every Le_ldpc value they read as 0. The
