@@ -209,7 +209,11 @@ taken the run's charge.
 
 Table reads by tag go through a view of eight entries, the tag's range,
 whose entries 5 to 7 are zero. An assertion checks that no tag beyond the
-table reaches the scheduler.
+table reaches the scheduler. The selection functions (the oldest entry of a
+mask by the age order, the lowest entry of a mask and the index of a one-hot
+mask) are defined once in ``azr_sched_pkg`` over the same range of eight
+entries. Each unit widens its masks and age order to that range and cuts
+the result back to its own table size.
 
 The scheduler and each of its submodules take the size parameters in the
 following table, with the build's values as defaults. The tag, array and

@@ -55,44 +55,15 @@ module azr_sched_arrival
   // Selection
   // ==========================================================================
 
-  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && age[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
+  // Age order widened to the tag range
+  sel_age_t age;
 
-  function automatic set_mask_t lowest_of(set_mask_t mask);
-    set_mask_t result;
-    result = '0;
-    for (int i = SETS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        result    = '0;
-        result[i] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
+  always_comb begin
+    age = '0;
     for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | TAG_W'(i);
-      end
+      age[i] = sel_mask_t'(older[i]);
     end
-    return index;
-  endfunction
+  end
 
   // ==========================================================================
   // Marker
@@ -104,6 +75,7 @@ module azr_sched_arrival
   logic                    trunc_hit;
   logic                    free_array_any;
   set_mask_t               free_oh;
+  set_mask_t               oldest_pending;
   logic                    have_free_set;
   logic                    have_victim;
   logic      [ARRAY_W-1:0] free_array;
@@ -117,15 +89,16 @@ module azr_sched_arrival
   logic                    receiving_q;
   logic      [ARRAY_W-1:0] smp_sel_q;
 
-  assign marker        = evt.start;
-  assign trunc_hit     = evt.start && evt.trunc && rx_valid_q;
-  assign free_oh       = lowest_of(free_mask);
-  assign have_free_set = |free_mask;
-  assign victim_oh     = (marker && !have_free_set) ? oldest_of(pending_mask, older) : '0;
-  assign have_victim   = |victim_oh;
-  assign untracked     = marker && !have_free_set && !have_victim;
-  assign new_oh        = have_free_set ? free_oh : victim_oh;
-  assign new_tag       = index_of(new_oh);
+  assign marker         = evt.start;
+  assign trunc_hit      = evt.start && evt.trunc && rx_valid_q;
+  assign free_oh        = set_mask_t'(lowest_of(sel_mask_t'(free_mask)));
+  assign have_free_set  = |free_mask;
+  assign oldest_pending = set_mask_t'(oldest_of(sel_mask_t'(pending_mask), age));
+  assign victim_oh      = (marker && !have_free_set) ? oldest_pending : '0;
+  assign have_victim    = |victim_oh;
+  assign untracked      = marker && !have_free_set && !have_victim;
+  assign new_oh         = have_free_set ? free_oh : victim_oh;
+  assign new_tag        = TAG_W'(index_of(sel_mask_t'(new_oh)));
 
   always_comb begin
     trunc_oh = '0;
@@ -163,6 +136,10 @@ module azr_sched_arrival
     end
   end
 
+  set_mask_t holder_kept;
+
+  assign holder_kept = holder_mask & ~victim_oh;
+
   always_comb begin
     buf_full_oh = '0;
     new_array   = free_array;
@@ -173,7 +150,7 @@ module azr_sched_arrival
     end else if (have_victim && victim.has_smp) begin
       new_array = ARRAY_W'(victim.smp);
     end else if (marker) begin
-      buf_full_oh = oldest_of(holder_mask & ~victim_oh, older);
+      buf_full_oh = set_mask_t'(oldest_of(sel_mask_t'(holder_kept), age));
       new_array   = ARRAY_W'(buf_full_entry.smp);
     end
   end

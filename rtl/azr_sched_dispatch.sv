@@ -48,44 +48,15 @@ module azr_sched_dispatch
   // Selection
   // ==========================================================================
 
-  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && age[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
+  // Age order widened to the tag range
+  sel_age_t age;
 
-  function automatic set_mask_t lowest_of(set_mask_t mask);
-    set_mask_t result;
-    result = '0;
-    for (int i = SETS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        result    = '0;
-        result[i] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
+  always_comb begin
+    age = '0;
     for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | TAG_W'(i);
-      end
+      age[i] = sel_mask_t'(older[i]);
     end
-    return index;
-  endfunction
+  end
 
   // ==========================================================================
   // Order
@@ -100,13 +71,13 @@ module azr_sched_dispatch
   logic      any_ready;
 
   assign urgent_ready = later_ready & urgent;
-  assign first_pick   = oldest_of(first_ready, older);
-  assign later_pick   = oldest_of(later_ready, older);
+  assign first_pick   = set_mask_t'(oldest_of(sel_mask_t'(first_ready), age));
+  assign later_pick   = set_mask_t'(oldest_of(sel_mask_t'(later_ready), age));
   assign any_ready    = |(later_ready | first_ready);
 
   always_comb begin
     if (|urgent_ready) begin
-      pick = oldest_of(urgent_ready, older);
+      pick = set_mask_t'(oldest_of(sel_mask_t'(urgent_ready), age));
     end else if (|first_ready) begin
       pick = first_pick;
     end else begin
@@ -123,7 +94,7 @@ module azr_sched_dispatch
   logic             job_load;
 
   assign job_tag  = TAG_W'(job_q.tag);
-  assign pick_tag = index_of(pick);
+  assign pick_tag = TAG_W'(index_of(sel_mask_t'(pick)));
   assign job_take = job_valid_q && job_ready;
   assign job_load = (!job_valid_q || job_ready) && !hold && any_ready;
   assign job_oh   = job_load ? pick : '0;
@@ -181,7 +152,7 @@ module azr_sched_dispatch
     end
   end
 
-  assign cancel_oh = lowest_of(cancel_ok);
+  assign cancel_oh = set_mask_t'(lowest_of(sel_mask_t'(cancel_ok)));
 
   // A job done of a cancelled sector can still arrive until the cancel has
   // been seen, so it is dropped for two clocks after the cancel pulse.
@@ -216,7 +187,7 @@ module azr_sched_dispatch
       end
       need_cancel_q       <= (need_cancel_q & ~cancel_oh) | new_cancel;
       cancel_valid_q      <= |cancel_ok;
-      cancel_tag_q        <= index_of(cancel_oh);
+      cancel_tag_q        <= TAG_W'(index_of(sel_mask_t'(cancel_oh)));
       cancel_late_valid_q <= cancel_valid_q;
       cancel_late_tag_q   <= cancel_tag_q;
     end

@@ -36,32 +36,15 @@ module azr_sched_handoff
   // Selection
   // ==========================================================================
 
-  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && age[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
+  // Age order widened to the tag range
+  sel_age_t age;
 
-  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
+  always_comb begin
+    age = '0;
     for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | TAG_W'(i);
-      end
+      age[i] = sel_mask_t'(older[i]);
     end
-    return index;
-  endfunction
+  end
 
   localparam int STATUS_QUEUE = 16;
 
@@ -104,7 +87,7 @@ module azr_sched_handoff
   logic      handoff_valid_q;
   handoff_t  handoff_q;
 
-  assign head_oh  = oldest_of(pending, older);
+  assign head_oh  = set_mask_t'(oldest_of(sel_mask_t'(pending), age));
   assign head_any = |pending;
 
   always_comb begin
@@ -132,7 +115,7 @@ module azr_sched_handoff
 
   logic [TAG_W-1:0] head_tag;
 
-  assign head_tag = index_of(head_oh);
+  assign head_tag = TAG_W'(index_of(sel_mask_t'(head_oh)));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

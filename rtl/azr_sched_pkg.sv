@@ -77,6 +77,56 @@ package azr_sched_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // ==========================================================================
+  // Selection over the tag range
+  // ==========================================================================
+
+  // Units widen their masks and age order to the whole tag range and cut the
+  // result back to their own table size.
+  localparam int SEL_SETS = 1 << SET_SEL_W;
+
+  typedef logic [SEL_SETS-1:0] sel_mask_t;
+  typedef sel_mask_t [SEL_SETS-1:0] sel_age_t;
+
+  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
+  function automatic sel_mask_t oldest_of(sel_mask_t mask, sel_age_t age);
+    sel_mask_t result;
+    for (int i = 0; i < SEL_SETS; i++) begin
+      logic beaten;
+      beaten = 1'b0;
+      for (int j = 0; j < SEL_SETS; j++) begin
+        if (j != i && mask[j] && age[j][i]) begin
+          beaten = 1'b1;
+        end
+      end
+      result[i] = mask[i] && !beaten;
+    end
+    return result;
+  endfunction
+
+  function automatic sel_mask_t lowest_of(sel_mask_t mask);
+    sel_mask_t result;
+    result = '0;
+    for (int i = SEL_SETS - 1; i >= 0; i--) begin
+      if (mask[i]) begin
+        result    = '0;
+        result[i] = 1'b1;
+      end
+    end
+    return result;
+  endfunction
+
+  function automatic logic [SET_SEL_W-1:0] index_of(sel_mask_t onehot);
+    logic [SET_SEL_W-1:0] index;
+    index = '0;
+    for (int i = 0; i < SEL_SETS; i++) begin
+      if (onehot[i]) begin
+        index = index | SET_SEL_W'(i);
+      end
+    end
+    return index;
+  endfunction
+
   // True when sequence number a comes before b
   function automatic logic seq_before(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
     logic [SEQ_W-1:0] diff;

@@ -53,44 +53,15 @@ module azr_sched_run
   // Selection
   // ==========================================================================
 
-  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
-    set_mask_t result;
-    for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && age[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
-    end
-    return result;
-  endfunction
+  // Age order widened to the tag range
+  sel_age_t age;
 
-  function automatic set_mask_t lowest_of(set_mask_t mask);
-    set_mask_t result;
-    result = '0;
-    for (int i = SETS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        result    = '0;
-        result[i] = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [TAG_W-1:0] index_of(set_mask_t onehot);
-    logic [TAG_W-1:0] index;
-    index = '0;
+  always_comb begin
+    age = '0;
     for (int i = 0; i < SETS; i++) begin
-      if (onehot[i]) begin
-        index = index | TAG_W'(i);
-      end
+      age[i] = sel_mask_t'(older[i]);
     end
-    return index;
-  endfunction
+  end
 
   localparam int RUNS_W = $clog2(RUN_SLOTS + 1);
 
@@ -106,6 +77,8 @@ module azr_sched_run
 
   // First runs, then later runs, each oldest sector first. The decoder can
   // take a run while another iterates, so up to RUN_SLOTS are outstanding.
+  set_mask_t              first_oldest;
+  set_mask_t              later_oldest;
   set_mask_t              run_oh;
   logic      [ TAG_W-1:0] run_pick;
   logic                   run_load;
@@ -117,8 +90,10 @@ module azr_sched_run
   set_mask_t              offered_oh;
   set_mask_t              done_oh;
 
-  assign run_oh = (|first_wait) ? oldest_of(first_wait, older) : oldest_of(later_wait, older);
-  assign run_pick = index_of(run_oh);
+  assign first_oldest = set_mask_t'(oldest_of(sel_mask_t'(first_wait), age));
+  assign later_oldest = set_mask_t'(oldest_of(sel_mask_t'(later_wait), age));
+  assign run_oh = (|first_wait) ? first_oldest : later_oldest;
+  assign run_pick = TAG_W'(index_of(sel_mask_t'(run_oh)));
   assign run_take = run_valid_q && run_ready;
   assign run_load = !run_valid_q && (runs_out_q < RUNS_W'(RUN_SLOTS)) && !hold
       && (|(first_wait | later_wait));
@@ -157,7 +132,7 @@ module azr_sched_run
 
   // An offered run is never withdrawn. It is stopped once taken.
   assign stop_want = ~stop_sent_q & ~done_oh & ~offered_oh & (orphan_q | (in_run & stopping));
-  assign stop_oh   = lowest_of(stop_want);
+  assign stop_oh   = set_mask_t'(lowest_of(sel_mask_t'(stop_want)));
 
   always_comb begin
     stop_sent_d = stop_sent_q | stop_oh;
@@ -203,7 +178,7 @@ module azr_sched_run
 
       stop_valid_q <= |stop_oh;
       if (|stop_oh) begin
-        stop_tag_q <= index_of(stop_oh);
+        stop_tag_q <= TAG_W'(index_of(sel_mask_t'(stop_oh)));
       end
       stop_sent_q <= stop_sent_d;
     end

@@ -125,21 +125,15 @@ module azr_sched_table
   // Selection and segment readiness
   // ==========================================================================
 
-  // Oldest entry of a mask, one-hot. age[i][j] is set when i is older than j.
-  function automatic set_mask_t oldest_of(set_mask_t mask, set_mask_t [SETS-1:0] age);
-    set_mask_t result;
+  // Age order widened to the tag range
+  sel_age_t age;
+
+  always_comb begin
+    age = '0;
     for (int i = 0; i < SETS; i++) begin
-      logic beaten;
-      beaten = 1'b0;
-      for (int j = 0; j < SETS; j++) begin
-        if (j != i && mask[j] && age[j][i]) begin
-          beaten = 1'b1;
-        end
-      end
-      result[i] = mask[i] && !beaten;
+      age[i] = sel_mask_t'(older_q[i]);
     end
-    return result;
-  endfunction
+  end
 
   // Words that must be stored before a segment's first-pass job can start:
   // the segment and 32 positions after it, or the whole sector for the last.
@@ -223,7 +217,7 @@ module azr_sched_table
   end
 
   assign arrays_full = &array_taken;
-  assign loop_oldest = oldest_of(holder_mask, older_q);
+  assign loop_oldest = set_mask_t'(oldest_of(sel_mask_t'(holder_mask), age));
 
   // Buffer rule: with every array taken, the oldest holder is the only one
   // that can lose its array within a pass. Its later pass begins only while
