@@ -56,7 +56,7 @@ export PLACE_DENSITY    ?= 0.60
 
 # Units with macros leave room for the macro halos and the buffer trees on
 # their address and data pins.
-ifeq ($(AZR_UNIT),azr_buf_samples)
+ifneq ($(filter azr_sector_buffer azr_buf_samples azr_buf_led azr_buf_lel azr_buf_data,$(AZR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 
