@@ -19,7 +19,8 @@ fails unless every one of its checks passes.
 
 The checks run on the large build, which is the build that ``make pnr`` lays
 out. The units are those of ``make pnr`` (``azr_intake``, ``azr_output``,
-``azr_regs``, ``azr_buf_samples`` and ``azr_sched``), together with the
+``azr_regs``, ``azr_buf_samples``, ``azr_sched`` and the other array units
+of the sector buffer), together with the
 units that no layout of this build folder covers and that synthesis and the
 proof handle whole (``azr_lms``, ``azr_sector_buffer``, ``azr_outer`` and
 one window engine, ``azr_det_engine``). Every unit is synthesized alone,
@@ -124,6 +125,9 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_output``        19,063    6,002      31        2      Equivalent   51
 ``azr_sched``         13,467    3,442      38        2      Equivalent   66
 ``azr_buf_samples``   7,935     674        15        17     Equivalent   45
+``azr_buf_led``       24,718    2,774      11        21     Equivalent   37
+``azr_buf_lel``       23,578    1,622      9         21     Equivalent   37
+``azr_buf_data``      3,672     298        5         21     Equivalent   17
 ``azr_lms``           17,853    5,387      41        2      Equivalent   110
 ``azr_sector_buffer`` 59,946    5,368      76        77     Equivalent   290
 ``azr_outer``         169,381   19,092     368       4      Equivalent   1,415
@@ -131,7 +135,10 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
-fakeram7_256x256 and 16 fakeram_256x128), and those of
+fakeram7_256x256 and 16 fakeram_256x128), those of ``azr_buf_led`` its 60
+macros (20 each of fakeram7_256x256, fakeram_256x128 and fakeram_256x64),
+those of ``azr_buf_lel`` its 40 fakeram7_256x256 and those of
+``azr_buf_data`` its 20 fakeram_256x64, and those of
 ``azr_sector_buffer`` its 168 macros, and those of ``azr_det_engine`` (one
 window engine) its four forward-metric macros (fakeregfile_64x64). The proof
 compares every macro at its pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
@@ -185,6 +192,9 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_output``        15           Known               Known
 ``azr_sched``         31           Known               Known
 ``azr_buf_samples``   2            Known               Known
+``azr_buf_led``       7            Known               Known
+``azr_buf_lel``       7            Known               Known
+``azr_buf_data``      4            Known               Known
 ``azr_lms``           81           Known               No layout
 ``azr_sector_buffer`` 20           Known               No layout
 ``azr_outer``         5            Known               No layout
@@ -238,6 +248,16 @@ of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
 ended without an answer when its budget ran out after 1,794 s, which counts
 as a failure, and the outer decoder's routed netlist was not tried.
 
+The Le_det, Le_ldpc and data arrays of the sector buffer were laid out from
+the present RTL (Azumaya-RDC Layout Results, Section 2.4), and their
+routed netlists were proved equivalent in the same build folder by
+``make equiv-routed-azr_buf_led`` (38 s), ``make
+equiv-routed-azr_buf_lel`` (47 s) and ``make equiv-routed-azr_buf_data``
+(20 s), each with 21 open values. ``make gls-reset-routed-<unit>`` found
+every control output of the three known. The layout of the Le_det arrays
+fails its report check on hold, so its routed netlist is proved equal in
+function but is not a passing layout.
+
 2.6 Probes of the checks
 ------------------------
 
@@ -271,10 +291,12 @@ Detector and LDPC decoder                   The detector has about 1.8 million c
                                             ``make gls-top``. One window engine is proved
                                             (Section 2.1). The LDPC sub-units are not yet
                                             proved.
-Routed netlists                             Only the units in Section 2.2 were laid out in
-                                            this build folder and proved. ``azr_lms``,
-                                            ``azr_sector_buffer``, ``azr_outer`` and
+Routed netlists                             Only the units in Sections 2.2 and 2.5 were laid
+                                            out in this build folder and proved.
+                                            ``azr_lms``, ``azr_outer`` and
                                             ``azr_det_engine`` have no layout here.
+                                            ``azr_sector_buffer`` is laid out and proved by
+                                            its four array units, not whole.
 Small build                                 Not run. Every check above is of the large build,
                                             which ``make pnr`` lays out. The targets take
                                             ``EQ_BUILD=small``, which has not been run.
