@@ -132,15 +132,25 @@ Sector buffer slice ``azr_buf_samples``      The four sample arrays of the secto
                                              of four sub-banks with its arbiter
                                              (``azr_buf_array``, ``azr_buf_arb``), and the
                                              detector's response path (``azr_buf_rsp``)
+Le_det arrays       ``azr_buf_led``          The five Le_det arrays of the result sets, with
+                                             the response paths of the LDPC preload, the
+                                             output and the outer decoder
+Le_ldpc arrays      ``azr_buf_lel``          The five Le_ldpc arrays, with the response paths
+                                             of the detector, the output and the outer decoder
+Data areas          ``azr_buf_data``         The five data areas, with the output's response
+                                             path
 Scheduler           ``azr_sched``            Whole unit with its sector table (``azr_sched_table``)
 =================== ======================== ==================================================
 
-The sector buffer slice is one array unit at full size rather than the
-whole buffer at reduced size, because the buffer takes its sizes from the
-package and has no parameter that shrinks it. The Le_det, Le_ldpc and data
-arrays (``azr_buf_led``, ``azr_buf_lel``, ``azr_buf_data``) are built from
-the same array and response modules, with other widths and more agents,
-and are not laid out.
+The sector buffer is laid out by its four array units at full size rather
+than whole at reduced size, because the buffer takes its sizes from the
+package and has no parameter that shrinks it. Each array unit is built from
+the same array and response modules (``azr_buf_array``, ``azr_buf_arb``,
+``azr_buf_rsp``), with its own widths and agents. ``azr_sector_buffer``
+itself holds only the four instances and its assertions, and no signal
+passes from one array unit to another, so the four layouts time every path
+of the buffer. The sample arrays are the slice laid out first. A trial of
+the whole buffer is described in Section 2.4.
 
 2.1 Detector, LDPC decoder and outer decoder
 --------------------------------------------
@@ -252,13 +262,50 @@ bit-exact with the model.
   ``top-sim-large-smoke``, ``top-sim-large-random`` and
   ``top-sim-small-small_smoke`` passed.
 
+2.4 Sector buffer
+-----------------
+
+The whole sector buffer (``azr_sector_buffer``) was taken to global
+routing first, to see whether it can be laid out as one unit on this
+machine. Its synthesis gives 50,452 cells with 168 macros among them, and
+5,368 registers, and at 40 % utilization its die is 930 um on a side.
+``make pnr-azr_sector_buffer PNR_TARGET=grt NUM_CORES=2`` took the flow
+2,443 s to the end of global routing, with a peak of 4.8 GB in that
+stage. The clock tree reaches the response registers about 1.2 ns after
+the clock port, and every path from a port pays this insertion delay as
+hold (Section 1.4). At the end of global routing, hold repair had stopped
+with misses of up to 734 ps at WC on paths from the read ports, removal
+from ``rst_n`` missed by 572 ps, and setup missed by 42 ps on a path from
+the detector's write port to a Le_det macro. The flow repairs no timing
+after global routing, so a full layout would fail its report check, and
+the whole buffer was not laid out further.
+
+The four array units were laid out instead, each by its own
+``make pnr-<unit> NUM_CORES=2``, and their cores are 190 um to 535 um on a
+side. The sample arrays, the Le_ldpc arrays and the data areas pass their
+report checks. The Le_det arrays meet setup at both corners and hold at
+BC, but one end misses hold at WC by 4.2 ps after detailed routing. The path runs from a fakeram7_256x256 macro through one
+AND-OR cell and one hold buffer into a register of the LDPC's wide
+response. The macro takes the clock 260 ps earlier than that register, and
+the wide response selects one of five arrays, where a narrow response
+selects one of twenty, so its path is the shortest of the response paths.
+Hold repair after global routing left every end at least 10 ps of margin
+(``HOLD_SLACK_MARGIN``), which detailed routing took away at this end,
+and the stock flow repairs no timing after detailed routing. A second run
+of the Le_det arrays at 45 % utilization missed hold at five ends, by up
+to 10.8 ps with a skew of 478 ps, so that setting was not kept. No change
+to the RTL was made, because the path has one cell and the miss comes
+from the clock tree.
+
 3. Results
 ==========
 
 Every unit of the first table of Section 2 was laid out by its own
 ``make pnr-<unit> NUM_CORES=2`` run with the settings and constraints of
-Section 1, and every one passed the report check. The parts of the larger
-units are given in Section 2.2. ``make pnr`` was not run as one call.
+Section 1, and every one but the Le_det arrays passed the report check.
+The Le_det arrays miss hold by 4.2 ps at one end (Section 2.4). The parts
+of the larger units are given in Section 2.2. ``make pnr`` was not run as
+one call.
 
 The large build's scheduler was laid out again on the present RTL, after
 the last scheduler fixes, and its rows below are from that run. The
@@ -278,14 +325,18 @@ Intake              28,674     39,062   0        4,927      8,094      60.9  0  
 Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
 Registers           2,811      4,327    0        601        941        63.9  0     0        119
 Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
+Le_det arrays       20,288     70,117   60       105,162    252,286    41.7  0     0        1,788
+Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
+Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
 Scheduler           14,097     20,659   0        2,874      4,604      62.4  0     0        198
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
 following table, in picoseconds, after routing and extraction. The total
 negative slack (TNS) was 0 for setup and hold at both corners in every
-unit. The recovery and removal slacks are the worst of the checks from
-``rst_n`` over both corners.
+unit but the Le_det arrays, whose hold TNS at WC is -4.2 ps. The recovery
+and removal slacks are the worst of the checks from ``rst_n`` over both
+corners.
 
 =================== ========= ========= ========= ========= ========= =========
 Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
@@ -294,11 +345,14 @@ Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
 Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
 Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
 Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
+Le_det arrays       +256.6    -4.2      +919.0    +7.8      +850.1    +155.2
+Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
+Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
 Scheduler           +613.5    +74.1     +1046.6   +7.6      +1547.3   +41.4
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
-NUM_CORES=2`` for all five units, as given in the following table, and every one passed
+NUM_CORES=2`` for the five units of the following table, and every one passed
 the report check with no router DRC violation, no unrouted net and a TNS
 of 0. Slacks are in picoseconds. The output unit and the sample arrays take
 no size from the build, so their netlists and figures equal those of the
@@ -315,12 +369,15 @@ Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-No path of these units needed a fix in the RTL. Most of the cells that
+The Le_det, Le_ldpc and data arrays were laid out in the large build
+only. No RTL change was made for these units, and the miss of the Le_det
+arrays is described in Section 2.4. Most of the cells that
 layout added are hold buffers. The flow log of each ``make pnr-<unit>`` run
 counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
-in the registers, 54,098 in the sector buffer slice and 6,013 in the scheduler,
-summed over the repairs of clock tree synthesis, the hook of Section 1.4
-and global routing. They sit on the paths from the unit's inputs and from
+in the registers, 54,098 in the sector buffer slice, 34,974 in the Le_det
+arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,013 in
+the scheduler, summed over the repairs of clock tree synthesis, the hook of
+Section 1.4 and global routing. They sit on the paths from the unit's inputs and from
 ``rst_n`` (Section 1.4), and they are the main weakness of these results
 (Section 5).
 
@@ -371,11 +428,16 @@ Unit ports timed by budget only                 The paths between units are time
                                                 port budgets of Section 1.2 on each side, never
                                                 whole. No layout of ``azr_top`` was made.
 Units not laid out                              The detector and the LDPC decoder as whole units,
-                                                and the Le_det, Le_ldpc and data arrays of the
-                                                sector buffer, in both builds. Of the detector
-                                                only one window engine, and of the LDPC decoder
-                                                only the parts of Section 2.1, were laid out,
-                                                in the large build alone.
+                                                in both builds. Of the detector only one window
+                                                engine, and of the LDPC decoder only the parts of
+                                                Section 2.1, were laid out, in the large build
+                                                alone. The Le_det, Le_ldpc and data arrays of the
+                                                sector buffer were not laid out in the small
+                                                build, and the whole sector buffer was taken to
+                                                global routing only (Section 2.4).
+Hold of the Le_det arrays                       One end of the wide response of the Le_det
+                                                arrays misses hold by 4.2 ps at WC after
+                                                detailed routing (Section 2.4).
 LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
                                                 11,700 ends, and hold repair stops at its
                                                 buffer cap (Section 2.2).
@@ -386,9 +448,12 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 than the response registers behind them (clock
                                                 skew in the final report of
                                                 ``make pnr-azr_buf_samples``). Setup still has
-                                                377 ps to spare at WC.
+                                                377 ps to spare at WC. The final reports of the
+                                                other array units give 145 ps in the data
+                                                areas, 245 ps in the Le_det arrays and 358 ps
+                                                in the Le_ldpc arrays.
 Equivalence and gate-level simulation           The routed netlists of the intake, output,
-                                                registers, sample-array slice, scheduler,
+                                                registers, sector buffer arrays, scheduler,
                                                 LDPC control and check nodes are proved equal
                                                 to their RTL (Gate-Level Sign-Off, Section
                                                 2.5). The proof of the window engine's routed
