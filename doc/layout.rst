@@ -352,11 +352,11 @@ Scheduler           +613.5    +74.1     +1046.6   +7.6      +1547.3   +41.4
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
-NUM_CORES=2`` for the five units of the following table, and every one passed
-the report check with no router DRC violation, no unrouted net and a TNS
-of 0. Slacks are in picoseconds. The output unit and the sample arrays take
-no size from the build, so their netlists and figures equal those of the
-large build, except for the run time.
+NUM_CORES=2`` for the seven units of the following table, and every one
+passed the report check with no router DRC violation, no unrouted net and
+a TNS of 0. Slacks are in picoseconds. The output unit and the arrays of
+the sector buffer take no size from the build, so their netlists and
+figures equal those of the large build, except for the run time.
 
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
@@ -366,11 +366,12 @@ Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      
 Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
 Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
 Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
+Le_ldpc arrays      19,096     94,845   +211.9    +16.8     +852.0    +6.1      +761.0    +103.3    726
+Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6    86
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-The Le_det, Le_ldpc and data arrays were laid out in the large build
-only. No RTL change was made for these units, and the miss of the Le_det
+The Le_det arrays were laid out in the large build only. No RTL change was made for these units, and the miss of the Le_det
 arrays is described in Section 2.4. Most of the cells that
 layout added are hold buffers. The flow log of each ``make pnr-<unit>`` run
 counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
@@ -431,10 +432,10 @@ Units not laid out                              The detector and the LDPC decode
                                                 in both builds. Of the detector only one window
                                                 engine, and of the LDPC decoder only the parts of
                                                 Section 2.1, were laid out, in the large build
-                                                alone. The Le_det, Le_ldpc and data arrays of the
-                                                sector buffer were not laid out in the small
-                                                build, and the whole sector buffer was taken to
-                                                global routing only (Section 2.4).
+                                                alone. The Le_det arrays of the sector buffer
+                                                were not laid out in the small build, and the
+                                                whole sector buffer was taken to global routing
+                                                only (Section 2.4).
 Hold of the Le_det arrays                       One end of the wide response of the Le_det
                                                 arrays misses hold by 4.2 ps at WC after
                                                 detailed routing (Section 2.4).
