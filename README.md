@@ -135,7 +135,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of one window engine, the outer decoder, the LDPC control and the LDPC check nodes, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +61.2 ps, worst hold +4.2 ps); the LDPC end pass stops at clock tree synthesis | no negative slack | `make pnr-<unit>` |
-| Layout of the Le_det, Le_ldpc and data arrays of the sector buffer, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, recovery or removal slack (worst setup +211.9 ps); hold met in the Le_ldpc and data arrays (worst +6.1 ps), missed by 4.2 ps at one end at WC in the Le_det arrays | no negative slack | `make pnr-<unit>` |
+| Layout of the Le_det, Le_ldpc and data arrays of the sector buffer, large build (Le_ldpc and data arrays also small), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, recovery or removal slack (worst setup +211.9 ps); hold met in the Le_ldpc and data arrays (worst +6.1 ps), missed by 4.2 ps at one end at WC in the Le_det arrays | no negative slack | `make pnr-<unit>` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, LDPC control and check nodes proved equal; routed: intake, registers, output, the four array units of the sector buffer, scheduler, LDPC control and check nodes proved equal | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
@@ -209,13 +209,13 @@ Section 2).
   owner, and in simulation it is a counting cover. The RTL's own
   assertions that no run is offered to a stopped sector or in the clock a
   stop is due run in simulation only.
-* Layout covers the intake, output, registers, scheduler and the sample
-  arrays of the sector buffer in both builds, and one window engine, the
-  outer decoder, the LDPC control, the LDPC check nodes and the other three
-  array units of the sector buffer in the large build (`doc/layout.rst`).
-  The Le_det arrays miss hold by 4.2 ps at one end at WC after detailed
-  routing, behind the clock skew between the macros and the response
-  registers. The detector and the LDPC decoder are not laid
+* Layout covers the intake, output, registers, scheduler and the sample,
+  Le_ldpc and data arrays of the sector buffer in both builds, and one
+  window engine, the outer decoder, the LDPC control, the LDPC check nodes
+  and the Le_det arrays of the sector buffer in the large build
+  (`doc/layout.rst`). The Le_det arrays miss hold by 4.2 ps at one end at
+  WC after detailed routing, behind the clock skew between the macros and
+  the response registers. The detector and the LDPC decoder are not laid
   out whole, the LDPC posterior memories, stores, shifter and run queue
   are not laid out, and the LDPC end pass stops at clock tree synthesis with
   removal from `rst_n` missed by 284 ps. Most cells that layout adds are
