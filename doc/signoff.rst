@@ -181,6 +181,9 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_output``        19,063    6,002      31        2      Equivalent   51
 ``azr_sched``         13,467    3,442      38        2      Equivalent   66
 ``azr_buf_samples``   7,935     674        15        17     Equivalent   45
+``azr_buf_led``       24,718    2,774      11        21     Equivalent   37
+``azr_buf_lel``       23,578    1,622      9         21     Equivalent   37
+``azr_buf_data``      3,672     298        5         21     Equivalent   17
 ``azr_lms``           17,853    5,387      41        2      Equivalent   110
 ``azr_sector_buffer`` 59,946    5,368      76        77     Equivalent   290
 ``azr_outer``         169,381   19,092     368       4      Equivalent   1,415
@@ -188,7 +191,10 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
-fakeram7_256x256 and 16 fakeram_256x128), and those of
+fakeram7_256x256 and 16 fakeram_256x128), those of ``azr_buf_led`` its 60
+macros (20 each of fakeram7_256x256, fakeram_256x128 and fakeram_256x64),
+those of ``azr_buf_lel`` its 40 fakeram7_256x256 and those of
+``azr_buf_data`` its 20 fakeram_256x64, and those of
 ``azr_sector_buffer`` its 168 macros, and those of ``azr_det_engine`` (one
 window engine) its four forward-metric macros (fakeregfile_64x64). The proof
 compares every macro at its pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
@@ -242,6 +248,9 @@ Unit                  Control bits Synthesized netlist Routed netlist
 ``azr_output``        15           Known               Known
 ``azr_sched``         31           Known               Known
 ``azr_buf_samples``   2            Known               Known
+``azr_buf_led``       7            Known               Known
+``azr_buf_lel``       7            Known               Known
+``azr_buf_data``      4            Known               Known
 ``azr_lms``           81           Known               No layout
 ``azr_sector_buffer`` 20           Known               No layout
 ``azr_outer``         5            Known               Known
@@ -421,6 +430,16 @@ report check with the figures of Azumaya-RDC Layout Results, Section 3, and
 ``make equiv-routed-azr_regs`` proved its routed netlist equivalent in
 10 s with the stages that the layout kept.
 
+The Le_det, Le_ldpc and data arrays of the sector buffer were laid out from
+the present RTL (Azumaya-RDC Layout Results, Section 2.4), and their
+routed netlists were proved equivalent in the same build folder by
+``make equiv-routed-azr_buf_led`` (38 s), ``make
+equiv-routed-azr_buf_lel`` (47 s) and ``make equiv-routed-azr_buf_data``
+(20 s), each with 21 open values. ``make gls-reset-routed-<unit>`` found
+every control output of the three known. The layout of the Le_det arrays
+fails its report check on hold, so its routed netlist is proved equal in
+function but is not a passing layout.
+
 2.7 Probes of the checks
 ------------------------
 
@@ -510,7 +529,9 @@ Detector and LDPC decoder                   Neither is synthesized whole here. T
                                             for this run.
 Routed netlists                             Only the layouts of Sections 2.2, 2.5, 2.6 and
                                             2.8 were proved. ``azr_lms`` and
-                                            ``azr_sector_buffer`` have no layout.
+                                            ``azr_sector_buffer`` have no layout of their own
+                                            (the sector buffer is laid out and proved by
+                                            its four array units).
 Small build                                 Run for the detector dispatch alone (Section
                                             2.8). Every other check above is of the large
                                             build, which ``make pnr`` lays out. The targets

@@ -13,6 +13,8 @@ PNR_UNITS     += azr_det_engine azr_outer
 PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass \
                    azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch)
 PNR_UNITS     += azr_det_dispatch
+# Other array units of the sector buffer
+PNR_UNITS     += azr_buf_led azr_buf_lel azr_buf_data
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
