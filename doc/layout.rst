@@ -429,8 +429,9 @@ the whole buffer was not laid out further.
 The four array units were laid out instead, each by its own
 ``make pnr-<unit> NUM_CORES=2``, and their cores are 190 um to 535 um on a
 side. The sample arrays, the Le_ldpc arrays and the data areas pass their
-report checks. The Le_det arrays meet setup at both corners and hold at
-BC, but one end misses hold at WC by 4.2 ps after detailed routing. The path runs from a fakeram7_256x256 macro through one
+report checks. The first layout of the Le_det arrays met setup at both
+corners and hold at BC, but one end missed hold at WC by 4.2 ps after
+detailed routing. The path runs from a fakeram7_256x256 macro through one
 AND-OR cell and one hold buffer into a register of the LDPC's wide
 response. The macro takes the clock 260 ps earlier than that register, and
 the wide response selects one of five arrays, where a narrow response
@@ -441,15 +442,20 @@ and the stock flow repairs no timing after detailed routing. A second run
 of the Le_det arrays at 45 % utilization missed hold at five ends, by up
 to 10.8 ps with a skew of 478 ps, so that setting was not kept. No change
 to the RTL was made, because the path has one cell and the miss comes
-from the clock tree.
+from the clock tree. The Le_det arrays now repair hold with a margin of
+30 ps (``syn/config.mk``), which is a tighter check and leaves room for
+what detailed routing takes. Laid out again this way
+(``make pnr-azr_buf_led NUM_CORES=4``), they pass the report check with
++23.2 ps of hold at WC and +25.5 ps at BC, and the added hold buffers
+leave +43.7 ps of setup at WC.
 
 3. Results
 ==========
 
 Every unit of the first table of Section 2 was laid out by its own
 ``make pnr-<unit> NUM_CORES=2`` run with the settings and constraints of
-Section 1, and every one but the Le_det arrays passed the report check.
-The Le_det arrays miss hold by 4.2 ps at one end (Section 2.4). The parts
+Section 1, and every one passed the report check. The Le_det arrays
+passed at their second layout, with a wider hold margin (Section 2.4). The parts
 of the larger units are given in Section 2.2. ``make pnr`` was not run as
 one call.
 
@@ -471,7 +477,7 @@ Intake              28,674     39,062   0        4,927      8,094      60.9  0  
 Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
 Registers           2,811      4,327    0        601        941        63.9  0     0        119
 Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
-Le_det arrays       20,288     70,117   60       105,162    252,286    41.7  0     0        1,788
+Le_det arrays       20,288     64,498   60       104,698    252,286    41.5  0     0        430
 Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
 Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
 Scheduler           14,097     20,659   0        2,874      4,604      62.4  0     0        198
@@ -480,7 +486,7 @@ Scheduler           14,097     20,659   0        2,874      4,604      62.4  0  
 The worst setup and hold slack (WNS) of both corners are given in the
 following table, in picoseconds, after routing and extraction. The total
 negative slack (TNS) was 0 for setup and hold at both corners in every
-unit but the Le_det arrays, whose hold TNS at WC is -4.2 ps. The recovery
+unit. The recovery
 and removal slacks are the worst of the checks from ``rst_n`` over both
 corners.
 
@@ -491,7 +497,7 @@ Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
 Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
 Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
 Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
-Le_det arrays       +256.6    -4.2      +919.0    +7.8      +850.1    +155.2
+Le_det arrays       +43.7     +23.2     +919.0    +25.5     +1202.4   +183.4
 Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
 Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
 Scheduler           +613.5    +74.1     +1046.6   +7.6      +1547.3   +41.4
@@ -517,11 +523,12 @@ Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      
 Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-The Le_det arrays were laid out in the large build only. No RTL change was made for these units, and the miss of the Le_det
-arrays is described in Section 2.4. Most of the cells that
-layout added are hold buffers. The flow log of each ``make pnr-<unit>`` run
+The Le_det arrays were laid out in the large build only. No RTL change
+was made for these units, and the hold margin of the Le_det arrays is
+described in Section 2.4. Most of the cells that layout added are hold
+buffers. The flow log of each ``make pnr-<unit>`` run
 counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
-in the registers, 54,098 in the sector buffer slice, 34,974 in the Le_det
+in the registers, 54,098 in the sector buffer slice, 38,400 in the Le_det
 arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,013 in
 the scheduler, summed over the repairs of clock tree synthesis, the hook of
 Section 1.4 and global routing. They sit on the paths from the unit's inputs and from
@@ -595,9 +602,10 @@ Reset delay buffers                             The reset of the end pass passes
                                                 Inside ``azr_top`` the reset of every unit comes
                                                 from one net, and its removal there is timed by
                                                 no layout.
-Hold of the Le_det arrays                       One end of the wide response of the Le_det
-                                                arrays misses hold by 4.2 ps at WC after
-                                                detailed routing (Section 2.4).
+Hold margin of the Le_det arrays                The Le_det arrays repair hold with a margin of
+                                                30 ps instead of 10 ps, because detailed
+                                                routing took 14 ps from one end at their
+                                                first layout (Section 2.4).
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of

@@ -90,6 +90,14 @@ endif
 export SETUP_SLACK_MARGIN = 0
 export HOLD_SLACK_MARGIN  = 10
 
+# Detailed routing took 14 ps of hold from one end of the Le_det arrays'
+# wide response, whose macros take the clock about 260 ps before the
+# register, and the flow repairs hold only up to global routing. That unit
+# repairs with a wider margin, which tightens and never relaxes its check.
+ifeq ($(AZR_UNIT),azr_buf_led)
+export HOLD_SLACK_MARGIN  = 30
+endif
+
 # Recovery and removal from rst_n are timed from clock tree synthesis on
 export PRE_CTS_TCL           = $(AZR_ROOT)/syn/pnr_reset.tcl
 export POST_CTS_TCL          = $(AZR_ROOT)/syn/pnr_hold.tcl

@@ -136,7 +136,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of one window engine, the detector dispatch, the outer decoder and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +61.2 ps, worst hold +4.2 ps) | no negative slack | `make pnr-<unit>` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, detector dispatch, LDPC control, check nodes, end pass, run queue, preload and syndrome unit proved equal; routed: intake, registers, output, sample-array slice, scheduler, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload and syndrome unit proved equal | equal | `make equiv`, `make equiv-routed` |
-| Layout of the Le_det, Le_ldpc and data arrays of the sector buffer, large build (Le_ldpc and data arrays also small), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, recovery or removal slack (worst setup +211.9 ps); hold met in the Le_ldpc and data arrays (worst +6.1 ps), missed by 4.2 ps at one end at WC in the Le_det arrays | no negative slack | `make pnr-<unit>` |
+| Layout of the Le_det, Le_ldpc and data arrays of the sector buffer, large build (Le_ldpc and data arrays also small), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, worst hold +6.1 ps) | no negative slack | `make pnr-<unit>` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
 | Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
@@ -213,7 +213,8 @@ Section 2).
   arrays of the sector buffer in both builds, and one window engine, the
   outer decoder, six parts of the LDPC decoder and the other array units
   of the sector buffer in the large build (`doc/layout.rst`). The Le_det
-  arrays miss hold by 4.2 ps at one end at WC after detailed routing.
+  arrays pass with a hold margin of 30 ps, because detailed routing took
+  14 ps from one end at the shared 10 ps margin.
   The detector and the LDPC decoder are not laid out whole, and the LDPC
   posterior memories, stores and shifter are not laid out.
   Where a unit resets few registers, layout delays `rst_n` by a chain of
