@@ -436,9 +436,11 @@ routed netlists were proved equivalent in the same build folder by
 ``make equiv-routed-azr_buf_led`` (38 s), ``make
 equiv-routed-azr_buf_lel`` (47 s) and ``make equiv-routed-azr_buf_data``
 (20 s), each with 21 open values. ``make gls-reset-routed-<unit>`` found
-every control output of the three known. The layout of the Le_det arrays
-fails its report check on hold, so its routed netlist is proved equal in
-function but is not a passing layout.
+every control output of the three known. The Le_det arrays were laid out
+again with a wider hold margin (Azumaya-RDC Layout Results, Section 2.4),
+and the routed netlist of that passing layout was proved equivalent by
+``make equiv-routed-azr_buf_led`` (16 s, 21 open values), with every
+control output known after reset (``make gls-reset-routed-azr_buf_led``).
 
 2.7 Probes of the checks
 ------------------------
