@@ -377,76 +377,16 @@ module azr_ldpc
     assign buffer_empty[m] = (post_buffer_used[m] == '0);
   end
 
-
-  // ==========================================================================
-  // Read path: select, shift, Q
-  // ==========================================================================
-
-  logic [SLOTS-1:0][WORD_W-1:0]                   post_read;
-  logic [SLOTS-1:0][WORD_W-1:0]                   post_shifted;
-  logic [SLOTS-1:0][     Z-1:0]                   old_sign;
-  logic [SLOTS-1:0][     Z-1:0][RECORD_MAG_W-1:0] old_magnitude;
-  logic [SLOTS-1:0][     Z-1:0][         Q_W-1:0] q_check;
-  logic [SLOTS-1:0][     Z-1:0]                   decision_check;
-  logic [SLOTS-1:0][     Z-1:0]                   sign_check;
-  logic [SLOTS-1:0][     Z-1:0][       MAG_W-1:0] magnitude_check;
-  logic [SLOTS-1:0][Z*QE_W-1:0]                   store_wr_data;
-
-  always_ff @(posedge clk) begin
-    post_read <= post_rd_data[read_memory];
-  end
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_read_shift
-    azr_ldpc_shift #(
-        .LANE_W(POST_W),
-        .LANES (Z)
-    ) u_shift (
-        .clk     (clk),
-        .in_data (post_read[s]),
-        .in_shift(read_shift[s]),
-        .out_data(post_shifted[s])
-    );
-  end
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int i = 0; i < Z; i++) begin
-        logic signed [POST_W-1:0] l_read;
-        logic signed [   Q_W-1:0] r_old;
-        logic signed [   Q_W-1:0] q;
-        l_read = $signed(post_shifted[s][i*POST_W+:POST_W]);
-        r_old  = $signed(Q_W'(old_magnitude[s][i]));
-        if (old_sign[s][i]) begin
-          r_old = -r_old;
-        end
-        q = Q_W'(l_read) - r_old;
-        q_check[s][i] <= $unsigned(q);
-        decision_check[s][i] <= l_read[POST_W-1];
-        sign_check[s][i] <= q[Q_W-1];
-        if (q > Q_W'(MSG_MAX)) begin
-          magnitude_check[s][i] <= MAG_W'(MSG_MAX);
-        end else if (q < -Q_W'(MSG_MAX)) begin
-          magnitude_check[s][i] <= MAG_W'(MSG_MAX);
-        end else begin
-          magnitude_check[s][i] <= $unsigned(q[Q_W-1] ? MAG_W'(-q) : MAG_W'(q));
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int i = 0; i < Z; i++) begin
-        store_wr_data[s][i*QE_W+:QE_W] = {decision_check[s][i], q_check[s][i]};
-      end
-    end
-  end
-
   // ==========================================================================
   // Check memory and check nodes
   // ==========================================================================
 
-  logic [Z-1:0][RECORD_W-1:0] wb_rec;
+  logic [SLOTS-1:0][       Z-1:0]                   old_sign;
+  logic [SLOTS-1:0][       Z-1:0][RECORD_MAG_W-1:0] old_magnitude;
+  logic [SLOTS-1:0][       Z-1:0]                   decision_check;
+  logic [SLOTS-1:0][       Z-1:0]                   sign_check;
+  logic [SLOTS-1:0][       Z-1:0][       MAG_W-1:0] magnitude_check;
+  logic [    Z-1:0][RECORD_W-1:0]                   wb_rec;
 
   azr_ldpc_cmem #(
       .SLOTS     (SLOTS),
@@ -502,6 +442,7 @@ module azr_ldpc
   // Q store
   // ==========================================================================
 
+  logic [SLOTS-1:0][Z*QE_W-1:0] store_wr_data;
   logic [SLOTS-1:0][Z*QE_W-1:0] store_rd_data;
 
   azr_ldpc_qstore #(
@@ -522,59 +463,29 @@ module azr_ldpc
   );
 
   // ==========================================================================
-  // Write-back path: new posterior, inverse shift
+  // Variable-node update
   // ==========================================================================
 
-  logic [SLOTS-1:0][WORD_W-1:0] post_update;
-  logic [SLOTS-1:0]             change_update;
-
-  always_ff @(posedge clk) begin
-    for (int s = 0; s < SLOTS; s++) begin
-      logic change;
-      change = 1'b0;
-      for (int i = 0; i < Z; i++) begin
-        logic                           decision_read;
-        logic signed [         Q_W-1:0] q;
-        logic                           p;
-        logic        [     INDEX_W-1:0] i1;
-        logic        [RECORD_MAG_W-1:0] mag1;
-        logic        [RECORD_MAG_W-1:0] mag2;
-        logic        [RECORD_MAG_W-1:0] mag;
-        logic signed [           Q_W:0] sum;
-        logic signed [      POST_W-1:0] l_new;
-        {decision_read, q} = store_rd_data[s][i*QE_W+:QE_W];
-        {p, i1, mag1, mag2} = wb_rec[i];
-        mag = (update_index[s] == i1) ? mag2 : mag1;
-        if (p ^ q[Q_W-1]) begin
-          sum = (Q_W + 1)'(q) - $signed((Q_W + 1)'(mag));
-        end else begin
-          sum = (Q_W + 1)'(q) + $signed((Q_W + 1)'(mag));
-        end
-        if (sum > (Q_W + 1)'(POST_MAX)) begin
-          l_new = POST_W'(POST_MAX);
-        end else if (sum < -(Q_W + 1)'(POST_MAX)) begin
-          l_new = -POST_W'(POST_MAX);
-        end else begin
-          l_new = POST_W'(sum);
-        end
-        post_update[s][i*POST_W+:POST_W] <= $unsigned(l_new);
-        change = change || (l_new[POST_W-1] != decision_read);
-      end
-      change_update[s] <= change && update_valid;
-    end
-  end
-
-  assign update_change = change_update;
-
-  for (genvar s = 0; s < SLOTS; s++) begin : g_write_shift
-    azr_ldpc_shift #(
-        .LANE_W(POST_W),
-        .LANES (Z)
-    ) u_shift (
-        .clk     (clk),
-        .in_data (post_update[s]),
-        .in_shift(update_shift[s]),
-        .out_data(post_wr_data[s])
+  for (genvar s = 0; s < SLOTS; s++) begin : g_vnu
+    azr_ldpc_vnu u_vnu (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .read_memory    (read_memory),
+        .read_data      ({post_rd_data[1][s], post_rd_data[0][s]}),
+        .read_shift     (read_shift[s]),
+        .old_sign       (old_sign[s]),
+        .old_magnitude  (old_magnitude[s]),
+        .check_decision (decision_check[s]),
+        .check_sign     (sign_check[s]),
+        .check_magnitude(magnitude_check[s]),
+        .store_wr_data  (store_wr_data[s]),
+        .store_rd_data  (store_rd_data[s]),
+        .record         (wb_rec),
+        .update_valid   (update_valid),
+        .update_index   (update_index[s]),
+        .update_shift   (update_shift[s]),
+        .update_change  (update_change[s]),
+        .wr_data        (post_wr_data[s])
     );
   end
 

@@ -41,6 +41,7 @@ rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_vnu.sv
 rtl/azr_ldpc_writeback.sv
 rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv

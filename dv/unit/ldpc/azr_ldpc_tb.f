@@ -4,6 +4,7 @@ rtl/azr_ldpc_table_pkg.sv
 rtl/azr_gf_pkg.sv
 rtl/azr_ram_sp.sv
 rtl/azr_ldpc_shift.sv
+rtl/azr_ldpc_vnu.sv
 rtl/azr_ldpc_writeback.sv
 rtl/azr_ldpc_bch.sv
 rtl/azr_ldpc_qstore.sv
