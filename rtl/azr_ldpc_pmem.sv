@@ -158,19 +158,31 @@ module azr_ldpc_pmem
     end
   end
 
-  // Retire, oldest-index first per free bank
+  // Head of each bank, lowest index first. It depends on registers alone,
+  // so the reservation only gates the write and never steers the data.
+  logic [BANKS-1:0][BUFFER_ENTRIES-1:0] bank_match;
+  logic [BANKS-1:0][BUFFER_ENTRIES-1:0] head_sel;
+  logic [BANKS-1:0]                     bank_pending;
+
+  always_comb begin
+    for (int b = 0; b < BANKS; b++) begin
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        bank_match[b][e] = entry_valid[e] && (int'(entry_bank[e]) == b);
+      end
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        logic [BUFFER_ENTRIES-1:0] lower;
+        lower = (BUFFER_ENTRIES'(1) << e) - BUFFER_ENTRIES'(1);
+        head_sel[b][e] = bank_match[b][e] && !(|(bank_match[b] & lower));
+      end
+      bank_pending[b] = |bank_match[b];
+    end
+  end
+
+  // Retire into every free bank
   always_comb begin
     retire = '0;
     for (int b = 0; b < BANKS; b++) begin
-      logic taken;
-      taken = reserved[b];
-      retire_sel[b] = '0;
-      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
-        if (!taken && entry_valid[e] && (int'(entry_bank[e]) == b)) begin
-          retire_sel[b][e] = 1'b1;
-          taken = 1'b1;
-        end
-      end
+      retire_sel[b] = reserved[b] ? '0 : head_sel[b];
       retire = retire | retire_sel[b];
     end
   end
@@ -247,17 +259,17 @@ module azr_ldpc_pmem
     logic [ADDR_W-1:0] ram_addr;
     logic [WORD_W-1:0] ram_wdata;
 
+    // The head is one-hot, so its data and address are an AND-OR of the
+    // entries. They reach the RAM even when the bank is reserved, where the
+    // write enable is low or the read address takes over.
     always_comb begin
       ram_re    = 1'b0;
-      ram_we    = 1'b0;
+      ram_we    = bank_pending[b] && !reserved[b];
       ram_addr  = '0;
       ram_wdata = '0;
       for (int e = 0; e < BUFFER_ENTRIES; e++) begin
-        if (retire_sel[b][e]) begin
-          ram_we    = 1'b1;
-          ram_addr  = ADDR_W'(ADDR_MAP[entry_col[e]]);
-          ram_wdata = entry_data[e];
-        end
+        ram_addr  = ram_addr | ({ADDR_W{head_sel[b][e]}} & ADDR_W'(ADDR_MAP[entry_col[e]]));
+        ram_wdata = ram_wdata | ({WORD_W{head_sel[b][e]}} & entry_data[e]);
       end
       for (int s = 0; s < SLOTS; s++) begin
         if (rd_valid[s] && (int'(BANK_MAP[rd_col[s]]) == b)) begin
@@ -284,9 +296,22 @@ module azr_ldpc_pmem
   // Read data and bypass
   // ==========================================================================
 
-  logic [SLOTS-1:0][BANK_W-1:0] rd_bank_q;
-  logic [SLOTS-1:0]             bypass_q;
-  logic [SLOTS-1:0][WORD_W-1:0] bypass_data_q;
+  logic [SLOTS-1:0][BUFFER_ENTRIES-1:0] bypass_sel;
+  logic [SLOTS-1:0][        WORD_W-1:0] bypass_data;
+  logic [SLOTS-1:0][        BANK_W-1:0] rd_bank_q;
+  logic [SLOTS-1:0]                     bypass_q;
+  logic [SLOTS-1:0][        WORD_W-1:0] bypass_data_q;
+
+  // A column sits in at most one entry, so the hit is one-hot
+  always_comb begin
+    for (int s = 0; s < SLOTS; s++) begin
+      bypass_data[s] = '0;
+      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
+        bypass_sel[s][e] = rd_valid[s] && entry_valid[e] && (entry_col[e] == rd_col[s]);
+        bypass_data[s]   = bypass_data[s] | ({WORD_W{bypass_sel[s][e]}} & entry_data[e]);
+      end
+    end
+  end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -294,14 +319,9 @@ module azr_ldpc_pmem
       bypass_q  <= '0;
     end else begin
       for (int s = 0; s < SLOTS; s++) begin
-        logic hit;
-        hit = 1'b0;
-        for (int e = 0; e < BUFFER_ENTRIES; e++) begin
-          hit = hit || (entry_valid[e] && (entry_col[e] == rd_col[s]));
-        end
         if (rd_valid[s]) begin
           rd_bank_q[s] <= BANK_MAP[rd_col[s]];
-          bypass_q[s]  <= hit;
+          bypass_q[s]  <= |bypass_sel[s];
         end
       end
     end
@@ -309,10 +329,8 @@ module azr_ldpc_pmem
 
   always_ff @(posedge clk) begin
     for (int s = 0; s < SLOTS; s++) begin
-      for (int e = 0; e < BUFFER_ENTRIES; e++) begin
-        if (rd_valid[s] && entry_valid[e] && (entry_col[e] == rd_col[s])) begin
-          bypass_data_q[s] <= entry_data[e];
-        end
+      if (|bypass_sel[s]) begin
+        bypass_data_q[s] <= bypass_data[s];
       end
     end
   end
@@ -342,6 +360,10 @@ module azr_ldpc_pmem
     a_rd_col_range :
     assert property (@(posedge clk) disable iff (!rst_n) rd_valid[s] |-> (int'(rd_col[s]) < NUM_COLS))
     else $error("azr_ldpc_pmem: read column out of range");
+
+    a_bypass_one_entry :
+    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(bypass_sel[s]))
+    else $error("azr_ldpc_pmem: column %0d held in two entries", rd_col[s]);
 
     a_wr_col_range :
     assert property (@(posedge clk) disable iff (!rst_n) wr_valid[s] |-> (int'(wr_col[s]) < NUM_COLS))
