@@ -59,6 +59,9 @@ export PLACE_DENSITY    ?= 0.60
 ifeq ($(AZR_UNIT),azr_buf_samples)
 export CORE_UTILIZATION = 40
 endif
+ifneq ($(filter azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem,$(AZR_UNIT)),)
+export CORE_UTILIZATION = 40
+endif
 
 # Parts of the LDPC decoder with a port on every lane need the perimeter of
 # a larger die for their pins, not the area for their cells. At 50 % the
@@ -68,6 +71,9 @@ export CORE_UTILIZATION = 12
 endif
 ifeq ($(AZR_UNIT),azr_ldpc_endpass)
 export CORE_UTILIZATION = 22
+endif
+ifeq ($(AZR_UNIT),azr_ldpc_vnu)
+export CORE_UTILIZATION = 2.5
 endif
 
 # ============================================================================

@@ -11,6 +11,7 @@ PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 # large build, so the small build leaves them out.
 PNR_UNITS     += azr_det_engine azr_outer
 PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass)
+PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem)
 PNR_BUILD     ?= large
 NUM_CORES     ?= 2
 PNR_TARGET    ?= finish
