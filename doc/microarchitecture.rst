@@ -583,6 +583,9 @@ azr_ldpc_writeback Write-back              Queue of finished layers, update pipe
                                            tags, write-buffer credit per memory
 azr_ldpc_pmem      Posterior memory        Banked RAM, write buffer with read bypass,
                                            two instances
+azr_ldpc_vnu       Variable nodes          Posterior select and shift, Q = L - R, new
+                                           L = Q + R with saturation, inverse shift,
+                                           one instance per circulant slot
 azr_ldpc_cnu,      Check nodes             min1, min2, index and signs of each check,
 azr_ldpc_cmem                              compressed check memory
 azr_ldpc_endpass,  End pass                Le_ldpc = L - Le_det, hard decisions and
@@ -673,6 +676,13 @@ iteration issued until then are dropped.
 
 8.5 Write buffer
 ----------------
+
+Each bank retires its head, the valid entry of that bank with the lowest
+index, whenever no read reserves the bank. The head and its data are taken
+from the buffer's registers alone, so a reservation that arrives late in
+the clock only gates the write enable. A column sits in at most one entry,
+and both the retirement and the read bypass select their entry by an
+AND-OR of one-hot terms.
 
 The write buffer merges a second write to a column into the entry that
 still holds the first. The decoder's unit test counts such merges in both
