@@ -400,7 +400,6 @@ module azr_ldpc
       .sign_rd_addr                (sign_rd_addr),
       .old_index                   (old_index),
       .old_zero                    (old_zero),
-      .old_layer_parity            (old_layer_parity),
       .old_sign                    (old_sign),
       .old_magnitude               (old_magnitude),
       .sign_wr_valid               (check_valid),
@@ -566,6 +565,13 @@ module azr_ldpc
                       !(!lanes_free && (memory == preload_wr_memory)) &&
                       !((|post_wr_valid) && (post_wr_memory == preload_wr_memory)))
   else $error("azr_ldpc: preload into a memory in use");
+
+  // The check memory takes the old messages' layer parity from the sign read
+  a_old_parity_follows_sign_read :
+  assert property (@(posedge clk) disable iff (!rst_n) old_layer_parity == $past(
+      sign_rd_layer_parity
+  ))
+  else $error("azr_ldpc: old messages not of the layer whose signs were read");
 
   a_read_memory_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -23,7 +23,6 @@ module azr_ldpc_cmem
     // Old messages of the layer being read
     input  logic [      SLOTS-1:0][ INDEX_W-1:0]                   old_index,
     input  logic                                                   old_zero,
-    input  logic                                                   old_layer_parity,
     output logic [      SLOTS-1:0][       Z-1:0]                   old_sign,
     output logic [      SLOTS-1:0][       Z-1:0][RECORD_MAG_W-1:0] old_magnitude,
     // New signs
@@ -144,11 +143,23 @@ module azr_ldpc_cmem
   // Old records, one bank per layer parity
   // ==========================================================================
 
-  logic [1:0][Z-1:0][RECORD_W-1:0] old_rec;
+  // The old messages are those of the layer whose signs were read one clock
+  // before. Its bank of records is selected a clock ahead from that read's
+  // layer parity, so no port steers the wide selection in the clock of use.
+  logic       [1:0][Z-1:0][RECORD_W-1:0] old_rec;
+  rec_lanes_t                            load_rec;
+  rec_lanes_t                            old_rec_selected;
+
+  assign load_rec = rec_lanes_t'(rec_rdata[load_iteration_parity][load_layer_parity]);
 
   always_ff @(posedge clk) begin
     if (load_pending) begin
-      old_rec[load_layer_parity] <= rec_lanes_t'(rec_rdata[load_iteration_parity][load_layer_parity]);
+      old_rec[load_layer_parity] <= load_rec;
+    end
+    if (load_pending && (load_layer_parity == sign_rd_layer_parity)) begin
+      old_rec_selected <= load_rec;
+    end else begin
+      old_rec_selected <= old_rec[sign_rd_layer_parity];
     end
   end
 
@@ -163,7 +174,7 @@ module azr_ldpc_cmem
         logic [     INDEX_W-1:0] i1;
         logic [RECORD_MAG_W-1:0] mag1;
         logic [RECORD_MAG_W-1:0] mag2;
-        {p, i1, mag1, mag2} = old_rec[old_layer_parity][i];
+        {p, i1, mag1, mag2} = old_rec_selected[i];
         old_sign[s][i] = !old_zero && (p ^ sign_rdata[sign_sel_iteration_parity][sign_sel_layer_parity][s][i]);
         old_magnitude[s][i] = old_zero ? '0 : ((old_index[s] == i1) ? mag2 : mag1);
       end
