@@ -163,19 +163,27 @@ LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and ru
 LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
                                              circulant slots
 LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
+LDPC variable nodes ``azr_ldpc_vnu``         Read path (memory select, lane shifter, Q) and
+                                             write-back path (new posterior, inverse lane
+                                             shifter) of one circulant slot
+LDPC check memory   ``azr_ldpc_cmem``        Sign RAMs and layer records, with 76
+                                             fakeram7_256x256 macros
+LDPC Q store        ``azr_ldpc_qstore``      Three Q buffers of each circulant slot, with 72
+                                             fakeram7_256x256 macros
+Posterior memory    ``azr_ldpc_pmem``        One of the two posterior memories, with its 80
+                                             fakeram7_256x256 bank macros and write buffer
 =================== ======================== ==================================================
 
 The detector's arbiters and ideal table (``azr_detector``,
 ``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
-the posterior memories (``azr_ldpc_pmem``), the check and Q stores
-(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), the run queue, preload and BCH
-syndrome modules, and the read and write-back arithmetic that sits in
-``azr_ldpc`` itself are not laid out. The lane shifter
-(``azr_ldpc_shift``) has no reset port, so the report check of Section 1.3
-cannot pass on it alone. A posterior memory holds 40,960 bits of write
-buffer beside its macros, and a synthesis run of one posterior memory,
-started from the command line, was stopped unfinished after nine minutes.
-It is left to a layout of its own.
+the run queue, preload and BCH syndrome modules are not laid out. The lane
+shifters (``azr_ldpc_shift``) are laid out inside the variable nodes, and
+``azr_ldpc`` itself holds only the instances of its parts, the Le_det port
+and the port selection of the two posterior memories.
+
+The variable nodes have 21,531 pins for 109,483 cells, so their die is
+sized for the pins (2.5 % utilization). The check memory, the Q store and
+the posterior memory are sized for their macros (40 %).
 
 The LDPC parts default to the two circulant slots of the large build, so
 ``make pnr PNR_BUILD=small`` lays out only the window engine and the outer
@@ -198,6 +206,8 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_ldpc_endpass`` 44,229  0                                                                 Fail
+``azr_ldpc_cmem``    40,697  76                                                                Fail
+``azr_ldpc_qstore``  6,369   72                                                                Fail
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
@@ -251,6 +261,39 @@ bit-exact with the model.
   ``det-vlt-large-seed1``, ``top-vlt-large-smoke``,
   ``top-sim-large-smoke``, ``top-sim-large-random`` and
   ``top-sim-small-small_smoke`` passed.
+
+2.4 LDPC check memory and Q store
+---------------------------------
+
+The first layout of the check memory (``make pnr-azr_ldpc_cmem``) was
+stopped during the setup repair of clock tree synthesis, at a worst setup
+slack of -620.7 ps at WC with 1,979 ends failing. Every failing end was an
+output ``old_magnitude`` or ``old_sign``. The path ran from the input
+``old_layer_parity`` through the selection of a bank of old records
+(4,352 bits) and the compare with ``old_index`` to the output, so it had
+only the budget of an input straight to an output (1,328 ps, Section 1.2),
+on a die of 739 um a side that is sized for its 76 macros. The cells in the
+table of Section 2.2 are those of its synthesis.
+
+The check memory now selects that bank one clock ahead, from the layer
+parity of the sign read (``sign_rd_layer_parity``), and registers the
+selected record. The read schedule gives the sign read one clock before
+the old messages of the same layer, and an assertion in ``azr_ldpc``
+checks that ``old_layer_parity`` equals the sign read's parity of the clock
+before. The inputs ``old_index`` and ``old_zero`` still reach the outputs
+in the same clock.
+
+The layout of the Q store (``make pnr-azr_ldpc_qstore``) was stopped in
+clock tree synthesis. Setup repair left 6,144 ends at a worst slack of
+-575.7 ps at WC, every one an output ``rd_data``, whose path runs from the
+clock of a macro through the selection of one of three buffers to the
+output within the output budget of 700 ps. Hold repair then found 18,624
+ends failing, with a worst hold slack of -761.6 ps at the data pins of the
+macros, whose clock arrives late on a die of 711 um a side (72 macros at
+40 % utilization). Registering ``rd_data`` would clear the setup paths but
+adds a clock to the read, so the read schedule in ``azr_ldpc_ctrl`` would
+have to issue the Q store read one clock earlier. This change was not
+made.
 
 3. Results
 ==========
@@ -379,9 +422,11 @@ Units not laid out                              The detector and the LDPC decode
 LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
                                                 11,700 ends, and hold repair stops at its
                                                 buffer cap (Section 2.2).
-LDPC posterior memory, stores and shifter       Not laid out. The shifter has no reset port, and
-                                                the posterior memory is far past the size of a
-                                                layout in a session (Section 2.1).
+LDPC check memory and Q store fail              Both layouts were stopped in clock tree
+                                                synthesis with negative setup and hold slack
+                                                (Section 2.4).
+LDPC posterior memory not laid out              About 365,000 cells and 80 macros, past the size
+                                                of a layout in a session (Section 2.4).
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
                                                 skew in the final report of

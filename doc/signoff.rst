@@ -238,6 +238,9 @@ of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
 ended without an answer when its budget ran out after 1,794 s, which counts
 as a failure, and the outer decoder's routed netlist was not tried.
 
+``make equiv-azr_ldpc_vnu`` proved the synthesized variable nodes of one
+circulant slot equivalent to their RTL (738 s, no open values).
+
 2.6 Probes of the checks
 ------------------------
 
