@@ -262,8 +262,8 @@ bit-exact with the model.
   ``top-sim-large-smoke``, ``top-sim-large-random`` and
   ``top-sim-small-small_smoke`` passed.
 
-2.4 LDPC check memory and Q store
----------------------------------
+2.4 LDPC check memory, Q store and posterior memory
+---------------------------------------------------
 
 The first layout of the check memory (``make pnr-azr_ldpc_cmem``) was
 stopped during the setup repair of clock tree synthesis, at a worst setup
@@ -294,6 +294,35 @@ macros, whose clock arrives late on a die of 711 um a side (72 macros at
 adds a clock to the read, so the read schedule in ``azr_ldpc_ctrl`` would
 have to issue the Q store read one clock earlier. This change was not
 made.
+
+The posterior memory was not laid out. Its unit synthesis, the first step
+of ``make pnr-azr_ldpc_pmem`` run alone with the same command, was run on
+the RTL before and after the change to its write buffer described in
+Azumaya-RDC Microarchitecture, Section 8.5. The figures are given in the
+following table. Slacks are those of synthesis with ideal clocks, before
+any repair. The run times are of a machine loaded far past its eight
+cores, so the CPU time is the better guide.
+
+================================== ============ ============
+Figure                             Before       After
+================================== ============ ============
+Cells                              372,004      377,818
+Registers                          46,288       46,288
+Worst slack (ps)                   -445.4       +288.1
+Total negative slack (ps)          -66,286.2    0
+CPU time (s)                       199          136
+Wall time (s)                      523          206
+================================== ============ ============
+
+Synthesis is not held up by one construct. Its own progress notes count
+the gates of the selection of a 2,560-bit buffer entry for each of the 8
+banks, of the 40,960 register bits of the write buffer and of the read
+bypass as 46 %, 16 % and 11 % before the change and 38 %, 19 % and 9 %
+after it. Before the change the worst path
+ran from ``reserve_col`` through the choice of the retiring entry to the
+address of a bank macro. Each bank's head now comes from registers alone,
+and a reservation only gates the write. The retirement and the bypass
+select their entry by an AND-OR of one-hot terms.
 
 3. Results
 ==========
@@ -425,7 +454,7 @@ LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by
 LDPC check memory and Q store fail              Both layouts were stopped in clock tree
                                                 synthesis with negative setup and hold slack
                                                 (Section 2.4).
-LDPC posterior memory not laid out              About 365,000 cells and 80 macros, past the size
+LDPC posterior memory not laid out              About 378,000 cells and 80 macros, past the size
                                                 of a layout in a session (Section 2.4).
 Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
                                                 than the response registers behind them (clock
