@@ -702,7 +702,7 @@ whole range of their address, of which the schedule uses the first words.
 The circulant counters, the sign-memory and Q store addresses and every
 posterior column also carry assertions that they stay in the range the
 schedule uses, and the unit tests exercise them.
-=======
+
 9. Output
 =========
 
