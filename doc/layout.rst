@@ -206,6 +206,7 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_ldpc_endpass`` 44,229  0                                                                 Fail
+``azr_ldpc_vnu``     109,483 0                                                                 Fail
 ``azr_ldpc_cmem``    40,697  76                                                                Fail
 ``azr_ldpc_qstore``  6,369   72                                                                Fail
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
@@ -262,8 +263,24 @@ bit-exact with the model.
   ``top-sim-large-smoke``, ``top-sim-large-random`` and
   ``top-sim-small-small_smoke`` passed.
 
-2.4 LDPC check memory, Q store and posterior memory
----------------------------------------------------
+2.4 LDPC variable nodes, stores and posterior memory
+----------------------------------------------------
+
+The layout of the variable nodes (``make pnr-azr_ldpc_vnu``) was stopped
+at the start of global routing, after clock tree synthesis had failed on
+hold. Its die of 772 um a side is sized for 21,531 pins, and the clock
+tree has an insertion delay of 691 ps to 753 ps, while every input is
+timed to arrive 50 ps after the ideal edge (Section 1.2). Every path from
+an input to a register therefore missed hold, by up to 733 ps. Setup had
+no failing end after placement. The hold repair of clock tree synthesis
+inserted 40,811 buffers up to its cap, and the hook of Section 1.4 a
+further 115,433, after which 7,148 ends still missed hold, the worst by
+397.1 ps. The hold cells also moved other cells, so the worst setup slack
+fell from +2.9 ps to -38.2 ps. The cells in the table of Section 2.2 are
+those of synthesis. Neither of the two remedies was tried: timing the
+ports against a clock that carries the insertion delay of the tree
+(Section 5), or splitting the slot into its read and write-back paths so
+that each half needs a die of half the side.
 
 The first layout of the check memory (``make pnr-azr_ldpc_cmem``) was
 stopped during the setup repair of clock tree synthesis, at a worst setup
@@ -451,6 +468,9 @@ Units not laid out                              The detector and the LDPC decode
 LDPC end pass stops at clock tree synthesis     Removal from ``rst_n`` misses by 284 ps at
                                                 11,700 ends, and hold repair stops at its
                                                 buffer cap (Section 2.2).
+LDPC variable nodes fail hold                   Stopped after clock tree synthesis with 7,148
+                                                ends missing hold on a die sized for 21,531
+                                                pins (Section 2.4).
 LDPC check memory and Q store fail              Both layouts were stopped in clock tree
                                                 synthesis with negative setup and hold slack
                                                 (Section 2.4).
