@@ -300,6 +300,17 @@ checks that ``old_layer_parity`` equals the sign read's parity of the clock
 before. The inputs ``old_index`` and ``old_zero`` still reach the outputs
 in the same clock.
 
+The second layout, from the present RTL, was stopped at the start of
+global routing. Before repair in clock tree synthesis the worst setup
+slack was -630.3 ps against -1,035.1 ps in the first layout, and after
+repair -205.6 ps at 49 ends. The worst path then ran from the registered
+record (``old_rec_selected``) to an output ``old_magnitude``, because the
+clock tree has an insertion delay of 783 ps to 976 ps on this die and the
+output budget is measured from the ideal edge. Hold repair inserted 29,529
+buffers up to its cap and the hook of Section 1.4 a further 88,588, after
+which 17,660 ends still missed hold, the worst by 387.6 ps at the data pins
+of the record macros, and the worst setup slack was -221.9 ps.
+
 The layout of the Q store (``make pnr-azr_ldpc_qstore``) was stopped in
 clock tree synthesis. Setup repair left 6,144 ends at a worst slack of
 -575.7 ps at WC, every one an output ``rd_data``, whose path runs from the
