@@ -465,8 +465,7 @@ one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
 
 7. Detector
-====
-
+===========
 
 ``azr_detector`` passes each job to one of its E engines
 (``azr_det_engine``) and arbitrates the engines' sample reads, a priori
