@@ -239,7 +239,13 @@ ended without an answer when its budget ran out after 1,794 s, which counts
 as a failure, and the outer decoder's routed netlist was not tried.
 
 ``make equiv-azr_ldpc_vnu`` proved the synthesized variable nodes of one
-circulant slot equivalent to their RTL (738 s, no open values).
+circulant slot equivalent to their RTL (738 s, no open values). The
+layouts of the variable nodes, the check memory and the Q store were
+stopped before routing (Azumaya-RDC Layout Results, Section 2.4), so no
+routed netlist of these units exists, and neither a routed proof nor a
+reset run from unknown state (``make gls-reset-<unit>``) was made for
+them. The check memory, the Q store and the posterior memory were not
+proved in their synthesized form either.
 
 2.6 Probes of the checks
 ------------------------
