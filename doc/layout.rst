@@ -181,8 +181,9 @@ shifters (``azr_ldpc_shift``) are laid out inside the variable nodes, and
 ``azr_ldpc`` itself holds only the instances of its parts, the Le_det port
 and the port selection of the two posterior memories.
 
-The variable nodes have 21,531 pins for 109,483 cells, so their die is
-sized for the pins (2.5 % utilization). The check memory, the Q store and
+The variable nodes have 21,531 pins for 109,483 cells (synthesis of
+``make pnr-azr_ldpc_vnu``), so their die is sized for the pins (2.5 %
+utilization). The check memory, the Q store and
 the posterior memory are sized for their macros (40 %).
 
 The LDPC parts default to the two circulant slots of the large build, so
