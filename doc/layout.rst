@@ -443,6 +443,9 @@ CPU time (s)                       199          136
 Wall time (s)                      523          206
 ================================== ============ ============
 
+Later, on a machine less loaded, the synthesis step of
+``make pnr-azr_ldpc_pmem`` took 55 s of wall clock and 91 s of CPU time on
+the present RTL, with the cells, registers and slacks of the After column.
 Synthesis is not held up by one construct. Its own progress notes count
 the gates of the selection of a 2,560-bit buffer entry for each of the 8
 banks, of the 40,960 register bits of the write buffer and of the read
