@@ -271,9 +271,10 @@ routed netlist of these units exists, and neither a routed proof nor a
 reset run from unknown state (``make gls-reset-<unit>``) was made for
 them. ``make equiv-azr_ldpc_cmem`` and ``make equiv-azr_ldpc_qstore``
 proved the synthesized check memory and Q store equivalent (56 s and
-23 s). Their open values, 13 and 7, are the read data of each RAM instance
-and one index in the unit's own code, which was not traced, so these
-proofs say nothing about the values that the reference leaves open.
+23 s), and ``make equiv-azr_ldpc_pmem`` the synthesized posterior memory
+(310 s). Their open values, 13, 7 and 9, are the read data of each RAM
+instance and one index in the unit's own code, which was not traced, so
+these proofs say nothing about the values that the reference leaves open.
 
 2.6 Probes of the checks
 ------------------------
