@@ -210,10 +210,11 @@ Posterior memory    ``azr_ldpc_pmem``        One of the two posterior memories, 
 
 The detector's arbiters and ideal table (``azr_detector``,
 ``azr_det_arb``, ``azr_det_ideal``) are not laid out. Of the LDPC decoder,
-the posterior memory was not laid out (Section 2.4). The lane shifters
-(``azr_ldpc_shift``) sit inside the variable nodes and are laid out with
-them, and ``azr_ldpc`` itself holds only the instances of its parts, the
-Le_det port and the port selection of the two posterior memories.
+the variable nodes, the stores and the posterior memory fail (Section 2.4).
+The lane shifters (``azr_ldpc_shift``) sit inside the variable nodes and
+are laid out with them, and ``azr_ldpc`` itself holds only the instances of
+its parts, the Le_det port and the port selection of the two posterior
+memories.
 
 The variable nodes have 21,531 pins for 109,483 cells (synthesis of
 ``make pnr-azr_ldpc_vnu``), so their die is sized for the pins (2.5 %
@@ -247,6 +248,7 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_ldpc_vnu``     109,483 0                                                                 Fail
 ``azr_ldpc_cmem``    40,697  76                                                                Fail
 ``azr_ldpc_qstore``  6,369   72                                                                Fail
+``azr_ldpc_pmem``    377,818 80                                                                Fail
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
@@ -363,9 +365,10 @@ bit-exact with the model.
 2.4 LDPC variable nodes, stores and posterior memory
 ----------------------------------------------------
 
-The three layouts of this section ran with the hooks as they were before
-the reset delay of Section 1.4 was added, and none of them was run again
-with it.
+The layouts of the variable nodes, the check memory and the Q store ran
+with the hooks as they were before the reset delay of Section 1.4 was
+added, and none of them was run again with it. The posterior memory ran
+with the present hooks.
 
 The layout of the variable nodes (``make pnr-azr_ldpc_vnu``) was stopped
 at the start of global routing, after clock tree synthesis had failed on
@@ -424,8 +427,18 @@ adds a clock to the read, so the read schedule in ``azr_ldpc_ctrl`` would
 have to issue the Q store read one clock earlier. This change was not
 made.
 
-The posterior memory was not laid out. Its unit synthesis, the first step
-of ``make pnr-azr_ldpc_pmem`` run alone with the same command, was run on
+The layout of the posterior memory (``make pnr-azr_ldpc_pmem``), on a die
+of 834 um a side, was stopped in the hold repair of clock tree synthesis.
+Setup repair had left 5,190 ends at a worst slack of -613.9 ps at WC,
+every one an output ``rd_data``, the worst from the bypass flag
+(``bypass_q``) through the selection of the bank or bypass word to the
+output. Hold repair inserted 117,534 buffers and left 45,476 ends failing,
+the worst by 1,093.7 ps at a write-buffer register behind an input. As in
+the Q store, a registered ``rd_data`` would need the read one clock
+earlier from the read schedule.
+
+The unit synthesis of the posterior memory, the first step of
+``make pnr-azr_ldpc_pmem`` run alone with the same command, was run on
 the RTL before and after the change to its write buffer described in
 Azumaya-RDC Microarchitecture, Section 8.5. The figures are given in the
 following table. Slacks are those of synthesis with ideal clocks, before
@@ -590,8 +603,13 @@ LDPC variable nodes fail hold                   Stopped after clock tree synthes
 LDPC check memory and Q store fail              Both layouts were stopped in clock tree
                                                 synthesis with negative setup and hold slack
                                                 (Section 2.4).
-LDPC posterior memory not laid out              About 378,000 cells and 80 macros, past the size
-                                                of a layout in a session (Section 2.4).
+LDPC posterior memory fails                     Stopped in clock tree synthesis with negative
+                                                setup and hold slack (Section 2.4).
+Dies sized for pins or macros                   On dies of 700 um to 830 um a side the clock
+                                                tree takes 700 ps to 980 ps, which the port
+                                                budgets of Section 1.2 do not allow for, so
+                                                every LDPC part of Section 2.4 fails at its
+                                                ports.
 Reset delay buffers                             The reset of the end pass passes through 17
                                                 buffers that the hook of Section 1.4 added.
                                                 Inside ``azr_top`` the reset of every unit comes
