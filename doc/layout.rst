@@ -605,8 +605,8 @@ LDPC check memory and Q store fail              Both layouts were stopped in clo
                                                 (Section 2.4).
 LDPC posterior memory fails                     Stopped in clock tree synthesis with negative
                                                 setup and hold slack (Section 2.4).
-Dies sized for pins or macros                   On dies of 700 um to 830 um a side the clock
-                                                tree takes 700 ps to 980 ps, which the port
+Dies sized for pins or macros                   On dies of 710 um to 830 um a side the clock
+                                                tree takes 690 ps to 980 ps, which the port
                                                 budgets of Section 1.2 do not allow for, so
                                                 every LDPC part of Section 2.4 fails at its
                                                 ports.
