@@ -606,10 +606,10 @@ LDPC check memory and Q store fail              Both layouts were stopped in clo
 LDPC posterior memory fails                     Stopped in clock tree synthesis with negative
                                                 setup and hold slack (Section 2.4).
 Dies sized for pins or macros                   On dies of 710 um to 830 um a side the clock
-                                                tree takes 690 ps to 980 ps, which the port
-                                                budgets of Section 1.2 do not allow for, so
-                                                every LDPC part of Section 2.4 fails at its
-                                                ports.
+                                                tree takes 690 ps to 980 ps (variable nodes
+                                                and check memory), which the port budgets of
+                                                Section 1.2 do not allow for, so every LDPC
+                                                part of Section 2.4 fails at its ports.
 Reset delay buffers                             The reset of the end pass passes through 17
                                                 buffers that the hook of Section 1.4 added.
                                                 Inside ``azr_top`` the reset of every unit comes
