@@ -210,20 +210,30 @@ LDPC run queue      ``azr_ldpc_runs``        Run acceptance, memory assignment a
                                              hand-off
 LDPC preload        ``azr_ldpc_preload``     Le_det load of the idle posterior memory
 LDPC syndromes      ``azr_ldpc_bch``         BCH syndromes s1 and s3 of the end pass
+LDPC variable nodes ``azr_ldpc_vnu``         Read path (memory select, lane shifter, Q) and
+                                             write-back path (new posterior, inverse lane
+                                             shifter) of one circulant slot
+LDPC check memory   ``azr_ldpc_cmem``        Sign RAMs and layer records, with 76
+                                             fakeram7_256x256 macros
+LDPC Q store        ``azr_ldpc_qstore``      Three Q buffers of each circulant slot, with 72
+                                             fakeram7_256x256 macros
+Posterior memory    ``azr_ldpc_pmem``        One of the two posterior memories, with its 80
+                                             fakeram7_256x256 bank macros and write buffer
 =================== ======================== ==================================================
 
 The window engine and the detector dispatch together hold all the logic of
 the detector, whose top module ``azr_detector`` only wires 16 engines to
 one dispatch. Of the LDPC decoder,
-the posterior memories (``azr_ldpc_pmem``), the check and Q stores
-(``azr_ldpc_cmem``, ``azr_ldpc_qstore``), and the read and write-back
-arithmetic that sits in ``azr_ldpc`` itself are not laid out here. The lane
-shifter (``azr_ldpc_shift``) has no reset port, and the report check of
-Section 1.3 accepts it without reset checks only as long as it has no
-asynchronously reset register. A posterior memory holds 40,960 bits of write
-buffer beside its macros, and a synthesis run of one posterior memory,
-started from the command line, was stopped unfinished after nine minutes.
-It is left to a layout of its own.
+the variable nodes, the stores and the posterior memory fail (Section 2.5).
+The lane shifters (``azr_ldpc_shift``) sit inside the variable nodes and
+are laid out with them, and ``azr_ldpc`` itself holds only the instances of
+its parts, the Le_det port and the port selection of the two posterior
+memories.
+
+The variable nodes have 21,531 pins for 109,483 cells (synthesis of
+``make pnr-azr_ldpc_vnu``), so their die is sized for the pins (2.5 %
+utilization). The check memory, the Q store and the posterior memory are
+sized for their macros (40 %).
 
 The LDPC parts default to the two circulant slots of the large build, so
 ``make pnr PNR_BUILD=small`` lays out only the window engine, the outer
@@ -251,6 +261,10 @@ Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC 
 ``azr_ldpc_runs``    929     0      123.9    +1115.4  +30.9    +1224.2  +9.9     0   0        Pass   6.5
 ``azr_ldpc_preload`` 220     0      29.1     +1268.8  +42.3    +1300.5  +9.9     0   0        Pass   4.4
 ``azr_ldpc_bch``     4,328   0      611.5    +1534.5  +45.9    +1795.2  +13.9    0   0        Pass   5.0
+``azr_ldpc_vnu``     109,483 0                                                                 Fail
+``azr_ldpc_cmem``    40,697  76                                                                Fail
+``azr_ldpc_qstore``  6,369   72                                                                Fail
+``azr_ldpc_pmem``    377,818 80                                                                Fail
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 
 Setup and hold are the worst slacks, and the total negative slack of each
@@ -448,6 +462,112 @@ what detailed routing takes. Laid out again this way
 (``make pnr-azr_buf_led NUM_CORES=4``), they pass the report check with
 +23.2 ps of hold at WC and +25.5 ps at BC, and the added hold buffers
 leave +43.7 ps of setup at WC.
+2.5 LDPC variable nodes, stores and posterior memory
+----------------------------------------------------
+
+The layouts of the variable nodes, the check memory and the Q store ran
+with the hooks as they were before the reset delay of Section 1.4 was
+added, and none of them was run again with it. The posterior memory ran
+with the present hooks.
+
+The layout of the variable nodes (``make pnr-azr_ldpc_vnu``) was stopped
+at the start of global routing, after clock tree synthesis had failed on
+hold. Its die of 772 um a side is sized for 21,531 pins, and the clock
+tree has an insertion delay of 691 ps to 753 ps, while every input is
+timed to arrive 50 ps after the ideal edge (Section 1.2). Every path from
+an input to a register therefore missed hold, by up to 733 ps. Setup had
+no failing end after placement. The hold repair of clock tree synthesis
+inserted 40,811 buffers up to its cap, and the hook of Section 1.4 a
+further 115,433, after which 7,148 ends still missed hold, the worst by
+397.1 ps. The hold cells also moved other cells, so the worst setup slack
+fell from +2.9 ps to -38.2 ps. The cells in the table of Section 2.2 are
+those of synthesis. Neither of the two remedies was tried: timing the
+ports against a clock that carries the insertion delay of the tree
+(Section 5), or splitting the slot into its read and write-back paths so
+that each half needs a die of half the side.
+
+The first layout of the check memory (``make pnr-azr_ldpc_cmem``) was
+stopped during the setup repair of clock tree synthesis, at a worst setup
+slack of -620.7 ps at WC with 1,979 ends failing. Every failing end was an
+output ``old_magnitude`` or ``old_sign``. The path ran from the input
+``old_layer_parity`` through the selection of a bank of old records
+(4,352 bits) and the compare with ``old_index`` to the output, so it had
+only the budget of an input straight to an output (1,328 ps, Section 1.2),
+on a die of 739 um a side that is sized for its 76 macros. The cells in the
+table of Section 2.2 are those of its synthesis.
+
+The check memory now selects that bank one clock ahead, from the layer
+parity of the sign read (``sign_rd_layer_parity``), and registers the
+selected record. The read schedule gives the sign read one clock before
+the old messages of the same layer, and an assertion in ``azr_ldpc``
+checks that ``old_layer_parity`` equals the sign read's parity of the clock
+before. The inputs ``old_index`` and ``old_zero`` still reach the outputs
+in the same clock.
+
+The second layout, from the present RTL, was stopped at the start of
+global routing. Before repair in clock tree synthesis the worst setup
+slack was -630.3 ps against -1,035.1 ps in the first layout, and after
+repair -205.6 ps at 49 ends. The worst path then ran from the registered
+record (``old_rec_selected``) to an output ``old_magnitude``, because the
+clock tree has an insertion delay of 783 ps to 976 ps on this die and the
+output budget is measured from the ideal edge. Hold repair inserted 29,529
+buffers up to its cap and the hook of Section 1.4 a further 88,588, after
+which 17,660 ends still missed hold, the worst by 387.6 ps at the data pins
+of the record macros, and the worst setup slack was -221.9 ps.
+
+The layout of the Q store (``make pnr-azr_ldpc_qstore``) was stopped in
+clock tree synthesis. Setup repair left 6,144 ends at a worst slack of
+-575.7 ps at WC, every one an output ``rd_data``, whose path runs from the
+clock of a macro through the selection of one of three buffers to the
+output within the output budget of 700 ps. Hold repair then found 18,624
+ends failing, with a worst hold slack of -761.6 ps at the data pins of the
+macros, whose clock arrives late on a die of 711 um a side (72 macros at
+40 % utilization). Registering ``rd_data`` would clear the setup paths but
+adds a clock to the read, so the read schedule in ``azr_ldpc_ctrl`` would
+have to issue the Q store read one clock earlier. This change was not
+made.
+
+The layout of the posterior memory (``make pnr-azr_ldpc_pmem``), on a die
+of 834 um a side, was stopped in the hold repair of clock tree synthesis.
+Setup repair had left 5,190 ends at a worst slack of -613.9 ps at WC,
+every one an output ``rd_data``, the worst from the bypass flag
+(``bypass_q``) through the selection of the bank or bypass word to the
+output. Hold repair inserted 117,534 buffers and left 45,476 ends failing,
+the worst by 1,093.7 ps at a write-buffer register behind an input. As in
+the Q store, a registered ``rd_data`` would need the read one clock
+earlier from the read schedule.
+
+The unit synthesis of the posterior memory, the first step of
+``make pnr-azr_ldpc_pmem`` run alone with the same command, was run on
+the RTL before and after the change to its write buffer described in
+Azumaya-RDC Microarchitecture, Section 8.5. The figures are given in the
+following table. Slacks are those of synthesis with ideal clocks, before
+any repair. The run times are of a machine loaded far past its eight
+cores, so the CPU time is the better guide.
+
+================================== ============ ============
+Figure                             Before       After
+================================== ============ ============
+Cells                              372,004      377,818
+Registers                          46,288       46,288
+Worst slack (ps)                   -445.4       +288.1
+Total negative slack (ps)          -66,286.2    0
+CPU time (s)                       199          136
+Wall time (s)                      523          206
+================================== ============ ============
+
+Later, on a machine less loaded, the synthesis step of
+``make pnr-azr_ldpc_pmem`` took 55 s of wall clock and 91 s of CPU time on
+the present RTL, with the cells, registers and slacks of the After column.
+Synthesis is not held up by one construct. Its own progress notes count
+the gates of the selection of a 2,560-bit buffer entry for each of the 8
+banks, of the 40,960 register bits of the write buffer and of the read
+bypass as 46 %, 16 % and 11 % before the change and 38 %, 19 % and 9 %
+after it. Before the change the worst path
+ran from ``reserve_col`` through the choice of the retiring entry to the
+address of a bank macro. Each bank's head now comes from registers alone,
+and a reservation only gates the write. The retirement and the bypass
+select their entry by an AND-OR of one-hot terms.
 
 3. Results
 ==========
@@ -594,9 +714,19 @@ Units not laid out                              The detector and the LDPC decode
                                                 buffer were not laid out in the small build, and
                                                 the whole sector buffer was taken to global
                                                 routing only (Section 2.4).
-LDPC posterior memory, stores and shifter       Not laid out here. The posterior memory is far
-                                                past the size of a layout in a session
-                                                (Section 2.1).
+LDPC variable nodes fail hold                   Stopped after clock tree synthesis with 7,148
+                                                ends missing hold on a die sized for 21,531
+                                                pins (Section 2.5).
+LDPC check memory and Q store fail              Both layouts were stopped in clock tree
+                                                synthesis with negative setup and hold slack
+                                                (Section 2.5).
+LDPC posterior memory fails                     Stopped in clock tree synthesis with negative
+                                                setup and hold slack (Section 2.5).
+Dies sized for pins or macros                   On dies of 710 um to 830 um a side the clock
+                                                tree takes 690 ps to 980 ps (variable nodes
+                                                and check memory), which the port budgets of
+                                                Section 1.2 do not allow for, so every LDPC
+                                                part of Section 2.5 fails at its ports.
 Reset delay buffers                             The reset of the end pass passes through 17
                                                 buffers that the hook of Section 1.4 added.
                                                 Inside ``azr_top`` the reset of every unit comes

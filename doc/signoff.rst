@@ -442,6 +442,19 @@ and the routed netlist of that passing layout was proved equivalent by
 ``make equiv-routed-azr_buf_led`` (16 s, 21 open values), with every
 control output known after reset (``make gls-reset-routed-azr_buf_led``).
 
+``make equiv-azr_ldpc_vnu`` proved the synthesized variable nodes of one
+circulant slot equivalent to their RTL (738 s, no open values). The
+layouts of the variable nodes, the check memory and the Q store were
+stopped before routing (Azumaya-RDC Layout Results, Section 2.5), so no
+routed netlist of these units exists, and neither a routed proof nor a
+reset run from unknown state (``make gls-reset-<unit>``) was made for
+them. ``make equiv-azr_ldpc_cmem`` and ``make equiv-azr_ldpc_qstore``
+proved the synthesized check memory and Q store equivalent (56 s and
+23 s), and ``make equiv-azr_ldpc_pmem`` the synthesized posterior memory
+(310 s). Their open values, 13, 7 and 9, are the read data of each RAM
+instance and one index in the unit's own code, which was not traced, so
+these proofs say nothing about the values that the reference leaves open.
+
 2.7 Probes of the checks
 ------------------------
 
