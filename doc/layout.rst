@@ -579,9 +579,12 @@ passed at their second layout, with a wider hold margin (Section 2.4). The parts
 of the larger units are given in Section 2.2. ``make pnr`` was not run as
 one call.
 
-The large build's scheduler was laid out again on the present RTL, after
-the last scheduler fixes, and its rows below are from that run. The
-small build's scheduler row is from the RTL before those fixes.
+The scheduler was laid out again in both builds on the present RTL, after
+its fix of the overrun victim, with the present hooks, and its rows below
+are from those runs (``make pnr-azr_sched NUM_CORES=2``, with
+``PNR_BUILD=small`` for the small build). ``make equiv-routed-azr_sched``
+proved the large build's routed netlist equivalent in 16 s, and
+``make gls-reset-routed-azr_sched`` found its control outputs known.
 
 Size, routing and run time are given in the following table. Synthesis
 cells are those of the unit's own synthesis, and cells after layout include
@@ -600,7 +603,7 @@ Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0  
 Le_det arrays       20,288     64,498   60       104,698    252,286    41.5  0     0        430
 Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
 Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
-Scheduler           14,097     20,659   0        2,874      4,604      62.4  0     0        198
+Scheduler           14,229     20,547   0        2,854      4,607      61.9  0     0        87
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
@@ -620,7 +623,7 @@ Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
 Le_det arrays       +43.7     +23.2     +919.0    +25.5     +1202.4   +183.4
 Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
 Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
-Scheduler           +613.5    +74.1     +1046.6   +7.6      +1547.3   +41.4
+Scheduler           +826.9    +75.0     +1088.0   +9.8      +1475.4   +41.0
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
@@ -640,7 +643,7 @@ Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      
 Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
 Le_ldpc arrays      19,096     94,845   +211.9    +16.8     +852.0    +6.1      +761.0    +103.3    726
 Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6    86
-Scheduler           13,682     20,378   +794.8    +65.8     +1075.0   +6.9      +1493.4   +37.1     182
+Scheduler           13,830     20,460   +851.9    +74.7     +1098.4   +9.6      +1579.9   +32.4     101
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
 The Le_det arrays were laid out in the large build only. No RTL change
