@@ -61,6 +61,10 @@ const std::map<std::string, double> kDefaults = {
     {"hard_snr", 10.0},
     {"stall_at", -1},        // clock at which TREADY goes low
     {"stall_clocks", 0},
+    {"stall2_at", -1},       // clock at which TREADY goes low a second time
+    {"stall2_clocks", 0},
+    {"hold_sector", -1},     // sector whose marker waits hold_clocks idle clocks
+    {"hold_clocks", 0},
     {"latency_check", 0},    // first-iteration latency target fails the run
     {"budget_check", 0},     // budget retirements the model decodes fail the run
     {"erasure", -1},         // ERASURE register value, -1 leaves the reset value
@@ -91,6 +95,12 @@ const std::map<std::string, double> kDefaults = {
     {"expect_buffer_full", 0},  // least number of RSN 4 frames
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
     {"expect_overrun_run", 0},  // least number of overrun frames whose last run is unconverged
+    {"victim_check", 0},     // overrun victims must be the model's, every marker settled
+    {"expect_victim_markers", 0},     // least number of markers with a decided victim
+    {"expect_victim_new", 0},         // least number of new sectors as victims
+    {"expect_victim_first_pass", 0},  // least number of victims in their first pass
+    {"expect_victim_waiting", 0},     // least number of victims behind an unfinished sector frame
+    {"expect_victim_converged", 0},   // least number of converged victims
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };
@@ -271,6 +281,8 @@ int azr_tb_stream_build(int lanes) {
       ch.add_dropout(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)),
                      256 + static_cast<long>(uniform(shape) * 512));
 
+    if (s == setting("hold_sector"))
+      for (long c = 0; c < setting("hold_clocks"); ++c) stream.clocks.push_back({0, -1, -1});
     if (s >= hard_first && s < hard_last) ch.add_noise_span(first, beats * lanes, settings.at("hard_snr"));
 
     ch.sector_codeword(codeword);
@@ -364,7 +376,9 @@ int azr_tb_ready(void) {
   std::uniform_real_distribution<double> uniform(0.0, 100.0);
   const long clock    = stream.ready_calls++;
   const long stall_at = setting("stall_at");
-  const bool stalled  = stall_at >= 0 && clock >= stall_at && clock < stall_at + setting("stall_clocks");
+  const long stall2   = setting("stall2_at");
+  const bool stalled  = (stall_at >= 0 && clock >= stall_at && clock < stall_at + setting("stall_clocks")) ||
+                       (stall2 >= 0 && clock >= stall2 && clock < stall2 + setting("stall2_clocks"));
   return uniform(stream.ready_rng) >= settings.at("bp") && !stalled ? 1 : 0;
 }
 
@@ -383,6 +397,12 @@ void azr_tb_report(void) {
   if (setting("stall_at") >= 0)
     std::printf("azr_tb: TREADY low from clock %ld for %ld clocks\n", setting("stall_at"),
                 setting("stall_clocks"));
+  if (setting("stall2_at") >= 0)
+    std::printf("azr_tb: TREADY low again from clock %ld for %ld clocks\n", setting("stall2_at"),
+                setting("stall2_clocks"));
+  if (setting("hold_sector") >= 0)
+    std::printf("azr_tb: %ld idle clocks before the marker of sector %ld\n", setting("hold_clocks"),
+                setting("hold_sector"));
   std::printf("azr_tb: target %d %d %d, FIR", d.target[0], d.target[1], d.target[2]);
   for (int i = 0; i < 10; ++i) std::printf(" %d", d.fir[i]);
   std::printf("\n");

@@ -146,11 +146,46 @@ void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
   }
 }
 
+// Result sets and the overrun victim (specification, Section 6.2)
+constexpr int     kResultSets = 5;
+constexpr int64_t kPortDelay  = 64;     // ports to scheduler, as the testbench allows
+constexpr int64_t kFirstPass  = 1216;   // last segment job, one position per clock
+constexpr int64_t kNever      = INT64_MAX / 4;
+
+enum VictimRule { kRuleNew = 0, kRuleFirstPass = 1, kRuleFrameBefore = 2 };
+enum VictimState {
+  kStateNone      = 0,   // no status-only overrun frame seen
+  kStateNoPass    = 1,   // no pass completed
+  kStateConverged = 2,   // last run converged
+  kStateNoRun     = 3,   // no run after the last pass
+  kStateRunCut    = 4,   // last run unconverged below its cap
+  kStateFullRun   = 5    // last run unconverged at its cap
+};
+enum Undecided { kDecided = 0, kUndecidedRelease = 1, kUndecidedTruncated = 2, kUndecidedHolder = 3 };
+
 struct Sector {
   int                 count     = 0;       // samples received
   bool                truncated = false;
   std::vector<int8_t> y         = std::vector<int8_t>(kN, 0);
   std::vector<uint8_t> raw_sign = std::vector<uint8_t>(kN, 0);
+
+  // Stream events, in clocks of the testbench, -1 until seen
+  int64_t marker_clock = -1;
+  int64_t last_clock   = -1;   // last sample beat
+  int64_t presented    = -1;   // first beat of its sector frame on TVALID
+  int64_t sector_end   = -1;   // last beat of its sector frame taken
+  int64_t frames_end   = -1;   // last beat of any of its frames taken
+  int     reported_rsn = -1;
+  bool    overrun_seen = false;
+  int     state        = kStateNone;
+};
+
+struct VictimMarker {
+  int marker    = 0;   // sequence number of the sector whose marker found no free set
+  int victim    = -1;
+  int rule      = kRuleNew;
+  int undecided = kDecided;
+  int holder    = -1;  // holder that left the marker undecided
 };
 
 struct Model {
@@ -160,6 +195,7 @@ struct Model {
   Equalizer               eq;
   Adaptation              adapt;
   int                     accepted    = 0;
+  int64_t                 clock       = 0;
   Sector                 *receiving   = nullptr;
   std::unique_ptr<Sector> sectors[kSeqCount];
 
@@ -207,6 +243,7 @@ struct Model {
       auto &slot = sectors[accepted % kSeqCount];
       slot.reset(new Sector);
       receiving = slot.get();
+      receiving->marker_clock = clock;
       ++accepted;
     }
     for (int lane = 0; lane < lanes; ++lane) {
@@ -216,7 +253,10 @@ struct Model {
       if (!receiving) continue;
       receiving->y[receiving->count]        = static_cast<int8_t>(y);
       receiving->raw_sign[receiving->count] = x < 0;
-      if (++receiving->count == kN) receiving = nullptr;
+      if (++receiving->count == kN) {
+        receiving->last_clock = clock;
+        receiving = nullptr;
+      }
     }
   }
 
@@ -228,6 +268,11 @@ struct Model {
   int replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, azr_vec_t *out);
   void outer(azr_vec_t *out);
   int full_budget(int seq);
+
+  void frame_seen(int seq, int dest, bool ended);
+  void victims();
+  std::vector<VictimMarker> victim_markers;
+  std::vector<int>          unexpected_overruns;
 };
 
 Model &model() {
@@ -246,6 +291,8 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
   const int  rsn_in  = static_cast<int>(get_bits(in, kFRsn[0], kFRsn[1]));
   const int  gi_in   = static_cast<int>(get_bits(in, kFGi[0], kFGi[1]));
   const bool overrun = out_in == kOutStatusOnly && rsn_in == kRsnOverrun;
+  s->reported_rsn    = rsn_in;
+  s->overrun_seen    = overrun;
 
   // Schedule from the status beat, or one global iteration at the first
   // cap when the beat carries none
@@ -310,6 +357,15 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
 
   set_bits(out, kFGi[0], kFGi[1], static_cast<uint32_t>(result.gi));
   if (overrun) {
+    const int last = result.gi - 1;
+    const int cap  = std::max(last == 0 ? cfg.cap_first : cfg.cap_later, 1);
+    if (result.gi == 0) s->state = kStateNoPass;
+    else if (converged) s->state = kStateConverged;
+    else if (result.iters[last] == 0) s->state = kStateNoRun;
+    else if (result.iters[last] < cap) s->state = kStateRunCut;
+    else s->state = kStateFullRun;
+  }
+  if (overrun) {
     set_bits(out, kFOut[0], kFOut[1], kOutStatusOnly);
     set_bits(out, kFRsn[0], kFRsn[1], kRsnOverrun);
   } else if (converged && s1 == 0 && s3 == 0) {
@@ -363,6 +419,98 @@ int Model::full_budget(int seq) {
   return s1 == 0 && s3 == 0 ? result.gi : 0;
 }
 
+// First beat of a frame on TVALID, or its last beat taken
+void Model::frame_seen(int seq, int dest, bool ended) {
+  Sector *s = find(seq);
+  if (!s) return;
+  if (!ended) {
+    if (dest == 0 && s->presented < 0) s->presented = clock;
+    return;
+  }
+  if (dest == 0) s->sector_end = clock;
+  s->frames_end = std::max(s->frames_end, clock);
+}
+
+// Victim of every marker that finds no free result set. A sector holds its
+// set from its marker to the last beat of its frames, and a victim gives its
+// set to the new sector. A holder whose status beat was on TVALID by the
+// marker has started its frame. One that cannot have been handed off is the
+// victim: it is in its first pass, or the sector frame before it had not
+// ended when the block saw the marker. When every holder has started, the
+// new sector is the victim. A marker that these rules cannot settle ends the
+// walk, and it and every later marker are left undecided.
+void Model::victims() {
+  victim_markers.clear();
+  unexpected_overruns.clear();
+  const int64_t    guard = (cfg.guard_before + lanes - 1) / lanes;
+  std::vector<int> holders;
+  std::vector<int> expected;
+  bool             decided = accepted <= kSeqCount;
+
+  for (int n = 0; decided && n < accepted; ++n) {
+    const Sector *sector = find(n);
+    if (!sector) break;
+    const int64_t marker = sector->marker_clock;
+    const int64_t seen   = marker + guard + kPortDelay;
+    VictimMarker  result;
+    result.marker = n;
+
+    // Sets freed before the block saw the marker
+    std::vector<int> kept;
+    for (int h : holders) {
+      const Sector *holder = find(h);
+      const int64_t freed  = holder->frames_end < 0 ? kNever : holder->frames_end;
+      if (freed + kPortDelay < marker) continue;
+      if (freed <= seen) result.undecided = kUndecidedRelease;
+      if (holder->truncated) result.undecided = kUndecidedTruncated;
+      if (result.undecided != kDecided) result.holder = h;
+      kept.push_back(h);
+    }
+    holders = kept;
+    if (result.undecided == kDecided && static_cast<int>(holders.size()) < kResultSets) {
+      holders.push_back(n);
+      continue;
+    }
+
+    // Oldest holder whose frame has not started
+    result.victim = n;
+    for (size_t i = 0; result.undecided == kDecided && i < holders.size(); ++i) {
+      const Sector *holder = find(holders[i]);
+      if (holder->presented >= 0 && holder->presented <= marker) continue;
+      const Sector *before = holders[i] > 0 ? find(holders[i] - 1) : nullptr;
+      if (holder->last_clock >= 0 && seen < holder->last_clock + kFirstPass) {
+        result.victim = holders[i];
+        result.rule   = kRuleFirstPass;
+      } else if (before && (before->sector_end < 0 || before->sector_end > seen)) {
+        result.victim = holders[i];
+        result.rule   = kRuleFrameBefore;
+      } else {
+        result.undecided = kUndecidedHolder;
+        result.holder    = holders[i];
+      }
+      break;
+    }
+    victim_markers.push_back(result);
+    if (result.undecided != kDecided) {
+      decided = false;
+      break;
+    }
+    expected.push_back(result.victim);
+    if (result.victim != n) {
+      holders.erase(std::find(holders.begin(), holders.end(), result.victim));
+      holders.push_back(n);
+    }
+  }
+
+  // Overruns that no marker explains, only when every marker was settled
+  if (!decided) return;
+  for (int n = 0; n < accepted; ++n) {
+    const Sector *sector = find(n);
+    if (sector && sector->overrun_seen && std::find(expected.begin(), expected.end(), n) == expected.end())
+      unexpected_overruns.push_back(n);
+  }
+}
+
 }  // namespace
 
 }  // namespace azr
@@ -375,6 +523,13 @@ int Model::full_budget(int seq) {
 extern "C" int azr_m_full_budget(int seq);
 // 1 when the last run of the sector last replayed converged
 extern "C" int azr_m_replay_converged(void);
+// Overrun victims, see Model::victims
+extern "C" void azr_m_clock(int64_t cycle);
+extern "C" void azr_m_frame_seen(int seq, int dest, int ended);
+extern "C" int azr_m_victims(void);
+extern "C" void azr_m_victim(int index, int *marker, int *victim, int *rule, int *undecided, int *holder,
+                             int *reported_rsn, int *state);
+extern "C" int azr_m_unexpected_overrun(int index);
 // ============================================================================
 
 using azr::kK;
@@ -414,6 +569,38 @@ void azr_m_schedule_beat(azr_vec_t *beat) {
 int azr_m_full_budget(int seq) { return model().full_budget(seq); }
 
 int azr_m_replay_converged(void) { return model().converged ? 1 : 0; }
+
+void azr_m_clock(int64_t cycle) { model().clock = cycle; }
+
+void azr_m_frame_seen(int seq, int dest, int ended) { model().frame_seen(seq, dest, ended != 0); }
+
+// Markers that found no free result set, the last one undecided when the
+// rules could not settle it
+int azr_m_victims(void) {
+  auto &m = model();
+  m.victims();
+  return static_cast<int>(m.victim_markers.size());
+}
+
+void azr_m_victim(int index, int *marker, int *victim, int *rule, int *undecided, int *holder,
+                  int *reported_rsn, int *state) {
+  auto                     &m = model();
+  const azr::VictimMarker  &r = m.victim_markers.at(index);
+  const azr::Sector        *v = r.victim >= 0 ? m.find(r.victim) : nullptr;
+  *marker       = r.marker;
+  *victim       = r.victim;
+  *rule         = r.rule;
+  *undecided    = r.undecided;
+  *holder       = r.holder;
+  *reported_rsn = v ? v->reported_rsn : -1;
+  *state        = v ? v->state : azr::kStateNone;
+}
+
+// Overrun sectors that no marker made a victim, -1 past the last
+int azr_m_unexpected_overrun(int index) {
+  auto &m = model();
+  return index >= 0 && index < static_cast<int>(m.unexpected_overruns.size()) ? m.unexpected_overruns[index] : -1;
+}
 
 void azr_m_data_beat(int b, azr_vec_t *beat) {
   auto &m = model();

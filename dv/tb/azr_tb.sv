@@ -114,6 +114,36 @@ module azr_tb;
       REG_CNT_LOST
   };
 
+  // Overrun victims as the model decides them
+  localparam int RULE_NEW = 0;
+  localparam int RULE_FIRST_PASS = 1;
+  localparam int RULE_FRAME_BEFORE = 2;
+  localparam int STATE_NO_PASS = 1;
+  localparam int STATE_CONVERGED = 2;
+  localparam int STATE_NO_RUN = 3;
+  localparam int STATE_RUN_CUT = 4;
+  localparam int STATE_FULL_RUN = 5;
+  localparam int STATES = 6;
+  localparam string RULE_NAME[3] = '{
+      "every older holder started",
+      "in its first pass",
+      "behind an unfinished sector frame"
+  };
+  localparam string STATE_NAME[STATES] = '{
+      "full frame",
+      "no pass completed",
+      "converged",
+      "no run after its last pass",
+      "last run cut below its cap",
+      "last run unconverged at its cap"
+  };
+  localparam string UNDECIDED_NAME[4] = '{
+      "",
+      "a set freed within the port allowance of the marker",
+      "a truncated holder",
+      "a holder neither started nor provably waiting"
+  };
+
   typedef enum int {
     FRAME_NONE,
     FRAME_SCHEDULE,
@@ -251,6 +281,7 @@ module azr_tb;
   int             upper_pending      [$];
   bit             open_at_marker     [int];
   bit             full_frame_of      [int];
+  bit             first_beat_seen;
 
   // Totals over the run
   int             total_frames;
@@ -280,6 +311,12 @@ module azr_tb;
   int             upper_checks;
   int             first_pass_checks;
   int             overrun_checks;
+  bit             victim_check;
+  int             victim_decided;
+  int             victim_undecided;
+  int             victim_unexplained;
+  int             victim_rule        [3];
+  int             victim_state       [STATES];
   int             upper_bounded;
   longint         upper_margin;
   bit             upper_active;
@@ -346,6 +383,7 @@ module azr_tb;
     upper_pending.delete();
     open_at_marker.delete();
     full_frame_of.delete();
+    first_beat_seen = 1'b0;
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
@@ -557,6 +595,54 @@ module azr_tb;
         mismatch(seq, $sformatf(
                  "overrun sector, older sector %0d had not started its frame at the marker of %0d",
                  older, last), wide(older), wide(seq));
+    end
+  endfunction
+
+  // Overrun victims against the model's choice at every marker that found
+  // no free result set. With victim_check a marker that the model cannot
+  // settle fails the run, and without it the differences are only printed.
+  function automatic void victim_checks();
+    int    markers_full;
+    int    marker;
+    int    victim;
+    int    rule;
+    int    undecided;
+    int    holder;
+    int    rsn;
+    int    state;
+    int    extra;
+    string field;
+
+    markers_full = azr_m_victims();
+    for (int i = 0; i < markers_full; i++) begin
+      azr_m_victim(i, marker, victim, rule, undecided, holder, rsn, state);
+      if (undecided != 0) begin
+        victim_undecided++;
+        $display("overrun: marker of sector %0d undecided, %s (sector %0d)", marker,
+                 UNDECIDED_NAME[undecided], holder);
+        if (victim_check)
+          fail($sformatf("overrun victim at the marker of sector %0d undecided", marker));
+        continue;
+      end
+      victim_decided++;
+      victim_rule[rule]++;
+      if (rsn == int'(RSN_OVERRUN)) victim_state[state]++;
+      $display("overrun: marker of sector %0d, victim %0d (%s), left as %s", marker, victim,
+               RULE_NAME[rule], rsn == int'(RSN_OVERRUN) ? STATE_NAME[state] : $sformatf(
+               "RSN %0d", rsn));
+      if (rsn != int'(RSN_OVERRUN)) begin
+        field = $sformatf("RSN of the overrun victim at the marker of sector %0d", marker);
+        if (victim_check) mismatch(victim, field, wide(int'(RSN_OVERRUN)), wide(rsn));
+        else $display("overrun: %s differs, not enforced without victim_check", field);
+      end
+    end
+
+    for (int i = 0; azr_m_unexpected_overrun(i) >= 0; i++) begin
+      extra = azr_m_unexpected_overrun(i);
+      victim_unexplained++;
+      field = "overrun of a sector that no marker made a victim";
+      if (victim_check) mismatch(extra, field, '0, 128'(1));
+      else $display("overrun: sector %0d, %s, not enforced without victim_check", extra, field);
     end
   endfunction
 
@@ -799,6 +885,7 @@ module azr_tb;
     upper_stop_checks(seq);
     if (!m_axis_tlast) upper_pending.push_back(seq);
     if (m_axis_tlast && m_axis_tdata[16:14] == RSN_OVERRUN) overrun_order(seq);
+    if (m_axis_tlast) azr_m_frame_seen(seq, 0, 1);
     sector_frames++;
     total_frames++;
     if (m_axis_tlast) sector_status(1'b0, {96'h0, ALL_SEGMENTS});
@@ -922,6 +1009,7 @@ module azr_tb;
                128'(frame_beat == last_beat), 128'(m_axis_tlast));
 
     if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
+      azr_m_frame_seen(frame_seq, int'(frame_dest), 1);
       if (frame_kind == FRAME_SECTOR) begin
         if (frame_latency_due) sector_latency(frame_seq);
         sector_summary();
@@ -964,6 +1052,7 @@ module azr_tb;
 
     if (started) begin
       cycle++;
+      azr_m_clock(cycle);
 
       // Reset of the model
       if (!rst_n) reset_applied = 1'b1;
@@ -1002,9 +1091,14 @@ module azr_tb;
         if (paddr == REG_CTRL) enabled = pwdata[0];
       end
 
-      // Output stream
+      // Output stream, with the clock at which each frame's first beat shows
       if (rst_n && m_axis_tvalid && !m_axis_tready) total_stalls++;
+      if (rst_n && m_axis_tvalid && frame_kind == FRAME_NONE && !first_beat_seen) begin
+        azr_m_frame_seen(int'(m_axis_tdata[11:0]), int'(m_axis_tdest), 0);
+        first_beat_seen = 1'b1;
+      end
       if (rst_n && m_axis_tvalid && m_axis_tready) begin
+        first_beat_seen = 1'b0;
         take_beat();
         idle_clocks = 0;
       end else if (outstanding() > 0) idle_clocks++;
@@ -1457,6 +1551,7 @@ module azr_tb;
   endfunction
 
   task automatic finish_run();
+    victim_checks();
     $display("summary: %0d sector frames, %0d LLR frames, %0d resets, %0d beats, %0d stalls",
              total_frames, total_llr_frames, total_resets, total_beats, total_stalls);
     $display("summary: OUT clean %0d corrected %0d failed %0d status-only %0d", total_outcome[0],
@@ -1508,6 +1603,23 @@ module azr_tb;
                     stale_set_frames);
     expect_at_least("expect_overrun_run", "overrun frames with an unconverged last run",
                     overrun_run_frames);
+    $display(
+        "summary: overrun victims decided at %0d markers (%0d new sectors, %0d in a first pass, %0d behind an unfinished sector frame), %0d undecided, %0d overruns no marker explains",
+        victim_decided, victim_rule[RULE_NEW], victim_rule[RULE_FIRST_PASS],
+        victim_rule[RULE_FRAME_BEFORE], victim_undecided, victim_unexplained);
+    $display(
+        "summary: overrun victims left as %0d with no pass completed, %0d converged, %0d with no run after the last pass, %0d with a cut run, %0d with an unconverged run at its cap",
+        victim_state[STATE_NO_PASS], victim_state[STATE_CONVERGED], victim_state[STATE_NO_RUN],
+        victim_state[STATE_RUN_CUT],
+        victim_state[STATE_FULL_RUN]);
+    expect_at_least("expect_victim_markers", "markers with a decided overrun victim", victim_decided);
+    expect_at_least("expect_victim_new", "new sectors overrun with every older frame started",
+                    victim_rule[RULE_NEW]);
+    expect_at_least("expect_victim_first_pass", "victims overrun in their first pass",
+                    victim_rule[RULE_FIRST_PASS]);
+    expect_at_least("expect_victim_waiting", "victims behind an unfinished sector frame",
+                    victim_rule[RULE_FRAME_BEFORE]);
+    expect_at_least("expect_victim_converged", "converged victims", victim_state[STATE_CONVERGED]);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
@@ -1618,6 +1730,12 @@ module azr_tb;
     upper_checks       = 0;
     first_pass_checks  = 0;
     overrun_checks     = 0;
+    victim_check       = 1'b0;
+    victim_decided     = 0;
+    victim_undecided   = 0;
+    victim_unexplained = 0;
+    foreach (victim_rule[i]) victim_rule[i] = 0;
+    foreach (victim_state[i]) victim_state[i] = 0;
     upper_bounded      = 0;
     upper_margin       = 0;
     upper_active       = 1'b0;
@@ -1664,7 +1782,9 @@ module azr_tb;
     first_clock        = azr_tb_case_get("first_clock") != 0.0;
     latency_check      = azr_tb_case_get("latency_check") != 0.0;
     budget_check       = azr_tb_case_get("budget_check") != 0.0;
-    upper_active       = azr_tb_case_get("bp") == 0.0 && azr_tb_case_get("stall_at") < 0.0;
+    victim_check       = azr_tb_case_get("victim_check") != 0.0;
+    upper_active       = azr_tb_case_get("bp") == 0.0 && azr_tb_case_get("stall_at") < 0.0 &&
+        azr_tb_case_get("stall2_at") < 0.0;
     first_marker_cycle = -1;
     worst_latency_seq  = -1;
     if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)
