@@ -96,11 +96,11 @@ const std::map<std::string, double> kDefaults = {
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
     {"expect_overrun_run", 0},  // least number of overrun frames whose last run is unconverged
     {"victim_check", 0},     // overrun victims must be the model's, every marker settled
-    {"expect_victim_markers", 0},     // least number of markers with a decided victim
-    {"expect_victim_new", 0},         // least number of new sectors as victims
-    {"expect_victim_first_pass", 0},  // least number of victims in their first pass
-    {"expect_victim_waiting", 0},     // least number of victims behind an unfinished sector frame
-    {"expect_victim_converged", 0},   // least number of converged victims
+    {"expect_victims", 0},   // least number of markers with a decided victim
+    {"expect_new_victim", 0},   // least number of new sectors as victims
+    {"expect_first_pass", 0},   // least number of victims in their first pass
+    {"expect_waiting", 0},   // least number of victims behind an unfinished sector frame
+    {"expect_converged", 0},    // least number of converged victims
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };

@@ -146,7 +146,7 @@ void set_bits(azr_vec_t *v, int lo, int width, uint32_t value) {
   }
 }
 
-// Result sets and the overrun victim (specification, Section 6.2)
+// Result sets and overrun victims
 constexpr int     kResultSets = 5;
 constexpr int64_t kPortDelay  = 64;     // ports to scheduler, as the testbench allows
 constexpr int64_t kFirstPass  = 1216;   // last segment job, one position per clock
@@ -431,14 +431,10 @@ void Model::frame_seen(int seq, int dest, bool ended) {
   s->frames_end = std::max(s->frames_end, clock);
 }
 
-// Victim of every marker that finds no free result set. A sector holds its
-// set from its marker to the last beat of its frames, and a victim gives its
-// set to the new sector. A holder whose status beat was on TVALID by the
-// marker has started its frame. One that cannot have been handed off is the
-// victim: it is in its first pass, or the sector frame before it had not
-// ended when the block saw the marker. When every holder has started, the
-// new sector is the victim. A marker that these rules cannot settle ends the
-// walk, and it and every later marker are left undecided.
+// Victim of every marker that finds no free result set. A holder counts as
+// not handed off only while it is in its first pass or the sector frame
+// before it has not ended, and any other unstarted holder leaves the marker
+// and every later one undecided.
 void Model::victims() {
   victim_markers.clear();
   unexpected_overruns.clear();

@@ -1612,14 +1612,14 @@ module azr_tb;
         victim_state[STATE_NO_PASS], victim_state[STATE_CONVERGED], victim_state[STATE_NO_RUN],
         victim_state[STATE_RUN_CUT],
         victim_state[STATE_FULL_RUN]);
-    expect_at_least("expect_victim_markers", "markers with a decided overrun victim", victim_decided);
-    expect_at_least("expect_victim_new", "new sectors overrun with every older frame started",
+    expect_at_least("expect_victims", "markers with a decided overrun victim", victim_decided);
+    expect_at_least("expect_new_victim", "new sectors overrun with every older frame started",
                     victim_rule[RULE_NEW]);
-    expect_at_least("expect_victim_first_pass", "victims overrun in their first pass",
+    expect_at_least("expect_first_pass", "victims overrun in their first pass",
                     victim_rule[RULE_FIRST_PASS]);
-    expect_at_least("expect_victim_waiting", "victims behind an unfinished sector frame",
+    expect_at_least("expect_waiting", "victims behind an unfinished sector frame",
                     victim_rule[RULE_FRAME_BEFORE]);
-    expect_at_least("expect_victim_converged", "converged victims", victim_state[STATE_CONVERGED]);
+    expect_at_least("expect_converged", "converged victims", victim_state[STATE_CONVERGED]);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
