@@ -451,21 +451,30 @@ void Model::victims() {
     VictimMarker  result;
     result.marker = n;
 
-    // Sets freed before the block saw the marker
+    // Sets freed before the block saw the marker. A holder that may or may
+    // not have freed its set by then matters only when the count of free
+    // sets turns on it.
     std::vector<int> kept;
+    int              certain = 0;
+    int              doubtful = -1;
     for (int h : holders) {
       const Sector *holder = find(h);
       const int64_t freed  = holder->frames_end < 0 ? kNever : holder->frames_end;
       if (freed + kPortDelay < marker) continue;
-      if (freed <= seen) result.undecided = kUndecidedRelease;
-      if (holder->truncated) result.undecided = kUndecidedTruncated;
-      if (result.undecided != kDecided) result.holder = h;
+      if (freed > seen && !holder->truncated) ++certain;
+      else if (doubtful < 0) doubtful = h;
       kept.push_back(h);
     }
     holders = kept;
-    if (result.undecided == kDecided && static_cast<int>(holders.size()) < kResultSets) {
+    const int held = static_cast<int>(holders.size());
+    if (held < kResultSets) {
       holders.push_back(n);
       continue;
+    }
+    if (certain < kResultSets) {
+      const Sector *holder = find(doubtful);
+      result.undecided     = holder->truncated ? kUndecidedTruncated : kUndecidedRelease;
+      result.holder        = doubtful;
     }
 
     // Oldest holder whose frame has not started
