@@ -101,6 +101,7 @@ const std::map<std::string, double> kDefaults = {
     {"expect_first_pass", 0},   // least number of victims in their first pass
     {"expect_waiting", 0},   // least number of victims behind an unfinished sector frame
     {"expect_converged", 0},    // least number of converged victims
+    {"expect_run_pending", 0},  // least number of victims with no run after their last pass
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };

@@ -1620,6 +1620,8 @@ module azr_tb;
     expect_at_least("expect_waiting", "victims behind an unfinished sector frame",
                     victim_rule[RULE_FRAME_BEFORE]);
     expect_at_least("expect_converged", "converged victims", victim_state[STATE_CONVERGED]);
+    expect_at_least("expect_run_pending", "victims with no run after their last pass",
+                    victim_state[STATE_NO_RUN]);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
