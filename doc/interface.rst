@@ -550,7 +550,11 @@ address
 ============================================== =================================================
 
 A sector's frame has started once the sector has been handed to the outer
-decoder and output, which read its result set from then on. The sector
+decoder and output, which read its result set from then on. The outer
+decoder takes the next retired sector in sequence order whenever it is
+idle and passes it on to the output, whose request queue holds it while
+older frames still wait on the stream. A sector can therefore have started
+before the frames of older sectors have appeared on the stream. The sector
 whose marker finds no free result set is itself the victim only when the
 frames of every older sector have started.
 
