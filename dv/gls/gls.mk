@@ -81,13 +81,15 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 # of the macros. A unit is added by its module name, which must also be the
 # name of its file in rtl/ (GLS_EXTRA_UNITS on the command line).
 GLS_OTHER_UNITS ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
-GLS_DET_UNITS   ?= azr_det_engine
+GLS_DET_UNITS   ?= azr_det_engine azr_det_dispatch
 GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch \
-                   azr_ldpc_shift azr_ldpc_cmem azr_ldpc_qstore
+                   azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
 GLS_EXTRA_UNITS ?=
 GLS_TOP_UNITS   ?= $(GLS_OTHER_UNITS) $(GLS_DET_UNITS) $(GLS_LDPC_UNITS) $(GLS_EXTRA_UNITS)
-GLS_CASE        ?= smoke
-GLS_SEED        ?= 1
+# The smoke case missed two single-cell changes of the engine netlist that
+# the random case found, so the random case is the one that signs off.
+GLS_CASE        ?= random
+GLS_SEED        ?= 7
 
 GLS_TOP_DIR     := $(GLS_DIR)/top
 GLS_TOP_GATES    = $(foreach unit,$(GLS_TOP_UNITS),$(GLS_TOP_DIR)/$(unit)_gates.v $(GLS_TOP_DIR)/$(unit)_wrapper.sv)
