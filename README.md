@@ -133,10 +133,10 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths, stop time and segment mask of a cut pass unbounded; scheduler ownership of arrays and sets and of offered and started jobs unbounded at 2 sample arrays and 3 result sets; cancelled jobs bounded at 9 clocks, run ownership at 8 | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
-| Layout of the intake, output, registers, scheduler and the sample-array slice of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +376.9 ps, worst hold +5.0 ps) | no negative slack | `make pnr-<unit>` |
-| Layout of one window engine, the detector dispatch, the outer decoder and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +61.2 ps, worst hold +4.2 ps) | no negative slack | `make pnr-<unit>` |
-| Equivalence of unit netlists to their RTL, large build | synthesized: intake, registers, output, scheduler, LMS, sector buffer, outer decoder, window engine, detector dispatch, LDPC control, check nodes, end pass, run queue, preload and syndrome unit proved equal; routed: intake, registers, output, sample-array slice, scheduler, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload and syndrome unit proved equal | equal | `make equiv`, `make equiv-routed` |
-| Layout of the Le_det, Le_ldpc and data arrays of the sector buffer, large build (Le_ldpc and data arrays also small), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, worst hold +6.1 ps) | no negative slack | `make pnr-<unit>` |
+| Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
+| Layout of one window engine, the outer decoder, the Le_det arrays of the sector buffer and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, worst hold +4.2 ps) | no negative slack | `make pnr-<unit>` |
+| Layout of the LDPC variable nodes, check memory, Q store and posterior memory, large build | stopped before routing with negative setup and hold slack (worst -614 ps and -1,094 ps) | no negative slack | `make pnr-<unit>` |
+| Equivalence of unit netlists to their RTL, large build | synthesized: every unit of the layout, the LMS and the whole sector buffer proved equal; routed: every layout that passed proved equal, the detector dispatch also in the small build | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
 | Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
@@ -187,15 +187,22 @@ Section 2).
   sector. A stop that takes effect before a sector's run is offered drops
   the run, but a run offered in the few clocks between the stop time and
   the stop (at most `STOP_LAT`) still starts and makes one iteration.
-* A marker that finds no free result set overruns the new sector itself
-  when the oldest sector whose frame has not started is still decoding,
-  and that older sector at a later marker. The specification (Section 6.2)
-  names the older sector as the victim, so `overrun_victim` fails and is
-  listed in `TOP_KNOWN`. In that case no sector decodes in a result set
-  whose end pass may still be pending, and the frames of the other sectors
-  are bit-exact.
-  The specification now counts a frame as started once its sector is
-  handed to the outer decoder and output.
+* A marker that finds no free result set overruns the oldest sector that
+  the outer decoder has not yet taken, in whatever state it is, and the
+  new sector of a victim whose LDPC run goes on waits for that run before
+  its first detector job (`doc/microarchitecture.rst`, Section 4.3). The
+  hand-off is not visible at the ports, and the model takes a sector as
+  handed off no earlier than the last beat of the frame before it, while
+  the specification (Section 6.2) lets the outer decoder take sectors
+  ahead of older frames held on the stream. Behind a stalled stream the
+  model therefore expects older victims than the design chooses, and
+  `overrun_victim`, `overrun_waiting`, `overrun_later`, `overrun_run` and
+  `small_overrun` fail on that and are listed in `TOP_KNOWN`
+  (`dv/tests/README.rst`, Section 7). At those markers it is not checked
+  that the design chose the right victim. `overrun_first` and
+  `overrun_new` pass. A victim with its run in progress was reached only
+  by variants of `overrun_victim` that are not in the suite, where every
+  frame was bit-exact.
 * The testbench bounds the status beat of a stopped sector from below and,
   while the sink keeps TREADY high, from above, and checks that a stop due
   at a marker close behind a sector's last sample falls in its first pass.
@@ -206,25 +213,33 @@ Section 2).
   property is bounded at 9 clocks, short of the 15-clock sector lifetime
   at that size, and run ownership at 8 clocks. Run ownership cannot hold
   without bound, because the run of an overrun victim goes on without an
-  owner, and in simulation it is a counting cover. The RTL's own
+  owner, and in simulation it is a counting cover. That the new sector
+  leaves such a victim's result set alone until the run has reported is
+  proved without bound. The RTL's own
   assertions that no run is offered to a stopped sector or in the clock a
   stop is due run in simulation only.
-* Layout covers the intake, output, registers, scheduler and the sample
-  arrays of the sector buffer in both builds, and one window engine, the
-  outer decoder, six parts of the LDPC decoder and the other array units
-  of the sector buffer in the large build (`doc/layout.rst`). The Le_det
-  arrays pass with a hold margin of 30 ps, because detailed routing took
-  14 ps from one end at the shared 10 ps margin.
-  The detector and the LDPC decoder are not laid out whole, and the LDPC
-  posterior memories, stores and shifter are not laid out.
-  Where a unit resets few registers, layout delays `rst_n` by a chain of
-  buffers until removal is met, as it did for the LDPC end pass. Most
-  cells that layout adds are hold buffers on unit inputs, because the
-  ports are timed from the ideal clock edge while the registers see the
-  insertion delay of the clock tree. Paths between units are timed
-  against port budgets only. The
-  detector and LDPC do not take part in the top-level case with netlists
-  (`doc/signoff.rst`).
+* Layout covers every unit but four parts of the LDPC decoder
+  (`doc/layout.rst`). The variable nodes (`azr_ldpc_vnu`), the check
+  memory, the Q store and the posterior memory fail at their ports, each
+  on a die sized for its pins or macros, where the clock tree takes 690 ps
+  to 980 ps and the port budgets are measured from the ideal clock edge.
+  Their layouts were stopped in clock tree synthesis or at global routing
+  with negative setup and hold slack, after two attempts at the check
+  memory. Their worst setup and hold slacks when stopped were -38 ps and
+  -397 ps (variable nodes), -206 ps and -388 ps (check memory), -576 ps
+  and -762 ps (Q store) and -614 ps and -1,094 ps (posterior memory). Registering the read data of the stores would need the read
+  schedule to issue each read one clock earlier, and timing the ports
+  against a clock that carries the insertion delay of the tree would
+  change the SDC of every unit. Neither was done. The detector and the
+  LDPC decoder are laid out by their parts, and the small build covers the
+  intake, output, registers, scheduler, detector dispatch and three array
+  units of the sector buffer. The Le_det arrays pass with a hold margin of
+  30 ps, because detailed routing took 14 ps from one end at the shared
+  10 ps margin. Where a unit resets few registers, layout delays `rst_n`
+  by a chain of buffers until removal is met, as it did for the LDPC end
+  pass. Most cells that layout adds are hold buffers on unit inputs, for
+  the same reason as the failures above. Paths between units are timed
+  against port budgets only.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
