@@ -149,8 +149,8 @@ most of these buffers guard against a launch earlier than the real one.
 ========
 
 The units that ``make pnr`` lays out are listed in the following table.
-The detector, the LDPC decoder and the outer decoder are not laid out here
-(Section 5).
+The detector, the LDPC decoder and the outer decoder are laid out by their
+parts (Section 2.1).
 
 =================== ======================== ==================================================
 Unit                Top module               Contents
