@@ -28,7 +28,7 @@ list of the README.
      - high
      - The fifth marker retires the oldest of four held sectors, whose LLR array is then overwritten by the new sector's first pass while its LLR frame is still being sent.
      - Soft values, decisions and syndromes live in five result sets, allocated apart from the four sample arrays and freed after the last beat. A marker that finds no free set turns the oldest sector not yet sending into a status-only overrun.
-     - Top cases ``dr1_ready`` and ``dr1_stall`` (buffer full of maximum-iteration sectors, sink ready and stalled) and ``full_reset``, bit-exact with the model
+     - Top cases ``dr1_ready`` and ``dr1_stall`` (buffer full of maximum-iteration sectors, sink ready and stalled) and ``full_reset``, bit-exact with the model. The victim of each marker is checked against the model in ``overrun_first`` and ``overrun_new``, which pass, and in ``overrun_victim``, ``overrun_waiting``, ``overrun_later``, ``overrun_run`` and ``small_overrun``, which are known issues of the model's hand-off reading (README)
    * - DR-2
      - high
      - Weight-3 trials run only when the closed forms give nothing, so about half of all weight-3 patterns are lost or miscorrected.
