@@ -66,10 +66,10 @@ script fails when the cover points never hit differ from that list.
 ==========
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
-``.ci/run``, from every Verilator run of ``make test`` but the four
+``.ci/run``, from every Verilator run of ``make test`` but the eight
 top-level cases listed as known issues, which stop at their first mismatch
-and write no coverage file. The totals are 98.2 % of the line points (1,840
-of 1,873), 97.0 % of the branch points (2,695 of 2,778) and 13 of 15 cover
+and write no coverage file. The totals are 98.3 % of the line points (1,876
+of 1,909), 96.7 % of the branch points (2,708 of 2,800) and 13 of 15 cover
 points.
 
 The figures of each module, as the tool reports them, are given in the
@@ -78,67 +78,63 @@ following table.
 ======================================== ============= ======= ============= =======
 Design unit                              Lines         %       Branches      %
 ======================================== ============= ======= ============= =======
-azr_buf_arb__A3_Tz19                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__A4_Tz16                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__A4_Tz18                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__Tz15                        4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A3_Tz14                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz11                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz13                     4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__Tz10                        4 / 4         100.0   2 / 2         100.0
 azr_buf_data\_                           6 / 6         100.0   8 / 8         100.0
 azr_buf_led\_                            5 / 5         100.0   8 / 8         100.0
 azr_buf_lel\_                            5 / 5         100.0   8 / 8         100.0
 azr_buf_rsp__A4_S2_W280                  8 / 8         100.0   7 / 8         87.5
 azr_buf_rsp__A5_S3_W1c0                  8 / 8         100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W1c0_WBz17            8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0_WBz12            8 / 8         100.0   7 / 8         87.5
 azr_buf_rsp__A5_S3_W200                  8 / 8         100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W40_WBz17             8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W40_WBz12             8 / 8         100.0   7 / 8         87.5
 azr_buf_samples\_                        5 / 5         100.0   2 / 2         100.0
 azr_det_acs                              16 / 16       100.0   10 / 12       83.3
-azr_det_acs__Bz17                        8 / 8         100.0   5 / 6         83.3
+azr_det_acs__Bz12                        8 / 8         100.0   5 / 6         83.3
 azr_det_acs__Bz6                         8 / 8         100.0   5 / 6         83.3
 azr_det_alpha_mem                        8 / 8         100.0   20 / 20       100.0
 azr_det_app__Tz25                        14 / 14       100.0   4 / 4         100.0
 azr_det_app__Tz7                         14 / 14       100.0   4 / 4         100.0
+azr_det_arb__N8_I3_Tz15_TBz16            6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz17_TBz16            6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz18_TBz19            6 / 6         100.0   10 / 12       83.3
 azr_det_arb__N8_I3_Tz1_TBz2              6 / 6         100.0   11 / 12       91.7
-azr_det_arb__N8_I3_Tz2_TBz3              6 / 6         100.0   10 / 12       83.3
 azr_det_arb__N8_I3_Tz3_TBz2              6 / 6         100.0   12 / 12       100.0
-azr_det_arb__N8_I3_Tz4_TBz3              6 / 6         100.0   10 / 12       83.3
 azr_det_arb__N8_I3_Tz4_TBz5              6 / 6         100.0   12 / 12       100.0
-azr_det_arb__N8_I3_Tz5_TBz6              6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz15_TBz16                  6 / 6         100.0   11 / 12       91.7
+azr_det_arb__Tz17_TBz16                  6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz18_TBz19                  6 / 6         100.0   10 / 12       83.3
 azr_det_arb__Tz1_TBz2                    6 / 6         100.0   11 / 12       91.7
-azr_det_arb__Tz2_TBz3                    6 / 6         100.0   11 / 12       91.7
 azr_det_arb__Tz3_TBz2                    6 / 6         100.0   12 / 12       100.0
-azr_det_arb__Tz4_TBz3                    6 / 6         100.0   10 / 12       83.3
 azr_det_arb__Tz4_TBz5                    6 / 6         100.0   12 / 12       100.0
-azr_det_arb__Tz5_TBz6                    6 / 6         100.0   10 / 12       83.3
 azr_det_bmu                              38 / 38       100.0   20 / 20       100.0
 azr_det_datapath                         22 / 22       100.0   24 / 24       100.0
+azr_det_dispatch\_                       26 / 26       100.0   32 / 32       100.0
 azr_det_engine\_                         60 / 60       100.0   86 / 92       93.5
 azr_det_ideal                            12 / 12       100.0   8 / 8         100.0
 azr_det_slot                             22 / 22       100.0   48 / 48       100.0
 azr_det_winbuf                           30 / 30       100.0   28 / 28       100.0
 azr_det_writer\_                         48 / 48       100.0   68 / 72       94.4
-azr_detector                             13 / 13       100.0   16 / 16       100.0
-azr_detector\_                           13 / 13       100.0   16 / 16       100.0
 azr_fifo__Tz1                            3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz10                           3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz11_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz12_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz13_D4                        3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz14                           3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz1_D4                         3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz20_D10                       3 / 3         100.0   12 / 14       85.7
 azr_fifo__Tz21                           3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz2_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz2_D4                         6 / 6         100.0   28 / 28       100.0
 azr_fifo__Tz2_D5                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz3                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz3                            6 / 6         100.0   28 / 28       100.0
 azr_fifo__Tz3_D4                         3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz4                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz4_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz4_D5                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz5                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz5_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz6_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz6_D4                         6 / 6         100.0   28 / 28       100.0
 azr_fifo__Tz7                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz7_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz8                            3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz9_D5                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz8_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz9                            3 / 3         100.0   14 / 14       100.0
 azr_fir__S4_Tz1                          15 / 17       88.2    16 / 16       100.0
 azr_fir__S8_Tz1                          15 / 17       88.2    16 / 16       100.0
 azr_gf_exp__Tz22                         6 / 6         100.0   4 / 4         100.0
@@ -150,28 +146,29 @@ azr_gf_log__Tz24                         6 / 9         66.7    4 / 4         100
 azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
 azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0
 azr_intake                               36 / 36       100.0   70 / 70       100.0
-azr_ldpc                                 36 / 36       100.0   44 / 44       100.0
+azr_ldpc                                 4 / 4         100.0   28 / 28       100.0
 azr_ldpc_bch                             24 / 24       100.0   24 / 24       100.0
-azr_ldpc_cmem                            14 / 14       100.0   24 / 24       100.0
-azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   24 / 24       100.0
+azr_ldpc_cmem                            14 / 14       100.0   26 / 28       92.9
+azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   26 / 28       92.9
 azr_ldpc_cnu                             18 / 18       100.0   56 / 60       93.3
 azr_ldpc_cnu__S1                         18 / 18       100.0   54 / 60       90.0
 azr_ldpc_ctrl                            74 / 76       97.4    122 / 124     98.4
 azr_ldpc_ctrl__S1_BB6                    74 / 76       97.4    122 / 124     98.4
-azr_ldpc_endpass\_                       18 / 18       100.0   48 / 48       100.0
-azr_ldpc_pmem                            81 / 81       100.0   77 / 78       98.7
-azr_ldpc_pmem__S1                        81 / 81       100.0   77 / 78       98.7
+azr_ldpc_endpass\_                       22 / 22       100.0   70 / 76       92.1
+azr_ldpc_pmem                            93 / 93       100.0   71 / 72       98.6
+azr_ldpc_pmem__S1                        93 / 93       100.0   71 / 72       98.6
 azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
 azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
 azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
 azr_ldpc_runs\_                          38 / 38       100.0   76 / 84       90.5
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
+azr_ldpc_vnu                             60 / 60       100.0   40 / 40       100.0
 azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
 azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
-azr_lms                                  21 / 21       100.0   94 / 96       97.9
+azr_lms                                  21 / 21       100.0   95 / 96       99.0
 azr_outer                                35 / 38       92.1    53 / 56       94.6
 azr_outer_fetch__Tz1                     1 / 1         100.0   2 / 2         100.0
-azr_outer_fetch__Tz7                     1 / 1         100.0   2 / 2         100.0
+azr_outer_fetch__Tz2                     1 / 1         100.0   2 / 2         100.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         44 / 44       100.0   48 / 48       100.0
 azr_outer_select\_                       80 / 80       100.0   120 / 120     100.0
@@ -192,16 +189,16 @@ azr_ram_sp__D91_W280                     1 / 1         100.0   4 / 4         100
 azr_ram_sp__W100                         2 / 2         100.0   8 / 8         100.0
 azr_regs                                 77 / 79       97.5    21 / 22       95.5
 azr_sched\_                              2 / 2         100.0   4 / 4         100.0
-azr_sched_arrival__pi1                   20 / 20       100.0   28 / 28       100.0
+azr_sched_arrival__pi1                   15 / 15       100.0   22 / 22       100.0
 azr_sched_credit__S1220                  4 / 4         100.0   12 / 12       100.0
 azr_sched_credit__S2440                  4 / 4         100.0   11 / 12       91.7
-azr_sched_dispatch__A4_S5                17 / 17       100.0   18 / 18       100.0
-azr_sched_handoff__S5                    9 / 9         100.0   14 / 14       100.0
-azr_sched_run__S5                        15 / 15       100.0   28 / 28       100.0
+azr_sched_dispatch__A4_S5                12 / 12       100.0   12 / 12       100.0
+azr_sched_handoff__S5                    6 / 6         100.0   10 / 10       100.0
+azr_sched_run__S5                        10 / 10       100.0   22 / 22       100.0
 azr_sched_stop__S5_SB1220                28 / 28       100.0   27 / 28       96.4
 azr_sched_stop__S5_SB2440                27 / 28       96.4    26 / 28       92.9
-azr_sched_table__A4_S5_SB1220            29 / 31       93.5    57 / 60       95.0
-azr_sched_table__A4_S5_SB2440            26 / 31       83.9    48 / 60       80.0
+azr_sched_table__A4_S5_SB1220            28 / 30       93.3    55 / 58       94.8
+azr_sched_table__A4_S5_SB2440            25 / 30       83.3    46 / 58       79.3
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
@@ -214,22 +211,22 @@ Module                                   Lines   Branches
 ======================================== ======= =======
 azr_buf_rsp__A4_S2_W280                  100.0   87.5
 azr_buf_rsp__A5_S3_W1c0                  100.0   87.5
-azr_buf_rsp__A5_S3_W1c0_WBz17            100.0   87.5
+azr_buf_rsp__A5_S3_W1c0_WBz12            100.0   87.5
 azr_buf_rsp__A5_S3_W200                  100.0   87.5
-azr_buf_rsp__A5_S3_W40_WBz17             100.0   87.5
+azr_buf_rsp__A5_S3_W40_WBz12             100.0   87.5
 azr_det_acs                              100.0   83.3
-azr_det_acs__Bz17                        100.0   83.3
+azr_det_acs__Bz12                        100.0   83.3
 azr_det_acs__Bz6                         100.0   83.3
-azr_det_arb__N8_I3_Tz2_TBz3              100.0   83.3
-azr_det_arb__N8_I3_Tz4_TBz3              100.0   83.3
-azr_det_arb__N8_I3_Tz5_TBz6              100.0   83.3
-azr_det_arb__Tz4_TBz3                    100.0   83.3
-azr_det_arb__Tz5_TBz6                    100.0   83.3
+azr_det_arb__N8_I3_Tz15_TBz16            100.0   83.3
+azr_det_arb__N8_I3_Tz17_TBz16            100.0   83.3
+azr_det_arb__N8_I3_Tz18_TBz19            100.0   83.3
+azr_det_arb__Tz17_TBz16                  100.0   83.3
+azr_det_arb__Tz18_TBz19                  100.0   83.3
 azr_fifo__Tz20_D10                       100.0   85.7
 azr_fir__S4_Tz1                          88.2    100.0
 azr_fir__S8_Tz1                          88.2    100.0
 azr_gf_log\_                             66.7    100.0
 azr_gf_log__Tz24                         66.7    100.0
 azr_gf_log__Tz7                          66.7    100.0
-azr_sched_table__A4_S5_SB2440            83.9    80.0
+azr_sched_table__A4_S5_SB2440            83.3    79.3
 ======================================== ======= =======

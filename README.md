@@ -129,7 +129,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
-| Line and branch coverage of the RTL, cover points | 98.2 % and 97.0 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 98.3 % and 96.7 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths, stop time and segment mask of a cut pass unbounded; scheduler ownership of arrays and sets and of offered and started jobs unbounded at 2 sample arrays and 3 result sets; cancelled jobs bounded at 9 clocks, run ownership at 8 | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
@@ -248,7 +248,7 @@ Section 2).
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
   and M08 is waived. Every other row is killed.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
-  15 minutes and 103 CPU minutes on 8 cores, which gives about 52 minutes
+  15 minutes and 99 CPU minutes on 8 cores, which gives about 50 minutes
   for all six targets on two cores, against the requirements' 10 minutes
   for lint, test and elab and 30 minutes for all six
   (`dv/tests/README.rst`, Section 9). Verilator builds take about half of
