@@ -124,8 +124,9 @@ outputs by 10 ps. Without that delay a register of the RTL could take the
 value that a cell register sets on the same clock edge. The rest of the
 design stays RTL, on the simulation models of the macros
 (``AZR_SYNTH_MACROS``), and the top-level testbench and model run as in
-``make test-top``. The case is ``smoke`` (``GLS_CASE``), three sectors at 30
-dB with the register checks. The design starts from unknown values in four
+``make test-top``. The case is ``random`` with seed 7 (``GLS_CASE``,
+``GLS_SEED``), eight sectors at 19.4 dB with backpressure on the output
+stream. The design starts from unknown values in four
 states, where ``make test-top`` starts it from a random two-state value.
 
 The units are named in four make variables, given in the following table.
@@ -138,12 +139,13 @@ Variable            Units by default
 ``GLS_OTHER_UNITS`` ``azr_regs``, ``azr_intake``, ``azr_output``,
                     ``azr_sched``, ``azr_lms``, ``azr_sector_buffer``,
                     ``azr_outer``
-``GLS_DET_UNITS``   ``azr_det_engine``
+``GLS_DET_UNITS``   ``azr_det_engine``, ``azr_det_dispatch``
 ``GLS_LDPC_UNITS``  ``azr_ldpc_ctrl`` (with its write-back queue),
                     ``azr_ldpc_cnu``, ``azr_ldpc_endpass``,
                     ``azr_ldpc_runs``, ``azr_ldpc_preload``,
-                    ``azr_ldpc_bch``, ``azr_ldpc_shift``, ``azr_ldpc_cmem``,
-                    ``azr_ldpc_qstore``
+                    ``azr_ldpc_bch``, ``azr_ldpc_vnu`` (with its lane
+                    shifters), ``azr_ldpc_cmem``, ``azr_ldpc_qstore``,
+                    ``azr_ldpc_pmem``
 ``GLS_EXTRA_UNITS`` None, for modules added on the command line
 =================== =========================================================
 
@@ -274,69 +276,69 @@ shifter has no reset, so the check does not apply to them and was not run.
 2.4 Top-level case
 ------------------
 
-The ``smoke`` case passed on the present RTL with the netlists of the
+The ``random`` case (seed 7, eight sectors at 19.4 dB with backpressure on
+the output stream) passed on the present RTL with the netlists of the
 following table in place of their RTL (``make gls-top``, default units).
-Every data beat and status beat of the three sectors was equal to the
+Every data beat and status beat of the eight sectors was equal to the
 model. The cells are those that synthesis reports for one instance of the
 unit, with the macros among them. All instances of a unit run on one
-netlist, so 2.48 million cells stood in for RTL. The detector's own logic
-and that of ``azr_ldpc``, with the posterior memories, stayed RTL
-(Section 3).
+netlist, so 3.35 million cells stood in for RTL. Every unit of the
+detector and of the LDPC decoder is a netlist, and ``azr_detector`` and
+``azr_ldpc`` keep only their instances and wiring, with the Le_det port and
+the port selection of the posterior memories in ``azr_ldpc``.
 
 ===================== =========== ============ ============
 Unit                  Instances   Cells        Synthesis
                                                time (s)
 ===================== =========== ============ ============
-``azr_regs``          1           3,042        4
-``azr_intake``        1           24,429       24
-``azr_output``        1           19,063       15
-``azr_sched``         1           13,511       17
-``azr_lms``           1           17,853       20
-``azr_sector_buffer`` 1           59,946       32
-``azr_outer``         1           169,381      295
-``azr_det_engine``    16          116,788      101
-``azr_ldpc_ctrl``     1           5,710        16
-``azr_ldpc_cnu``      1           81,707       101
-``azr_ldpc_endpass``  1           43,737       37
+``azr_regs``          1           3,042        1
+``azr_intake``        1           24,429       6
+``azr_output``        1           19,063       7
+``azr_sched``         1           13,467       5
+``azr_lms``           1           17,853       6
+``azr_sector_buffer`` 1           59,946       17
+``azr_outer``         1           169,381      92
+``azr_det_engine``    16          116,788      43
+``azr_det_dispatch``  1           12,016       5
+``azr_ldpc_ctrl``     1           5,710        2
+``azr_ldpc_cnu``      1           81,707       23
+``azr_ldpc_endpass``  1           34,216       8
 ``azr_ldpc_runs``     1           613          1
-``azr_ldpc_preload``  1           2,684        1
-``azr_ldpc_bch``      1           3,121        4
-``azr_ldpc_shift``    4           29,065       11
-``azr_ldpc_cmem``     1           48,867       37
-``azr_ldpc_qstore``   1           6,379        16
+``azr_ldpc_preload``  1           2,684        0
+``azr_ldpc_bch``      1           3,121        1
+``azr_ldpc_vnu``      2           98,554       28
+``azr_ldpc_cmem``     1           49,742       13
+``azr_ldpc_qstore``   1           6,379        4
+``azr_ldpc_pmem``     2           391,240      249
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
 compiles and runs the case in one step, so the target first times the
 elaboration alone on the same files. Wall time and peak memory are those of
-one process. The netlists were synthesized before the run, two at a time
-for the first eleven and one at a time for the rest (``make equiv``
-synthesis, times in the table above).
+one process. The synthesis times are those of ``make equiv`` for each unit,
+on a machine with a load average of about 5.
 
 ================================== ==========================================
 Figure                             ``make gls-top``
 ================================== ==========================================
-Result                             Pass, 16,422 clocks
-Elaboration alone                  13 s wall, 1.3 GB
-Compile and run, wall time         289 s
-Compile and run, CPU time          264 s
-Compile and run, peak memory       3.1 GB
+Result                             Pass, 41,266 clocks
+Elaboration alone                  7 s wall, 2.4 GB
+Compile and run, wall time         905 s
+Compile and run, CPU time          850 s
+Compile and run, peak memory       4.6 GB
 ================================== ==========================================
 
-The ``random`` case, eight sectors at 19.4 dB with backpressure on the
-output stream, also passed with the same netlists (``make gls-top
-GLS_CASE=random GLS_SEED=7``). It ran 41,266 clocks in 497 s wall and 464 s
-CPU time, with 3.1 GB at peak and 10 s of elaboration alone. Every data beat and
-status beat of the eight sectors was equal to the model.
-
-The ``smoke`` case passed once before with the same netlists, the last six
-given in ``GLS_EXTRA_UNITS`` (360 s wall, 269 s CPU time, 3.0 GB), and in
-three runs with the first eleven units of the table, which took 300 to 394 s
-wall and 194 to 231 s CPU time, with 2.5 to 2.9 GB at peak. Each run stayed
-within 30 minutes and 6 GB, so the four-state simulator runs the case.
-Before the window engine and the LDPC parts were added, ``make gls-top`` had
-passed the same case with six and with seven netlists (321 s and 583 s), and
-with seven again on the present RTL (146 s, Section 2.5).
+The ``random`` case is the one that signs off, because the ``smoke`` case
+(three sectors) missed two single-cell changes of the window engine's
+netlist, the first NOR2 cell made an OR2 and the cell on bit 0 of the
+extrinsic write word complemented, and ``random`` found the second (the
+first was not run with it). Before the detector dispatch, the variable nodes
+and the posterior memory were netlists, ``smoke`` passed with the other 17
+units (289 s wall, 264 s CPU time, 3.1 GB at peak) and ``random`` with the
+same 17 (497 s wall, 464 s CPU time, 3.1 GB), and ``make gls-top`` had
+passed ``smoke`` with six and with seven netlists before that. Each run
+stayed within 30 minutes and 6 GB, so the four-state simulator runs the
+case.
 
 2.5 Proofs on the present RTL
 -----------------------------
@@ -531,17 +533,11 @@ Item                                        Reason or status
 Detector and LDPC decoder                   Neither is synthesized whole here. The detector
                                             has about 1.8 million cells and the LDPC decoder
                                             about 1.2 million (Azumaya-RDC Synthesis Results,
-                                            Section 2.1). In ``make gls-top`` the 16 window
-                                            engines and every LDPC part in ``GLS_LDPC_UNITS``
-                                            are netlists. The detector's own logic in
-                                            ``azr_detector``, its arbiters ``azr_det_arb``
-                                            and ``azr_det_ideal`` stay RTL. The three
-                                            arbiters differ in their parameters, so one
-                                            netlist cannot serve them. Of the LDPC decoder,
-                                            the logic in ``azr_ldpc`` itself and the two
-                                            posterior memories (``azr_ldpc_pmem``) stay RTL,
-                                            and no netlist of the posterior memory was made
-                                            for this run.
+                                            Section 2.1). In ``make gls-top`` every part of
+                                            both is a netlist (Section 2.4). What stays RTL
+                                            is the wiring of ``azr_detector`` and the
+                                            instances, Le_det port and posterior memory port
+                                            selection of ``azr_ldpc``.
 Routed netlists                             Only the layouts of Sections 2.2, 2.5, 2.6 and
                                             2.8 were proved. ``azr_lms`` and
                                             ``azr_sector_buffer`` have no layout of their own
@@ -566,7 +562,7 @@ Open values of the reference                Where the RTL reads past the end of 
                                             there is not caught. The ranges rest on the
                                             assertions and reasons of Azumaya-RDC Synthesis
                                             Results, Section 4.1.
-Verilator at gate level                     ``make gls-top-vlt`` runs ``smoke`` with the
+Verilator at gate level                     ``make gls-top-vlt GLS_CASE=smoke`` ran with the
                                             netlists of ``azr_regs`` and ``azr_ldpc_ctrl``
                                             only (``GLS_VLT_UNITS``). It passed, 16,422
                                             clocks in 12 s and 22 MB after a build of
@@ -590,15 +586,10 @@ Gate timing                                 The gate-level runs use zero-delay c
 Inputs of the reset bench                   The inputs are held at known idle values during
                                             and after reset. A control output that depends on
                                             an unknown data input is not checked.
-One top-level case                          ``make gls-top`` runs ``smoke`` by default, three
-                                            sectors at 30 dB that converge in their first
-                                            global iteration. Two single-cell changes of the
-                                            window engine's netlist, one on the least
-                                            significant bit of its extrinsic output, passed
-                                            it (Section 2.6), so a fault that changes only
-                                            small extrinsic values can pass ``smoke``. The
-                                            ``random`` case caught that change, and it
-                                            passed with every netlist (Section 2.4), but
-                                            it is not the default. No other case was run
-                                            with the netlists.
+One top-level case                          ``make gls-top`` runs ``random`` with seed 7.
+                                            Two single-cell changes of the window engine's
+                                            netlist passed ``smoke`` (Section 2.6), one on
+                                            the least significant bit of its extrinsic
+                                            output, which ``random`` found. No other case
+                                            was run with every netlist.
 =========================================== ==================================================

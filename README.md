@@ -138,7 +138,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Layout of the LDPC variable nodes, check memory, Q store and posterior memory, large build | stopped before routing with negative setup and hold slack (worst -614 ps and -1,094 ps) | no negative slack | `make pnr-<unit>` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: every unit of the layout, the LMS and the whole sector buffer proved equal; routed: every layout that passed proved equal, the detector dispatch also in the small build | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
-| Top-level case with unit netlists | `smoke` bit-exact with registers, intake, output, scheduler, LMS, sector buffer and outer decoder as netlists | bit-exact | `make gls-top` |
+| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 unit netlists in `azr_top`, every unit of the detector and the LDPC decoder among them (3.35 million cells) | bit-exact | `make gls-top` |
 | Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
 
 `doc/synthesis.rst` gives the synthesis figures per unit,
