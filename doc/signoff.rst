@@ -469,16 +469,17 @@ the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
 passes only if control outputs are then unknown. 453 of the 455 control
 bits were unknown at every check. The two known bits are ``pready``, which
 follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
-``make gls-top-probe`` runs the ``smoke`` case twice, each time with one
-changed netlist in place of its unit's RTL and the rest of the design RTL.
-It ends each run at the first error and passes only if the testbench reports
-a mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
-equiv-probe``. The testbench reported a wrong register read in clock 6,
-and the run took 5 s. The second takes a copy of the window engine's
-netlist, in which the cell that drives bit 0 of the sample read address
-(``smp_addr``) is made its complement (an INVxp33 made a BUFx2), and which
-stands in for all 16 engines. The testbench reported sector 0 as failed
-where the model had it clean, and the run took 89 s.
+``make gls-top-probe`` runs the case of ``make gls-top`` (``random``, seed
+7) twice, each time with one changed netlist in place of its unit's RTL and
+the rest of the design RTL. It ends each run at the first error and passes
+only if the testbench reports a mismatch. The first run takes the changed
+``azr_regs`` netlist of ``make equiv-probe``. The testbench reported a
+wrong register read in clock 42, and the run took 3 s. The second takes a
+copy of the window engine's netlist, in which the cell that drives bit 0 of
+the sample read address (``smp_addr``) is made its complement (an INVxp33
+made a BUFx2), and which stands in for all 16 engines. The testbench
+reported sector 0 as failed where the model had it clean, and the run took
+28 s. With ``GLS_CASE=smoke`` both probes were caught as well (5 s and 89 s).
 
 Two other single-cell changes of the engine's netlist were not caught by
 ``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0
