@@ -151,8 +151,9 @@ Section 2).
 ## Known issues
 
 The block is not declared release 1.0. Four parts of the LDPC decoder are
-not laid out, and the cases of the overrun victim, of the later cap after a
-stop time (DR-16) and of the 200-sector budget are open, as listed below.
+not laid out, the cases of the overrun victim and of the later cap after a
+stop time (DR-16) fail, and the 200-sector budget target is missed, as
+listed below.
 
 * No point of the operating-point sweep meets the premise of the scheduling
   targets, that the common sector converges in its first global iteration
