@@ -35,25 +35,33 @@ COMPLEMENT = {
 PARAMETER = re.compile(r"^\s*parameter\s+(type\s+|int\s+|integer\s+|bit\s+|logic\s+(?:\[[^]]*\]\s*)?)?(\w+)\s*=\s*(.+?)\s*,?\s*$")
 
 
-def read_ports(netlist, top):
-    ports = []
+def header_lines(path, top, end):
+    # Lines after the module line of top, up to the first that matches end
+    lines = []
     inside = False
-    with open(netlist) as handle:
+    with open(path) as handle:
         for line in handle:
             if re.match(rf"^\s*module\s+{top}\b", line):
                 inside = True
                 continue
             if not inside:
                 continue
-            if re.match(r"^\s*(wire|endmodule)\b", line) or re.match(r"^\s*\w+\s+\w+\s*\(", line):
+            if re.match(end, line):
                 break
-            match = PORT.match(line)
-            if match:
-                direction, msb, lsb, name = match.groups()
-                width = int(msb) - int(lsb) + 1 if msb is not None else 1
-                ports.append((direction, name, width))
+            lines.append(line)
     if not inside:
-        sys.exit(f"azr_gls_gen.py: module {top} not found in {netlist}")
+        sys.exit(f"azr_gls_gen.py: module {top} not found in {path}")
+    return lines
+
+
+def read_ports(netlist, top):
+    ports = []
+    for line in header_lines(netlist, top, r"^\s*(wire|endmodule)\b|^\s*\w+\s+\w+\s*\("):
+        match = PORT.match(line)
+        if match:
+            direction, msb, lsb, name = match.groups()
+            width = int(msb) - int(lsb) + 1 if msb is not None else 1
+            ports.append((direction, name, width))
     return ports
 
 
@@ -159,29 +167,18 @@ def read_header(rtl, top):
     # Verible writes them. Local parameters are not settable and are skipped.
     imports = []
     params = []
-    inside = False
-    with open(rtl) as handle:
-        for line in handle:
-            if re.match(rf"^\s*module\s+{top}\b", line):
-                inside = True
-                continue
-            if not inside:
-                continue
-            if re.match(r"^\s*\)\s*(\(|;)", line):
-                break
-            match = re.match(r"^\s*import\s+(\w+::\*)\s*;", line)
-            if match:
-                imports.append(match.group(1))
-                continue
-            if not re.match(r"^\s*parameter\b", line):
-                continue
-            match = PARAMETER.match(line)
-            if not match:
-                sys.exit(f"azr_gls_gen.py: parameter line of {rtl} not read: {line.strip()}")
-            kind, name, default = match.groups()
-            params.append(("type" if kind.strip() == "type" else kind.strip(), name, default.strip()))
-    if not inside:
-        sys.exit(f"azr_gls_gen.py: module {top} not found in {rtl}")
+    for line in header_lines(rtl, top, r"^\s*\)\s*(\(|;)"):
+        match = re.match(r"^\s*import\s+(\w+::\*)\s*;", line)
+        if match:
+            imports.append(match.group(1))
+            continue
+        if not re.match(r"^\s*parameter\b", line):
+            continue
+        match = PARAMETER.match(line)
+        if not match:
+            sys.exit(f"azr_gls_gen.py: parameter line of {rtl} not read: {line.strip()}")
+        kind, name, default = match.groups()
+        params.append(("type" if kind.strip() == "type" else kind.strip(), name, default.strip()))
     return imports, params
 
 
