@@ -168,6 +168,7 @@ module azr_outer
 
   assign frame_valid       = (state_q == OD_FRAME);
   assign frame.status      = status_q;
+  assign frame.stamps      = sector_q.stamps;
   assign frame.seg_mask    = sector_q.seg_mask;
   assign frame.end_pass    = sector_q.end_pass;
   assign frame.tag         = sector_q.tag;

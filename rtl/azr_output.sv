@@ -144,6 +144,7 @@ module azr_output
     if (!req_empty) begin
       desc_push_data.kind        = req_head.status_only ? FRM_STATUS : FRM_SECTOR;
       desc_push_data.status      = req_head.status;
+      desc_push_data.stamps      = req_head.stamps;
       desc_push_data.seg_mask    = req_head.seg_mask;
       desc_push_data.tag         = req_head.tag;
       desc_push_data.free_at_end = !req_head.status_only && !req_head.llr_frame;

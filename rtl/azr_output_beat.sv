@@ -141,7 +141,7 @@ module azr_output_beat
       beat.events.truncated  = (desc.status.reason == RSN_TRUNCATED);
       beat.events.overrun    = (desc.status.reason == RSN_OVERRUN);
     end else if (schedule) begin
-      beat.data[SEGMENTS-1:0] = desc.seg_mask;
+      beat.data[$bits(azr_sched_beat_t)-1:0] = {desc.stamps, desc.seg_mask};
     end else if (desc.kind == FRM_LLR) begin
       beat.data = llr_data;
     end else begin

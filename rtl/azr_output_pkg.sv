@@ -35,6 +35,7 @@ package azr_output_pkg;
   typedef struct packed {
     frame_kind_e          kind;
     azr_status_t          status;
+    azr_stamps_t          stamps;
     logic [SEGMENTS-1:0]  seg_mask;
     logic [SET_SEL_W-1:0] tag;
     logic                 free_at_end;

@@ -280,6 +280,7 @@ package azr_pkg;
   typedef struct packed {
     logic [SET_SEL_W-1:0] tag;
     logic [ITER_W-1:0]    cap;
+    logic                 first;    // first run of the sector, later runs yield to it
   } azr_run_t;
 
   typedef struct packed {
@@ -296,15 +297,26 @@ package azr_pkg;
     logic [GF_M-1:0]      s3;
   } azr_syndrome_t;
 
+  // Clocks since reset at which the sector was retired, its first run ended
+  // and it was stopped, 0 where the event did not happen
+  localparam int STAMP_W = 32;
+
+  typedef struct packed {
+    logic [STAMP_W-1:0] retire;
+    logic [STAMP_W-1:0] run0;
+    logic [STAMP_W-1:0] stop;
+  } azr_stamps_t;
+
   // Second beat of a sector frame
   typedef struct packed {
-    logic [127-SEGMENTS:0] zero;
-    logic [SEGMENTS-1:0]   seg_mask;  // segments of the last pass completed
+    azr_stamps_t         stamps;
+    logic [SEGMENTS-1:0] seg_mask;  // segments of the last pass completed
   } azr_sched_beat_t;
 
   // Sector handed to the outer decoder, in sequence order
   typedef struct packed {
     azr_status_t          status;   // outcome and bch filled in downstream
+    azr_stamps_t          stamps;
     logic [SEGMENTS-1:0]  seg_mask;
     logic                 end_pass; // an end pass has completed, Le_ldpc valid
     logic [SET_SEL_W-1:0] tag;
@@ -314,6 +326,7 @@ package azr_pkg;
 
   typedef struct packed {
     azr_status_t          status;
+    azr_stamps_t          stamps;
     logic [SEGMENTS-1:0]  seg_mask;
     logic                 end_pass;
     logic [SET_SEL_W-1:0] tag;

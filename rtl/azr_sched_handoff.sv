@@ -126,6 +126,7 @@ module azr_sched_handoff
         handoff_valid_q <= 1'b1;
         if (queue_first) begin
           handoff_q.status      <= status_head;
+          handoff_q.stamps      <= '0;
           handoff_q.seg_mask    <= '1;
           handoff_q.end_pass    <= 1'b0;
           handoff_q.tag         <= '0;
@@ -133,6 +134,7 @@ module azr_sched_handoff
           handoff_q.converged   <= 1'b0;
         end else begin
           handoff_q.status      <= entry_status(head, head.reason);
+          handoff_q.stamps      <= '0;
           handoff_q.seg_mask    <= head.seg_mask;
           handoff_q.end_pass    <= head.ran;
           handoff_q.tag         <= ($bits(handoff_q.tag))'(head_tag);

@@ -161,6 +161,7 @@ module azr_sched_run
         run_valid_q <= 1'b1;
         run_q.tag   <= ($bits(run_q.tag))'(run_pick);
         run_q.cap   <= (|(run_oh & first_wait)) ? cap_first_eff : cap_later_eff;
+        run_q.first <= |(run_oh & first_wait);
       end else if (run_take) begin
         run_valid_q <= 1'b0;
       end
