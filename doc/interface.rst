@@ -136,10 +136,16 @@ of information bits 16b to 16b + 15, bit 16b + i in TDATA[8i+7:8i], as
 two's complement. TLAST is set on beat 2,064.
 
 LLR frames leave in sequence order among themselves. The LLR frame of a
-sector always follows its own sector frame, and it may follow the sector
-frames of later sectors. The beats of one frame are never interleaved with
-another frame. When a sector frame and an LLR frame could both start, the
-sector frame starts first.
+sector starts after the last beat of its own sector frame, and it may
+follow the sector frames of later sectors.
+
+Sector frames and LLR frames are interleaved beat by beat, as AXI4-Stream
+allows for transfers with different TDEST values. At every beat boundary a
+beat of a sector frame that is ready goes first, also in the middle of an
+LLR frame, and the LLR frame continues when no beat of a sector frame is
+waiting. Frames of one TDEST are never interleaved with each other, so the
+beats of a frame are consecutive among the beats of its own TDEST. A
+failed sector's LLRs therefore never delay the sector frames behind it.
 
 The stream follows AXI4-Stream rules. Once TVALID is high, TDATA, TLAST,
 TUSER and TDEST hold until the beat is taken with TREADY. TREADY may stay
@@ -185,11 +191,26 @@ status-only frame has OUT 3 and RSN 5 or 6.
 4.3 Schedule beat
 -----------------
 
-The schedule beat carries SEGMASK in TDATA[31:0], and TDATA[127:32] is zero.
-Bit j of SEGMASK is set when segment j (Section 5.2) of the sector's last
-detector pass completed. It is 0xFFFFFFFF unless that pass was cut by a stop
-time (Section 6). The status and schedule beats together let the sector's
-values be replayed. For g from 0 to GI - 1 the detector pass g runs, the last
+The schedule beat carries the fields in the following table.
+
+=========== ======== ========================================================
+Bits        Name     Meaning
+=========== ======== ========================================================
+[31:0]      SEGMASK  Bit j set when segment j (Section 5.2) of the sector's
+                     last detector pass completed
+[63:32]     STOPCLK  Clock at which the sector was stopped (Section 6.5),
+                     0 when it was not stopped
+[95:64]     RUN0CLK  Clock at which the sector's first LDPC run ended
+                     (``run_done``), 0 when it had no run
+[127:96]    RETCLK   Clock at which the sector was retired (Section 6.3)
+=========== ======== ========================================================
+
+SEGMASK is 0xFFFFFFFF unless the last pass was cut (Section 6). The clock
+fields count rising edges of ``clk`` modulo 2^32. Clock 1 is the first
+rising edge at which ``rst_n`` is high, and an event is in clock c when the
+register that records it is written at edge c. A beat on the ports is in
+the clock of the edge that transfers it. The status and schedule beats
+together let the sector's values be replayed. For g from 0 to GI - 1 the detector pass g runs, the last
 one only over the segments in SEGMASK while every other segment keeps the
 Le_det of the pass before, and then, when ITERS[g] is nonzero, an LDPC run
 with ITERS[g] as its cap.
@@ -537,8 +558,10 @@ Marker before 37,120 samples of the current    That sector leaves as status only
 sector                                         the iterations done so far
 Marker while every sample array is taken       Oldest holder of a sample array retired, RSN 4,
                                                after its run in progress (Section 6.6)
-Marker while no result set is free             Oldest sector whose frame has not started leaves
-                                               as status only, RSN 6
+Marker that takes the last free result set     Oldest sector still decoding retired, RSN 4,
+                                               as at a stop (Section 6.6)
+Marker while no result set is free             Oldest sector whose status beat has not been
+                                               presented leaves as status only, RSN 6
 Stop time of a younger sector reached          Started jobs finish, the run in progress ends
                                                after its current iteration with its end pass,
                                                and the sector is retired, RSN 3
@@ -549,14 +572,33 @@ APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
 address
 ============================================== =================================================
 
-A sector's frame has started once the sector has been handed to the outer
-decoder and output, which read its result set from then on. The outer
-decoder takes the next retired sector in sequence order whenever it is
-idle and passes it on to the output, whose request queue holds it while
-older frames still wait on the stream. A sector can therefore have started
-before the frames of older sectors have appeared on the stream. The sector
-whose marker finds no free result set is itself the victim only when the
-frames of every older sector have started.
+The outer decoder takes the next retired sector in sequence order whenever
+it is idle and passes it on to the output, whose request queue holds it
+while older frames still wait on the stream.
+
+**Overrun victim.** The victim of a marker that finds no free result set is
+defined at the ports. Let m be the clock of the beat that carries the
+marker. A sector's status beat is presented once ``m_axis_tvalid`` has been
+high with that beat on the bus in some clock. The victim is the oldest
+sector holding a result set whose status beat was not presented in any
+clock up to and including m + PRESENT_LAG (Section 6.4). It leaves as a
+status-only frame with RSN 6 in its place in sequence order, and its result
+set goes to the new sector. If the outer decoder had taken the victim, it
+abandons it and reads no word of the set later than ABANDON_CLOCKS clocks
+after m + PRESENT_LAG. If the victim's LDPC run or end pass is still in
+progress, the run ends after its current iteration, and the new sector's
+first-pass jobs wait until its end pass has completed, while the new
+sector's samples are stored in its own sample array. Its first-pass jobs
+are then late by that wait, and no two sectors write one set. When every
+sector holding a result set has had its status beat presented by that
+clock, the new sector itself is the victim. It leaves as a status-only
+frame with RSN 6 and GI 0, and its samples are not stored. The status beat
+of a victim carries the GI and ITERS of the passes and runs that it
+completed before the marker, BCH 0 and every CORR position 0xFFFF.
+
+With a ready sink, a marker finds no free result set only when markers
+come closer together than frames can leave, because the rule of Section
+6.6 retires the oldest decoding sector one marker earlier.
 
 6.3 Dispatch and retirement
 ---------------------------
@@ -571,11 +613,23 @@ Within a pass, segments go in increasing order.
 #. Jobs of other later passes, oldest sector first.
 
 A sector's run is ready once its pass has reported its 32nd ``job_done``.
-Runs start in the following order, and a run that has started is never
-preempted.
+Runs start in the following order.
 
 #. First runs, oldest sector first.
-#. Later runs, oldest sector first.
+#. Later runs, oldest sector first. A later run starts only when the
+   decoder is free for it, which means that no other run is waiting in the
+   decoder and the run that is iterating, if any, has begun its last
+   iteration.
+
+A first run is never cut short by another run. A later run that is
+iterating while a first run is ready yields. Once it has completed
+YIELD_ITERS iterations it ends after its current iteration, with its end
+pass, as an ordinary run of fewer iterations. ITERS reports the iterations
+it made, and the sector is not retired for it. It is then decided like any
+run that ended unconverged (Section 6.4). The first run starts while the
+yielding run's end pass drains. When no other first run is ahead of it, a
+first run starts its first iteration at most YIELD_WAIT clocks after it is
+ready.
 
 A sector is retired for the reasons in the following table. RSN 1 and 2 are
 decided when an unconverged run ends, in that order of precedence, and take
@@ -618,19 +672,23 @@ following table, in clocks of ``clk``.
 Constant         Large   Small   Meaning
 ================ ======= ======= =========================================================
 WORD_CLOCKS      8       16      One word of 64 samples at line rate
+SECTOR_BEATS     4,640   9,280   Beats of one sector on ``adc_data``
 ITER_CLOCKS      290     580     One LDPC iteration
 RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
 RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
-LDPC_DRAIN       1,180   2,060   2 * RUN_DRAIN, a stopped iterating run and the run
-                                 started behind it
+YIELD_ITERS      2       2       Iterations a later run completes before it yields
+YIELD_WAIT       880     1,610   2 * ITER_CLOCKS + RUN_OVERHEAD, longest wait of a
+                                 ready first run with no first run ahead of it
 JOB_CLOCKS       1,400   1,400   Longest segment job, from its start to ``job_done``
-FIRST_TAIL       2,800   2,800   2 * JOB_CLOCKS, last word to the end of a first pass
-STOP_DRAIN       1,400   2,060   The larger of JOB_CLOCKS and LDPC_DRAIN
 OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged sector
 FRAME_CLOCKS     260     260     Sector frame at full rate
-SECTOR_OUT       1,060   1,060   OUTER_CLOCKS + FRAME_CLOCKS
-LLR_CLOCKS       2,065   2,065   One LLR frame, charged when ``LLR_MODE`` is not 0
+STOP_BASE        1,110   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
 STOP_LAT         24      24      Longest delay from a stop time to the stop
+INTAKE_DELAY     see 6.5 see 6.5 Last beat of a sector on ``adc_data`` to its last word
+                                 stored
+PRESENT_LAG      see 6.2 see 6.2 Marker beat to the clock at which presentation is
+                                 judged
+ABANDON_CLOCKS   see 6.2 see 6.2 Longest read of an abandoned set after that clock
 PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
                                  ``job_done``
 ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
@@ -638,8 +696,7 @@ DECODER_CREDIT   4,640   9,280   16 * ITER_CLOCKS
 PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
 ================ ======= ======= =========================================================
 
-RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c, and
-RF = RUN(``CAP_FIRST``).
+RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
 
 **Rule 1, limit.** GI after the run is below ``GI_LIMIT``.
 
@@ -656,59 +713,51 @@ the pool never promises more than the engines and the decoder deliver.
 6.5 Stop time
 -------------
 
-Latency is kept by stopping older sectors at a deadline. Work is never
+Latency is kept by stopping older sectors at a deadline, and work is never
 refused in advance. A younger sector Y sets a stop time for every older
-sector O that is still decoding (not retired) while Y is a candidate. Y is a
-candidate from its marker until it is handed off, as long as it can still
-leave converged in its first global iteration. It leaves the candidates when
-its first run ends unconverged, and it never becomes a candidate again. A
-truncated or overrun sector is never a candidate.
+sector O that is still decoding (not retired) while Y is a candidate. Y is
+a candidate from its marker until it is handed off, as long as it can still
+leave converged in its first global iteration. It leaves the candidates in
+the clock in which its first run ends unconverged (RUN0CLK), and it never
+becomes a candidate again. A truncated sector and an overrun victim are
+never candidates.
 
-L_Y is the clock in which Y's 580th word is stored. It follows Y's last beat
-on ``adc_data`` by the fixed delay of the equalizer and of the erasure
-detector's delay line. While Y is being received, L_Y is taken as the
-earliest clock it can have, t + 1 + (579 - w) * WORD_CLOCKS at clock t with
-w words stored. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
+**Deadline.** L_Y is the clock in which Y's last word is stored, which is
+INTAKE_DELAY clocks after the clock of Y's last beat on ``adc_data``.
+While Y is being received, with b of its beats taken up to clock t, L_Y is
+taken as the earliest clock it can have, t + (SECTOR_BEATS - b) +
+INTAKE_DELAY. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.
 
-The bound X_Y covers what remains of Y's own path after a stop time, and
-the drain of the stopped sectors. Let k_Y be the number of sectors older
-than Y that are in their first global iteration and whose first run has not
-ended and is not iterating. A first run is iterating once it has started
-with no earlier run outstanding (started and without its ``run_done``), or
-once that earlier run has reported. A first run that is iterating ends at a
-time that no stop changes, so it belongs to Y's own path. Then X_Y is as
-follows.
+**Stop time.** Let d be the number of sequence numbers from O up to Y, O
+included and Y excluded (seq(Y) - seq(O) modulo 4,096, taken as 31 when
+larger). The stop time that Y sets for O is
 
-* Before Y's first run has started, X_Y = LDPC_DRAIN + (k_Y + 1) * RF.
-* After Y's first run has started behind an earlier run that is still
-  outstanding, X_Y = RUN_DRAIN + (k_Y + 1) * RF.
-* While Y's first run is iterating, and after it has converged,
-  X_Y = STOP_DRAIN, which covers only the drain of the stopped sectors.
+T(O, Y) = A_Y - STOP_BASE - d * OUTER_CLOCKS.
 
-Let d be the number of sequence numbers from O up to Y, O included and Y
-excluded (seq(Y) - seq(O) modulo 4,096, at most 31), and let C = LLR_CLOCKS when
-``LLR_MODE`` is not 0 and C = 0 otherwise. The stop time that Y sets for O
-is the latest value, over every clock since Y became a candidate, of
+S_O(t), the earliest stop time of O at clock t, is the least T(O, Y) over
+the candidates Y at t that are younger than O, or none when there is no
+such candidate. S_O(t) never moves earlier while the same candidates
+remain, because L_Y only moves later. A new candidate's stop time lies at
+least a sector time after its marker, and a candidate that leaves can take
+S_O back.
 
-T(O, Y) = A_Y - X_Y - FRAME_CLOCKS - d * (SECTOR_OUT + C).
+O is stopped in a clock s (STOPCLK) only when some clock t from s -
+STOP_LAT to s had t >= S_O(t), and it is stopped no later than STOP_LAT
+clocks after the first clock t at which O is decoding and t >= S_O(t). A
+sector that is retired for another reason first is not stopped, and the
+stop is final.
 
-C is charged once for each of the d sectors, because an LLR frame can start
-while the outer decoder works on that sector and no sector frame is ready.
-An LLR frame that starts before Y's own frame is ready belongs to Y's own
-path.
-
-Because the bounds only shrink and the latest value is kept, a stop time
-never moves earlier once set. A new candidate can bring a sector's earliest
-stop time forward, and a candidate that leaves can take it back. O is
-stopped at the earliest stop time that any candidate sets for it, no earlier
-than that clock and at most STOP_LAT clocks after it. The stop is final.
+**Later-pass jobs.** A job of a later pass of O is offered (``job_valid``)
+only in a clock t at which S_O(t) is none or t + JOB_CLOCKS <= S_O(t). A
+job that starts therefore ends before O's stop time, and a stop never waits
+for a detector job.
 
 At the stop, the following happens to O, and it is then retired with RSN 3.
 
-* Jobs of O that have not started are dropped, and started jobs run to their
-  ``job_done``. If O's current pass has begun and not completed, SEGMASK
-  holds the segments whose jobs completed and GI includes that pass. A pass
-  granted but not begun does not count.
+* Jobs of O that have not started are dropped, and started jobs run to
+  their ``job_done``. If O's current pass has begun and not completed,
+  SEGMASK holds the segments whose jobs completed and GI includes that
+  pass. A pass granted but not begun does not count.
 * A run of O that is ready but not yet offered (``run_valid``) is dropped,
   and its ITERS is 0. An offered run is never withdrawn. It starts when the
   LDPC takes it and is then stopped like a run that had started.
@@ -716,15 +765,18 @@ At the stop, the following happens to O, and it is then retired with RSN 3.
   least one iteration, and still performs its end pass. ITERS reports the
   iterations done. When that run converges, O is retired with RSN 0.
 
-The bound assumes that the sink keeps TREADY high. First-pass jobs and
-first runs go ahead of later work (Section 6.3), so Y's own first pass ends
-by L_Y + FIRST_TAIL whatever the older sectors do. A stopped sector ends its
-jobs within JOB_CLOCKS and its run within RUN_DRAIN, and after the stop time
-no later run starts ahead of Y's first run. Y leaves within
-``LATENCY_ALLOW`` clocks of its last word when, in addition, its own path
-fits: its first pass, the first runs iterating ahead of it, its own run, its
-frame and an LLR frame already on the stream. The stop time cannot shorten
-that path.
+The bound assumes that the sink keeps TREADY high. After the stop, O's run
+ends within RUN_DRAIN. The outer decoder then takes each sector from O up
+to Y within OUTER_CLOCKS of the one before, and a sector frame takes
+FRAME_CLOCKS and overlaps the outer decoding of the sector after it. The
+frame of the sector before Y therefore ends by T(O, Y) + STOP_BASE -
+FRAME_CLOCKS + d * OUTER_CLOCKS, and Y's frame ends by A_Y, provided Y's
+own path also fits. That path runs on the detector and the LDPC beside the
+older sectors' outer decoding and frames: Y's first pass, the first runs of
+older sectors ahead of its own, at most YIELD_WAIT for a yielding later run,
+its own run at ``CAP_FIRST`` with its end pass, and the outer check of a
+converged sector. A stop time cannot shorten that path. LLR frames never
+delay a sector frame (Section 4.1), so they are not charged.
 
 6.6 Buffer rule
 ---------------
@@ -757,6 +809,19 @@ that sector is then in flight. Its run, if started, ends after its current
 iteration with its end pass and is reported. A run that is ready but not
 yet offered is dropped, and an offered run is stopped once taken. When that run converges, the sector is retired with
 RSN 0.
+
+Result sets follow a similar rule. A marker that takes the last free
+result set, leaving none free, retires the oldest sector other than the new
+one that is still decoding, with RSN 4, so a hard sector is not kept while
+finished sectors wait behind it. Its jobs that have not started are
+dropped, its started jobs run to their ``job_done``, and its run ends as at
+a stop (Section 6.5). It gives back its sample array once its started jobs
+have ended. SEGMASK, GI and ITERS are those of a stopped sector, and
+STOPCLK is 0. Like every failed sector, it has an LLR frame when
+``LLR_MODE`` asks for one. When no other sector is decoding, nothing is
+retired. A marker that finds every sample array taken and takes the last
+free result set retires one sector by the rule above and, if that sector
+is not the oldest holder of a sample array, the oldest holder as well.
 
 A holder that is retired for another reason in the clock of that marker
 keeps its reason, GI and SEGMASK. This happens to a sector stopped in mid-pass
