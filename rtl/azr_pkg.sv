@@ -76,6 +76,7 @@ package azr_pkg;
   localparam int GI_MAX        = 8;
   localparam int GRAD_W        = 17;                      // tap gradient of a sector
   localparam int GRAD_JOB_W    = 12;                      // tap gradient of a segment
+  localparam int SCALE_W       = 4;                       // SCALE field, factor k/8
 
   localparam int LE_DET_MAX    = 63;
   localparam int LE_LDPC_MAX   = 127;
@@ -143,6 +144,8 @@ package azr_pkg;
     logic [3:0]                               lms_step;
     logic [7:0]                               bch_bias;
     logic [7:0]                               check_limit;
+    logic [SCALE_W-1:0]                       det_scale;
+    logic [SCALE_W-1:0]                       ldpc_scale;
   } azr_cfg_t;
 
   // ==========================================================================

@@ -48,6 +48,7 @@ module azr_regs
     REG_BUDGET,
     REG_ERASURE,
     REG_ADAPT,
+    REG_SCALE,
     REG_CNT_IN,
     REG_CNT_OUT,
     REG_CNT_CLEAN,
@@ -87,6 +88,7 @@ module azr_regs
   localparam logic [11:0] ADDR_BUDGET = 12'h064;
   localparam logic [11:0] ADDR_ERASURE = 12'h068;
   localparam logic [11:0] ADDR_ADAPT = 12'h06C;
+  localparam logic [11:0] ADDR_SCALE = 12'h070;
   localparam logic [11:0] ADDR_CNT = 12'b0000_100?_??00;
   localparam logic [11:0] ADDR_ID = 12'h0FC;
 
@@ -100,6 +102,7 @@ module azr_regs
   // Reset values
   localparam logic [31:0] ID_VALUE = 32'h415A5200 | 32'(SMALL_BUILD);
   localparam logic [15:0] LATENCY_RESET = SMALL_BUILD ? 16'd13920 : 16'd6960;
+  localparam logic [SCALE_W-1:0] SCALE_RESET = SCALE_W'(8);
 
   localparam azr_np_t NP_RESET = '{a1: '0, a2: '0, weight: 8'h40, offset: 8'h00};
 
@@ -122,7 +125,9 @@ module azr_regs
       guard_after: '0,
       lms_step: '0,
       bch_bias: 8'd192,
-      check_limit: 8'd4
+      check_limit: 8'd4,
+      det_scale: SCALE_RESET,
+      ldpc_scale: SCALE_RESET
   };
 
   // ==========================================================================
@@ -157,6 +162,7 @@ module azr_regs
         ADDR_BUDGET:     reg_sel = REG_BUDGET;
         ADDR_ERASURE:    reg_sel = REG_ERASURE;
         ADDR_ADAPT:      reg_sel = REG_ADAPT;
+        ADDR_SCALE:      reg_sel = REG_SCALE;
         ADDR_CNT: begin
           unique case (cnt_sel)
             CNT_IN:        reg_sel = REG_CNT_IN;
@@ -217,7 +223,7 @@ module azr_regs
         end
       end
       REG_FIR0, REG_FIR1, REG_FIR2, REG_TARGET, REG_NP, REG_LDPC, REG_BUDGET, REG_ERASURE,
-      REG_ADAPT: begin
+      REG_ADAPT, REG_SCALE: begin
         if (locked) begin
           wr_error = 1'b1;
         end else begin
@@ -287,6 +293,10 @@ module azr_regs
           cfg_q.lms_step <= pwdata[3:0];
           cfg_q.bch_bias    <= pwdata[15:8];
           cfg_q.check_limit <= pwdata[23:16];
+        end
+        REG_SCALE: begin
+          cfg_q.det_scale  <= pwdata[SCALE_W-1:0];
+          cfg_q.ldpc_scale <= pwdata[8+:SCALE_W];
         end
         default: begin
         end
@@ -414,6 +424,10 @@ module azr_regs
         rd_word[3:0]   = cfg_q.lms_step;
         rd_word[15:8]  = cfg_q.bch_bias;
         rd_word[23:16] = cfg_q.check_limit;
+      end
+      REG_SCALE: begin
+        rd_word[SCALE_W-1:0] = cfg_q.det_scale;
+        rd_word[8+:SCALE_W]  = cfg_q.ldpc_scale;
       end
       REG_CNT_IN: rd_word = counter_q[CNT_IN];
       REG_CNT_OUT: rd_word = counter_q[CNT_OUT];

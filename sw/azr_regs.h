@@ -23,6 +23,7 @@
 #define AZR_BUDGET               0x064u
 #define AZR_ERASURE              0x068u
 #define AZR_ADAPT                0x06Cu
+#define AZR_SCALE                0x070u
 #define AZR_CNT_IN               0x080u
 #define AZR_CNT_OUT              0x084u
 #define AZR_CNT_CLEAN            0x088u
@@ -54,6 +55,7 @@
 #define AZR_BUDGET_RESET_SMALL   0x36600004u
 #define AZR_ERASURE_RESET        0x00000000u
 #define AZR_ADAPT_RESET          0x0004C000u
+#define AZR_SCALE_RESET          0x00000808u
 #define AZR_CNT_RESET            0x00000000u
 #define AZR_ID_RESET_LARGE       0x415A5200u
 #define AZR_ID_RESET_SMALL       0x415A5201u
@@ -150,6 +152,13 @@
 #define AZR_ADAPT_CHECK_LIMIT_SHIFT 16u
 #define AZR_ADAPT_CHECK_LIMIT_MASK  0x00FF0000u
 
+// SCALE, a field value k from 1 to 8 is the factor k/8, 0 and above 8 act as 8
+#define AZR_SCALE_DET_SHIFT      0u
+#define AZR_SCALE_DET_MASK       0x0000000Fu
+#define AZR_SCALE_LDPC_SHIFT     8u
+#define AZR_SCALE_LDPC_MASK      0x00000F00u
+#define AZR_SCALE_ONE            8u
+
 // ID
 #define AZR_ID_SMALL_MASK        0x00000001u
 
@@ -162,5 +171,6 @@
 #define AZR_LDPC_WMASK           0x0001FFFFu
 #define AZR_BUDGET_WMASK         0xFFFF000Fu
 #define AZR_ADAPT_WMASK          0x00FFFF0Fu
+#define AZR_SCALE_WMASK          0x00000F0Fu
 
 #endif
