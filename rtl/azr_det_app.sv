@@ -15,6 +15,7 @@ module azr_det_app
     input  bm_vec_t                     gamma,
     input  metric_vec_t                 beta,
     input  logic signed [LE_LDPC_W-1:0] la,
+    input  scale_t                      det_scale,
     input  logic                        erased,
     input  side_t                       in_side,
     output logic                        out_valid,
@@ -22,7 +23,8 @@ module azr_det_app
     output side_t                       out_side
 );
 
-  localparam int STAGES = 4;
+  localparam int STAGES = 6;
+  localparam int LA_DELAY = 3;  // stages ahead of the one that takes off La
   localparam int HALF = BRANCHES / 2;
   localparam int GROUPS = HALF / 4;
 
@@ -35,10 +37,10 @@ module azr_det_app
   // Control pipeline
   // ==========================================================================
 
-  logic        [STAGES-1:0]                valid_q;
-  side_t                                   side_q   [STAGES];
-  logic        [STAGES-2:0]                erased_q;
-  logic signed [STAGES-2:0][LE_LDPC_W-1:0] la_q;
+  logic        [  STAGES-1:0]                valid_q;
+  side_t                                     side_q   [STAGES];
+  logic        [  STAGES-2:0]                erased_q;
+  logic signed [LA_DELAY-1:0][LE_LDPC_W-1:0] la_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -54,7 +56,7 @@ module azr_det_app
       side_q[s] <= side_q[s-1];
     end
     erased_q <= {erased_q[STAGES-3:0], erased};
-    la_q     <= {la_q[STAGES-3:0], la};
+    la_q     <= {la_q[LA_DELAY-2:0], la};
   end
 
   assign out_valid = valid_q[STAGES-1];
@@ -90,22 +92,53 @@ module azr_det_app
   end
 
   // ==========================================================================
-  // Stage 4: extrinsic
+  // Stage 4: APP - La, clamped
   // ==========================================================================
 
+  // A difference beyond 500 saturates the output at every factor, so the
+  // product is formed on the difference clamped to 10 bits.
   logic signed [APP_W-1:0] ext;
+  logic signed [EXT_W-1:0] ext_q;
 
-  assign ext = APP_W'(best_q[1]) - APP_W'(best_q[0]) - APP_W'($signed(la_q[STAGES-2]));
+  assign ext = APP_W'(best_q[1]) - APP_W'(best_q[0]) - APP_W'($signed(la_q[LA_DELAY-1]));
+
+  always_ff @(posedge clk) begin
+    if (ext > APP_W'(EXT_CLAMP)) begin
+      ext_q <= EXT_W'(EXT_CLAMP);
+    end else if (ext < APP_W'(-EXT_CLAMP)) begin
+      ext_q <= EXT_W'(-EXT_CLAMP);
+    end else begin
+      ext_q <= EXT_W'(ext);
+    end
+  end
+
+  // ==========================================================================
+  // Stage 5: scale
+  // ==========================================================================
+
+  logic signed [EXT_PROD_W-1:0] prod_q;
+
+  always_ff @(posedge clk) begin
+    prod_q <= ext_product(ext_q, det_scale);
+  end
+
+  // ==========================================================================
+  // Stage 6: extrinsic
+  // ==========================================================================
+
+  logic signed [EXT_PROD_W-1:0] scaled;
+
+  assign scaled = prod_q >>> SCALE_SHIFT;
 
   always_ff @(posedge clk) begin
     if (erased_q[STAGES-2]) begin
       out_le <= '0;
-    end else if (ext > APP_W'(LE_DET_MAX)) begin
+    end else if (scaled > EXT_PROD_W'(LE_DET_MAX)) begin
       out_le <= LE_DET_W'(LE_DET_MAX);
-    end else if (ext < APP_W'(-LE_DET_MAX)) begin
+    end else if (scaled < EXT_PROD_W'(-LE_DET_MAX)) begin
       out_le <= LE_DET_W'(-LE_DET_MAX);
     end else begin
-      out_le <= LE_DET_W'(ext);
+      out_le <= LE_DET_W'(scaled);
     end
   end
 

@@ -10,6 +10,7 @@ module azr_det_bmu
     input  logic                      rst_n,
     input  azr_np_t    [PATTERNS-1:0] np,
     input  ideal_vec_t                ideal,
+    input  scale_t                    la_scale,
     input  logic                      in_valid,
     input  pos_t                      in_pos,
     output logic                      out_valid,
@@ -43,13 +44,14 @@ module azr_det_bmu
 
   assign out_valid = valid_q[STAGES-1];
 
-  // A priori and erasure travel beside the datapath
+  // A priori and erasure travel beside the datapath, the a priori value
+  // scaled in the first stage
   logic        [STAGES-2:0]           erased_q;
   logic signed [STAGES-2:0][AP_W-1:0] la_q;
 
   always_ff @(posedge clk) begin
     erased_q <= {erased_q[STAGES-3:0], in_pos.erased};
-    la_q     <= {la_q[STAGES-3:0], in_pos.la};
+    la_q     <= {la_q[STAGES-3:0], la_scaled(in_pos.la, la_scale)};
   end
 
   // ==========================================================================

@@ -10,6 +10,8 @@ module azr_det_datapath
     input  logic                                     rst_n,
     input  azr_np_t     [  PATTERNS-1:0]             np,
     input  ideal_vec_t                               ideal,
+    input  scale_t                                   det_scale,
+    input  scale_t                                   ldpc_scale,
     // Slot
     input  logic                                     slot_active,
     input  logic        [     IDX_W-1:0]             slot_clk,
@@ -169,7 +171,7 @@ module azr_det_datapath
   end
 
   always_ff @(posedge clk) begin
-    la_q[0]     <= rd_pos[PORT_B].la;
+    la_q[0]     <= la_scaled(rd_pos[PORT_B].la, ldpc_scale);
     erased_q[0] <= rd_pos[PORT_B].erased;
     y_q[0]      <= rd_pos[PORT_B].y0;
     grad_q[0]   <= rd_grad;
@@ -190,6 +192,7 @@ module azr_det_datapath
         .rst_n    (rst_n),
         .np       (np),
         .ideal    (ideal),
+        .la_scale (ldpc_scale),
         .in_valid (tag_q[r][0].valid),
         .in_pos   (rd_pos[r]),
         .out_valid(gamma_valid[r]),
@@ -340,6 +343,7 @@ module azr_det_datapath
       .gamma    (gamma[PORT_B]),
       .beta     (beta_used),
       .la       (la_q[PIPE-2]),
+      .det_scale(det_scale),
       .erased   (erased_q[PIPE-2]),
       .in_side  (app_side),
       .out_valid(le_valid),

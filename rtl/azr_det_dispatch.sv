@@ -15,6 +15,8 @@ module azr_det_dispatch
     input  logic                                   rst_n,
     input  logic       [          2:0][COEF_W-1:0] target,
     input  azr_np_t    [ PATTERNS-1:0]             np,
+    input  logic       [  SCALE_W-1:0]             det_scale_field,
+    input  logic       [  SCALE_W-1:0]             ldpc_scale_field,
     // Jobs
     input  logic                                   job_valid,
     output logic                                   job_ready,
@@ -39,6 +41,8 @@ module azr_det_dispatch
     // Engine configuration
     output ideal_vec_t                             ideal,
     output tgt_vec_t                               tgt,
+    output scale_t                                 det_scale,
+    output scale_t                                 ldpc_scale,
     // Engine jobs
     input  logic       [        E-1:0]             eng_can_accept,
     input  logic       [        E-1:0]             eng_idle,
@@ -99,6 +103,17 @@ module azr_det_dispatch
         end
         tgt[d] <= sum;
       end
+    end
+  end
+
+  // Extrinsic scale factors
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      det_scale  <= scale_t'(SCALE_ONE);
+      ldpc_scale <= scale_t'(SCALE_ONE);
+    end else begin
+      det_scale  <= scale_factor(det_scale_field);
+      ldpc_scale <= scale_factor(ldpc_scale_field);
     end
   end
 

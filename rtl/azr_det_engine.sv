@@ -17,6 +17,8 @@ module azr_det_engine
     input  azr_np_t    [  PATTERNS-1:0] np,
     input  ideal_vec_t                  ideal,
     input  tgt_vec_t                    tgt,
+    input  scale_t                      det_scale,
+    input  scale_t                      ldpc_scale,
     // Jobs
     output logic                        can_accept,
     output logic                        idle,
@@ -509,11 +511,15 @@ module azr_det_engine
   azr_np_t    [PATTERNS-1:0] np_q;
   ideal_vec_t                ideal_q;
   tgt_vec_t                  tgt_q;
+  scale_t                    det_scale_q;
+  scale_t                    ldpc_scale_q;
 
   always_ff @(posedge clk) begin
-    np_q    <= np;
-    ideal_q <= ideal;
-    tgt_q   <= tgt;
+    np_q         <= np;
+    ideal_q      <= ideal;
+    tgt_q        <= tgt;
+    det_scale_q  <= det_scale;
+    ldpc_scale_q <= ldpc_scale;
   end
 
   // ==========================================================================
@@ -531,6 +537,8 @@ module azr_det_engine
       .rst_n      (rst_n),
       .np         (np_q),
       .ideal      (ideal_q),
+      .det_scale  (det_scale_q),
+      .ldpc_scale (ldpc_scale_q),
       .slot_active(slot_active),
       .slot_clk   (slot_clk),
       .d_f_valid  (d_f_valid),

@@ -136,4 +136,64 @@ package azr_det_pkg;
     return (seg < SEG_W'(SHORT_SEGS)) ? WIN_W'(SEG_SHORT / WORD_POS) : WIN_W'(SEG_LONG / WORD_POS);
   endfunction
 
+  // ==========================================================================
+  // Extrinsic scales
+  // ==========================================================================
+
+  localparam int SCALE_ONE = 8;  // factor 8/8
+  localparam int SCALE_SHIFT = 3;
+  localparam int SCALE_ROUND = 1 << (SCALE_SHIFT - 1);
+  localparam int LA_PROD_W = LE_LDPC_W + SCALE_W;
+  localparam int EXT_W = 10;  // clamped APP - La
+  localparam int EXT_CLAMP = 511;
+  localparam int EXT_PROD_W = EXT_W + SCALE_W;
+
+  typedef logic [SCALE_W-1:0] scale_t;
+
+  // Register field to factor
+  function automatic scale_t scale_factor(input logic [SCALE_W-1:0] field);
+    if ((field == '0) || (field > SCALE_W'(SCALE_ONE))) begin
+      return scale_t'(SCALE_ONE);
+    end
+    return field;
+  endfunction
+
+  // k * x by shifts and adds, k at most 8
+  function automatic logic signed [LA_PROD_W-1:0] la_product(input logic signed [LE_LDPC_W-1:0] x,
+                                                             input scale_t k);
+    logic signed [LA_PROD_W-1:0] wide;
+    logic signed [LA_PROD_W-1:0] sum;
+    wide = LA_PROD_W'(x);
+    sum  = '0;
+    for (int b = 0; b < SCALE_W; b++) begin
+      if (k[b]) begin
+        sum = sum + (wide <<< b);
+      end
+    end
+    return sum;
+  endfunction
+
+  // Scaled a priori value (k * La + 4) >>> 3
+  function automatic logic signed [LE_LDPC_W-1:0] la_scaled(input logic signed [LE_LDPC_W-1:0] la,
+                                                            input scale_t k);
+    logic signed [LA_PROD_W-1:0] sum;
+    sum = la_product(la, k) + LA_PROD_W'(SCALE_ROUND);
+    return LE_LDPC_W'(sum >>> SCALE_SHIFT);
+  endfunction
+
+  // k * x + 4 by shifts and adds
+  function automatic logic signed [EXT_PROD_W-1:0] ext_product(input logic signed [EXT_W-1:0] x,
+                                                               input scale_t k);
+    logic signed [EXT_PROD_W-1:0] wide;
+    logic signed [EXT_PROD_W-1:0] sum;
+    wide = EXT_PROD_W'(x);
+    sum  = EXT_PROD_W'(SCALE_ROUND);
+    for (int b = 0; b < SCALE_W; b++) begin
+      if (k[b]) begin
+        sum = sum + (wide <<< b);
+      end
+    end
+    return sum;
+  endfunction
+
 endpackage

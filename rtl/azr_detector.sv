@@ -14,7 +14,7 @@ module azr_detector
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
-    // Only the target and the noise predictors are read here.
+    // Only the target, the noise predictors and the scales are read here.
     /* verilator lint_off UNUSEDSIGNAL */
     input  azr_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -50,6 +50,8 @@ module azr_detector
 
   ideal_vec_t         ideal;
   tgt_vec_t           tgt;
+  scale_t             det_scale;
+  scale_t             ldpc_scale;
   logic       [E-1:0] can_accept;
   logic       [E-1:0] idle;
   logic       [E-1:0] accept;
@@ -81,6 +83,8 @@ module azr_detector
       .rst_n            (rst_n),
       .target           (cfg.target),
       .np               (cfg.np),
+      .det_scale_field  (cfg.det_scale),
+      .ldpc_scale_field (cfg.ldpc_scale),
       .job_valid        (job_valid),
       .job_ready        (job_ready),
       .job_done_valid   (job_done_valid),
@@ -100,6 +104,8 @@ module azr_detector
       .lel_rsp_valid    (lel_rsp_valid),
       .ideal            (ideal),
       .tgt              (tgt),
+      .det_scale        (det_scale),
+      .ldpc_scale       (ldpc_scale),
       .eng_can_accept   (can_accept),
       .eng_idle         (idle),
       .eng_accept       (accept),
@@ -139,6 +145,8 @@ module azr_detector
         .np           (cfg.np),
         .ideal        (ideal),
         .tgt          (tgt),
+        .det_scale    (det_scale),
+        .ldpc_scale   (ldpc_scale),
         .can_accept   (can_accept[e]),
         .idle         (idle[e]),
         .accept       (accept[e]),
