@@ -167,6 +167,7 @@ module azr_det_engine
   logic                drop_tail;
   logic                drop_all;
   ring_t               drop_target;
+  logic                restart;
 
   always_comb begin
     for (int c = 0; c < CTX; c++) begin
@@ -186,6 +187,10 @@ module azr_det_engine
       (ctx[drop_id].alloc != '0);
   assign drop_all = !(keep_newer && (ctx[!drop_id].alloc != '0));
   assign drop_target = drop_all ? tail : ctx[!drop_id].base;
+
+  // A dropped job that ran ahead of the other context ends the charge, so
+  // the job behind it is charged from the drop.
+  assign restart = drop && !(ctx[!drop_id].valid && (old_id != drop_id));
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -595,6 +600,7 @@ module azr_det_engine
       .flush        (flush),
       .quiet        (quiet),
       .idle         (idle),
+      .restart      (restart),
       .alloc_valid  (ob_alloc_valid),
       .alloc_ctx    (ob_alloc_ctx),
       .alloc_word   (ob_alloc_word),
@@ -719,6 +725,58 @@ module azr_det_engine
     assert property (@(posedge clk) disable iff (!rst_n) int'(killed_clocks[c]) <= CANCEL_CLOCKS)
     else $error("azr_det_engine: cancelled job held its context past %0d clocks", CANCEL_CLOCKS);
   end
+
+  // A job is charged no clock before it was taken, and no more than its
+  // windows, two slots (the first window's acquisition and the last
+  // window's backward run) and the last word's way to its write, beside the
+  // clocks in which the engine held a job with no slot running or a write
+  // waited. The wait count starts and ends with the charge.
+  localparam int CHARGE_SLOTS = 2;
+  localparam int CHARGE_TAIL = 15;  // window buffer read, branch metric and extrinsic
+  localparam int CHARGE_W = 16;
+
+  logic [CHARGE_W-1:0] taken_clocks  [CTX];
+  logic [CHARGE_W-1:0] waited_clocks;
+  logic                charge_last;
+
+  assign charge_last = ob_release && ob_release_last;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waited_clocks <= '0;
+      for (int c = 0; c < CTX; c++) begin
+        taken_clocks[c] <= '0;
+      end
+    end else begin
+      if (flush || restart || charge_last) begin
+        waited_clocks <= '0;
+      end else if (!idle && (!slot_active || (wr_req && !wr_grant)) && (waited_clocks != '1)) begin
+        waited_clocks <= waited_clocks + 1'b1;
+      end
+      for (int c = 0; c < CTX; c++) begin
+        if (accept && (free_id == 1'(c))) begin
+          taken_clocks[c] <= CHARGE_W'(1);
+        end else if (taken_clocks[c] != '1) begin
+          taken_clocks[c] <= taken_clocks[c] + 1'b1;
+        end
+      end
+    end
+  end
+
+  a_charge_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_last |-> int'(wr_done.clocks) <= int'(taken_clocks[ob_release_ctx]))
+  else $error("azr_det_engine: charge of %0d clocks starts before the job", wr_done.clocks);
+
+  a_charge_bound :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    charge_last |-> int'(wr_done.clocks) <=
+      (int'(ctx[ob_release_ctx].windows) + CHARGE_SLOTS) * WIN_LEN + CHARGE_TAIL +
+        int'(waited_clocks) + 1)
+  else $error("azr_det_engine: job charged %0d clocks beyond its windows", wr_done.clocks);
+
+  c_restart_beside_live :
+  cover property (@(posedge clk) disable iff (!rst_n) restart && ctx_info[!drop_id].live);
 
   c_flush :
   cover property (@(posedge clk) disable iff (!rst_n) flush);

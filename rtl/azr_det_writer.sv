@@ -16,6 +16,7 @@ module azr_det_writer
     input  logic                       flush,
     input  logic                       quiet,
     input  logic                       idle,
+    input  logic                       restart,
     // Output word of the next backward run
     input  logic                       alloc_valid,
     input  logic                       alloc_ctx,
@@ -74,6 +75,10 @@ module azr_det_writer
   logic      [   CLK_W-1:0]               busy_clocks;
   logic                                   le_take;
 
+  // The charge of a job counts the clocks from the last word of the job
+  // before, or from the drop of a cancelled job that ran ahead of it. The
+  // last word of a cancelled job that is discarded ends no charge.
+  //
   // Values still in the pipeline when the engine was flushed are dropped.
   // A word of a cancelled job keeps its mark after the job has left its
   // context, because the context can then hold a new job.
@@ -142,7 +147,7 @@ module azr_det_writer
         ob_wr           <= !ob_wr;
       end
 
-      if (ob_release && ob_last[ob_wr]) begin
+      if ((wr_req && wr_grant && ob_last[ob_wr]) || restart) begin
         busy_clocks <= '0;
       end else if (!idle && (busy_clocks != '1)) begin
         busy_clocks <= busy_clocks + 1'b1;
