@@ -71,6 +71,7 @@ const std::map<std::string, double> kDefaults = {
     {"lms_step", -1},        // ADAPT.LMS_STEP, -1 leaves the reset value
     {"bch_bias", -1},        // ADAPT.BCH_BIAS, -1 leaves the reset value
     {"check_limit", -1},     // ADAPT.CHECK_LIMIT, -1 leaves the reset value
+    {"scale", -1},           // SCALE register value, -1 leaves the reset value
     {"tap_offset", 0},       // added to every programmed FIR tap
     {"asperity_sector", -1}, // asperity placed at a sample offset of a sector
     {"asperity_offset", 0},
@@ -173,6 +174,7 @@ void plan_registers() {
       adapt = (adapt & ~0xFF0000u) | ((static_cast<uint32_t>(setting("check_limit")) & 0xFFu) << 16);
     r.push_back({0x06C, adapt});
   }
+  if (setting("scale") >= 0) r.push_back({0x070, static_cast<uint32_t>(setting("scale"))});
 }
 
 bool in_range(long s, const char *first, const char *count) {

@@ -84,7 +84,8 @@ void float_detect(const FloatParams &par, const double *y, const double *la, dou
     double z[8];
     for (int p = 0; p < 8; ++p) z[p] = ys(k) - par.a1[p] * ys(k - 1) - par.a2[p] * ys(k - 2);
     // A priori cost relative to the cheaper bit
-    const double prior[2] = {std::max(-la[k], 0.0), std::max(la[k], 0.0)};
+    const double a        = par.ldpc_scale * la[k];
+    const double prior[2] = {std::max(-a, 0.0), std::max(a, 0.0)};
     for (int br = 0; br < 32; ++br) {
       const int    p = br >> 2;
       const double e = z[p] - ideal[br];
@@ -111,7 +112,7 @@ void float_detect(const FloatParams &par, const double *y, const double *la, dou
     const double *g = &gamma[static_cast<size_t>(k) * 32];
     double m[2] = {kBig, kBig};
     for (int br = 0; br < 32; ++br) m[br >> 4] = min_star(corr, m[br >> 4], a[br & 15] + g[br] + beta[br >> 1]);
-    le[k] = std::max(-kLlrClip, std::min(kLlrClip, (m[1] - m[0]) - la[k]));
+    le[k] = std::max(-kLlrClip, std::min(kLlrClip, par.det_scale * ((m[1] - m[0]) - par.ldpc_scale * la[k])));
 
     double prev[16];
     double lowest = kBig;

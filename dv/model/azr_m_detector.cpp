@@ -92,7 +92,7 @@ void branch_metrics(const Config &cfg, const Trellis &tr, const DetectorInput &i
       ch[br] = g > kGammaMax ? kGammaMax : g;
     }
   }
-  const int la    = in.la[k];
+  const int la    = scaled(cfg.ldpc_scale, in.la[k]);
   const int cost1 = la > 0 ? la : 0;
   const int cost0 = la < 0 ? -la : 0;
   for (int br = 0; br < kBranches; ++br) gamma[br] = ch[br] + (br_bit(br) ? cost1 : cost0);
@@ -149,7 +149,8 @@ void detect_segment(const Config &cfg, const DetectorInput &in, int seg, int *le
           if (m < best[br_bit(br)]) best[br_bit(br)] = m;
         }
         const int app = best[1] - best[0];
-        le_det[k - start] = in.erased[k] ? 0 : sat(app - in.la[k], kLeDetMax);
+        const int la  = scaled(cfg.ldpc_scale, in.la[k]);
+        le_det[k - start] = in.erased[k] ? 0 : sat(scaled(cfg.det_scale, app - la), kLeDetMax);
       }
       Metrics prev;
       for (int s = 0; s < kStates; ++s) {

@@ -19,6 +19,8 @@ struct FloatParams {
   int    global_max  = 8;    // detector and decoder alternations
   int    ldpc_iters  = 8;    // sum-product iterations of the first run
   int    ldpc_later  = 8;    // and of every later run
+  double det_scale   = 1.0;  // on the detector's extrinsic output
+  double ldpc_scale  = 1.0;  // on Le_ldpc where the detector reads it
 };
 
 struct FloatResult {

@@ -35,9 +35,18 @@ int ldpc_unsatisfied(const uint8_t *word) {
   return bad;
 }
 
-void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop) {
+void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop, LdpcCarry *carry) {
   std::vector<int>    post(lambda, lambda + kN);   // first read takes lambda
   std::vector<int8_t> msg(kEdges, 0);
+  const bool          carried = carry && carry->valid;
+
+  // Kept messages
+  if (carried) {
+    if (carry->msg.size() != static_cast<size_t>(kEdges) || carry->le_ldpc.size() != static_cast<size_t>(kN))
+      fail("carried check messages");
+    msg = carry->msg;
+    for (int v = 0; v < kN; ++v) post[v] = sat(lambda[v] + carry->le_ldpc[v], kPostMax);
+  }
 
   int q[AZR_LDPC_MAX_LAYER_SIZE];
   int qs[AZR_LDPC_MAX_LAYER_SIZE];
@@ -65,7 +74,7 @@ void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool ear
           const int c     = first + n;
           const int v     = column(c, i);
           const int read  = post[v];
-          const int r_old = iter == 0 ? 0 : msg[c * kZ + i];
+          const int r_old = iter == 0 && !carried ? 0 : msg[c * kZ + i];
           col[n] = v;
           q[n]   = read - r_old;
           qs[n]  = sat(q[n], kMsgMax);
@@ -106,6 +115,13 @@ void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool ear
   for (int v = 0; v < kN; ++v) {
     out.le_ldpc[v] = sat(post[v] - lambda[v], kLeLdpcMax);
     out.hd[v]      = hard(post[v]);
+  }
+  out.post.swap(post);
+
+  if (carry) {
+    carry->valid = true;
+    carry->msg.swap(msg);
+    carry->le_ldpc = out.le_ldpc;
   }
 }
 

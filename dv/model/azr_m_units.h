@@ -76,6 +76,8 @@ struct Config {
   int    lms_step;
   int    bch_bias;
   int    check_limit;
+  int    det_scale;     // k of k/8, 1 to 8
+  int    ldpc_scale;
 };
 
 // Register reset values
@@ -83,6 +85,12 @@ void config_reset(Config &cfg, bool small_build);
 
 // Decodes one accepted APB write
 void config_write(Config &cfg, int addr, uint32_t data);
+
+// Scale field k of SCALE as the factor k/8, 0 and above 8 act as 8
+inline int scale_field(uint32_t field) { return field >= 1 && field <= 8 ? static_cast<int>(field) : 8; }
+
+// (k * x + 4) >>> 3
+inline int scaled(int k, int x) { return asr(k * x + 4, 3); }
 
 // ============================================================================
 // Equalizer
@@ -125,11 +133,23 @@ struct LdpcResult {
   bool             converged = false;
   std::vector<int> le_ldpc;    // kN
   std::vector<int> hd;         // kN, hard decisions of L
+  std::vector<int> post;       // kN, L after the last iteration
+};
+
+// Check messages kept from one run of a sector to the next, a sweep option
+// that the block does not build. A run given a valid carry starts from
+// L = sat(lambda + le_ldpc, 511) with the kept messages as R_old in its
+// first iteration, and leaves its own messages and Le_ldpc behind.
+struct LdpcCarry {
+  bool                valid = false;
+  std::vector<int8_t> msg;
+  std::vector<int>    le_ldpc;
 };
 
 // Without early stopping a run does cap iterations, and converged tells
 // whether the last one was clean.
-void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop = true);
+void ldpc_decode(const int *lambda, int cap, int norm, LdpcResult &out, bool early_stop = true,
+                 LdpcCarry *carry = nullptr);
 
 // H times a word of kN bits, number of unsatisfied checks
 int ldpc_unsatisfied(const uint8_t *word);

@@ -45,6 +45,7 @@ void config_reset(Config &cfg, bool small_build) {
   config_write(cfg, 0x064, small_build ? 0x36600004u : 0x1B300004u);
   config_write(cfg, 0x068, 0);
   config_write(cfg, 0x06C, 0x0004C000u);
+  config_write(cfg, 0x070, 0x00000808u);
 }
 
 void config_write(Config &cfg, int addr, uint32_t data) {
@@ -93,6 +94,10 @@ void config_write(Config &cfg, int addr, uint32_t data) {
       cfg.lms_step    = data & 15u;
       cfg.bch_bias    = u8(data >> 8);
       cfg.check_limit = u8(data >> 16);
+      break;
+    case 0x070:
+      cfg.det_scale  = scale_field(data & 15u);
+      cfg.ldpc_scale = scale_field((data >> 8) & 15u);
       break;
     default:
       break;   // status, interrupt and counter registers hold no configuration

@@ -14,7 +14,7 @@ inline uint32_t azr_byte_of(int value, int lane) {
 }
 
 // Registers as the testbench programs them from the channel's design
-inline void azr_program(const azr_eq_design &d, long ldpc, azr::Config &cfg) {
+inline void azr_program(const azr_eq_design &d, long ldpc, azr::Config &cfg, long scale = 0x00000808) {
   azr::config_reset(cfg, false);
   azr::config_write(cfg, 0x020, azr_byte_of(d.fir[0], 0) | azr_byte_of(d.fir[1], 1) |
                                     azr_byte_of(d.fir[2], 2) | azr_byte_of(d.fir[3], 3));
@@ -28,4 +28,5 @@ inline void azr_program(const azr_eq_design &d, long ldpc, azr::Config &cfg) {
                                               azr_byte_of(d.np_weight[p], 2) |
                                               azr_byte_of(d.np_offset[p], 3));
   azr::config_write(cfg, 0x060, static_cast<uint32_t>(ldpc));
+  azr::config_write(cfg, 0x070, static_cast<uint32_t>(scale));
 }

@@ -36,6 +36,7 @@ struct Settings {
   long                threads   = 2;
   long                seed      = 1;
   long                ldpc      = 0x8886; // LDPC register
+  long                scale     = 0x0808; // SCALE register
   double              llr_units = 2.0;
   double              density   = 2.5;
   double              jitter    = 0.03;
@@ -83,6 +84,8 @@ bool parse(int argc, char **argv, Settings &s) {
       s.seed = std::atol(value.c_str());
     } else if (key == "ldpc") {
       s.ldpc = std::strtol(value.c_str(), nullptr, 0);
+    } else if (key == "scale") {
+      s.scale = std::strtol(value.c_str(), nullptr, 0);
     } else if (key == "llr_units") {
       s.llr_units = std::strtod(value.c_str(), nullptr);
     } else if (key == "density") {
@@ -204,7 +207,7 @@ Tally run_block(const Settings &s, double snr, uint64_t seed, long count, bool f
 
   // Fixed-point equalizer over the whole stream
   azr::Config cfg;
-  azr_program(d, s.ldpc, cfg);
+  azr_program(d, s.ldpc, cfg, s.scale);
   azr::Equalizer   eq;
   std::vector<int> y_fixed(total);
   eq.reset();
@@ -227,6 +230,8 @@ Tally run_block(const Settings &s, double snr, uint64_t seed, long count, bool f
   par.global_max = std::max(1, std::min(cfg.gi_limit, azr::kGiMax));
   par.ldpc_iters = std::max(1, cfg.cap_first);
   par.ldpc_later = std::max(1, cfg.cap_later);
+  par.det_scale  = cfg.det_scale / 8.0;
+  par.ldpc_scale = cfg.ldpc_scale / 8.0;
 
   for (long i = 0; i < count; ++i) {
     const uint8_t *cw = written[i].data();
@@ -344,6 +349,8 @@ int main(int argc, char **argv) {
               s.llr_units);
   std::printf("azr_perf: up to %d global iterations, LDPC cap %d then %d, NORM %d/8, stop on convergence\n",
               gi_limit, cap_first, cap_later, norm);
+  std::printf("azr_perf: DET_SCALE %d/8, LDPC_SCALE %d/8\n", azr::scale_field(s.scale & 15),
+              azr::scale_field((s.scale >> 8) & 15));
   std::printf("azr_perf: at most %ld sectors a point, a model stops at a point after %ld failures, seed %ld, "
               "%ld threads\n",
               s.sectors, s.failures, s.seed, s.threads);
