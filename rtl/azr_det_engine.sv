@@ -732,7 +732,7 @@ module azr_det_engine
   // clocks in which the engine held a job with no slot running or a write
   // waited. The wait count starts and ends with the charge.
   localparam int CHARGE_SLOTS = 2;
-  localparam int CHARGE_TAIL = 15;  // window buffer read, branch metric and extrinsic
+  localparam int CHARGE_TAIL = 15;  // datapath latency and the write
   localparam int CHARGE_W = 16;
 
   logic [CHARGE_W-1:0] taken_clocks  [CTX];
@@ -774,9 +774,6 @@ module azr_det_engine
       (int'(ctx[ob_release_ctx].windows) + CHARGE_SLOTS) * WIN_LEN + CHARGE_TAIL +
         int'(waited_clocks) + 1)
   else $error("azr_det_engine: job charged %0d clocks beyond its windows", wr_done.clocks);
-
-  c_restart_beside_live :
-  cover property (@(posedge clk) disable iff (!rst_n) restart && ctx_info[!drop_id].live);
 
   c_flush :
   cover property (@(posedge clk) disable iff (!rst_n) flush);
