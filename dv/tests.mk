@@ -257,8 +257,9 @@ test-throughput: $(BUILD)/top-large/vlt/azr_tb $(BUILD)/top-small/vlt/azr_tb
 COV_TARGET   := 90
 
 # Cover points never hit, listed as known issues in the README: the
-# detector engine's c_stale_response, once in each testbench hierarchy
-COV_KNOWN    := azr_det_engine_=2
+# detector engine's c_stale_response in the top-level testbench, which the
+# detector unit test reaches with a held sample port
+COV_KNOWN    := azr_det_engine_=1
 COV_EXPECTED  = $(foreach b,$(BUILDS),$(foreach c,$(TOP_CASES_$(b)),$(COV_DATA)/top-$(b)-$(c).dat)) \
                 $(UNIT_COV_DATA)
 

@@ -30,9 +30,11 @@ module azr_detector_tb;
 
   localparam int ADDR_TARGET = 'h030;
   localparam int ADDR_NP = 'h040;
+  localparam int ADDR_SCALE = 'h070;
   localparam int TIMEOUT = 40000;
   localparam int SHARE_RELEASE = 7000;
   localparam int STALL_CLOCKS = 120;
+  localparam int QUIET_CLOCKS = 16;
 
   // ==========================================================================
   // Random source
@@ -129,6 +131,7 @@ module azr_detector_tb;
     int seg;
     bit first;
     int release_at;
+    int taken_at;
   } job_rec_t;
 
   azr_det_rng                   rng;
@@ -155,7 +158,10 @@ module azr_detector_tb;
   int                           share_accepts  [            2];
   int                           share_limit    [            2];
   int                           cancelled_at   [  RESULT_SETS];
+  int                           direct_at      [            2];
+  int                           direct_set     [            2];
   int                           done_clocks    [            $];
+  int                           charge_slack;
   int                           first_accept;
   int                           last_done;
 
@@ -163,6 +169,7 @@ module azr_detector_tb;
   int                           smp_ready_pct;
   int                           lel_ready_pct;
   int                           wr_ready_pct;
+  bit                           smp_hold;
 
   function automatic void fail(input string message);
     errors++;
@@ -182,6 +189,34 @@ module azr_detector_tb;
   // ==========================================================================
 
   int g[3];
+
+  // Scale fields by seed: the reset value, two factors below 8/8, or one
+  // factor below 8/8 with the other field 0 or above 8, acting as 8
+  task automatic make_scales();
+    int det_field;
+    int ldpc_field;
+    case (seed % 3)
+      0: begin
+        det_field  = 8;
+        ldpc_field = 8;
+      end
+      1: begin
+        det_field  = rng.range(1, 7);
+        ldpc_field = rng.range(1, 7);
+      end
+      default: begin
+        det_field  = rng.range(1, 7);
+        ldpc_field = rng.chance(50) ? 0 : rng.range(9, 15);
+        if (rng.chance(50)) begin
+          {det_field, ldpc_field} = {ldpc_field, det_field};
+        end
+      end
+    endcase
+    cfg.det_scale  = SCALE_W'(det_field);
+    cfg.ldpc_scale = SCALE_W'(ldpc_field);
+    azr_m_apb_write(ADDR_SCALE, (ldpc_field << 8) | det_field);
+    $display("azr_detector_tb: seed %0d DET_SCALE %0d LDPC_SCALE %0d", seed, det_field, ldpc_field);
+  endtask
 
   task automatic make_config();
     int flavour;
@@ -211,6 +246,7 @@ module azr_detector_tb;
       azr_m_apb_write(ADDR_NP + 4 * p, {
                       cfg.np[p].offset, cfg.np[p].weight, cfg.np[p].a2, cfg.np[p].a1});
     end
+    make_scales();
     $display("azr_detector_tb: seed %0d config flavour %0d target %0d %0d %0d", seed, flavour,
              g[0], g[1], g[2]);
   endtask
@@ -278,7 +314,11 @@ module azr_detector_tb;
   // Every port stalls around the cancels of shared engines, so that reads
   // of the cancelled set are still waiting when they arrive.
   always @(negedge clk) begin
-    if (rst_n) begin
+    if (rst_n && smp_hold) begin
+      smp_rd_ready <= 1'b0;
+      lel_rd_ready <= 1'b1;
+      led_wr_ready <= 1'b1;
+    end else if (rst_n) begin
       if ((share_at[0] >= 0 && cycle >= share_at[0] - 3 && cycle < share_at[0] + STALL_CLOCKS) ||
           (share_at[1] >= 0 && cycle >= share_at[1] - 3 && cycle < share_at[1] + STALL_CLOCKS)) begin
         smp_rd_ready <= 1'b0;
@@ -407,6 +447,9 @@ module azr_detector_tb;
       if (rst_n && cycle == share_at[k]) begin
         cancel_now = share_set[k];
       end
+      if (rst_n && cycle == direct_at[k]) begin
+        cancel_now = direct_set[k];
+      end
     end
     job_valid    <= 1'b0;
     cancel_valid <= cancel_now >= 0;
@@ -433,10 +476,14 @@ module azr_detector_tb;
           running.delete(i);
         end
       end
+      for (int j = 0; j < SEGMENTS; j++) begin
+        after_cancel.delete(32 * int'(cancel_tag) + j);
+      end
     end
     if (rst_n && job_valid && job_ready) begin
       job_rec_t r;
       r = plan.pop_front();
+      r.taken_at = cycle;
       if (cancel_valid && int'(cancel_tag) == r.tag) begin
         fail("job taken in its own cancel clock");
       end
@@ -482,6 +529,29 @@ module azr_detector_tb;
       end else begin
         check_job(running[found]);
         done_clocks.push_back(int'(job_done.clocks));
+        // A job is charged at most the clocks from the clock it was taken
+        // to the clock in which its engine passed its last word to the
+        // registered write arbiter, at least one clock before the write
+        // leaves the port and two before job_done.
+        begin
+          int own;
+          own = cycle - running[found].taken_at - 2;
+          if (int'(job_done.clocks) > own) begin
+            fail($sformatf(
+                 "set %0d segment %0d charged %0d clocks, %0d from its start to its last word",
+                 job_done.tag,
+                 job_done.seg,
+                 job_done.clocks,
+                 own
+                 ));
+          end
+          charge_slack = (own - int'(job_done.clocks) < charge_slack) ?
+              own - int'(job_done.clocks) : charge_slack;
+          if (after_cancel.exists(32 * int'(job_done.tag) + int'(job_done.seg))) begin
+            charges_after_cancel++;
+            after_cancel.delete(32 * int'(job_done.tag) + int'(job_done.seg));
+          end
+        end
         // The charge runs from one last-word write to the next, so write
         // stalls move a few clocks between neighbouring jobs.
         if (int'(job_done.clocks) < seg_len(running[found].seg) - WIN_LEN) begin
@@ -509,18 +579,30 @@ module azr_detector_tb;
   int           drops_tail;
   int           stale_responses;
 
+  // Jobs that an engine charges after a cancelled job left it, by set and
+  // segment: a live job beside a dropped one, or a job taken after a drop
+  // or flush before the engine wrote another last word
+  bit           after_cancel         [int];
+  bit   [E-1:0] engine_cancelled;
+  int           charges_after_cancel;
+  int           restarts_beside_live;
+  logic [E-1:0] engine_free;
+
   // A cancel of a shared engine goes out a few clocks after an engine is
   // seen in its case, or at its time limit if none is. In the first case a
   // loaded job of the cancelled set waits behind a running live job, in the
   // second a live job waits behind a running job of the cancelled set.
-  logic [E-1:0] share_case        [2];
+  logic [E-1:0] share_case           [2];
   int           drops_head;
 
   initial begin
-    drops_beside_live = 0;
-    drops_tail        = 0;
-    drops_head        = 0;
-    stale_responses   = 0;
+    drops_beside_live    = 0;
+    drops_tail           = 0;
+    drops_head           = 0;
+    stale_responses      = 0;
+    engine_cancelled     = '0;
+    charges_after_cancel = 0;
+    restarts_beside_live = 0;
   end
 
   always @(posedge clk) begin
@@ -536,6 +618,8 @@ module azr_detector_tb;
   end
 
   for (genvar e = 0; e < E; e++) begin : g_probe
+    assign engine_free[e] = u_dut.g_engine[e].u_engine.idle && !u_dut.g_engine[e].u_engine.quiet;
+
     always_comb begin
       for (int k = 0; k < 2; k++) begin
         share_case[k][e] = 1'b0;
@@ -563,6 +647,28 @@ module azr_detector_tb;
           drops_head++;
         end
       end
+      if (rst_n) begin
+        for (int c = 0; c < 2; c++) begin
+          if (u_dut.g_engine[e].u_engine.drop && (c != int'(u_dut.g_engine[e].u_engine.drop_id))
+              && u_dut.g_engine[e].u_engine.ctx_info[c].live) begin
+            after_cancel[32*int'(u_dut.g_engine[e].u_engine.ctx[c].job.tag)+
+                         int'(u_dut.g_engine[e].u_engine.ctx[c].job.seg)] = 1'b1;
+          end
+        end
+        if (u_dut.g_engine[e].u_engine.restart
+            && u_dut.g_engine[e].u_engine.ctx_info[!u_dut.g_engine[e].u_engine.drop_id].live) begin
+          restarts_beside_live++;
+        end
+        if (u_dut.g_engine[e].u_engine.accept && engine_cancelled[e]) begin
+          after_cancel[32*int'(job.tag)+int'(job.seg)] = 1'b1;
+        end
+        if (u_dut.g_engine[e].u_engine.drop || u_dut.g_engine[e].u_engine.flush) begin
+          engine_cancelled[e] = 1'b1;
+        end else if (u_dut.g_engine[e].u_engine.ob_release
+                     && u_dut.g_engine[e].u_engine.ob_release_last) begin
+          engine_cancelled[e] = 1'b0;
+        end
+      end
       if (rst_n && ((u_dut.g_engine[e].u_engine.smp_rsp_valid
                      && !u_dut.g_engine[e].u_engine.smp_rsp_ok)
                     || (u_dut.g_engine[e].u_engine.lel_rsp_valid
@@ -575,6 +681,53 @@ module azr_detector_tb;
   // ==========================================================================
   // Scenario
   // ==========================================================================
+
+  // Late sample response of a cancelled job. With every engine idle, a
+  // job on engine 0 is cancelled while its first sample read waits for the
+  // port, which flushes the engine. The next job reuses the read's window
+  // buffer entry, and the port then answers the old read after the new
+  // read of that entry was taken. A first job cancelled early puts the ring
+  // at entry 0 for both.
+  task automatic wait_all_idle();
+    bit busy;
+    busy = 1'b1;
+    while (busy && cycle < TIMEOUT) begin
+      @(posedge clk);
+      busy = !(&engine_free);
+    end
+  endtask
+
+  task automatic take_job(input int tag, input int sel, input int seg);
+    add_job(tag, sel, seg, 1'b1, cycle);
+    while (plan.size() > 0 && cycle < TIMEOUT) begin
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic stale_phase();
+    int earlier;
+    earlier = stale_responses;
+    wait_all_idle();
+    take_job(1, 1, 5);
+    repeat (8) @(posedge clk);
+    direct_at[0]  = cycle + 1;
+    direct_set[0] = 1;
+    wait_all_idle();
+    smp_hold = 1'b1;
+    take_job(2, 2, 9);
+    repeat (4) @(posedge clk);
+    direct_at[1]  = cycle + 1;
+    direct_set[1] = 2;
+    repeat (2 * QUIET_CLOCKS) @(posedge clk);
+    take_job(3, 3, 13);
+    repeat (4) @(posedge clk);
+    smp_hold = 1'b0;
+    while (running.size() > 0 && cycle < TIMEOUT) begin
+      @(posedge clk);
+    end
+    $display("azr_detector_tb: %0d late responses after the cancel of a waiting read",
+             stale_responses - earlier);
+  endtask
 
   task automatic add_job(input int tag, input int sel, input int seg, input bit first,
                          input int release_at);
@@ -615,7 +768,11 @@ module azr_detector_tb;
       share_at[k]      = -1;
       share_accepts[k] = 0;
       share_limit[k]   = -1;
+      direct_at[k]     = -1;
+      direct_set[k]    = -1;
     end
+    smp_hold       = 1'b0;
+    charge_slack   = 1 << 30;
     job_valid      = 1'b0;
     job            = '0;
     cancel_valid   = 1'b0;
@@ -720,6 +877,7 @@ module azr_detector_tb;
       @(posedge clk);
     end
     repeat (20) @(posedge clk);
+    stale_phase();
 
     if (plan.size() > 0 || running.size() > 0) begin
       fail($sformatf(
@@ -733,6 +891,16 @@ module azr_detector_tb;
     end
     if (share_at[0] < 0 || share_at[0] >= cycle || share_at[1] < 0 || share_at[1] >= cycle) begin
       fail("a cancel of shared engines was never issued");
+    end
+    if (charges_after_cancel == 0 || restarts_beside_live == 0) begin
+      fail($sformatf(
+           "charges after a cancel not exercised: %0d jobs, %0d behind a dropped job",
+           charges_after_cancel,
+           restarts_beside_live
+           ));
+    end
+    if (stale_responses == 0) begin
+      fail("no late read response of a cancelled job reached an engine");
     end
     if (drops_tail == 0 || drops_head == 0) begin
       fail($sformatf(
@@ -759,6 +927,9 @@ module azr_detector_tb;
       $display(
           "azr_detector_tb: %0d drops beside a live job, %0d from the ring head, %0d from the tail, %0d stale responses",
           drops_beside_live, drops_head, drops_tail, stale_responses);
+      $display(
+          "azr_detector_tb: %0d jobs charged after a cancelled job, %0d behind a dropped job, least margin to the own clocks %0d",
+          charges_after_cancel, restarts_beside_live, charge_slack);
     end
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
