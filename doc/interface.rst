@@ -255,6 +255,12 @@ afterwards, and ``FIR0`` to ``FIR2`` keep reading the programmed values.
 5.2 Detector
 ------------
 
+**Scales.** ``SCALE`` holds two fields, DET_SCALE and LDPC_SCALE. A field
+value k from 1 to 8 is the factor k/8, and 0 and values above 8 act as 8.
+In the formulas of this section DET_SCALE and LDPC_SCALE stand for the
+integers 1 to 8 taken this way. At the reset value both are 8, and La_k and
+Le_det_k below are then the unscaled values.
+
 **Trellis.** The state after position k is (b_k, b_{k-1}, b_{k-2}, b_{k-3})
 with index 8 b_k + 4 b_{k-1} + 2 b_{k-2} + b_{k-3}. A branch at position k
 goes from the state after k-1 with new bit b_k, so it spans the five bits
@@ -279,9 +285,15 @@ w_p and offset d_p (8-bit unsigned, ``NP[p]``), the channel term is
 
 ``gamma_ch = min(((w_p * e * e) >> 10) + d_p, 1023)``
 
-and 0 at an erased position. The a priori term for La_k, the Le_ldpc value
-of position k (0 on a sector's first pass), is max(La_k, 0) for b_k = 1 and
-max(-La_k, 0) for b_k = 0. The branch metric gamma is their sum.
+and 0 at an erased position. The a priori value of position k is
+
+``La_k = (LDPC_SCALE * Le_ldpc_k + 4) >>> 3``
+
+where Le_ldpc_k is the stored Le_ldpc value of position k (Section 5.4),
+taken as 0 on a sector's first pass. The a priori term is max(La_k, 0) for
+b_k = 1 and max(-La_k, 0) for b_k = 0, and the branch metric gamma is the
+sum of the channel term and the a priori term. Every La_k in this section
+is this scaled value.
 
 **Recursions.** Metrics are costs, and the smaller wins. The forward metric
 alpha_k(s) belongs to the state before position k:
@@ -311,9 +323,11 @@ and a priori values.
 alpha_k(s) + gamma_k(s,t) + beta_{k+1}(t) over the 16 branches with
 b_k = b. Then APP = M_1 - M_0 and
 
-``Le_det_k = sat(APP - La_k, 63)``
+``Le_det_k = sat((DET_SCALE * (APP - La_k) + 4) >>> 3, 63)``
 
-which is forced to 0 at an erased position.
+which is forced to 0 at an erased position. The scales apply only inside
+the detector. The LDPC decoder takes Le_det_k as written, stores Le_ldpc
+unscaled, and the reported LLR of Section 5.6 adds the two as stored.
 
 5.3 LDPC code
 -------------
@@ -847,7 +861,9 @@ access phase, so a read of the same register in the next access returns the
 written value. A write that returns PSLVERR leaves no trace, and a write
 that follows it at once completes normally.
 
-The configuration is locked while ``CTRL.ENABLE`` is set or the block is not
+The configuration registers are ``FIR0`` to ``FIR2``, ``TARGET``, ``NP0``
+to ``NP7``, ``LDPC``, ``BUDGET``, ``ERASURE``, ``ADAPT`` and ``SCALE``. The
+configuration is locked while ``CTRL.ENABLE`` is set or the block is not
 idle (``STATUS.IDLE`` clear). A write to a configuration register while
 locked returns PSLVERR and changes nothing. ``CTRL`` is special. Its ENABLE
 bit can always be written, and a write while locked that would change
@@ -883,6 +899,8 @@ Offset  Name           Access Reset         Fields
                                             [23:16] GUARD_BEFORE, [31:24] GUARD_AFTER
 0x06C   ADAPT          RW     0x0004C000    [3:0] LMS_STEP, [15:8] BCH_BIAS,
                                             [23:16] CHECK_LIMIT
+0x070   SCALE          RW     0x00000808    [3:0] DET_SCALE, [11:8] LDPC_SCALE
+                                            (Section 5.2)
 0x080   CNT_IN         RO     0             Accepted markers
 0x084   CNT_OUT        RO     0             Sector frames sent
 0x088   CNT_CLEAN      RO     0             Frames with OUT 0
