@@ -58,8 +58,9 @@ Elaboration-time tables         Constant functions that only compute localparams
 
 The cover points of the assertion sections stay counted, because the
 exclusion covers line and branch points only. One of them,
-``c_stale_response`` of ``azr_det_engine``, is never hit, and it is listed in
-``COV_KNOWN`` of ``dv/tests.mk`` (once for each testbench hierarchy). The
+``c_stale_response`` of ``azr_det_engine``, is hit only in the detector unit
+test (Azumaya-RDC Microarchitecture, Section 7.3), and its point in the
+top-level hierarchy is listed in ``COV_KNOWN`` of ``dv/tests.mk``. The
 script fails when the cover points never hit differ from that list.
 
 3. Results

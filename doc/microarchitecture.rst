@@ -505,7 +505,8 @@ engine's second job.
 ``azr_detector`` holds the engines and one module for the rest of the unit,
 ``azr_det_dispatch``. That module picks the engine of each job, holds jobs
 off for 64 clocks after reset while the ideal table (``azr_det_ideal``)
-fills, and forms the target sums. It arbitrates the three buffer ports
+fills, forms the target sums, and turns the two fields of ``SCALE`` into
+factors of 1 to 8 (Section 7.5). It arbitrates the three buffer ports
 with one ``azr_det_arb`` each, routes each read response to its engine
 ``BUF_RD_LAT`` clocks after the request, and reports a job done in the
 clock after its last Le_det write is taken, unless the job is cancelled in
@@ -535,7 +536,7 @@ Module              Contents
 azr_det_engine      Job contexts, ring state, loader, cancel and drop
 azr_det_slot        Slot sequencer
 azr_det_datapath    Window buffer, branch metric units, four recursions,
-                    forward-metric store, extrinsic output
+                    forward-metric store, extrinsic output with its scale
 azr_det_alpha_mem   Forward-metric store with its write stage and bypass
 azr_det_writer      Output words, Le_det writes, tap gradient sums
 =================== =========================================================
@@ -583,15 +584,59 @@ follows the drop.
 
 A cancelled job's context is released at most 64 clocks after the clock
 that follows ``cancel``, which ``a_cancel_bound`` in ``azr_det_engine``
-asserts. The engine's clocks from its last completed job to the next one
-are charged to that next job, including the clocks of a job dropped in
-between.
+asserts.
 
 Every read carries its ring entry and the parity of that entry's
 allocation. A response whose parity differs from the entry's, or that
 arrives while its entry is allocated again, is ignored, so a response to a
 dropped or flushed job never reaches a new job's words, and no drop or
-flush waits for outstanding reads.
+flush waits for outstanding reads. An a priori read of a cancelled job is
+withdrawn in the ``cancel`` clock, but a sample read that waits in the
+arbiter's output register for the sample array is not, so its response can
+come after its entry has been allocated to the next job. The detector unit
+test reaches this with the sample port held low across a flush, which hits
+the cover point ``c_stale_response`` of the engine. At the top level the
+sample port waits at most one clock behind an intake write, and no
+top-level case has reached it.
+
+7.4 Job charge
+--------------
+
+``job_done.clocks`` counts the clocks in which the engine holds a job, from
+the write of the last word of the job before to the write of the job's own
+last word. A job that an idle engine takes is charged from the clock in
+which it is taken. When a cancelled job is dropped while it is the older
+of the jobs that the engine holds, the count starts again at the drop, so
+the job behind it is charged from the drop, and a flush clears the count.
+The discarded last word of a cancelled job ends no count. Summed over
+back-to-back jobs the charges equal the clocks in which the engine holds a
+job, and the clocks of a cancelled job are charged to no job.
+
+Two assertions of ``azr_det_engine`` check each charge at the job's last
+write. ``a_charge_taken`` bounds it by the clocks since the job was taken.
+``a_charge_bound`` bounds it by the job's windows and two more slots, for
+the acquisition of its first window and the backward run of its last, the
+datapath latency of Section 7.5, the write, and the clocks in which the
+engine held a job with no slot running or with a write waiting for its
+port. The detector unit test checks every charge against the clocks from
+the job's transfer to the clock before its ``job_done``, counted at the
+ports, and it runs jobs behind and after cancelled jobs on one engine
+(``make test-det``).
+
+7.5 Extrinsic scales
+--------------------
+
+Each engine keeps a registered copy of the two factors. The a priori value
+is scaled as (LDPC_SCALE * Le_ldpc + 4) >>> 3 by shifts and adds in the
+first stage after the window buffer read, once in each branch metric unit
+and once for the extrinsic unit. The extrinsic unit (``azr_det_app``) takes
+La off the difference of the two least sums and clamps the result to
+[-511, 511], which changes no output, because a difference beyond 500 in
+magnitude saturates Le_det at every factor. Its next stage multiplies the
+clamped value by DET_SCALE by shifts and adds and adds the rounding
+constant, and its last stage shifts and saturates. A value therefore
+leaves the datapath 14 clocks after its read of the window buffer, within
+the 16 clocks in which a flushed engine drops values (Section 7.3).
 
 8. LDPC decoder
 ===============

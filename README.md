@@ -40,7 +40,8 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   with a bypass for each window's last position, 7-bit extrinsic,
   word-aligned segment jobs, hidden acquisition of the next job, job cancel
   that frees the engine within 65 clocks, first-pass streaming, a priori
-  input on later passes, erasures, and the LMS gradient sums.
+  input on later passes, programmable scales of the a priori and extrinsic
+  values (`SCALE`), erasures, and the LMS gradient sums.
 * LDPC decoder, layered normalized min-sum with 6-bit messages, two
   circulants per clock (one small), two banked posterior memories used by
   consecutive runs, the next run's Le_det preloaded into the idle one, end
@@ -263,12 +264,10 @@ listed below.
   leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
   two wrong parity bits, is rejected, so such a sector fails with every
   information bit right (5 of 1,155 at 14.85 dB in `make test-outer-limit`).
-* A detector job that follows a dropped job on one engine is charged the
-  dropped job's clocks as well (up to 2,519 clocks seen). The parity check
-  that discards a late read response of a dropped job has not been reached
-  by any test, so the engine's cover point `c_stale_response` is never hit.
-  By reading the RTL it looks unreachable, because a dropped job's read is
-  withdrawn in the cancel clock and responses take a fixed two clocks, but
-  this is not proved.
-  It is listed in `COV_KNOWN` of `dv/tests.mk`, and `make coverage` fails
-  if any other cover point is missed.
+* The discarded late read response of a cancelled detector job (cover
+  point `c_stale_response` of the window engine) is reached in the detector
+  unit test, where a sample read waits at a held port across a flush of
+  its engine, and in no top-level case, where the sample port waits at most
+  one clock. The point of the top-level hierarchy is listed in `COV_KNOWN`
+  of `dv/tests.mk`, and `make coverage` fails if any other cover point is
+  missed.
