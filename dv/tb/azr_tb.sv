@@ -35,24 +35,25 @@ module azr_tb;
   localparam logic [11:0] REG_FIR2 = 12'h028;
   localparam logic [11:0] REG_ERASURE = 12'h068;
   localparam logic [11:0] REG_ADAPT = 12'h06C;
+  localparam logic [11:0] REG_SCALE = 12'h070;
 
   // Register map: reset value, writable bits and configuration lock
-  localparam int MAPPED = 30;
+  localparam int MAPPED = 31;
   localparam logic [11:0] MAP_ADDR[MAPPED] = '{
       12'h000, 12'h004, 12'h008, 12'h00C, 12'h010, 12'h020, 12'h024, 12'h028,
       12'h030, 12'h040, 12'h044, 12'h048, 12'h04C, 12'h050, 12'h054, 12'h058,
-      12'h05C, 12'h060, 12'h064, 12'h068, 12'h06C, 12'h080, 12'h084, 12'h088,
-      12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C, 12'h0FC
+      12'h05C, 12'h060, 12'h064, 12'h068, 12'h06C, 12'h070, 12'h080, 12'h084,
+      12'h088, 12'h08C, 12'h090, 12'h094, 12'h098, 12'h09C, 12'h0FC
   };
   localparam logic [31:0] MAP_MASK[MAPPED] = '{
       32'h0000_0007, 32'h0, 32'h0, 32'h0000_001F, 32'h0, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
       32'h0000_FFFF, 32'h00FF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
       32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF, 32'hFFFF_FFFF,
-      32'h0001_FFFF, 32'hFFFF_000F, 32'hFFFF_FFFF, 32'h00FF_FF0F, 32'h0, 32'h0, 32'h0,
-      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
+      32'h0001_FFFF, 32'hFFFF_000F, 32'hFFFF_FFFF, 32'h00FF_FF0F, 32'h0000_0F0F, 32'h0, 32'h0,
+      32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0, 32'h0
   };
   localparam logic [11:0] UNMAPPED_ADDR[10] = '{
-      12'h014, 12'h01C, 12'h02C, 12'h034, 12'h03C, 12'h070, 12'h07C, 12'h0A0, 12'h0F8, 12'hFFC
+      12'h014, 12'h01C, 12'h02C, 12'h034, 12'h03C, 12'h074, 12'h07C, 12'h0A0, 12'h0F8, 12'hFFC
   };
 
   localparam int DATA_BEATS = K_BITS / 128;
@@ -1147,7 +1148,7 @@ module azr_tb;
   endfunction
 
   function automatic bit config_reg(input logic [11:0] addr);
-    return addr >= REG_FIR0 && addr <= REG_ADAPT && reg_mask(addr) != 32'h0;
+    return addr >= REG_FIR0 && addr <= REG_SCALE && reg_mask(addr) != 32'h0;
   endfunction
 
   // Each access starts on the clock edge it is called at and ends with one
@@ -1313,6 +1314,7 @@ module azr_tb;
     shadow[REG_LDPC]   = 32'h0000_8986;
     shadow[REG_BUDGET] = SMALL_BUILD ? 32'h3660_0004 : 32'h1B30_0004;
     shadow[REG_ADAPT]  = ADAPT_RESET;
+    shadow[REG_SCALE]  = 32'h0000_0808;
     shadow[REG_ID]     = 32'h415A_5200 | 32'(SMALL_BUILD);
   endfunction
 
