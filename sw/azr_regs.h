@@ -153,11 +153,11 @@
 #define AZR_ADAPT_CHECK_LIMIT_MASK  0x00FF0000u
 
 // SCALE, a field value k from 1 to 8 is the factor k/8, 0 and above 8 act as 8
-#define AZR_SCALE_DET_SHIFT      0u
-#define AZR_SCALE_DET_MASK       0x0000000Fu
-#define AZR_SCALE_LDPC_SHIFT     8u
-#define AZR_SCALE_LDPC_MASK      0x00000F00u
-#define AZR_SCALE_ONE            8u
+#define AZR_SCALE_DET_SCALE_SHIFT  0u
+#define AZR_SCALE_DET_SCALE_MASK   0x0000000Fu
+#define AZR_SCALE_LDPC_SCALE_SHIFT 8u
+#define AZR_SCALE_LDPC_SCALE_MASK  0x00000F00u
+#define AZR_SCALE_ONE              8u
 
 // ID
 #define AZR_ID_SMALL_MASK        0x00000001u
