@@ -368,6 +368,102 @@ void test_schedules(const std::vector<uint8_t> &cw) {
 }
 
 // ============================================================================
+// Extrinsic scales
+// ============================================================================
+
+// The reported LLR after a run must keep the sign of the LDPC's L at every
+// scale, because Le_ldpc is stored unscaled, and the data beats must follow
+// the reported LLR.
+void test_scales(const std::vector<uint8_t> &cw) {
+  const int lanes = 8;
+
+  // A sector that converges in its second run and one that does not
+  std::mt19937 rng(31);
+  std::vector<std::vector<int>> sectors;
+  for (int spread : {5, 6}) {
+    std::vector<int> x = ideal_samples(cw);
+    for (auto &v : x) v = std::max(-31, std::min(31, v + static_cast<int>(rng() % (2 * spread + 1)) - spread));
+    sectors.push_back(x);
+  }
+
+  const std::vector<int> iters = {2, 4};
+  long overruled     = 0;   // information positions where sign(Le_det) differs from sign(L)
+  long sign_errors   = 0;
+  long data_errors   = 0;
+  long replay_errors = 0;
+  int  unconverged   = 0;
+  std::vector<int> unit_llr;
+  std::vector<int> half_llr;
+  auto t0 = std::chrono::steady_clock::now();
+
+  for (int det = 4; det <= 8; ++det) {
+    for (int ldpc = 4; ldpc <= 8; ++ldpc) {
+      const int scale = det | ldpc << 8;
+      azr_m_reset(0);
+      azr_m_apb_write(0x030, kTargetReg);
+      azr_m_apb_write(0x070, scale);
+      azr_m_apb_write(0x000, 0x1);
+      azr::Config cfg;
+      azr::config_reset(cfg, false);
+      azr::config_write(cfg, 0x030, kTargetReg);
+      cfg.det_scale  = det;
+      cfg.ldpc_scale = ldpc;
+
+      for (size_t n = 0; n < sectors.size(); ++n) {
+        const std::vector<int> &x = sectors[n];
+
+        // Sector path
+        push_samples(x, lanes, true);
+        azr_vec_t status[4];
+        azr_vec_t exp[4];
+        status_beat(status, 1, 2, iters);
+        check(azr_m_replay(static_cast<int>(n), status, kFullPass, exp) == 0, "replay at a scale");
+        const std::vector<int> llr  = llr_frame();
+        const std::vector<int> data = data_frame();
+        if (n == 1 && det == 8 && ldpc == 8) unit_llr = llr;
+        if (n == 1 && det == 4 && ldpc == 4) half_llr = llr;
+
+        // Unit path, two global iterations
+        std::vector<int>     y(x.begin(), x.end());
+        std::vector<uint8_t> erased(kN, 0);
+        std::vector<int>     la(kN, 0);
+        std::vector<int>     le_det(kN, 0);
+        const azr::DetectorInput in = {y.data(), erased.data(), la.data()};
+        azr::LdpcResult run;
+        for (int g = 0; g < 2; ++g) {
+          azr::detect_pass(cfg, in, le_det.data());
+          azr::ldpc_decode(le_det.data(), iters[g], cfg.norm, run);
+          la = run.le_ldpc;
+          if (run.converged) break;
+        }
+        unconverged += !run.converged;
+
+        // Signs, data and the replayed values
+        std::vector<int> corrected(kK, 0);
+        for (int i = 0; i < 3; ++i) {
+          const uint32_t p = field(exp, 55 + 16 * i, 16);
+          if (p < static_cast<uint32_t>(kK)) corrected[p] = 1;
+        }
+        for (int v = 0; v < kK; ++v) {
+          overruled += azr::hard(le_det[v]) != azr::hard(run.post[v]);
+          sign_errors += azr::hard(llr[v]) != azr::hard(run.post[v]);
+          data_errors += data[v] != (azr::hard(llr[v]) ^ corrected[v]);
+          replay_errors += llr[v] != azr::sat(le_det[v] + run.le_ldpc[v], azr::kLlrMax);
+        }
+      }
+    }
+  }
+  std::printf("scales 4/8 to 8/8: %d of 50 sectors unconverged, %ld positions overruled by the LDPC, %.2f s\n",
+              unconverged, overruled, seconds_since(t0));
+  check(unconverged > 0 && unconverged < 50, "scale sectors both converge and fail");
+  check(overruled > 0, "scale sectors have positions where the LDPC overrules the detector");
+  check(sign_errors == 0, "reported LLR sign equals the sign of L at every scale");
+  check(data_errors == 0, "data beats follow the reported LLR at every scale");
+  check(replay_errors == 0, "replayed LLRs equal the scaled unit path at every scale");
+  check(unit_llr != half_llr, "scale 4/8 changes the reported LLRs");
+}
+
+// ============================================================================
 // Marker acceptance and truncation
 // ============================================================================
 
@@ -418,6 +514,7 @@ std::vector<int> detector_reference(const azr::Config &cfg, const std::vector<in
   auto floor_shift = [](int v, int s) { return static_cast<int>(std::floor(v / static_cast<double>(1 << s))); };
   auto sym = [](int bit) { return bit ? 1 : -1; };
   auto ys  = [&](int k) { return k < 0 ? 0 : y[k]; };
+  auto scaled_prior = [&](int k) { return floor_shift(cfg.ldpc_scale * la[k] + 4, 3); };
 
   // gamma for state s (bits b_k-1..b_k-4 from its msb) and new bit b
   auto gamma = [&](int k, int s, int b) {
@@ -431,7 +528,8 @@ std::vector<int> detector_reference(const azr::Config &cfg, const std::vector<in
     const int z = ys(k) - floor_shift(np.a1 * ys(k - 1) + np.a2 * ys(k - 2) + 64, 7);
     const int e = std::min(std::abs(z - c), 255);
     const int ch = std::min(((np.weight * e * e) >> 10) + np.offset, 1023);
-    return ch + (b ? std::max(la[k], 0) : std::max(-la[k], 0));
+    const int a = scaled_prior(k);
+    return ch + (b ? std::max(a, 0) : std::max(-a, 0));
   };
 
   const int start = azr::segment_start(seg);
@@ -467,7 +565,10 @@ std::vector<int> detector_reference(const azr::Config &cfg, const std::vector<in
           best[b] = std::min(best[b], alpha[k][s] + g + beta[t]);
         }
       }
-      if (k < w + 64) le[k - start] = std::max(-63, std::min(63, best[1] - best[0] - la[k]));
+      if (k < w + 64) {
+        const int extrinsic = floor_shift(cfg.det_scale * (best[1] - best[0] - scaled_prior(k)) + 4, 3);
+        le[k - start]       = std::max(-63, std::min(63, extrinsic));
+      }
       for (int s = 0; s < 16; ++s) prev[s] -= beta[0];
       beta = prev;
     }
@@ -476,13 +577,20 @@ std::vector<int> detector_reference(const azr::Config &cfg, const std::vector<in
 }
 
 void test_detector(std::mt19937 &rng) {
-  for (int trial = 0; trial < 4; ++trial) {
+  // SCALE words of the trials, 0 and 15 acting as 8
+  const uint32_t scales[8] = {0x0808, 0x0808, 0x0808, 0x0808, 0x0305, 0x0F04, 0x0700, 0x0106};
+  for (int trial = 0; trial < 8; ++trial) {
     azr_m_reset(0);
     const int target = static_cast<int>(rng() & 0xFFFFFFu);
     azr_m_apb_write(0x030, target);
     azr::Config cfg;
     azr::config_reset(cfg, false);
     azr::config_write(cfg, 0x030, static_cast<uint32_t>(target));
+    azr_m_apb_write(0x070, static_cast<int>(scales[trial]));
+    const int det_field  = static_cast<int>(scales[trial] & 15);
+    const int ldpc_field = static_cast<int>((scales[trial] >> 8) & 15);
+    cfg.det_scale  = det_field >= 1 && det_field <= 8 ? det_field : 8;
+    cfg.ldpc_scale = ldpc_field >= 1 && ldpc_field <= 8 ? ldpc_field : 8;
 
     std::vector<int> y(kN);
     std::vector<int> la(kN);
@@ -613,6 +721,7 @@ int main() {
   test_sector(cw, 0);
   test_sector(cw, 1);
   test_schedules(cw);
+  test_scales(cw);
   test_markers();
   test_units(cw);
   test_detector(rng);
