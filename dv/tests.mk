@@ -366,12 +366,16 @@ perf: $(BUILD)/perf/azr_perf
 perf-quick: $(BUILD)/perf/azr_perf
 	$< snr=14.6,15.2 sectors=4 block=2 threads=2 seed=1 check=0 $(PERF_POINT) | tee $(BUILD)/perf/perf-quick.log
 
-# Operating point: each set is one run of the sweep, its keys joined by
-# colons. The density runs must bracket an SFR of 1e-2, the register runs
-# compare settings at fixed SNRs.
-SWEEP_SRC  := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
-SWEEP_BASE := block=16 threads=3 seed=11
-SWEEP_SETS := \
+# Operating point: each set is a list of sweep runs, each run's keys joined
+# by colons. A run with check=0 compares settings at fixed SNRs, any other
+# must bracket an SFR of 1e-2 for every setting. The registers set is the
+# density and register sweep at 3 metric units per nat, and the other sets
+# sweep one lever each at 4 units per nat. Every set stays on three threads.
+SWEEP_SRC   := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
+SWEEP_BASE  := block=16 threads=3 seed=11
+SWEEP_NAMES := registers scales caps density carry
+
+SWEEP_SETS_registers := \
   density=1.5:snr=13.5,13.6,13.7,13.8:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
   density=1.75:snr=14.6,14.7,14.8,14.9:llr_units=3:ldpc=0x8886,0x88c6,0x8cc6,0x89c6:sectors=480:failures=24 \
   density=2.0:snr=15.8,15.9,16.0,16.1:llr_units=3:ldpc=0x8886,0x88c6,0x89c6:sectors=480:failures=24 \
@@ -381,14 +385,51 @@ SWEEP_SETS := \
   density=1.75:snr=14.8,14.85,14.9:llr_units=2,4:ldpc=0x89c6:sectors=384:failures=24:check=0 \
   density=1.75:snr=14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x8986,0x89c6,0x8886:sectors=480:failures=24
 
+# SCALE words 0x0L0D, LDPC_SCALE L and DET_SCALE D from 4 to 8
+SWEEP_SCALES := 0x0404,0x0405,0x0406,0x0407,0x0408,0x0504,0x0505,0x0506,0x0507,0x0508,0x0604,0x0605,0x0606,0x0607,0x0608,0x0704,0x0705,0x0706,0x0707,0x0708,0x0804,0x0805,0x0806,0x0807,0x0808
+
+SWEEP_SETS_scales := \
+  density=1.75:snr=14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x8986:scale=$(SWEEP_SCALES):sectors=240:failures=24
+
+# First caps 8 to 12, each with the later cap that fits behind an easy
+# sector, at unit scales and at LDPC_SCALE 5/8
+SWEEP_SETS_caps := \
+  density=1.75:snr=14.7,14.75,14.8,14.825,14.85:llr_units=4:ldpc=0x8986,0x8896,0x87a6,0x86b6,0x85c6:scale=0x0808,0x0508:sectors=480:failures=24
+
+# Densities 1.0 to 1.75 at jitter 0.03 and 0.10, each on its own SNR grid,
+# at the reset values of LDPC and SCALE
+SWEEP_SETS_density := \
+  density=1.0:jitter=0.03:snr=11.8,11.85,11.9,11.95,12.0,12.05,12.1,12.15,12.2:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.0:jitter=0.10:snr=12.1,12.15,12.2,12.25,12.3,12.35,12.4,12.45,12.5:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.25:jitter=0.03:snr=12.5,12.55,12.6,12.65,12.7,12.75,12.8,12.85,12.9:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.25:jitter=0.10:snr=13.0,13.05,13.1,13.15,13.2,13.25,13.3,13.35,13.4:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.5:jitter=0.03:snr=13.5,13.55,13.6,13.65,13.7,13.75,13.8,13.85,13.9:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.5:jitter=0.10:snr=14.1,14.15,14.2,14.25,14.3,14.35,14.4,14.45,14.5:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.75:jitter=0.03:snr=14.65,14.7,14.75,14.8,14.85,14.9:llr_units=4:ldpc=0x8986:sectors=480:failures=24 \
+  density=1.75:jitter=0.10:snr=15.1,15.15,15.2,15.25,15.3,15.35,15.4,15.45,15.5:llr_units=4:ldpc=0x8986:sectors=480:failures=24
+
+# Check messages kept from run to run, at the least demand of the caps and
+# scales sets and at the first cap of 12
+SWEEP_SETS_carry := \
+  density=1.75:snr=14.6,14.65,14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x8986,0x85c6:scale=0x0508:carry=0,1:sectors=480:failures=24
+
 $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
 	g++ $(CXXFLAGS) -pthread -o $@ $(SWEEP_SRC)
 
-perf-sweep: $(BUILD)/perf/azr_sweep
+# One set, runs in turn, every run of the set before the verdict
+$(addprefix perf-sweep-,$(SWEEP_NAMES)): perf-sweep-%: $(BUILD)/perf/azr_sweep
 	( status=0; \
-	  for set in $(SWEEP_SETS); do \
+	  for set in $(SWEEP_SETS_$*); do \
 	    $< $(SWEEP_BASE) $${set//:/ } || status=1; \
-	  done; exit $$status ) | tee $(BUILD)/perf/perf-sweep.log
+	  done; exit $$status ) 2>&1 | tee $(BUILD)/perf/perf-sweep-$*.log
 
+# The sets one after another, so a parallel make never runs two at once
+perf-sweep: $(BUILD)/perf/azr_sweep
+	status=0; \
+	for name in $(SWEEP_NAMES); do \
+	  $(MAKE) --no-print-directory perf-sweep-$$name || status=1; \
+	done; exit $$status
+
+.PHONY: $(addprefix perf-sweep-,$(SWEEP_NAMES))
 .PHONY: perf perf-quick perf-sweep
