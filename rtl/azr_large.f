@@ -53,6 +53,7 @@ rtl/azr_outer_read.sv
 rtl/azr_outer_select.sv
 rtl/azr_outer_solve.sv
 rtl/azr_output_beat.sv
+rtl/azr_output_llr.sv
 rtl/azr_output.sv
 rtl/azr_ram_sp.sv
 rtl/azr_ram_2p.sv

@@ -10,7 +10,10 @@ module azr_output_beat
     input  logic                         rst_n,
     input  logic                         desc_valid,
     output logic                         desc_pop,
+    // The framer reads the queue fields of the descriptor, LLR job and drop
+    /* verilator lint_off UNUSEDSIGNAL */
     input  frame_desc_t                  desc,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                         dat_valid,
     output logic                         dat_pop,
     input  logic        [DAT_WIDE_W-1:0] dat_head,
@@ -18,6 +21,8 @@ module azr_output_beat
     output logic                         llr_pop,
     input  logic        [LED_WORD_W-1:0] led_head,
     input  logic        [LEL_WORD_W-1:0] lel_head,
+    output logic                         at_header,
+    output logic                         beat_offer,
     output logic                         beat_valid,
     input  logic                         beat_ready,
     output beat_t                        beat
@@ -57,7 +62,9 @@ module azr_output_beat
     endcase
   end
 
-  assign produce    = desc_valid && beat_ready && data_ok;
+  assign at_header  = header;
+  assign beat_offer = desc_valid && data_ok;
+  assign produce    = beat_offer && beat_ready;
   assign beat_valid = produce;
   assign desc_pop = produce && last;
   assign dat_pop  = produce && (desc.kind == FRM_SECTOR) && !header && !schedule && part_q[0];
@@ -130,6 +137,7 @@ module azr_output_beat
     beat.dest     = (desc.kind == FRM_LLR);
     beat.free     = last && desc.free_at_end;
     beat.free_tag = desc.tag;
+    beat.present  = header && (desc.kind == FRM_SECTOR);
     if (header && (desc.kind == FRM_LLR)) begin
       beat.data[SEQ_W-1:0] = desc.status.seq;
     end else if (header) begin

@@ -22,6 +22,10 @@ package azr_output_pkg;
   localparam logic [BEAT_W-1:0] DATA_FIRST = BEAT_W'(2);
   localparam logic [BEAT_W-1:0] LLR_LAST = BEAT_W'(LLR_BEATS);
 
+  // Data words a frame can have in flight or held when it is abandoned
+  localparam int RSP_DEPTH = 4;
+  localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
+
   // ==========================================================================
   // Records
   // ==========================================================================
@@ -40,7 +44,15 @@ package azr_output_pkg;
     logic [SET_SEL_W-1:0] tag;
     logic                 free_at_end;
     logic                 no_ldpc;
+    logic                 llr;
+    logic [RSP_CNT_W-1:0] drop;
   } frame_desc_t;
+
+  typedef struct packed {
+    logic [SEQ_W-1:0]     seq;
+    logic [SET_SEL_W-1:0] tag;
+    logic                 no_ldpc;
+  } llr_job_t;
 
   typedef struct packed {
     logic [AXIS_W-1:0]    data;
@@ -49,6 +61,7 @@ package azr_output_pkg;
     logic                 dest;
     logic                 free;
     logic [SET_SEL_W-1:0] free_tag;
+    logic                 present;
     azr_events_t          events;
   } beat_t;
 
