@@ -434,14 +434,15 @@ module azr_output
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
-  logic [            1:0]             first_beat_q;
-  logic [            1:0][BEAT_W-1:0] taken_q;
-  logic [            1:0]             seen_q;
-  logic [            1:0][ SEQ_W-1:0] last_seq_q;
-  logic                               in_first;
-  logic [     BEAT_W-1:0]             in_taken;
-  logic [RESULT_SETS-1:0]             abandoned_q;
-  logic [RESULT_SETS-1:0]             abandon_mark;
+  logic [             1:0]             first_beat_q;
+  logic [             1:0][BEAT_W-1:0] taken_q;
+  logic [             1:0]             seen_q;
+  logic [             1:0][ SEQ_W-1:0] last_seq_q;
+  logic                                in_first;
+  logic [      BEAT_W-1:0]             in_taken;
+  // Every tag value has a mark, so a tag beyond the sets reads a known one
+  logic [2**SET_SEL_W-1:0]             abandoned_q;
+  logic [2**SET_SEL_W-1:0]             abandon_mark;
 
   assign in_first = first_beat_q[m_axis_tdest];
   assign in_taken = taken_q[m_axis_tdest];
@@ -477,7 +478,7 @@ module azr_output
     if (!rst_n) begin
       abandoned_q <= '0;
     end else begin
-      for (int s = 0; s < RESULT_SETS; s++) begin
+      for (int s = 0; s < 2 ** SET_SEL_W; s++) begin
         if (abandon_mark[s]) begin
           abandoned_q[s] <= 1'b1;
         end else if (req_push && !frame.status_only && (int'(frame.tag) == s)) begin
