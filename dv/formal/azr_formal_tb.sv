@@ -47,6 +47,7 @@ module azr_formal_tb
   logic                            out_pick_first;
   logic                            out_pick_second;
   logic                            out_rearm;
+  logic                            out_hold;
   logic           [           2:0] out_rd_ready;
   logic           [DAT_WIDE_W-1:0] out_dat_data;
   logic           [LED_WORD_W-1:0] out_led_data;
@@ -93,6 +94,7 @@ module azr_formal_tb
     out_pick_first = ($urandom % 100) < 30;
     out_pick_second = ($urandom % 100) < 30;
     out_rearm = ($urandom % 100) < 50;
+    out_hold = ($urandom % 100) < 10;
     out_rd_ready = 3'($urandom) | 3'($urandom);
     for (int b = 0; b < DAT_WIDE_W; b += 32) begin
       out_dat_data = (out_dat_data << 32) | DAT_WIDE_W'($urandom);
@@ -273,6 +275,7 @@ module azr_formal_tb
       .pick_first   (out_pick_first),
       .pick_second  (out_pick_second),
       .rearm        (out_rearm),
+      .hold         (out_hold),
       .dat_rd_ready (out_rd_ready[0]),
       .led_rd_ready (out_rd_ready[1]),
       .lel_rd_ready (out_rd_ready[2]),

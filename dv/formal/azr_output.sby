@@ -22,9 +22,9 @@ length: smtbmc yices
 reach: smtbmc yices
 
 [script]
-order: read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
-length: read_slang -D SYNTHESIS -D FORMAL -D AZR_OUTPUT_LENGTH azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
-reach: read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
+order: read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output_llr.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
+length: read_slang -D SYNTHESIS -D FORMAL -D AZR_OUTPUT_LENGTH azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output_llr.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
+reach: read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_output_pkg.sv azr_fifo.sv azr_output_beat.sv azr_output_llr.sv azr_output.sv azr_output_formal.sv --top azr_output_formal
 prep -top azr_output_formal
 
 [files]
@@ -32,5 +32,6 @@ rtl/azr_pkg.sv
 rtl/azr_output_pkg.sv
 rtl/azr_fifo.sv
 rtl/azr_output_beat.sv
+rtl/azr_output_llr.sv
 rtl/azr_output.sv
 dv/formal/azr_output_formal.sv
