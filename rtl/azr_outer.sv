@@ -22,6 +22,8 @@ module azr_outer
     input  logic                       handoff_valid,
     output logic                       handoff_ready,
     input  handoff_t                   handoff,
+    input  logic                       abandon_valid,
+    input  logic      [ SET_SEL_W-1:0] abandon_tag,
     output logic                       frame_valid,
     input  logic                       frame_ready,
     output frame_t                     frame,
@@ -48,7 +50,8 @@ module azr_outer
     OD_READ,
     OD_SOLVE,
     OD_DECIDE,
-    OD_FRAME
+    OD_FRAME,
+    OD_DRAIN
   } od_e;
 
   // ==========================================================================
@@ -73,6 +76,7 @@ module azr_outer
   handoff_t          sector_q;
   azr_status_t       status_q;
   logic              no_ldpc_q;
+  logic              abandoned_q;
   logic              read_start;
   logic              read_done;
   logic              lrp_done;
@@ -81,31 +85,57 @@ module azr_outer
   logic              found;
   logic              found_empty;
   pos_t        [2:0] corr;
+  logic              take_hit;
+  logic              held_hit;
+  logic              pass_hit;
+  logic              fetch_idle;
+  logic              writes_idle;
+  logic              select_idle;
+
+  // An abandon reaches the sector in hand from its hand-off to its frame
+  // request, also in the clock of either. Reads and writes of the set stop
+  // from the next clock, and the words in flight are dropped. The decision
+  // waits until the candidates still coming from the solver are collected.
+  assign take_hit = (state_q == OD_IDLE) && handoff_valid && abandon_valid && !handoff.status_only
+      && (handoff.tag == abandon_tag);
+  assign held_hit = (state_q != OD_IDLE) && abandon_valid && !sector_q.status_only && !abandoned_q
+      && (sector_q.tag == abandon_tag);
+  assign pass_hit = held_hit && ((state_q == OD_READ) || (state_q == OD_SOLVE));
 
   assign handoff_ready = (state_q == OD_IDLE);
   assign read_start    = (state_q == OD_IDLE) && handoff_valid && !handoff.status_only
-      && !handoff.converged;
-  assign solve_start = (state_q == OD_READ) && read_done && lrp_done;
+      && !handoff.converged && !take_hit;
+  assign solve_start = (state_q == OD_READ) && read_done && lrp_done && !held_hit;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q   <= OD_IDLE;
-      sector_q  <= '0;
-      no_ldpc_q <= 1'b0;
+      state_q     <= OD_IDLE;
+      sector_q    <= '0;
+      no_ldpc_q   <= 1'b0;
+      abandoned_q <= 1'b0;
     end else begin
+      if (held_hit || take_hit) begin
+        abandoned_q <= 1'b1;
+      end
       case (state_q)
         OD_IDLE: begin
           if (handoff_valid) begin
-            sector_q  <= handoff;
-            no_ldpc_q <= !handoff.end_pass;
-            state_q   <= read_start ? OD_READ : OD_DECIDE;
+            sector_q    <= handoff;
+            no_ldpc_q   <= !handoff.end_pass;
+            abandoned_q <= take_hit;
+            state_q     <= read_start ? OD_READ : OD_DECIDE;
           end
         end
         OD_READ: begin
-          if (solve_start) state_q <= OD_SOLVE;
+          if (pass_hit) state_q <= OD_DRAIN;
+          else if (solve_start) state_q <= OD_SOLVE;
         end
         OD_SOLVE: begin
-          if (select_done) state_q <= OD_DECIDE;
+          if (pass_hit) state_q <= OD_DRAIN;
+          else if (select_done) state_q <= OD_DECIDE;
+        end
+        OD_DRAIN: begin
+          if (fetch_idle && writes_idle && select_idle) state_q <= OD_DECIDE;
         end
         OD_DECIDE: begin
           state_q <= OD_FRAME;
@@ -124,10 +154,19 @@ module azr_outer
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       status_q <= '0;
+    end else if ((state_q == OD_FRAME) && held_hit && !frame_ready) begin
+      status_q.outcome  <= OUT_STATUS_ONLY;
+      status_q.reason   <= RSN_OVERRUN;
+      status_q.bch      <= BCH_NOT_RUN;
+      status_q.corr_pos <= {3{NO_POSITION}};
     end else if (state_q == OD_DECIDE) begin
       status_q          <= sector_q.status;
       status_q.corr_pos <= {3{NO_POSITION}};
-      if (sector_q.status_only) begin
+      if (abandoned_q || held_hit) begin
+        status_q.outcome <= OUT_STATUS_ONLY;
+        status_q.reason  <= RSN_OVERRUN;
+        status_q.bch     <= BCH_NOT_RUN;
+      end else if (sector_q.status_only) begin
         status_q.outcome <= OUT_STATUS_ONLY;
         status_q.bch     <= BCH_NOT_RUN;
       end else if (sector_q.converged && syn_zero_q[sector_q.tag]) begin
@@ -161,7 +200,7 @@ module azr_outer
       LLR_ALL:    llr_frame = 1'b1;
       default:    llr_frame = 1'b0;
     endcase
-    if (sector_q.status_only) begin
+    if (sector_q.status_only || abandoned_q) begin
       llr_frame = 1'b0;
     end
   end
@@ -172,7 +211,7 @@ module azr_outer
   assign frame.seg_mask    = sector_q.seg_mask;
   assign frame.end_pass    = sector_q.end_pass;
   assign frame.tag         = sector_q.tag;
-  assign frame.status_only = sector_q.status_only;
+  assign frame.status_only = sector_q.status_only || abandoned_q;
   assign frame.llr_frame   = llr_frame;
 
   // ==========================================================================
@@ -210,6 +249,8 @@ module azr_outer
   ) u_fetch (
       .clk          (clk),
       .rst_n        (rst_n),
+      .flush        (pass_hit),
+      .idle         (fetch_idle),
       .req_valid    (fetch_req_valid),
       .req_ready    (fetch_req_ready),
       .req          (fetch_req),
@@ -252,6 +293,8 @@ module azr_outer
       .clk         (clk),
       .rst_n       (rst_n),
       .start       (read_start),
+      .abort       (pass_hit && (state_q == OD_READ)),
+      .writes_idle (writes_idle),
       .tag         (sector_q.tag),
       .no_ldpc     (no_ldpc_q),
       .req_valid   (read_req_valid),
@@ -316,6 +359,7 @@ module azr_outer
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (solve_start),
+      .abort      (pass_hit && (state_q == OD_SOLVE)),
       .tag        (sector_q.tag),
       .no_ldpc    (no_ldpc_q),
       .bias       (cfg.bch_bias),
@@ -335,6 +379,7 @@ module azr_outer
       .rsp_led    (fetch_rsp_led),
       .rsp_lel    (fetch_rsp_lel),
       .rsp_side   (fetch_rsp_side),
+      .idle       (select_idle),
       .done       (select_done),
       .found      (found),
       .found_empty(found_empty),
@@ -359,10 +404,22 @@ module azr_outer
 
   a_frame_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      frame_valid && !frame_ready |=> frame_valid && $stable(
+      frame_valid && !frame_ready && !held_hit |=> frame_valid && $stable(
       frame
   ))
   else $error("azr_outer: frame request changed while waiting");
+
+  a_abandon_no_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandoned_q |-> !led_rd_valid && !lel_rd_valid && !dat_wr_valid)
+  else $error("azr_outer: access to an abandoned set after the abandon clock");
+
+  a_abandon_status_only :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      frame_valid && abandoned_q |-> frame.status_only && !frame.llr_frame
+      && (frame.status.outcome == OUT_STATUS_ONLY) && (frame.status.reason == RSN_OVERRUN)
+      && (frame.status.bch == BCH_NOT_RUN) && (frame.status.corr_pos == {3{NO_POSITION}}))
+  else $error("azr_outer: abandoned sector leaves other than status only");
 
   a_handoff_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -10,6 +10,8 @@ module azr_outer_fetch
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
+    input  logic                       flush,
+    output logic                       idle,
     input  logic                       req_valid,
     output logic                       req_ready,
     input  set_addr_t                  req,
@@ -48,19 +50,26 @@ module azr_outer_fetch
   logic             lel_fire;
   logic             take;
   logic             pop;
+  logic             drain_q;
+  logic             side_empty;
+  logic             led_pop;
+  logic             lel_pop;
+  logic             side_pop;
 
   // ==========================================================================
   // Issue
   // ==========================================================================
 
-  assign led_rd_valid = req_valid && !led_sent_q && (led_used_q != FULL);
-  assign lel_rd_valid = req_valid && !lel_sent_q && (lel_used_q != FULL);
-  assign led_rd       = req;
-  assign lel_rd       = req;
-  assign led_fire     = led_rd_valid && led_rd_ready;
-  assign lel_fire     = lel_rd_valid && lel_rd_ready;
-  assign take         = req_valid && (led_sent_q || led_fire) && (lel_sent_q || lel_fire);
-  assign req_ready    = take;
+  // A flush withdraws the request and drops every word read for it, also
+  // the half of a pair whose other read never went out.
+  assign led_rd_valid = req_valid && !drain_q && !led_sent_q && (led_used_q != FULL);
+  assign lel_rd_valid = req_valid && !drain_q && !lel_sent_q && (lel_used_q != FULL);
+  assign led_rd = req;
+  assign lel_rd = req;
+  assign led_fire = led_rd_valid && led_rd_ready;
+  assign lel_fire = lel_rd_valid && lel_rd_ready;
+  assign take = req_valid && !drain_q && (led_sent_q || led_fire) && (lel_sent_q || lel_fire);
+  assign req_ready = take;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -68,11 +77,17 @@ module azr_outer_fetch
       lel_sent_q <= 1'b0;
       led_used_q <= '0;
       lel_used_q <= '0;
+      drain_q    <= 1'b0;
     end else begin
-      led_sent_q <= !take && (led_sent_q || led_fire);
-      lel_sent_q <= !take && (lel_sent_q || lel_fire);
-      led_used_q <= led_used_q + CNT_W'(led_fire) - CNT_W'(pop);
-      lel_used_q <= lel_used_q + CNT_W'(lel_fire) - CNT_W'(pop);
+      led_sent_q <= !flush && !take && (led_sent_q || led_fire);
+      lel_sent_q <= !flush && !take && (lel_sent_q || lel_fire);
+      led_used_q <= led_used_q + CNT_W'(led_fire) - CNT_W'(led_pop);
+      lel_used_q <= lel_used_q + CNT_W'(lel_fire) - CNT_W'(lel_pop);
+      if (flush) begin
+        drain_q <= 1'b1;
+      end else if (drain_q && (led_used_q == '0) && (lel_used_q == '0) && side_empty) begin
+        drain_q <= 1'b0;
+      end
     end
   end
 
@@ -80,7 +95,6 @@ module azr_outer_fetch
   // Response queues
   // ==========================================================================
 
-  logic side_empty;
   logic led_empty;
   logic lel_empty;
 
@@ -93,7 +107,7 @@ module azr_outer_fetch
       .rst_n    (rst_n),
       .push     (take),
       .push_data(req_side),
-      .pop      (pop),
+      .pop      (side_pop),
       .head     (rsp_side),
       .empty    (side_empty),
       .full     ()
@@ -107,7 +121,7 @@ module azr_outer_fetch
       .rst_n    (rst_n),
       .push     (led_rsp_valid),
       .push_data(led_rsp_data),
-      .pop      (pop),
+      .pop      (led_pop),
       .head     (rsp_led),
       .empty    (led_empty),
       .full     ()
@@ -121,15 +135,19 @@ module azr_outer_fetch
       .rst_n    (rst_n),
       .push     (lel_rsp_valid),
       .push_data(lel_rsp_data),
-      .pop      (pop),
+      .pop      (lel_pop),
       .head     (rsp_lel),
       .empty    (lel_empty),
       .full     ()
   );
   /* verilator lint_on PINCONNECTEMPTY */
 
-  assign rsp_valid = !led_empty && !lel_empty;
-  assign pop       = rsp_valid && rsp_ready;
+  assign rsp_valid = !drain_q && !led_empty && !lel_empty;
+  assign pop = rsp_valid && rsp_ready;
+  assign led_pop = drain_q ? !led_empty : pop;
+  assign lel_pop = drain_q ? !lel_empty : pop;
+  assign side_pop = drain_q ? !side_empty : pop;
+  assign idle = !drain_q && !led_sent_q && !lel_sent_q && (led_used_q == '0) && (lel_used_q == '0);
 
   // ==========================================================================
   // Assertions
@@ -140,7 +158,7 @@ module azr_outer_fetch
   // verilator coverage_off
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready && !flush && !drain_q |=> req_valid && $stable(
       req
   ) && $stable(
       req_side
@@ -154,6 +172,10 @@ module azr_outer_fetch
   a_lel_credit :
   assert property (@(posedge clk) disable iff (!rst_n) lel_used_q <= FULL)
   else $error("azr_outer_fetch: Le_ldpc reads beyond the queue");
+
+  a_flush_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) drain_q |-> !led_rd_valid && !lel_rd_valid)
+  else $error("azr_outer_fetch: read issued while flushing");
 
   a_side_present :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> !side_empty)

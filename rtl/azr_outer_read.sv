@@ -11,6 +11,8 @@ module azr_outer_read
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         start,
+    input  logic                         abort,
+    output logic                         writes_idle,
     input  logic        [ SET_SEL_W-1:0] tag,
     input  logic                         no_ldpc,
     // Paired reads
@@ -73,6 +75,8 @@ module azr_outer_read
     end else if (start) begin
       issue_left_q <= 1'b1;
       issue_word_q <= '0;
+    end else if (abort) begin
+      issue_left_q <= 1'b0;
     end else if (req_fire) begin
       issue_left_q <= (int'(issue_word_q) != LAST_WORD);
       issue_word_q <= issue_word_q + 1'b1;
@@ -117,6 +121,8 @@ module azr_outer_read
 
   wr_entry_t wr_push_data;
   wr_entry_t wr_head;
+  logic      wr_drop_q;
+  logic      wr_fire;
 
   assign wr_push_data.addr.sel = tag;
   assign wr_push_data.addr.col = COL_W'(rsp_word >> SB_W);
@@ -131,15 +137,29 @@ module azr_outer_read
       .rst_n    (rst_n),
       .push     (pop && rsp_info),
       .push_data(wr_push_data),
-      .pop      (dat_wr_valid && dat_wr_ready),
+      .pop      (wr_fire || (wr_drop_q && !wr_empty)),
       .head     (wr_head),
       .empty    (wr_empty),
       .full     (wr_full)
   );
 
-  assign dat_wr_valid = !wr_empty;
+  // An abort drops the writes still queued, together with one pushed in
+  // the abort clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_drop_q <= 1'b0;
+    end else if (abort) begin
+      wr_drop_q <= 1'b1;
+    end else if (wr_empty || start) begin
+      wr_drop_q <= 1'b0;
+    end
+  end
+
+  assign dat_wr_valid = !wr_empty && !wr_drop_q;
   assign dat_wr       = wr_head.addr;
   assign dat_wr_data  = wr_head.data;
+  assign wr_fire      = dat_wr_valid && dat_wr_ready;
+  assign writes_idle  = wr_empty && !wr_drop_q;
 
   // First word stage
   logic                     w1_valid_q;
@@ -368,7 +388,7 @@ module azr_outer_read
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready && !abort |=> req_valid && $stable(
       req
   ))
   else $error("azr_outer_read: read request changed while waiting");

@@ -11,6 +11,7 @@ module azr_outer_select
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         start,
+    input  logic                         abort,
     input  logic        [ SET_SEL_W-1:0] tag,
     input  logic                         no_ldpc,
     input  logic        [           7:0] bias,
@@ -32,6 +33,7 @@ module azr_outer_select
     input  logic        [LEL_WORD_W-1:0] rsp_lel,
     input  fetch_side_t                  rsp_side,
     // Decision
+    output logic                         idle,
     output logic                         done,
     output logic                         found,
     output logic                         found_empty,
@@ -381,6 +383,20 @@ module azr_outer_select
   // Control
   // ==========================================================================
 
+  // An abort ends the search without a decision. Candidates still coming
+  // from the solver are collected, and no read follows them.
+  logic aborted_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+    end else if (start) begin
+      aborted_q <= 1'b0;
+    end else if (abort) begin
+      aborted_q <= 1'b1;
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       state_q      <= SEL_IDLE;
@@ -395,15 +411,19 @@ module azr_outer_select
         SEL_COLLECT: begin
           if (cand_valid) begin
             collected_q <= collected_q + 1'b1;
-            if (int'(collected_q) == CANDS - 1) state_q <= SEL_SCORE;
+            if (int'(collected_q) == CANDS - 1) begin
+              state_q <= (abort || aborted_q) ? SEL_IDLE : SEL_SCORE;
+            end
           end
         end
         SEL_SCORE: begin
-          if (score_end) state_q <= SEL_CONFIRM;
+          if (abort) state_q <= SEL_IDLE;
+          else if (score_end) state_q <= SEL_CONFIRM;
         end
         SEL_CONFIRM: begin
           if (conf_feed) conf_index_q <= conf_index_q + 1'b1;
-          if (k3_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
+          if (abort) state_q <= SEL_IDLE;
+          else if (k3_valid_q && (int'(retired_q) == CANDS - 1)) state_q <= SEL_DONE;
         end
         SEL_DONE: begin
           state_q <= SEL_IDLE;
@@ -414,6 +434,7 @@ module azr_outer_select
     end
   end
 
+  assign idle        = (state_q == SEL_IDLE);
   assign done        = (state_q == SEL_DONE);
   assign found       = best_found_q;
   assign found_empty = best_empty_q;
@@ -540,7 +561,7 @@ module azr_outer_select
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-      req_valid && !req_ready |=> req_valid && $stable(
+      req_valid && !req_ready && !abort |=> req_valid && $stable(
       req
   ) && $stable(
       req_side

@@ -36,6 +36,8 @@ module azr_outer_tb;
   logic                            handoff_valid;
   logic                            handoff_ready;
   azr_handoff_t                    handoff;
+  logic                            abandon_valid;
+  logic           [ SET_SEL_W-1:0] abandon_tag;
   logic                            frame_valid;
   logic                            frame_ready;
   azr_frame_req_t                  frame;
@@ -66,6 +68,8 @@ module azr_outer_tb;
       .handoff_valid(handoff_valid),
       .handoff_ready(handoff_ready),
       .handoff      (handoff),
+      .abandon_valid(abandon_valid),
+      .abandon_tag  (abandon_tag),
       .frame_valid  (frame_valid),
       .frame_ready  (frame_ready),
       .frame        (frame),
@@ -101,6 +105,7 @@ module azr_outer_tb;
   logic        [ SET_SEL_W-1:0] tag_now;
   int                           ready_percent;
   int                           bad_writes;
+  int                           late_accesses;
   int unsigned                  random_state;
 
   // Seeded xorshift, the same stimulus in every simulator
@@ -118,6 +123,7 @@ module azr_outer_tb;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       bad_writes   <= 0;
+      late_accesses <= 0;
       led_pipe     <= '0;
       lel_pipe     <= '0;
       led_rd_ready <= 1'b0;
@@ -134,6 +140,9 @@ module azr_outer_tb;
       lel_pipe     <= {lel_pipe[0], lel_rd_valid && lel_rd_ready};
       led_stage[1] <= led_stage[0];
       lel_stage[1] <= lel_stage[0];
+      if (abandon_expect && (cycle > abandon_cycle) && (led_rd_valid || lel_rd_valid || dat_wr_valid)) begin
+        late_accesses <= late_accesses + 1;
+      end
       if ((led_rd_valid && led_rd_ready && (led_rd.sel != tag_now))
           || (lel_rd_valid && lel_rd_ready && (lel_rd.sel != tag_now))
           || (dat_wr_valid && dat_wr_ready && ((dat_wr.sel != tag_now) || (int'(dat_wr.col) >= INFO_COLS)))) begin
@@ -162,6 +171,90 @@ module azr_outer_tb;
   assign lel_rsp_data  = lel_pipe[1] ? lel_stage[1] : 'x;
 
   // ==========================================================================
+  // Abandons
+  // ==========================================================================
+
+  // A plan per sector says where its abandon lands: in the clock of the
+  // hand-off, in the read pass, in the solve, in the decision clock, while
+  // the frame request waits, for another set while the pass runs, or while
+  // idle before the hand-off. The plan follows the decoder's state, and the
+  // expected frame follows the plan alone.
+  typedef enum int {
+    PLAN_NONE,
+    PLAN_TAKE,
+    PLAN_READ,
+    PLAN_SOLVE,
+    PLAN_DECIDE,
+    PLAN_FRAME,
+    PLAN_OTHER,
+    PLAN_IDLE,
+    PLANS
+  } plan_e;
+
+  localparam int OD_READ = 1;
+  localparam int OD_SOLVE = 2;
+  localparam int OD_DECIDE = 3;
+  localparam int OD_FRAME = 4;
+
+  plan_e                 plan;
+  logic                  plan_done;
+  int                    plan_delay;
+  int                    take_cycle;
+  logic [SET_SEL_W-1:0]  take_tag;
+  logic                  abandon_expect;
+  int                    abandon_cycle;
+  int                    plan_hits      [PLANS];
+  int                    frame_late;
+  int unsigned           abandon_state;
+
+  function automatic int unsigned abandon_random();
+    abandon_state ^= abandon_state << 13;
+    abandon_state ^= abandon_state >> 17;
+    abandon_state ^= abandon_state << 5;
+    return abandon_state;
+  endfunction
+
+  task automatic fire(logic [SET_SEL_W-1:0] tag, logic expect_hit);
+    abandon_valid <= 1'b1;
+    abandon_tag   <= tag;
+    plan_done = 1'b1;
+    plan_hits[plan]++;
+    if (expect_hit) begin
+      abandon_expect = 1'b1;
+      abandon_cycle  = cycle;
+    end
+  endtask
+
+  always @(negedge clk) begin
+    int state;
+    abandon_valid <= 1'b0;
+    abandon_tag   <= '0;
+    state = int'(u_outer.state_q);
+    if (rst_n && (plan != PLAN_NONE) && !plan_done) begin
+      case (plan)
+        PLAN_TAKE: if (cycle == take_cycle) fire(take_tag, 1'b1);
+        PLAN_IDLE: if (cycle == take_cycle - 1) fire(take_tag, 1'b0);
+        PLAN_READ, PLAN_SOLVE: begin
+          if (state == ((plan == PLAN_READ) ? OD_READ : OD_SOLVE)) begin
+            if (plan_delay == 0) fire(tag_now, 1'b1);
+            else plan_delay--;
+          end
+        end
+        PLAN_DECIDE: if (state == OD_DECIDE) fire(tag_now, 1'b1);
+        PLAN_FRAME: begin
+          if (state == OD_FRAME) begin
+            if (frame_ready) frame_late++;
+            fire(tag_now, !frame_ready);
+          end
+        end
+        PLAN_OTHER: if (state == OD_READ) fire(tag_now + 1'b1, 1'b0);
+        default: begin
+        end
+      endcase
+    end
+  end
+
+  // ==========================================================================
   // Sectors
   // ==========================================================================
 
@@ -172,6 +265,7 @@ module azr_outer_tb;
   int          count_kind[8];
   int          cycle;
   int          resets;
+  int          abandoned;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -189,6 +283,7 @@ module azr_outer_tb;
     int start;
     int bad_seen;
     logic expect_llr;
+    azr_frame_req_t got;
     logic [WORD_POS-1:0] expect_word;
     string where;
 
@@ -213,9 +308,16 @@ module azr_outer_tb;
     end
     ready_percent = 40 + int'(next_random() % 61);
 
-    // Hand-off
+    // Hand-off two clocks on, with its tag and abandon plan chosen now
+    take_tag       = SET_SEL_W'(next_random() % 5);
+    take_cycle     = cycle + 2;
+    abandon_expect = 1'b0;
+    plan_done      = 1'b0;
+    plan           = ((abandon_random() % 3) == 0) ? plan_e'(1 + abandon_random() % (PLANS - 1)) : PLAN_NONE;
+    plan_delay     = (plan == PLAN_READ) ? int'(abandon_random() % 600) : int'(abandon_random() % 40);
     @(negedge clk);
-    tag_now                     = SET_SEL_W'(next_random() % 5);
+    @(negedge clk);
+    tag_now                     = take_tag;
     cfg.bch_bias                = 8'(bias);
     cfg.check_limit             = 8'(check_limit);
     handoff                     = '0;
@@ -240,7 +342,28 @@ module azr_outer_tb;
         $fatal(1, "FAIL seed %0d sector %0d: no frame within %0d cycles", seed, index, WATCHDOG);
       end
     end while (!(frame_valid && frame_ready));
+    got = frame;
     @(negedge clk);
+
+    plan = PLAN_NONE;
+    if (abandon_expect) begin
+      abandoned++;
+      if (!got.status_only || got.llr_frame || (got.status.outcome != OUT_STATUS_ONLY)
+          || (got.status.reason != RSN_OVERRUN) || (got.status.bch != BCH_NOT_RUN)
+          || (got.status.corr_pos != {3{NO_POSITION}}) || (got.tag != tag_now)
+          || (got.status.seq != SEQ_W'(index))
+          || (got.status.global_iters != 4'd1 + 4'(index % 5))) begin
+        fail($sformatf("sector %0d abandoned: frame %p", index, got));
+      end
+      if (late_accesses != 0) begin
+        fail($sformatf("sector %0d: %0d accesses after the abandon clock", index, late_accesses));
+      end
+      if (bad_writes != bad_seen) begin
+        fail($sformatf("sector %0d: %0d accesses outside the sector", index, bad_writes - bad_seen));
+      end
+      if (failures > 20) $fatal(1, "FAIL seed %0d: too many mismatches", seed);
+      return;
+    end
 
     expect_bch = azr_outer_bch();
     count_bch[expect_bch]++;
@@ -254,31 +377,31 @@ module azr_outer_tb;
         azr_outer_s1(),
         azr_outer_candidates()
     );
-    if (int'(frame.status.bch) != expect_bch) begin
-      fail($sformatf("%s: BCH %0d, model %0d", where, frame.status.bch, expect_bch));
+    if (int'(got.status.bch) != expect_bch) begin
+      fail($sformatf("%s: BCH %0d, model %0d", where, got.status.bch, expect_bch));
     end
-    if (frame.status.outcome != ((expect_bch == 3) ? OUT_FAILED : OUT_CORRECTED)) begin
-      fail($sformatf("%s: OUT %0d for BCH %0d", where, frame.status.outcome, expect_bch));
+    if (got.status.outcome != ((expect_bch == 3) ? OUT_FAILED : OUT_CORRECTED)) begin
+      fail($sformatf("%s: OUT %0d for BCH %0d", where, got.status.outcome, expect_bch));
     end
     for (int i = 0; i < 3; i++) begin
-      if (int'(frame.status.corr_pos[i]) != azr_outer_pos(i)) begin
+      if (int'(got.status.corr_pos[i]) != azr_outer_pos(i)) begin
         fail($sformatf(
-             "%s: CORR[%0d] %h, model %h", where, i, frame.status.corr_pos[i], azr_outer_pos(i)));
+             "%s: CORR[%0d] %h, model %h", where, i, got.status.corr_pos[i], azr_outer_pos(i)));
       end
     end
-    if ((frame.tag != tag_now) || frame.status_only || (frame.status.seq != SEQ_W'(index))) begin
+    if ((got.tag != tag_now) || got.status_only || (got.status.seq != SEQ_W'(index))) begin
       fail($sformatf(
            "%s: tag %0d seq %0d status-only %0b",
            where,
-           frame.tag,
-           frame.status.seq,
-           frame.status_only
+           got.tag,
+           got.status.seq,
+           got.status_only
            ));
     end
 
     expect_llr = (cfg.llr_mode == LLR_ALL) || ((cfg.llr_mode == LLR_FAILED) && (expect_bch == 3));
-    if (frame.llr_frame != expect_llr) begin
-      fail($sformatf("%s: LLR frame %0b with LLR_MODE %0d", where, frame.llr_frame, cfg.llr_mode));
+    if (got.llr_frame != expect_llr) begin
+      fail($sformatf("%s: LLR frame %0b with LLR_MODE %0d", where, got.llr_frame, cfg.llr_mode));
     end
 
     // Hard decisions of the data area
@@ -303,9 +426,21 @@ module azr_outer_tb;
     else seed = 1;
     if (!$value$plusargs("sectors=%d", sectors)) sectors = 300;
     random_state  = (seed == 0) ? 32'h9e37_79b9 : seed;
+    abandon_state = random_state ^ 32'h5bd1_e995;
     cycle         = 0;
     failures      = 0;
     resets        = 0;
+    abandoned     = 0;
+    frame_late    = 0;
+    plan          = PLAN_NONE;
+    plan_done     = 1'b1;
+    abandon_expect = 1'b0;
+    abandon_cycle = 0;
+    abandon_valid = 1'b0;
+    abandon_tag   = '0;
+    take_cycle    = 0;
+    take_tag      = '0;
+    for (int k = 0; k < PLANS; k++) plan_hits[k] = 0;
     ready_percent = 100;
     tag_now       = '0;
     cfg           = '0;
@@ -340,6 +475,13 @@ module azr_outer_tb;
     $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d", count_kind[0], count_kind[1],
              count_kind[2], count_kind[3], count_kind[4], count_kind[5], count_kind[6],
              count_kind[7]);
+    $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
+             abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
+             plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
+             plan_hits[PLAN_IDLE]);
+    for (int k = 1; k < PLANS; k++) begin
+      if (plan_hits[k] == 0) fail($sformatf("abandon plan %0d never reached", k));
+    end
     if (failures != 0) $fatal(1, "FAIL seed %0d: %0d mismatches", seed, failures);
     if ((count_bch[1] == 0) || (count_bch[2] == 0) || (count_bch[3] == 0)) begin
       $fatal(1, "FAIL seed %0d: some BCH outcome never occurred", seed);
