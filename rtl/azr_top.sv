@@ -106,6 +106,14 @@ module azr_top
   azr_frame_req_t                                 frame;
   logic                                           set_free_valid;
   logic               [ SET_SEL_W-1:0]            set_free_tag;
+  logic                                           abandon_valid;
+  logic               [ SET_SEL_W-1:0]            abandon_tag;
+  logic                                           present_hold;
+  // Presentation reports, for the overrun victim
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           present_valid;
+  logic               [ SET_SEL_W-1:0]            present_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output and sector buffer
   logic                                           out_dat_rd_valid;
@@ -405,6 +413,11 @@ module azr_top
   // Outer decoder
   // ==========================================================================
 
+  // The scheduler does not yet choose overrun victims by presentation.
+  assign abandon_valid = 1'b0;
+  assign abandon_tag = '0;
+  assign present_hold = 1'b0;
+
   azr_outer u_outer (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -414,6 +427,8 @@ module azr_top
       .handoff_valid(handoff_valid),
       .handoff_ready(handoff_ready),
       .handoff      (handoff),
+      .abandon_valid(abandon_valid),
+      .abandon_tag  (abandon_tag),
       .frame_valid  (frame_valid),
       .frame_ready  (frame_ready),
       .frame        (frame),
@@ -444,6 +459,9 @@ module azr_top
       .frame_valid   (frame_valid),
       .frame_ready   (frame_ready),
       .frame         (frame),
+      .abandon_valid (abandon_valid),
+      .abandon_tag   (abandon_tag),
+      .present_hold  (present_hold),
       .dat_rd_valid  (out_dat_rd_valid),
       .dat_rd_ready  (out_dat_rd_ready),
       .dat_rd        (out_dat_rd),
@@ -465,6 +483,8 @@ module azr_top
       .m_axis_tlast  (m_axis_tlast),
       .m_axis_tuser  (m_axis_tuser),
       .m_axis_tdest  (m_axis_tdest),
+      .present_valid (present_valid),
+      .present_tag   (present_tag),
       .set_free_valid(set_free_valid),
       .set_free_tag  (set_free_tag),
       .events        (output_events),
