@@ -95,6 +95,9 @@ the sector buffer, as listed below.
   no LLR frame. The other fields are free.
 * Every read taken is answered 2 clocks later, with free data. The read
   readies and TREADY are free.
+* ``present_hold`` is free. No request is abandoned (``abandon_valid`` is
+  held low), so the proofs do not cover abandoned requests, which the unit
+  test and the assertions of ``azr_output`` cover in simulation.
 
 Two requests, chosen by free inputs in request order, are followed through
 the framer and called the first and the second. A third free input releases
@@ -116,24 +119,26 @@ a_sector_first       The TDEST 0 frame of the first request starts only after
 a_sector_second      The TDEST 0 frame of the second request starts once, and
                      only after that of the first.
 a_llr_first          An LLR frame of the first request starts only if it asked
-                     for one, after its TDEST 0 frame started, and once.
+                     for one, after the last beat of its TDEST 0 frame was
+                     taken, and once.
 a_llr_second         The same for the second request, and only after the LLR
                      frame of the first if the first asked for one.
 a_kind               The TDEST 0 frame of a tracked request ends on its first
                      beat exactly when the request is status-only.
 a_drained            While the framer reports itself idle (``busy`` low), every
                      frame of a tracked request has started, so none is lost.
-a_no_interleave      TDEST does not change within a frame.
-a_first_user         The first beat of every frame has TUSER set.
 a_free_held          A result set is freed only while one is held.
 a_slots              Lemma: each frame of a tracked request not yet started
-                     sits in exactly one slot of the stream queue, descriptor
-                     queue, LLR queue or request queue, with its kind.
+                     sits in exactly one slot of its path with its kind, its
+                     LLR frame exists once the last beat of its TDEST 0 frame
+                     is made, and a TDEST 0 frame in progress is the one whose
+                     descriptor the beat maker holds.
 a_slot_order         Lemma: the slots of the first request come before those
-                     of the second, and a TDEST 0 frame before its LLR frame.
-a_stream_map         Lemma: the beat maker's count agrees with the beats in the
-                     stream queue, and the held result sets with the slots.
-a_queues             Lemma: the count of each queue agrees with its pointers.
+                     of the second on each path.
+a_held               Lemma: the held result sets equal the requests,
+                     descriptors, LLR jobs, beat and event that hold one.
+a_sector_map,        Lemmas of the ``length`` task below.
+a_llr_map, a_queues
 ==================== ==========================================================
 
 The following table lists the properties of the ``length`` task.
@@ -143,27 +148,36 @@ Property             Statement
 ==================== ==========================================================
 a_axis_hold          While TVALID is high and TREADY low, TVALID stays high and
                      TDATA, TLAST, TUSER and TDEST hold in the next clock.
-a_made_length        A TDEST 1 frame is made with TLAST exactly on beat 2,064.
-                     A TDEST 0 frame is made with TLAST on beat 0 or 259 and no
-                     later beat.
-a_made_count         Lemma: the count of beats made agrees with the beat
-                     maker's own count.
-a_made_frame         Lemma: a frame in progress has its descriptor at the head
-                     of the descriptor queue.
-a_desc_queue         Lemma: the descriptor queue's count agrees with its
-                     pointers.
-a_out_queue          Lemma: the stream queue's count agrees with its pointers.
+a_sector_last        Counted among the beats of TDEST 0, a frame ends with
+                     TLAST on its beat 0 or 259 and has no later beat.
+a_llr_last           Counted among the beats of TDEST 1, a frame ends with
+                     TLAST exactly on its beat 2,064.
+a_first_user         The first beat of every frame of either TDEST has TUSER
+                     set.
+a_sector_priority    A sector beat that its path offers at a beat boundary is
+                     the next beat on the stream, so a waiting sector beat goes
+                     before the next LLR beat.
+a_llr_continues      An LLR beat that its path offers at a beat boundary with
+                     no sector beat offered is the next beat on the stream.
+a_present_hold       No presentation is reported in the clock after a clock
+                     with ``present_hold`` high.
+a_sector_map         Lemma: the sector beat maker's count agrees with the
+                     TDEST 0 beats taken and the beat in the output register,
+                     and a frame in progress has its descriptor at the head.
+a_llr_map            Lemma: the same for the LLR beat maker and TDEST 1.
+a_queues             Lemma: the count of each queue agrees with its pointers.
+a_held               Lemma: as in the ``order`` task, which bounds the LLR job
+                     queue.
 ==================== ==========================================================
 
-The frame counters run for thousands of clocks, so a bounded proof cannot
-reach the end of an LLR frame. An abc pdr run of the 9 order properties, with
-the read data held at zero, was stopped after about nine minutes at frame
-102 with 2 of them proved. The lemmas
-of the ``order`` task map every frame in flight to one queue slot, which
-makes the order properties inductive in 2 clocks. The ``reach`` task covers
-a stalled beat, a status-only frame of the first request and the start of a
-full sector frame of the second. The frame lengths on the stream side
-(``a_sector_last``, ``a_llr_last``) are checked in simulation only.
+Counting the beats of each TDEST apart, the two length properties also state
+that frames of one TDEST are never interleaved with each other. The frame
+counters run for thousands of clocks, so a bounded proof cannot reach the
+end of an LLR frame. The lemmas of the ``order`` task map every frame in
+flight to one slot of its path, which makes the order properties inductive
+in 2 clocks. The ``reach`` task covers a stalled beat, a status-only frame of
+the first request, the start of a full sector frame of the second and a
+presentation report.
 
 2.5 Scheduler ownership
 -----------------------
@@ -400,13 +414,18 @@ The longest tasks are the covers of ``azr_sched`` (``reach``, 136 s of
 process time) and ``azr_sched_mask`` (``fault``, 39 s).
 
 Each new proof was run against planted faults on a copy of the RTL. For the
-framer, an LLR descriptor that takes its sequence number from the request
-queue and an LLR frame queued for every request that ended a pass both failed
-the ``order`` induction, with no counterexample within its 2 clocks, since a
-wrong frame leaves only after a whole sector frame. A status-only request
-left in the request queue gave a counterexample at step 3 in a bounded run.
-A frame selected before the reads of the previous one are issued passed
-``order``, as it leaves the frame order unchanged. For the scheduler, a
+framer with one stream queue, an LLR descriptor that takes its sequence
+number from the request queue and an LLR frame queued for every request that
+ended a pass both failed the ``order`` induction, with no counterexample
+within its 2 clocks, since a wrong frame leaves only after a whole sector
+frame. A status-only request left in the request queue gave a counterexample
+at step 3 in a bounded run. A frame selected before the reads of the previous
+one are issued passed ``order``, as it leaves the frame order unchanged. For
+the framer with a sector path and an LLR path, an LLR job queued with the
+status beat of its sector frame failed the ``order`` induction (``a_slots``
+and ``a_held``), and an output register that prefers LLR beats failed the
+``length`` induction (``a_sector_priority`` and ``a_sector_map``), in both
+cases without a counterexample within 2 clocks. For the scheduler, a
 free-array search that picks a taken array gave a counterexample to
 ``a_exclusive`` at step 4 in a bounded run of the ``exclusive`` task.
 On the scheduler RTL before the fixes of Sections 2.5 and 2.7, the
@@ -432,9 +451,10 @@ formal`` runs them as follows.
 
 * ``azr_formal_tb`` drives the FIFO, arbiter and response wrappers with random
   stimulus and occasional resets for 20,000 clocks on seeds 1 to 3, in
-  Verilator and in the simulator. It drives the framer wrapper too, reset
-  only at the start and halfway, so that whole sector and LLR frames leave
-  and the stream-side lengths are checked on them. It counts the framer's
+  Verilator and in the simulator. It drives the framer wrapper too, with
+  ``present_hold`` high in about one clock in ten, reset only at the start
+  and halfway, so that whole sector and LLR frames leave and the lengths per
+  TDEST are checked on them. It counts the framer's
   events at the clock edge and fails unless frames end and a tracked pair
   leaves whole.
 * ``azr_sched_own``, ``azr_sched_stop_check`` and ``azr_sched_mask`` are bound

@@ -261,6 +261,67 @@ beats.
 last beat of the sector's frames has been taken. The output reads the data
 area by wide reads and the LLR arrays by narrow reads.
 
+4.4.1 Presentation and abandon
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output reports each status beat of a full sector frame, the only frames
+that hold a result set, when it first appears on the stream. ``present``
+with ``present_tag`` (event) is high in the first clock in which
+``m_axis_tvalid`` is high with that status beat on the bus, and in no other
+clock. The beat and the event are loaded by the same edge, so the scheduler
+samples the event at the edge that would first transfer the beat. A status
+beat that waits for TREADY is reported once. Status-only frames are never
+reported.
+
+``present_hold`` (input) holds presentation back. While it is high in a
+clock, no status beat of a full sector frame is loaded for the next clock,
+so none is presented for the first time in the clock after a clock with
+``present_hold`` high. Beats of frames already on the stream, status-only
+frames and LLR frames go on. With the hold raised, the reports received up
+to and including the clock in which it was raised name every status beat
+that has been presented.
+
+``abandon`` with ``abandon_tag`` (event) goes to both the outer decoder and
+the output, and gives up the sector that holds that result set, because a
+marker has given the set to a new sector. The unit that holds the sector
+turns it into a status-only frame with OUT 3, RSN 6, BCH 0 and every CORR
+position 0xFFFF, keeping SEQ, GI, ITERS, ERASED, LMSV and LMSSRC, with no
+LLR frame and no ``set_free``. The following table lists where an abandon in
+clock a takes effect.
+
+=============================================== ==============================================
+Sector at clock a                               Effect
+=============================================== ==============================================
+Hand-off offered and taken in clock a           The outer decoder takes it as abandoned and
+                                                issues no read
+Outer decoder, read pass or candidate search    Reads and data-area writes stop, words in
+                                                flight are dropped, status-only request issued
+Outer decoder, decision or request waiting      Status-only request issued
+Request taken by the output in clock a          The output turns the request as it takes it
+Output, request queued or frame being read      Request turned, data-area reads stop, words
+                                                already read are dropped
+Output, status beat on the bus in clock a or    No effect, the frame goes out whole
+before
+Sector not held by either unit                  No effect
+=============================================== ==============================================
+
+Neither unit issues a read or write of the set in any clock after clock a.
+A read or write may still be taken in clock a itself, and the words that
+answer reads taken up to clock a are dropped when they arrive. The bound
+ABANDON_CLOCKS, counted from the clock of ``abandon_valid``, is therefore 0,
+and ``a_abandon_no_read`` in ``azr_output`` and ``a_abandon_no_access`` in
+``azr_outer`` assert it. Where the Interface Specification counts the bound
+from the clock at which presentation is judged (Section 6.2), the clocks
+from that clock to ``abandon_valid`` are added to it.
+
+The scheduler can choose the victim of a marker exactly as the Interface
+Specification defines it by raising ``present_hold`` at the clock at which
+presentation is judged, choosing the oldest sector that holds a set and has
+not been reported, sending the abandon while the hold is still high, and
+then releasing the hold. Without the hold a status beat can be presented
+in the clocks between the last report the scheduler has taken and the
+abandon, and such an abandon has no effect.
+
 4.5 Counters
 ------------
 
@@ -396,6 +457,7 @@ Port                      Dir   Type
 ========================= ===== ==================================
 syn (event)               in    azr_syndrome_t
 handoff (request)         in    azr_handoff_t
+abandon (event)           in    abandon_valid, abandon_tag
 frame (request)           out   azr_frame_req_t
 led_rd (request)          out   azr_set_addr_t
 led_rsp                   in    logic [LED_WORD_W-1:0]
@@ -411,6 +473,8 @@ dat_wr (request)          out   azr_set_addr_t, dat_wr_data logic [WORD_POS-1:0]
 Port                      Dir   Type
 ========================= ===== ==================================
 frame (request)           in    azr_frame_req_t
+abandon (event)           in    abandon_valid, abandon_tag
+present_hold              in    logic, no new status beat of a full frame
 dat_rd (request)          out   azr_set_wide_addr_t
 dat_rsp                   in    logic [DAT_WIDE_W-1:0]
 led_rd (request)          out   azr_set_addr_t
@@ -418,6 +482,7 @@ led_rsp                   in    logic [LED_WORD_W-1:0]
 lel_rd (request)          out   azr_set_addr_t
 lel_rsp                   in    logic [LEL_WORD_W-1:0]
 m_axis_tvalid ... tdest   out   top-level ports, tready in
+present (event)           out   present_valid, present_tag
 set_free (event)          out   set_free_valid, set_free_tag
 events                    out   azr_events_t
 busy                      out   logic, a frame is being sent or queued
@@ -489,6 +554,19 @@ reads alike.
 The read pass takes about 600 clocks and the rest about 170, well inside
 one sector time. Converged sectors behind an unconverged one wait for it,
 which keeps the hand-off order.
+
+An abandon of the sector in hand (Section 4.4.1) during the read pass or the
+candidate search withdraws the read pass or the root reads, clears the data
+writes still queued, and sets the paired-read unit (``azr_outer_fetch``) to
+drain. The drain issues no read, takes every word that arrives for the reads
+already taken, Le_det and Le_ldpc halves alike, and ends when no read is in
+flight. The decoder then waits until the candidates still coming from the
+solver have been collected, so the next sector's syndromes never meet an old
+candidate, decides the sector as status only and issues its request. This
+takes a few clocks after the read pass and up to about 170 clocks in the
+candidate search. In the decision clock and while the request waits, the
+abandon changes the request in place, which is the one case in which a
+waiting request changes.
 
 7. Detector
 ===========
@@ -758,13 +836,66 @@ Results, Section 2.3).
 9. Output
 =========
 
-``azr_output`` queues frame requests, selects the next frame (a sector frame
-ahead of a waiting LLR frame), issues the reads of that frame into response
-FIFOs with a credit count each, and sends beats through a two-entry skid
-queue. ``azr_output_beat`` forms the beats from the frame descriptor and the
-FIFO heads, one beat per clock. A full sector frame is the status beat, the
-schedule beat with the descriptor's segment mask, and 258 data beats with
-the CORR flips applied. An LLR frame is the header and 2,064 beats of
-sixteen reported LLRs, in which the Le_ldpc half is 0 for a sector without
-an end pass. The reads of the next frame start once every read of the
-current one has been issued, so frames follow one another without a gap.
+``azr_output`` sends sector frames and LLR frames on two paths that meet at
+one output register. The modules are listed in the following table.
+
+=================== =========================================================
+Module              Contents
+=================== =========================================================
+azr_output          Request queue, sector descriptors, data-area reads and
+                    response FIFO, output register, presentation, abandon,
+                    ``set_free`` and events
+azr_output_llr      LLR job queue, LLR descriptors, Le_det and Le_ldpc reads
+                    and response FIFOs
+azr_output_beat     Beats of a frame from its descriptor and FIFO heads, one
+                    instance on each path
+=================== =========================================================
+
+9.1 Sector path
+---------------
+
+Frame requests wait in a queue of two. A request is selected into a
+descriptor queue of two once every data-area read of the frame before it has
+been issued, so the reads of the next frame overlap the last beats of the
+current one and frames follow one another without a gap. A full sector frame
+is the status beat, the schedule beat with the stamps and segment mask, and
+258 data beats from wide reads with the CORR flips applied. The response
+FIFO has four entries and a credit count of reads in flight and words held,
+because responses cannot be stalled. When the last beat of a frame that asks
+for an LLR frame is made, an LLR job with its sequence number, set and
+``end_pass`` flag goes to the LLR path, so an LLR frame always starts after
+the last beat of its own sector frame.
+
+An abandon turns a queued request into a status-only one in place. A
+selected frame can be abandoned only until its status beat is made, and the
+read credits keep such a frame within four words of its first read, so only
+the frame whose reads are being issued can be in that state. Its reads stop
+in the next clock, and it keeps the count of words it has read. When it
+leaves the descriptor queue as a one-beat status-only frame, that count is
+added to a drop count, and the FIFO drops that many words from its head
+before the next frame takes a data word.
+
+9.2 LLR path
+------------
+
+LLR jobs wait in a queue of five, one per result set. A job is selected
+into a descriptor queue of two once every read of the LLR frame before it
+has been issued. An LLR frame is the header and 2,064 beats of sixteen
+reported LLRs, from paired narrow reads of Le_det and Le_ldpc, in which the
+Le_ldpc half is 0 for a sector without an end pass. ``set_free`` follows the
+last beat of the LLR frame when the sector has one and the last beat of the
+sector frame otherwise.
+
+9.3 Stream
+----------
+
+The output register drives the stream ports. It loads a beat when it is
+empty or its beat is taken in that clock. A sector beat that its path offers
+is loaded first, and an LLR beat is loaded when no sector beat is offered,
+so a ready sector beat waits at most for the beat on the bus, also in the
+middle of an LLR frame. Each path makes a beat only in a clock in which the
+register loads it, so a beat on the bus holds until it is taken and each
+path keeps one beat per clock while the sink is ready. The TREADY input
+therefore reaches the load enables of both paths within the clock.
+``present_valid`` is loaded with the status beat it reports, and
+``set_free`` and the events are registered from the beat taken.
