@@ -9,6 +9,7 @@ module azr_m35_view
     input  logic                         clk,
     input  logic                         rst_n,
     input  logic                         start,
+    input  logic                         abort,
     input  logic        [ SET_SEL_W-1:0] tag,
     input  logic                         no_ldpc,
     input  logic        [           7:0] bias,
@@ -33,6 +34,7 @@ module azr_m35_view
   azr_set_addr_t       req;
   fetch_side_t         req_side;
   logic                rsp_ready;
+  logic                idle;
   logic                done;
   pos_t          [2:0] corr;
   logic                found_empty;
@@ -41,6 +43,7 @@ module azr_m35_view
       .clk        (clk),
       .rst_n      (rst_n),
       .start      (start),
+      .abort      (abort),
       .tag        (tag),
       .no_ldpc    (no_ldpc),
       .bias       (bias),
@@ -60,6 +63,7 @@ module azr_m35_view
       .rsp_led    (rsp_led),
       .rsp_lel    (rsp_lel),
       .rsp_side   (rsp_side),
+      .idle       (idle),
       .done       (done),
       .found      (found),
       .found_empty(found_empty),
