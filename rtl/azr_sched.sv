@@ -55,6 +55,10 @@ module azr_sched
     output handoff_t                  handoff,
     input  logic                      set_free_valid,
     input  logic        [  TAG_W-1:0] set_free_tag,
+    input  logic                      present_valid,
+    input  logic        [  TAG_W-1:0] present_tag,
+    output logic                      abandon_valid,
+    output logic        [  TAG_W-1:0] abandon_tag,
     output logic                      idle,
     output logic                      receiving,
     output logic        [        3:0] held,
@@ -109,6 +113,8 @@ module azr_sched
 
   set_mask_t                 free_mask;
   set_mask_t                 pending_mask;
+  set_mask_t                 output_mask;
+  set_mask_t                 presented_mask;
   set_mask_t                 holder_mask;
   set_mask_t                 ran_mask;
   logic        [ ARRAYS-1:0] array_taken;
@@ -141,6 +147,7 @@ module azr_sched
   set_mask_t                 trunc_oh;
   set_mask_t                 victim_oh;
   set_mask_t                 buf_full_oh;
+  set_mask_t                 overflow_oh;
   logic                      untracked;
   set_mask_t                 new_oh;
   logic        [  TAG_W-1:0] new_tag;
@@ -161,7 +168,9 @@ module azr_sched
       .lms_source      (lms_source),
       .entry           (sect_q),
       .free_mask       (free_mask),
-      .pending_mask    (pending_mask),
+      .output_mask     (output_mask),
+      .presented_mask  (presented_mask),
+      .decoding        (decoding),
       .holder_mask     (holder_mask),
       .array_taken     (array_taken),
       .older           (older_q),
@@ -169,6 +178,7 @@ module azr_sched
       .trunc_oh        (trunc_oh),
       .victim_oh       (victim_oh),
       .buf_full_oh     (buf_full_oh),
+      .overflow_oh     (overflow_oh),
       .untracked       (untracked),
       .new_oh          (new_oh),
       .new_tag         (new_tag),
@@ -350,11 +360,15 @@ module azr_sched
       .status_empty    (status_empty),
       .entry           (sect_q),
       .pending         (pending_mask),
+      .output_mask     (output_mask),
       .older           (older_q),
+      .victim_oh       (victim_oh),
       .handoff_take_oh (handoff_take_oh),
       .handoff_valid   (handoff_valid),
       .handoff_ready   (handoff_ready),
-      .handoff         (handoff)
+      .handoff         (handoff),
+      .abandon_valid   (abandon_valid),
+      .abandon_tag     (abandon_tag)
   );
 
   // ==========================================================================
@@ -384,11 +398,14 @@ module azr_sched
       .trunc_oh       (trunc_oh),
       .victim_oh      (victim_oh),
       .buf_full_oh    (buf_full_oh),
+      .overflow_oh    (overflow_oh),
       .rx_valid       (rx_valid_q),
       .rx_tag         (rx_tag_q),
       .rx_words       (rx_words_q),
       .set_free_valid (set_free_valid),
       .set_free_tag   (set_free_tag),
+      .present_valid  (present_valid),
+      .present_tag    (present_tag),
       .stop_due       (stop_due),
       .rx_pass_ok     (rx_pass_ok),
       .job_oh         (job_oh),
@@ -411,6 +428,8 @@ module azr_sched
       .older          (older_q),
       .free_mask      (free_mask),
       .pending_mask   (pending_mask),
+      .output_mask    (output_mask),
+      .presented_mask (presented_mask),
       .holder_mask    (holder_mask),
       .ran_mask       (ran_mask),
       .array_taken    (array_taken),
@@ -553,6 +572,7 @@ module azr_sched
   a_tags_in_range :
   assert property (@(posedge clk) disable iff (!rst_n)
       (!rx_valid_q || (int'(rx_tag_q) < SETS))
+      && (!present_valid || (int'(present_tag) < SETS))
       && (!job_done_valid || (int'(job_done.tag) < SETS))
       && (!set_free_valid || (int'(set_free_tag) < SETS)))
   else $error("azr_sched: tag beyond the sector table");
@@ -603,6 +623,22 @@ module azr_sched
   assert property (@(posedge clk) disable iff (!rst_n)
       job_valid && !job.first && !cancel_pending[TAG_W'(job.tag)] |-> sect_view[TAG_W'(job.tag)].ran)
   else $error("azr_sched: later pass without an end pass");
+
+  // A status beat is presented once, for a sector that holds its set. A
+  // presentation of a set that an overrun gave to a new sector would mean
+  // that the victim's frame had gone out in full.
+  a_present_of_holder :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      present_valid |-> (int'(present_tag) < SETS) && (sect_view[present_tag].state == SECT_OUTPUT)
+      && !sect_view[present_tag].presented)
+  else
+    $error("azr_sched: status beat of set %0d presented for no sector waiting on it", present_tag);
+
+  a_abandon_of_victim :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      abandon_valid |-> (int'(abandon_tag) < SETS) && !sect_view[abandon_tag].presented
+      && (sect_view[abandon_tag].state != SECT_OUTPUT))
+  else $error("azr_sched: abandon of set %0d that is not an overrun victim's", abandon_tag);
 
   a_set_free_expected :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -27,7 +27,9 @@ module azr_sched_arrival
     // Sector table view
     input  sect_t                     entry           [SETS],
     input  set_mask_t                 free_mask,
-    input  set_mask_t                 pending_mask,
+    input  set_mask_t                 output_mask,
+    input  set_mask_t                 presented_mask,
+    input  set_mask_t                 decoding,
     input  set_mask_t                 holder_mask,
     input  logic        [ ARRAYS-1:0] array_taken,
     input  set_mask_t   [   SETS-1:0] older,
@@ -36,6 +38,7 @@ module azr_sched_arrival
     output set_mask_t                 trunc_oh,
     output set_mask_t                 victim_oh,
     output set_mask_t                 buf_full_oh,
+    output set_mask_t                 overflow_oh,
     output logic                      untracked,
     output set_mask_t                 new_oh,
     output logic        [  TAG_W-1:0] new_tag,
@@ -70,14 +73,18 @@ module azr_sched_arrival
   // ==========================================================================
 
   // An accepted marker can truncate the sector being received (R), take the
-  // result set of an overrun victim (V) and retire a buffer-full victim (B)
-  // in the same clock.
+  // result set of an overrun victim (V), retire a buffer-full victim (B) and
+  // retire the oldest decoding sector when it takes the last free set (O),
+  // all in the same clock.
   logic                    trunc_hit;
   logic                    free_array_any;
   set_mask_t               free_oh;
-  set_mask_t               oldest_pending;
+  set_mask_t               unpresented;
+  set_mask_t               oldest_unpresented;
   logic                    have_free_set;
+  logic                    last_free_set;
   logic                    have_victim;
+  logic                    victim_handed;
   logic      [ARRAY_W-1:0] free_array;
   sect_t                   victim;
   sect_t                   rx_entry;
@@ -89,16 +96,21 @@ module azr_sched_arrival
   logic                    receiving_q;
   logic      [ARRAY_W-1:0] smp_sel_q;
 
-  assign marker         = evt.start;
-  assign trunc_hit      = evt.start && evt.trunc && rx_valid_q;
-  assign free_oh        = set_mask_t'(lowest_of(sel_mask_t'(free_mask)));
-  assign have_free_set  = |free_mask;
-  assign oldest_pending = set_mask_t'(oldest_of(sel_mask_t'(pending_mask), age));
-  assign victim_oh      = (marker && !have_free_set) ? oldest_pending : '0;
-  assign have_victim    = |victim_oh;
-  assign untracked      = marker && !have_free_set && !have_victim;
-  assign new_oh         = have_free_set ? free_oh : victim_oh;
-  assign new_tag        = TAG_W'(index_of(sel_mask_t'(new_oh)));
+  // Overrun victim: the oldest holder of a set whose status beat has not
+  // been presented, this clock's presentations included
+  assign marker             = evt.start;
+  assign trunc_hit          = evt.start && evt.trunc && rx_valid_q;
+  assign free_oh            = set_mask_t'(lowest_of(sel_mask_t'(free_mask)));
+  assign have_free_set      = |free_mask;
+  assign last_free_set      = have_free_set && ((free_mask & (free_mask - 1'b1)) == '0);
+  assign unpresented        = ~free_mask & ~presented_mask;
+  assign oldest_unpresented = set_mask_t'(oldest_of(sel_mask_t'(unpresented), age));
+  assign victim_oh          = (marker && !have_free_set) ? oldest_unpresented : '0;
+  assign have_victim        = |victim_oh;
+  assign victim_handed      = |(victim_oh & output_mask);
+  assign untracked          = marker && !have_free_set && !have_victim;
+  assign new_oh             = have_free_set ? free_oh : victim_oh;
+  assign new_tag            = TAG_W'(index_of(sel_mask_t'(new_oh)));
 
   always_comb begin
     trunc_oh = '0;
@@ -155,10 +167,22 @@ module azr_sched_arrival
     end
   end
 
-  // Status-only frames of overrun victims wait in the status queue, so the
-  // victim's result set can go to the new sector at once.
+  // Last free set: the oldest sector still decoding other than the one the
+  // marker truncates. When it is also the buffer-full victim, the buffer
+  // rule retires it and takes its array at once.
+  set_mask_t overflow_from;
+  set_mask_t overflow_pick;
+
+  assign overflow_from = decoding & ~trunc_oh;
+  assign overflow_pick = set_mask_t'(oldest_of(sel_mask_t'(overflow_from), age));
+  assign overflow_oh = (marker && last_free_set && (overflow_pick != buf_full_oh)) ? overflow_pick
+      : '0;
+
+  // Status-only frames of overrun victims that were not handed off wait in
+  // the status queue, so the victim's result set can go to the new sector
+  // at once. A handed-off victim is abandoned downstream instead.
   always_comb begin
-    status_push_due  = have_victim || untracked;
+    status_push_due  = (have_victim && !victim_handed) || untracked;
     status_push_data = '0;
     if (have_victim) begin
       status_push_data = entry_status(victim, victim.truncated ? RSN_TRUNCATED : RSN_OVERRUN);
@@ -238,6 +262,17 @@ module azr_sched_arrival
   assert property (@(posedge clk) disable iff (!rst_n)
       |buf_full_oh |-> buf_full_entry.has_smp && !trunc_hit)
   else $error("azr_sched_arrival: buffer-full victim without a sample array");
+
+  a_overflow_decoding :
+  assert property (@(posedge clk) disable iff (!rst_n) |overflow_oh |-> $onehot(
+      overflow_oh
+  ) && |(overflow_oh & decoding) && !(|(overflow_oh & buf_full_oh)) && last_free_set)
+  else $error("azr_sched_arrival: last-set retirement of a sector not decoding");
+
+  a_victim_unpresented :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      have_victim |-> !(|(victim_oh & (free_mask | presented_mask))))
+  else $error("azr_sched_arrival: overrun victim already presented");
 
   a_rx_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid_q |-> int'(rx_tag_q) < SETS)

@@ -12,24 +12,30 @@ module azr_sched_handoff
 
     localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                   clk,
-    input  logic                   rst_n,
-    input  logic                   hold,
+    input  logic                    clk,
+    input  logic                    rst_n,
+    input  logic                    hold,
     // Status-only frames of overrun victims and untracked sectors
-    input  logic                   status_push_due,
-    input  azr_status_t            status_push_data,
-    output logic                   lost,
-    output logic                   status_empty,
+    input  logic                    status_push_due,
+    input  azr_status_t             status_push_data,
+    output logic                    lost,
+    output logic                    status_empty,
     // Sector table view
-    input  sect_t                  entry           [SETS],
-    input  set_mask_t              pending,
-    input  set_mask_t   [SETS-1:0] older,
+    input  sect_t                   entry           [SETS],
+    input  set_mask_t               pending,
+    input  set_mask_t               output_mask,
+    input  set_mask_t   [ SETS-1:0] older,
+    // Overrun victim of a marker
+    input  set_mask_t               victim_oh,
     // Entry taken by the hand-off register
-    output set_mask_t              handoff_take_oh,
+    output set_mask_t               handoff_take_oh,
     // Outer decoder
-    output logic                   handoff_valid,
-    input  logic                   handoff_ready,
-    output handoff_t               handoff
+    output logic                    handoff_valid,
+    input  logic                    handoff_ready,
+    output handoff_t                handoff,
+    // Handed-off victim, to the outer decoder and output
+    output logic                    abandon_valid,
+    output logic        [TAG_W-1:0] abandon_tag
 );
 
   // ==========================================================================
@@ -100,9 +106,8 @@ module azr_sched_handoff
   end
 
   // A sector is loaded only while the outer decoder is ready and the
-  // register is empty, so it is taken in the next clock. A sector left
-  // waiting in the register would count as started while the outer decoder
-  // had not yet taken it, and could not be chosen as an overrun victim.
+  // register is empty, so it is taken in the next clock and an overrun
+  // victim found in the register is abandoned at once.
   assign queue_first = !status_empty && (!head_any || seq_before(status_head.seq, head.seq));
   assign entry_ready = head_any && (head.state == SECT_RETIRED);
   assign handoff_load = !handoff_valid_q && handoff_ready && !hold && (queue_first || entry_ready);
@@ -134,7 +139,7 @@ module azr_sched_handoff
           handoff_q.converged   <= 1'b0;
         end else begin
           handoff_q.status      <= entry_status(head, head.reason);
-          handoff_q.stamps      <= '0;
+          handoff_q.stamps      <= head.stamps;
           handoff_q.seg_mask    <= head.seg_mask;
           handoff_q.end_pass    <= head.ran;
           handoff_q.tag         <= ($bits(handoff_q.tag))'(head_tag);
@@ -149,6 +154,59 @@ module azr_sched_handoff
 
   assign handoff_valid = handoff_valid_q;
   assign handoff       = handoff_q;
+
+  // ==========================================================================
+  // Abandon
+  // ==========================================================================
+
+  // A victim that has left the table is abandoned in the clock after the
+  // marker. One still waiting in the register is abandoned once the outer
+  // decoder has taken it, so the abandon never comes ahead of the sector.
+  logic             victim_out;
+  logic             victim_held;
+  logic             abandon_now;
+  logic [TAG_W-1:0] victim_tag;
+  logic             abandon_wait_q;
+  logic             abandon_due_q;
+  logic [TAG_W-1:0] abandon_wait_tag_q;
+  logic             abandon_valid_q;
+  logic [TAG_W-1:0] abandon_tag_q;
+
+  assign victim_out = |(victim_oh & output_mask);
+  assign victim_tag = TAG_W'(index_of(sel_mask_t'(victim_oh)));
+  assign victim_held = victim_out && handoff_valid_q && !handoff_q.status_only
+      && (TAG_W'(handoff_q.tag) == victim_tag) && !handoff_ready;
+  assign abandon_now = victim_out && !victim_held;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abandon_wait_q     <= 1'b0;
+      abandon_due_q      <= 1'b0;
+      abandon_wait_tag_q <= '0;
+      abandon_valid_q    <= 1'b0;
+      abandon_tag_q      <= '0;
+    end else begin
+      abandon_valid_q <= 1'b0;
+      if (abandon_now) begin
+        abandon_valid_q <= 1'b1;
+        abandon_tag_q   <= victim_tag;
+      end else if (abandon_due_q) begin
+        abandon_valid_q <= 1'b1;
+        abandon_tag_q   <= abandon_wait_tag_q;
+        abandon_due_q   <= 1'b0;
+      end
+      if (victim_held) begin
+        abandon_wait_q     <= 1'b1;
+        abandon_wait_tag_q <= victim_tag;
+      end else if (abandon_wait_q && handoff_ready) begin
+        abandon_wait_q <= 1'b0;
+        abandon_due_q  <= 1'b1;
+      end
+    end
+  end
+
+  assign abandon_valid = abandon_valid_q;
+  assign abandon_tag   = abandon_tag_q;
 
   // ==========================================================================
   // Assertions
@@ -168,10 +226,22 @@ module azr_sched_handoff
   ))
   else $error("azr_sched_handoff: hand-off changed while waiting");
 
-  // The outer decoder keeps ready high until it takes a hand-off.
-  a_handoff_taken :
-  assert property (@(posedge clk) disable iff (!rst_n) handoff_valid |-> handoff_ready)
-  else $error("azr_sched_handoff: hand-off not taken in the clock after its load");
+  a_victim_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(victim_oh))
+  else $error("azr_sched_handoff: two overrun victims at one marker");
+
+  // One victim at most waits in the register, because the register holds
+  // one sector and a victim's set goes to a new sector.
+  a_abandon_single :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (abandon_wait_q || abandon_due_q) |-> !victim_held && !(abandon_wait_q && abandon_due_q))
+  else $error("azr_sched_handoff: second abandon while one waits");
+
+  c_abandon :
+  cover property (@(posedge clk) disable iff (!rst_n) abandon_valid);
+
+  c_abandon_waiting :
+  cover property (@(posedge clk) disable iff (!rst_n) victim_held);
 
   a_queue_no_push_pop_full :
   assert property (@(posedge clk) disable iff (!rst_n) status_pop |-> !status_empty)
@@ -179,8 +249,8 @@ module azr_sched_handoff
 
   a_mask_of_complete_pass :
   assert property (@(posedge clk) disable iff (!rst_n)
-      handoff_valid && !handoff.status_only && handoff.status.reason != RSN_LATENCY
-      |-> handoff.seg_mask == '1)
+      handoff_valid && !handoff.status_only && (handoff.status.reason != RSN_LATENCY)
+      && (handoff.status.reason != RSN_BUF_FULL) |-> handoff.seg_mask == '1)
   else $error("azr_sched_handoff: segment mask cut without a stop");
   // verilator coverage_on
 `endif

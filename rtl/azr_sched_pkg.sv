@@ -51,10 +51,13 @@ package azr_sched_pkg;
     logic [SEQ_W-1:0]              lms_source;
     logic                          truncated;
     logic                          buf_full;
+    logic                          overflow;      // retired by a marker taking the last set
     logic                          stopped;
     logic                          behind;        // run taken behind another run
     logic                          converged;
+    logic                          presented;     // status beat on the stream
     azr_reason_e                   reason;
+    azr_stamps_t                   stamps;
   } sect_t;
 
   // Status of a table entry with the fields that the scheduler knows

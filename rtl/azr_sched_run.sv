@@ -197,21 +197,39 @@ module azr_sched_run
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
-  set_mask_t run_busy;
+  set_mask_t              run_busy;
+  logic      [ITER_W-1:0] run_cap   [SETS];
+  set_mask_t              run_first;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_busy <= '0;
+      run_busy  <= '0;
+      run_first <= '0;
+      for (int i = 0; i < SETS; i++) begin
+        run_cap[i] <= '0;
+      end
     end else begin
       for (int i = 0; i < SETS; i++) begin
         if (run_take && offered_oh[i]) begin
-          run_busy[i] <= 1'b1;
+          run_busy[i]  <= 1'b1;
+          run_cap[i]   <= run_q.cap;
+          run_first[i] <= run_q.first;
         end else if (done_oh[i]) begin
           run_busy[i] <= 1'b0;
         end
       end
     end
   end
+
+  // A later run that yields to a first run ends unconverged below its cap
+  // without a stop, and its sector is decided like any unconverged run.
+  logic run_yield;
+
+  assign run_yield = run_done_valid && (|(done_oh & ~orphan_q & ~run_first)) && !run_done.converged
+      && !run_done.stopped && (run_done.iters < run_cap[TAG_W'(run_done.tag)]);
+
+  c_later_run_yield :
+  cover property (@(posedge clk) disable iff (!rst_n) run_yield);
 
   a_first_run_ahead :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -39,12 +39,15 @@ module azr_sched_table
     input  set_mask_t               trunc_oh,
     input  set_mask_t               victim_oh,
     input  set_mask_t               buf_full_oh,
+    input  set_mask_t               overflow_oh,
     // Sector being received and frames sent
     input  logic                    rx_valid,
     input  logic      [  TAG_W-1:0] rx_tag,
     input  logic      [WORDS_W-1:0] rx_words,
     input  logic                    set_free_valid,
     input  logic      [  TAG_W-1:0] set_free_tag,
+    input  logic                    present_valid,
+    input  logic      [  TAG_W-1:0] present_tag,
     // Stop times and the buffer rule
     input  set_mask_t               stop_due,
     input  logic                    rx_pass_ok,
@@ -78,6 +81,8 @@ module azr_sched_table
     output set_mask_t [   SETS-1:0] older,
     output set_mask_t               free_mask,
     output set_mask_t               pending_mask,
+    output set_mask_t               output_mask,
+    output set_mask_t               presented_mask,
     output set_mask_t               holder_mask,
     output set_mask_t               ran_mask,
     output logic      [ ARRAYS-1:0] array_taken,
@@ -167,6 +172,18 @@ module azr_sched_table
   set_mask_t later_in_pass;
   set_mask_t loop_oldest;
   logic      arrays_full;
+  set_mask_t halted;
+  set_mask_t present_now;
+
+  // A stopped sector and one retired by a marker that took the last free
+  // set wind down alike.
+  always_comb begin
+    for (int i = 0; i < SETS; i++) begin
+      halted[i] = sect_q[i].stopped || sect_q[i].overflow;
+      present_now[i] = present_valid && (present_tag == TAG_W'(i))
+          && (sect_q[i].state == SECT_OUTPUT);
+    end
+  end
 
   always_comb begin
     array_taken = '0;
@@ -181,16 +198,18 @@ module azr_sched_table
       // set, so the new sector's jobs wait until that run has reported. Its
       // samples go to its own array meanwhile.
       in_pass = (sect_q[i].state == SECT_PASS) && (sect_q[i].jobs_issued < JOBS_ALL)
-          && !cancel_pending[i] && !sect_q[i].stopped && !orphan[i];
+          && !cancel_pending[i] && !halted[i] && !orphan[i];
       free_mask[i] = (sect_q[i].state == SECT_FREE);
       pending_mask[i] = (sect_q[i].state != SECT_FREE) && (sect_q[i].state != SECT_OUTPUT);
+      output_mask[i] = (sect_q[i].state == SECT_OUTPUT);
+      presented_mask[i] = sect_q[i].presented || present_now[i];
       holder_mask[i] = sect_q[i].has_smp;
       ran_mask[i] = sect_q[i].ran;
       // A stop due in this clock already holds back the run, so no run
       // is offered in the clock the stop takes effect.
-      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran && !sect_q[i].stopped
+      first_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && !sect_q[i].ran && !halted[i]
           && !stop_due[i];
-      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran && !sect_q[i].stopped
+      later_wait[i] = (sect_q[i].state == SECT_WAIT_RUN) && sect_q[i].ran && !halted[i]
           && !stop_due[i];
       first_ready[i] = in_pass && !sect_q[i].ran
           && (!rx_here || (rx_words >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
@@ -203,9 +222,9 @@ module azr_sched_table
       converged_wait[i] = (sect_q[i].state == SECT_RETIRED) && sect_q[i].converged
           && (sect_q[i].gi == 4'd1);
       candidate[i] = first_open[i] || converged_wait[i];
-      decoding[i] = (active || (sect_q[i].state == SECT_DECIDE)) && !sect_q[i].stopped
+      decoding[i] = (active || (sect_q[i].state == SECT_DECIDE)) && !halted[i]
           && !sect_q[i].buf_full;
-      withdraw[i] = sect_q[i].stopped || sect_q[i].buf_full || cancel_pending[i]
+      withdraw[i] = halted[i] || sect_q[i].buf_full || cancel_pending[i]
           || (sect_q[i].state != SECT_PASS);
       entry_smp[i] = ARRAY_W'(sect_q[i].smp);
       entry_seg[i] = sect_q[i].jobs_issued[SEG_W-1:0];
@@ -241,7 +260,7 @@ module azr_sched_table
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
       in_run[i]   = (sect_q[i].state == SECT_RUN);
-      stopping[i] = sect_q[i].stopped || sect_q[i].buf_full;
+      stopping[i] = halted[i] || sect_q[i].buf_full;
     end
   end
 
@@ -272,16 +291,44 @@ module azr_sched_table
       : ((cfg.gi_limit > 4'(GI_MAX)) ? 4'(GI_MAX) : cfg.gi_limit);
 
   // ==========================================================================
+  // Clock stamps
+  // ==========================================================================
+
+  // now_q is the clock whose edge comes next, 1 at the first edge out of
+  // reset. A retirement decided DECIDE_LAT clocks after run_done is stamped
+  // with the clock of run_done, which decided_q holds.
+  localparam logic [STAMP_W-1:0] FIRST_CLOCK = STAMP_W'(1);
+
+  logic [STAMP_W-1:0] now_q;
+  logic [STAMP_W-1:0] decided_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q     <= FIRST_CLOCK;
+      decided_q <= FIRST_CLOCK - STAMP_W'(DECIDE_LAT);
+    end else begin
+      now_q     <= now_q + 1'b1;
+      decided_q <= decided_q + 1'b1;
+    end
+  end
+
+  // ==========================================================================
   // Entry update
   // ==========================================================================
 
-  function automatic sect_t retire(sect_t current, azr_reason_e reason);
+  function automatic sect_t retire(sect_t current, azr_reason_e reason, logic [STAMP_W-1:0] clock);
     sect_t result;
-    result         = current;
-    result.state   = SECT_RETIRED;
-    result.reason  = reason;
-    result.has_smp = 1'b0;
+    result               = current;
+    result.state         = SECT_RETIRED;
+    result.reason        = reason;
+    result.has_smp       = 1'b0;
+    result.stamps.retire = clock;
     return result;
+  endfunction
+
+  // Reason of a sector that winds down after a stop or a last-set marker
+  function automatic azr_reason_e halt_reason(logic stopped);
+    return stopped ? RSN_LATENCY : RSN_BUF_FULL;
   endfunction
 
   always_comb begin
@@ -299,7 +346,13 @@ module azr_sched_table
 
       // Stop time reached
       if (stop_due[i] && decoding[i]) begin
-        sect_d[i].stopped = 1'b1;
+        sect_d[i].stopped     = 1'b1;
+        sect_d[i].stamps.stop = now_q;
+      end
+
+      // Status beat presented
+      if (present_now[i]) begin
+        sect_d[i].presented = 1'b1;
       end
 
       // Detector pass
@@ -321,15 +374,15 @@ module azr_sched_table
 
       // Stopped sector: started jobs drain, the cut pass is reported by its
       // completed segments, and work that has not started is dropped.
-      if (sect_q[i].stopped && (sect_q[i].state == SECT_PASS) && drained) begin
-        sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+      if (halted[i] && (sect_q[i].state == SECT_PASS) && drained) begin
+        sect_d[i] = retire(sect_d[i], halt_reason(sect_q[i].stopped), now_q);
         if (sect_q[i].jobs_started != '0) begin
           sect_d[i].gi       = sect_q[i].gi + 1'b1;
           sect_d[i].seg_mask = sect_q[i].seg_done;
         end
       end
-      if (sect_q[i].stopped && (sect_q[i].state == SECT_WAIT_RUN)) begin
-        sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+      if (halted[i] && (sect_q[i].state == SECT_WAIT_RUN)) begin
+        sect_d[i] = retire(sect_d[i], halt_reason(sect_q[i].stopped), now_q);
       end
 
       // LDPC run
@@ -345,12 +398,17 @@ module azr_sched_table
         sect_d[i].iters[last_gi] = run_done.iters;
         sect_d[i].ran            = 1'b1;
         sect_d[i].converged      = run_done.converged;
+        if (!sect_q[i].ran) begin
+          sect_d[i].stamps.run0 = now_q;
+        end
         if (run_done.converged) begin
-          sect_d[i] = retire(sect_d[i], RSN_NONE);
+          sect_d[i] = retire(sect_d[i], RSN_NONE, now_q);
         end else if (sect_q[i].buf_full) begin
-          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
+          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL, now_q);
         end else if (sect_q[i].stopped || stop_due[i]) begin
-          sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+          sect_d[i] = retire(sect_d[i], RSN_LATENCY, now_q);
+        end else if (sect_q[i].overflow) begin
+          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL, now_q);
         end else begin
           sect_d[i].state = SECT_DECIDE;
         end
@@ -359,11 +417,13 @@ module azr_sched_table
       // Another global iteration, or retirement with its reason
       if (decide_now && (decide_tag == TAG_W'(i)) && (sect_q[i].state == SECT_DECIDE)) begin
         if (sect_q[i].gi >= gi_limit_eff) begin
-          sect_d[i] = retire(sect_d[i], RSN_LIMIT);
+          sect_d[i] = retire(sect_d[i], RSN_LIMIT, decided_q);
         end else if (!credit_ok) begin
-          sect_d[i] = retire(sect_d[i], RSN_CREDIT);
+          sect_d[i] = retire(sect_d[i], RSN_CREDIT, decided_q);
         end else if (sect_q[i].stopped || stop_due[i]) begin
-          sect_d[i] = retire(sect_d[i], RSN_LATENCY);
+          sect_d[i] = retire(sect_d[i], RSN_LATENCY, now_q);
+        end else if (sect_q[i].overflow) begin
+          sect_d[i] = retire(sect_d[i], RSN_BUF_FULL, now_q);
         end else begin
           sect_d[i].state        = SECT_PASS;
           sect_d[i].jobs_issued  = '0;
@@ -385,7 +445,7 @@ module azr_sched_table
 
       // Truncated sector
       if (trunc_oh[i]) begin
-        sect_d[i]           = retire(sect_d[i], RSN_TRUNCATED);
+        sect_d[i]           = retire(sect_d[i], RSN_TRUNCATED, now_q);
         sect_d[i].truncated = 1'b1;
       end
 
@@ -398,8 +458,21 @@ module azr_sched_table
         if (sect_d[i].state != SECT_RETIRED) begin
           sect_d[i].buf_full = 1'b1;
           if ((sect_q[i].state != SECT_RUN) || run_done_oh[i]) begin
-            sect_d[i] = retire(sect_d[i], RSN_BUF_FULL);
+            sect_d[i] = retire(sect_d[i], RSN_BUF_FULL, now_q);
           end
+        end
+      end
+
+      // Last free set taken. The sector winds down as at a stop with RSN 4.
+      // Its array goes back at once unless jobs may still be running, and
+      // one waiting for its run is retired at once with that run dropped.
+      // One retired for another reason in this clock keeps that reason.
+      if (overflow_oh[i] && (sect_d[i].state != SECT_RETIRED)) begin
+        sect_d[i].overflow = 1'b1;
+        if (sect_d[i].state == SECT_WAIT_RUN) begin
+          sect_d[i] = retire(sect_d[i], halt_reason(sect_d[i].stopped), now_q);
+        end else if (sect_d[i].state != SECT_PASS) begin
+          sect_d[i].has_smp = 1'b0;
         end
       end
 
@@ -499,12 +572,13 @@ module azr_sched_table
         run_load_oh[i] |-> sect_q[i].jobs_done == JOBS_ALL)
     else $error("azr_sched_table: run of sector %0d started before its pass ended", i);
 
-    // Only a buffer-full victim whose run goes on decodes without an array.
+    // Only a buffer-full victim whose run goes on, and a last-set victim
+    // with no job left, decode without an array.
     a_decoding_holds_array :
     assert property (@(posedge clk) disable iff (!rst_n)
         ((sect_q[i].state == SECT_PASS) || (sect_q[i].state == SECT_WAIT_RUN)
-        || (sect_q[i].state == SECT_DECIDE) || ((sect_q[i].state == SECT_RUN)
-        && !sect_q[i].buf_full)) |-> sect_q[i].has_smp)
+        || (((sect_q[i].state == SECT_DECIDE) || (sect_q[i].state == SECT_RUN))
+        && !sect_q[i].buf_full && !sect_q[i].overflow)) |-> sect_q[i].has_smp)
     else $error("azr_sched_table: sector %0d decodes without a sample array", i);
 
     a_stopped_no_new_run :
@@ -522,8 +596,26 @@ module azr_sched_table
     a_cut_mask_only_latency :
     assert property (@(posedge clk) disable iff (!rst_n)
         (sect_q[i].state != SECT_FREE) && (sect_q[i].seg_mask != '1)
-        |-> sect_q[i].stopped && (sect_q[i].reason == RSN_LATENCY))
+        |-> (sect_q[i].stopped && (sect_q[i].reason == RSN_LATENCY))
+        || (sect_q[i].overflow && (sect_q[i].reason == RSN_BUF_FULL)))
     else $error("azr_sched_table: sector %0d has a cut pass without a stop", i);
+
+    a_overflow_no_new_work :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sect_q[i].overflow |-> !run_load_oh[i] && !job_oh[i])
+    else $error("azr_sched_table: work given to sector %0d after a last-set marker", i);
+
+    // A stop stamp is written only by a stop, and a last-set retirement
+    // leaves it at 0.
+    a_stop_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0) |-> sect_q[i].stopped)
+    else $error("azr_sched_table: sector %0d has a stop clock without a stop", i);
+
+    a_retire_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        (sect_q[i].state == SECT_RETIRED) && !sect_q[i].truncated |-> sect_q[i].stamps.retire != '0)
+    else $error("azr_sched_table: sector %0d retired without a clock", i);
   end
 
   a_later_pass_buffer_rule :
