@@ -106,6 +106,12 @@ module azr_top
   azr_frame_req_t                                 frame;
   logic                                           set_free_valid;
   logic               [ SET_SEL_W-1:0]            set_free_tag;
+  logic                                           present_valid;
+  logic               [ SET_SEL_W-1:0]            present_tag;
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                                           abandon_valid;
+  logic               [ SET_SEL_W-1:0]            abandon_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Output and sector buffer
   logic                                           out_dat_rd_valid;
@@ -387,6 +393,10 @@ module azr_top
       .handoff       (handoff),
       .set_free_valid(set_free_valid),
       .set_free_tag  (set_free_tag),
+      .present_valid (present_valid),
+      .present_tag   (present_tag),
+      .abandon_valid (abandon_valid),
+      .abandon_tag   (abandon_tag),
       .idle          (sched_idle),
       .receiving     (receiving),
       .held          (held),
@@ -400,6 +410,10 @@ module azr_top
 
   // A marker in the intake's delay line counts as a sector held.
   assign idle = sched_idle && !mark_pending;
+
+  // Presentation and abandon, not yet taken by the output
+  assign present_valid = 1'b0;
+  assign present_tag = '0;
 
   // ==========================================================================
   // Outer decoder
