@@ -31,6 +31,8 @@ module azr_sched_formal
     input logic                             handoff_ready,
     input logic                             set_free_valid,
     input logic [                TAG_W-1:0] set_free_tag,
+    input logic                             present_req,
+    input logic [                TAG_W-1:0] present_req_tag,
     input logic                             output_busy
 );
 
@@ -146,6 +148,16 @@ module azr_sched_formal
   logic             stop_valid;
   logic [TAG_W-1:0] stop_tag;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // The output presents the status beat of a handed-off sector at most once,
+  // in any clock after the hand-off, and never that of an abandoned one.
+  logic             present_valid;
+  logic             abandon_valid;
+  logic [TAG_W-1:0] abandon_tag;
+
+  assign present_valid = present_req && (int'(present_req_tag) < SETS)
+      && (u_sched.sect_view[present_req_tag].state == SECT_OUTPUT)
+      && !u_sched.sect_view[present_req_tag].presented;
   logic             alloc_valid;
   logic [TAG_W-1:0] alloc_tag;
 
@@ -178,6 +190,10 @@ module azr_sched_formal
       .handoff       (handoff),
       .set_free_valid(set_free_valid),
       .set_free_tag  (set_free_tag),
+      .present_valid (present_valid),
+      .present_tag   (present_req_tag),
+      .abandon_valid (abandon_valid),
+      .abandon_tag   (abandon_tag),
       .idle          (idle),
       .receiving     (receiving),
       .held          (held),
@@ -224,6 +240,13 @@ module azr_sched_formal
   always_comb begin
     if (rst_n) begin
       c_lifetime : cover (life_q == 3'd4);
+      // A handed-off victim abandoned, and a last-set retirement
+      c_abandon : cover (abandon_valid);
+      c_last_set : cover (u_sched.marker && (u_sched.overflow_oh != '0));
+      // A marker passing over a presented holder to a younger victim
+      c_skip_presented :
+      cover (u_sched.marker && (u_sched.victim_oh != '0)
+          && ((u_sched.presented_mask & ~u_sched.free_mask) != '0));
     end
   end
 `endif
@@ -289,9 +312,21 @@ module azr_sched_formal
     end
   end
 
+  // The decoder here holds one run, which the run unit counts, and a
+  // sector never has a run offered while another of its set is running.
+  logic l_runs;
+
+  assign l_runs = (u_sched.u_run.runs_out_q == 2'(run_busy_q))
+      && (!run_busy_q || ((int'(run_tag_q) < SETS) && (u_sched.u_run.orphan_q[run_tag_q]
+      || (u_sched.sect_q[run_tag_q].state == SECT_RUN))))
+      && !(run_valid && run_busy_q && (run.tag == run_tag_q));
+
   always_comb begin
     if (rst_n) begin
       l_jobs_a : assert (l_jobs);
+`ifdef AZR_OWN_CANCEL
+      l_runs_a : assert (l_runs);
+`endif
     end
   end
 `endif
