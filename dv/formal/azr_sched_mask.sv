@@ -69,7 +69,8 @@ module azr_sched_mask
   // pass reports the segments completed, every other one all segments.
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
-      if ((entry[i].reason == RSN_LATENCY) && (count_q[i] != '0) && (count_q[i] != JOBS_ALL)) begin
+      if (((entry[i].reason == RSN_LATENCY) || ((entry[i].reason == RSN_BUF_FULL)
+          && entry[i].overflow)) && (count_q[i] != '0) && (count_q[i] != JOBS_ALL)) begin
         report[i] = done_q[i];
       end else begin
         report[i] = '1;
@@ -145,7 +146,9 @@ module azr_sched_mask
           || (entry[i].state == SECT_WAIT_RUN) || (entry[i].state == SECT_DECIDE)))
           || (((entry[i].state == SECT_PASS)
           || (entry[i].state == SECT_WAIT_RUN) || (entry[i].state == SECT_RUN)
-          || (entry[i].state == SECT_DECIDE)) && !entry[i].has_smp && !entry[i].buf_full)) begin
+          || (entry[i].state == SECT_DECIDE)) && !entry[i].has_smp && !entry[i].buf_full
+          && !(entry[i].overflow && ((entry[i].state == SECT_RUN)
+          || (entry[i].state == SECT_DECIDE))))) begin
         table_ok[i] = 1'b0;
       end
     end
@@ -172,6 +175,7 @@ module azr_sched_mask
     if (rx_valid) begin
       if ((int'(rx_tag) >= SETS) || (entry[rx_tag].state != SECT_PASS) || !entry[rx_tag].has_smp
           || entry[rx_tag].stopped || entry[rx_tag].truncated || entry[rx_tag].buf_full
+          || entry[rx_tag].overflow
           || entry[rx_tag].ran || (entry[rx_tag].jobs_issued >= JOBS_ALL)
           || (older[rx_tag] != '0) || (stop_hit[rx_tag] != '0) || stop_due[rx_tag]) begin
         p_receiving = 1'b0;
