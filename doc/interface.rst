@@ -581,9 +581,13 @@ defined at the ports. Let m be the clock of the beat that carries the
 marker. A sector's status beat is presented once ``m_axis_tvalid`` has been
 high with that beat on the bus in some clock. The victim is the oldest
 sector holding a result set whose status beat was not presented in any
-clock up to and including m + PRESENT_LAG (Section 6.4). It leaves as a
-status-only frame with RSN 6 in its place in sequence order, and its result
-set goes to the new sector. If the outer decoder had taken the victim, it
+clock up to and including m + PRESENT_LAG (Section 6.4). With B =
+ceil(``GUARD_BEFORE`` / P), PRESENT_LAG is 6 + B when a sample beat arrives
+in each of the B clocks after m, which is the delay from the marker's beat
+to the clock in which the block takes the marker. Every clock without a
+sample beat before the Bth beat after the marker's beat adds one clock to
+PRESENT_LAG. The victim leaves as a status-only frame with RSN 6 in its
+place in sequence order, and its result set goes to the new sector. If the outer decoder had taken the victim, it
 abandons it and reads no word of the set later than ABANDON_CLOCKS clocks
 after m + PRESENT_LAG. If the victim's LDPC run or end pass is still in
 progress, the run ends after its current iteration, and the new sector's
@@ -686,8 +690,9 @@ STOP_BASE        1,110   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
 STOP_LAT         24      24      Longest delay from a stop time to the stop
 INTAKE_DELAY     see 6.5 see 6.5 Last beat of a sector on ``adc_data`` to its last word
                                  stored
-PRESENT_LAG      see 6.2 see 6.2 Marker beat to the clock at which presentation is
-                                 judged
+PRESENT_LAG      6 + B   6 + B   Marker beat to the clock at which presentation is
+                                 judged, B = ceil(``GUARD_BEFORE`` / P), with a sample
+                                 beat in every clock (Section 6.2)
 ABANDON_CLOCKS   see 6.2 see 6.2 Longest read of an abandoned set after that clock
 PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
                                  ``job_done``
