@@ -104,6 +104,16 @@ The scheduler reports each new sector's tag (``alloc_valid``, ``alloc_tag``)
 so that ``azr_lms`` can follow its first-pass jobs, and copies ``lms_valid``
 and ``lms_source`` into the sector's entry at its marker.
 
+The scheduler takes a marker in the clock of ``evt.start``, and every
+decision of the marker (truncation, result set, sample array, the victims
+of Section 4.3) is written into the sector table at that clock's edge. The
+marker leaves the input register after one clock, the equalizer after four
+more and the guard delay line after B = ceil(``GUARD_BEFORE`` / P) further
+sample beats, and ``evt.start`` follows one clock later. The scheduler
+therefore takes a marker 6 + B clocks after the clock of its beat at the
+port when a sample beat arrives in every clock, or 6 clocks after the Bth
+sample beat that follows the marker's beat in general.
+
 4.2 Scheduler and detector
 --------------------------
 
@@ -125,7 +135,10 @@ that has not started is never started afterwards. A job of a sector that a
 marker truncates, or whose result set or sample array the marker gives to
 the new sector, is no longer offered in the clock after the marker, so it
 cannot start once the array or set has changed hands. A job taken in the
-marker clock itself is cancelled as a started job.
+marker clock itself is cancelled as a started job. A sector that a marker
+retires because it takes the last free result set (Section 4.3) has its
+offered job withdrawn from the clock after the marker, like a stopped
+sector, and its started jobs run to their ``job_done``.
 
 A first-pass job for segment j is issued when the sector's words up to
 segment end + 32 positions (or the sector end) are written.
@@ -155,20 +168,66 @@ withdrawn. When its sector is stopped or loses its sample array before the
 decoder has taken it, the scheduler sends the stop two clocks after the
 transfer.
 
-A marker that finds no free result set gives the set of the oldest sector
-whose frame has not started to the new sector (Interface Specification,
-Section 6.2), whatever that sector's state. Its queued and running jobs are
-cancelled as for a truncated sector. When it has a run offered or taken,
-that run goes on without a table entry (an orphan run). It is stopped once
-taken, and its ``run_done`` is dropped. Its end pass still writes Le_ldpc
-and the data area of the set, so the new sector offers no detector job
-until that ``run_done`` has arrived. The wait ends after the runs the
-decoder took before the orphan run and one iteration and the end pass of
-the orphan run itself. The new sector's samples are written into its own
-sample array meanwhile, so the input never stalls, and its first-pass jobs
-then start in segment order with every segment whose words are stored. A
-first-pass job of that sector is therefore ready later than Section 6.3 of
-the specification states, by the length of the wait.
+A later run that yields to a first run (Interface Specification, Section
+6.3) reports ``run_done`` unconverged below its cap with ``stopped`` clear.
+The scheduler treats it as any run that ended unconverged. Its iterations
+are recorded, the decoder part of the credit pool is charged its
+``clocks``, and the sector is decided ``DECIDE_LAT`` clocks later by the
+global iteration limit and the credit pool. Only first runs make a sector a
+candidate for stop times, so a yield does not change the candidates. The
+cover point ``c_later_run_yield`` of ``azr_sched_run`` counts such runs.
+
+A marker that takes the last free result set, leaving none free, retires
+the oldest sector that is still decoding, other than the sector that the
+marker truncates. A sector already stopped, a buffer-full victim and one
+retired by an earlier such marker are no longer decoding. The entry is
+marked ``overflow`` and winds down as a stopped sector does, with RSN 4 and
+no stop clock. An offered job is withdrawn, started jobs run to their
+``job_done`` and a cut pass is reported by its completed segments. A ready
+run that has not been offered is dropped, and the sector is retired at
+once. A run that is offered or iterating is stopped once taken, and the
+sector is retired at its ``run_done``, with RSN 0 when the run converged.
+A sector whose unconverged run has reported and waits for its decision is
+retired by that decision, with RSN 1 or 2 when those rules apply and RSN 4
+otherwise. The sample array goes back in the marker clock unless the
+sector is in a pass, in which case it goes back when its started jobs have
+reported. When the same marker finds every sample array taken, the oldest
+holder of an array is retired by the buffer rule as well, unless it is the
+sector just chosen, which then follows the buffer rule alone.
+
+A marker that finds no free result set overruns the oldest sector that
+holds a set and whose status beat has not been presented (Interface
+Specification, Section 6.2). Each entry has a ``presented`` flag, which
+``present_valid`` with the entry's tag sets while the entry has been handed
+off. The marker decision takes the flags and the ``present_valid`` of its
+own clock, so it sees every status beat presented in a clock up to the
+marker clock less the delay from the port to ``present_valid``. With
+``present_valid`` in the clock of the first TVALID of the status beat, that
+is the clock m + PRESENT_LAG of the specification, where m is the clock of
+the marker's beat. When every holder has been presented, the new sector is
+its own victim and leaves as status only with GI 0.
+
+The victim may be in any state. One that is still decoding has its queued
+and running jobs cancelled as for a truncated sector. When it has a run
+offered or taken, that run goes on without a table entry (an orphan run).
+It is stopped once taken, and its ``run_done`` is dropped. Its end pass
+still writes Le_ldpc and the data area of the set, so the new sector
+offers no detector job until that ``run_done`` has arrived. The wait ends
+after the runs the decoder took before the orphan run and one iteration and
+the end pass of the orphan run itself. The new sector's samples are written
+into its own sample array meanwhile, so the input never stalls, and its
+first-pass jobs then start in segment order with every segment whose words
+are stored. A first-pass job of that sector is therefore ready later than
+Section 6.3 of the specification states, by the length of the wait.
+
+A victim that has not been handed off leaves through the status queue with
+the GI and ITERS that its entry holds at the marker. A victim that has been
+handed off is abandoned. ``abandon_valid`` with its tag goes to the outer
+decoder and the output in the clock after the marker, and they send its
+frame as status only in its place. A victim that still waits in the
+hand-off register is abandoned in the clock after the outer decoder takes
+it, so the abandon never comes ahead of the sector. The victim therefore
+leaves exactly once and in sequence order.
 
 4.3.1 Scheduler structure
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -182,9 +241,11 @@ following table.
 Module                Work
 ===================== =================================================================
 azr_sched_table       Sector table and ages, entry classes, the buffer rule, segment
-                      readiness and the decision on another global iteration
-azr_sched_arrival     Marker decisions (truncation, overrun and buffer-full victims,
-                      sample array of the new sector), the sector being received
+                      readiness, the decision on another global iteration, the
+                      presented flags and the clock stamps
+azr_sched_arrival     Marker decisions (truncation, overrun, buffer-full and last-set
+                      victims, sample array of the new sector), the sector being
+                      received
 azr_sched_dispatch    Job order (urgent later pass, first passes, later passes),
                       withdrawal of offered jobs, cancels and live job reports
 azr_sched_run         Run order (first runs, then later runs), outstanding runs and
@@ -192,7 +253,8 @@ azr_sched_run         Run order (first runs, then later runs), outstanding runs 
 azr_sched_stop        Deadlines, the bound of every candidate, its stop time and the
                       stop of every older sector whose earliest stop time is reached
 azr_sched_credit      Credit pool and the buffer time of an urgent later pass
-azr_sched_handoff     Status queue and the in-order hand-off register
+azr_sched_handoff     Status queue, the in-order hand-off register and the abandon of
+                      a handed-off overrun victim
 ===================== =================================================================
 
 The stop unit is a pipeline of five stages, so a stop takes effect at most
@@ -247,19 +309,52 @@ build.
 sequence order to ``azr_outer``, which completes OUT, BCH and CORR and issues
 ``frame`` (``azr_frame_req_t``, valid and ready) to ``azr_output``. The
 scheduler loads its hand-off register only while the register is empty and
-``handoff_ready`` is high. The outer decoder keeps ``handoff_ready`` high
-until it takes a hand-off, so each sector is taken in the clock after its
-load and its frame has started from then on. A converged sector that waits
-for the outer decoder stays in the sector table, where a marker can still
-choose it as the overrun victim. Both
-records carry the sector's segment mask, which the output sends as SEGMASK
-in the schedule beat, and the ``end_pass`` flag. When ``end_pass`` is 0 the
-outer decoder and the output take every Le_ldpc value they read as 0. The
-output flips the CORR positions of an OUT 1 frame as it makes the data
-beats.
+``handoff_ready`` is high, and the entry counts as handed off from the
+load. The outer decoder keeps ``handoff_ready`` high until it takes a
+hand-off, so a sector is taken in the clock after its load and an overrun
+victim found in the register is abandoned at once. Both records carry the
+sector's segment mask and clock stamps, which the output sends in the
+schedule beat, and the ``end_pass`` flag. When ``end_pass`` is 0 the outer
+decoder and the output take every Le_ldpc value they read as 0. The output
+flips the CORR positions of an OUT 1 frame as it makes the data beats.
 ``set_free`` with ``set_free_tag`` (event) returns a result set when the
 last beat of the sector's frames has been taken. The output reads the data
 area by wide reads and the LLR arrays by narrow reads.
+
+``present_valid`` with ``present_tag`` (event, output to scheduler) reports
+the first presentation of the status beat of a sector frame that holds a
+result set. ``abandon_valid`` with ``abandon_tag`` (event, scheduler to outer
+decoder and output) names the set of a handed-off overrun victim, whose
+frame then leaves as status only and whose set is neither read after
+ABANDON_CLOCKS nor freed. A presentation that comes after the marker clock
+for a set that the marker has given away would put the victim's full frame
+on the stream, and ``a_present_of_holder`` of ``azr_sched`` reports it.
+
+The scheduler counts clocks in a 32-bit register that holds 1 at the first
+edge with ``rst_n`` high and rises by one at every edge. An entry stamps the
+clocks of the following table, each the clock whose edge writes the event
+into the sector table. They are 0 in a new entry and reach the schedule
+beat through the hand-off.
+
+=========== ==================================================================
+Stamp       Clock written
+=========== ==================================================================
+RUN0CLK     The clock of the ``run_done`` of the sector's first run, which
+            is also the clock in which an unconverged first run ends the
+            sector's candidacy for stop times
+STOPCLK     The clock in which ``stop_due`` first reaches the entry while it
+            decodes, from which no job or run is offered to it. A sector
+            retired by a marker that takes the last free set, a buffer-full
+            victim and a truncated sector keep 0.
+RETCLK      The clock in which the entry is marked retired. With RSN 0 it is
+            the clock of ``run_done``. With RSN 1 and 2 it is also the clock
+            of ``run_done``, although the entry is marked ``DECIDE_LAT``
+            clocks later. After a stop or a last-set marker it is the clock
+            after the last started job has reported, the clock of the stopped
+            run's ``run_done``, or the clock after the stop when no job or run
+            was left. A buffer-full victim is retired in the marker clock or
+            at its run's ``run_done``.
+=========== ==================================================================
 
 4.5 Counters
 ------------
@@ -379,6 +474,8 @@ run_done (event)          in    azr_run_done_t
 stop (event)              out   stop_valid, stop_tag
 handoff (request)         out   azr_handoff_t
 set_free (event)          in    set_free_valid, set_free_tag
+present (event)           in    present_valid, present_tag
+abandon (event)           out   abandon_valid, abandon_tag
 idle                      out   logic, no sector held and output idle
 receiving                 out   logic
 held                      out   logic [3:0]
