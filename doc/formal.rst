@@ -185,6 +185,8 @@ drive them, as listed below.
   its segment is free. A cancel clears the jobs of its set one clock late, so
   a completion may still arrive in the clock after the cancel.
 * A run completion comes only while a run is taken and not yet completed.
+* A status beat is presented only for a sector that has been handed off,
+  and at most once.
 
 The following table lists the properties of the ``exclusive`` task, which
 is an unbounded proof by 2-induction.
@@ -198,12 +200,14 @@ a_rx_owner           While a sector is received, the array the intake writes
                      is held by that sector.
 a_table              Lemma: only an entry that decodes holds an array, a
                      buffer-full victim holds none and decodes only in
-                     SECT_RUN, and every other entry that decodes holds one.
+                     SECT_RUN, a sector retired by a last-set marker decodes
+                     without an array only in SECT_RUN and SECT_DECIDE, and
+                     every other entry that decodes holds one.
 a_order              Lemma: the age order is strict, transitive and total over
                      the entries in use.
 a_receiving          Lemma: the sector being received is in its first pass,
-                     holds its array, is the youngest, and no stop is computed
-                     for it.
+                     holds its array, is the youngest, is not retired by a
+                     last-set marker, and no stop is computed for it.
 l_jobs               Lemma, in the wrapper: the jobs the environment may still
                      report for a set are jobs the scheduler counts as started
                      and not done, except while a cancel of the set is on its
@@ -254,7 +258,11 @@ for that completion, so it never retired. The ``jobs`` task failed at step
 run is never withdrawn, so the decoder may take it after the marker has given
 its set to the new sector, and the run goes on as an orphan. The ``runs``
 task states ``a_run_owner`` to 8 clocks only. The weaker ``a_job_cancelled``
-and ``a_run_orphan`` hold to the bound of the ``cancelled`` task. The
+and ``a_run_orphan`` are proved without bound by the ``cancelled`` task, a
+3-induction with the lemmas of the ``quiet`` task and the lemma ``l_runs``
+of the wrapper, which states that the one run the environment's decoder
+holds is the one the run unit counts, belongs to a set in SECT_RUN or with
+an orphan run, and is never offered again while it runs. The
 ``quiet`` task proves by 3-induction, with the lemmas of the ``jobs`` task,
 that the new sector leaves the set alone until the orphan run has reported
 (``a_orphan_quiet``), so no job or run of the new sector writes the set
@@ -276,11 +284,37 @@ released. A stopped sector is now never offered a run, as Section 6.5 of the
 interface specification states. The lemma ``a_table`` no longer allows
 either state.
 
+The ``sets`` task proves the marker rules for result sets by 3-induction,
+with the lemmas of the ``exclusive`` task. The following table lists its
+properties.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_victim             The overrun victim holds its set and has not been
+                     presented, in the marker clock included, and no older
+                     holder is unpresented. With every holder presented, the
+                     new sector is its own victim.
+a_victim_status      A marker queues a status-only frame exactly when its
+                     victim was not handed off or the new sector is its own
+                     victim.
+a_abandon            The set of a handed-off victim is abandoned in the clock
+                     after the marker, or waits in the hand-off unit for the
+                     outer decoder to take the sector. Lemma: an abandon
+                     names a set in range.
+a_overflow           A marker that takes the last free set retires at most
+                     one sector, which is decoding, neither truncated, the
+                     buffer-full victim nor the new sector, and is the oldest
+                     decoding sector that is not truncated.
+==================== ==========================================================
+
 The ``reach`` task measures a sector lifetime at this size. Its cover
 ``c_lifetime`` follows set 0 from reset through a marker, a stop of its
 sector, the hand-off and the set's return, and is reached at step 15. It
 covers also a hand-off that carries the mask of a cut pass
-(``c_cut_pass``).
+(``c_cut_pass``, step 8), a last-set retirement (``c_last_set``, step 4), an
+overrun victim younger than a presented holder (``c_skip_presented``, step
+7) and an abandon (``c_abandon``, step 8).
 
 2.6 Stop time
 -------------
@@ -366,7 +400,9 @@ azr_output      length         full           unbounded, 2-induction     PASS
 azr_output      reach          full           cover, 7 clocks            PASS
 azr_sched       exclusive      2 arrays,      unbounded, 2-induction     PASS
                                3 sets
-azr_sched       cancelled      2 arrays,      bounded, 9 clocks          PASS
+azr_sched       sets           2 arrays,      unbounded, 3-induction     PASS
+                               3 sets
+azr_sched       cancelled      2 arrays,      unbounded, 3-induction     PASS
                                3 sets
 azr_sched       jobs           2 arrays,      unbounded, 3-induction     PASS
                                3 sets
@@ -384,11 +420,11 @@ azr_sched_stop  prove          5 sets         unbounded, 2-induction     PASS
 azr_sched_stop  reach          5 sets         cover, 8 clocks            PASS
 =============== ============== ============== ========================== ===========
 
-The bound of the ``cancelled`` task, 9 clocks, is short of the 15-clock
-lifetime measured by ``c_lifetime``, because each further step of that
-bounded proof takes about twice as long as the one before (about 60 s for
-step 9 alone) and the target's time would pass 10 minutes. A cover task passes when every cover is reached within its
-depth, at the step given in Sections 2.5 and 2.7.
+A cover task passes when every cover is reached within its depth, at the
+step given in Sections 2.5 and 2.7. The ``azr_sched`` rows are those of
+``make formal-prove-azr_sched`` after the last-set and overrun rules of the
+interface specification, Sections 6.2 and 6.6. The run times below were
+measured before those rules and were not measured again.
 
 ``make formal-prove JOBS=2`` took 10 min 1 s of wall time and 3 min 35 s of
 CPU time (user and system), measured with ``time`` on this machine while other
