@@ -265,11 +265,18 @@ module azr_sched_table
   end
 
   // A buffer-full victim has no job in flight. Its cancel only covers a
-  // break of the buffer rule, which an assertion reports.
+  // break of the buffer rule, which an assertion reports. A first pass cut
+  // by a stop or a last-set marker is cancelled once its started jobs have
+  // reported, which finds no job left and tells azr_lms that the pass gives
+  // no update.
   always_comb begin
     for (int i = 0; i < SETS; i++) begin
-      new_cancel[i] = (trunc_oh[i] || victim_oh[i] || buf_full_oh[i])
-          && (sect_q[i].state == SECT_PASS);
+      logic cut_first;
+      cut_first = halted[i] && (sect_q[i].state == SECT_PASS) && !sect_q[i].ran
+          && (sect_q[i].gi == '0) && (sect_q[i].jobs_done == sect_q[i].jobs_started)
+          && !job_offered[i] && !job_start[i];
+      new_cancel[i] = ((trunc_oh[i] || victim_oh[i] || buf_full_oh[i])
+          && (sect_q[i].state == SECT_PASS)) || cut_first;
     end
   end
 
