@@ -108,6 +108,7 @@ module azr_top
   logic               [ SET_SEL_W-1:0]            set_free_tag;
   logic                                           present_valid;
   logic               [ SET_SEL_W-1:0]            present_tag;
+  // Not read while the outer decoder and the output take no abandon
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           abandon_valid;
   logic               [ SET_SEL_W-1:0]            abandon_tag;
@@ -411,7 +412,8 @@ module azr_top
   // A marker in the intake's delay line counts as a sector held.
   assign idle = sched_idle && !mark_pending;
 
-  // Presentation and abandon, not yet taken by the output
+  // The output reports no presentation, so every handed-off sector counts
+  // as not presented at a marker.
   assign present_valid = 1'b0;
   assign present_tag = '0;
 
