@@ -108,7 +108,7 @@ module azr_top
   logic               [ SET_SEL_W-1:0]            set_free_tag;
   logic                                           present_valid;
   logic               [ SET_SEL_W-1:0]            present_tag;
-  // Not read while the outer decoder and the output take no abandon
+  // Never raised while a sector counts as presented at its hand-off
   /* verilator lint_off UNUSEDSIGNAL */
   logic                                           abandon_valid;
   logic               [ SET_SEL_W-1:0]            abandon_tag;
@@ -412,10 +412,11 @@ module azr_top
   // A marker in the intake's delay line counts as a sector held.
   assign idle = sched_idle && !mark_pending;
 
-  // The output reports no presentation, so every handed-off sector counts
-  // as not presented at a marker.
-  assign present_valid = 1'b0;
-  assign present_tag = '0;
+  // The output reports no presentation. A sector counts as presented when
+  // the outer decoder takes it, so no handed-off sector is overrun and no
+  // abandon is needed.
+  assign present_valid = handoff_valid && handoff_ready && !handoff.status_only;
+  assign present_tag = SET_SEL_W'(handoff.tag);
 
   // ==========================================================================
   // Outer decoder
