@@ -329,6 +329,16 @@ frame then leaves as status only and whose set is neither read after
 ABANDON_CLOCKS nor freed. A presentation that comes after the marker clock
 for a set that the marker has given away would put the victim's full frame
 on the stream, and ``a_present_of_holder`` of ``azr_sched`` reports it.
+The output must therefore report a status beat in the clock in which
+TVALID first carries it, and must not raise TVALID with the status beat of
+a set that ``abandon_valid`` names in that clock.
+
+``azr_output`` has no presentation port, and ``azr_top`` drives
+``present_valid`` from the hand-off instead. A sector then counts as
+presented once the outer decoder takes it, so no handed-off sector is
+overrun and ``abandon_valid`` never rises. The victim is the oldest sector
+that the outer decoder has not taken, and not the one that Section 6.2 of
+the specification defines at the ports.
 
 The scheduler counts clocks in a 32-bit register that holds 1 at the first
 edge with ``rst_n`` high and rises by one at every edge. An entry stamps the
