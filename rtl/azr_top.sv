@@ -106,14 +106,11 @@ module azr_top
   azr_frame_req_t                                 frame;
   logic                                           set_free_valid;
   logic               [ SET_SEL_W-1:0]            set_free_tag;
-  logic                                           abandon_valid;
-  logic               [ SET_SEL_W-1:0]            abandon_tag;
-  logic                                           present_hold;
-  // Presentation reports, for the overrun victim
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                                           present_valid;
   logic               [ SET_SEL_W-1:0]            present_tag;
-  /* verilator lint_on UNUSEDSIGNAL */
+  logic                                           present_hold;
+  logic                                           abandon_valid;
+  logic               [ SET_SEL_W-1:0]            abandon_tag;
 
   // Output and sector buffer
   logic                                           out_dat_rd_valid;
@@ -395,6 +392,10 @@ module azr_top
       .handoff       (handoff),
       .set_free_valid(set_free_valid),
       .set_free_tag  (set_free_tag),
+      .present_valid (present_valid),
+      .present_tag   (present_tag),
+      .abandon_valid (abandon_valid),
+      .abandon_tag   (abandon_tag),
       .idle          (sched_idle),
       .receiving     (receiving),
       .held          (held),
@@ -413,10 +414,9 @@ module azr_top
   // Outer decoder
   // ==========================================================================
 
-  // The scheduler does not yet choose overrun victims by presentation.
-  assign abandon_valid = 1'b0;
-  assign abandon_tag = '0;
-  assign present_hold = 1'b0;
+  // The scheduler judges presentations up to the marker clock and abandons
+  // one clock later, so no status beat may first appear in between.
+  assign present_hold = evt.start;
 
   azr_outer u_outer (
       .clk          (clk),
