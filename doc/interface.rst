@@ -539,15 +539,19 @@ whatever the decoding and output timing.
 6.1 Sector life
 ---------------
 
-An accepted marker takes a sample array and a result set and assigns the
-next sequence number. The first detector pass streams as the sector arrives.
+The block holds four sample arrays and five result sets. An accepted marker
+takes a sample array and a result set and assigns the next sequence number. The first detector pass streams as the sector arrives.
 A global iteration is one detector pass followed by one LDPC run, whose cap
 is ``CAP_FIRST`` in the first global iteration and ``CAP_LATER`` afterwards
 (0 acts as 1 for both). A later pass takes Le_ldpc of the sector's last end
 pass as its a priori input. A sector whose run ends unconverged starts
 another global iteration when rules 1 and 2 of Section 6.4 hold, and is
 retired otherwise. A retired sector gives back its sample array at once and
-is handed to the outer decoder and output in sequence order.
+is handed to the outer decoder and output in sequence order. Its result set
+is free again for a marker taken two clocks after the last beat of its
+frames has been taken (both frames when it has an LLR frame). A truncated
+sector frees its set when it is handed off, which is not seen at the ports
+and lies between the marker that truncated it and its status beat.
 
 A detector job is started when the detector accepts it (``job_valid`` and
 ``job_ready`` in one clock), and a pass has begun when its first job has
@@ -600,10 +604,12 @@ ceil(``GUARD_BEFORE`` / P), PRESENT_LAG is 6 + B when a sample beat arrives
 in each of the B clocks after m, which is the delay from the marker's beat
 to the clock in which the block takes the marker. Every clock without a
 sample beat before the Bth beat after the marker's beat adds one clock to
-PRESENT_LAG. The victim leaves as a status-only frame with RSN 6 in its
-place in sequence order, and its result set goes to the new sector. If the outer decoder had taken the victim, it
-abandons it and reads no word of the set later than ABANDON_CLOCKS clocks
-after m + PRESENT_LAG. If the victim's LDPC run or end pass is still in
+PRESENT_LAG. The block takes the marker, and applies every rule of this
+section that a marker triggers, in clock m + PRESENT_LAG. The victim leaves
+as a status-only frame with RSN 6 in its place in sequence order, and its
+result set goes to the new sector. If the outer decoder or the output had
+taken the victim, it abandons it and reads no word of the set later than
+ABANDON_CLOCKS clocks after m + PRESENT_LAG. If the victim's LDPC run or end pass is still in
 progress, the run ends after its current iteration, and the new sector's
 first-pass jobs wait until its end pass has completed, while the new
 sector's samples are stored in its own sample array. Its first-pass jobs
@@ -707,7 +713,7 @@ INTAKE_DELAY     see 6.5 see 6.5 Last beat of a sector on ``adc_data`` to its la
 PRESENT_LAG      6 + B   6 + B   Marker beat to the clock at which presentation is
                                  judged, B = ceil(``GUARD_BEFORE`` / P), with a sample
                                  beat in every clock (Section 6.2)
-ABANDON_CLOCKS   see 6.2 see 6.2 Longest read of an abandoned set after that clock
+ABANDON_CLOCKS   2       2       Longest read of an abandoned set after that clock
 PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
                                  ``job_done``
 ENGINE_CREDIT    74,240  74,240  Engine clocks of two passes at one position per clock
@@ -831,13 +837,14 @@ RSN 0.
 
 Result sets follow a similar rule. A marker that takes the last free
 result set, leaving none free, retires the oldest sector other than the new
-one that is still decoding, with RSN 4, so a hard sector is not kept while
-finished sectors wait behind it. Its jobs that have not started are
+one that is still decoding (neither retired nor stopped) and has completed
+its first detector pass, with RSN 4, so a hard sector is not kept while
+finished sectors wait behind it. A first pass is never cut by this rule. Its jobs that have not started are
 dropped, its started jobs run to their ``job_done``, and its run ends as at
 a stop (Section 6.5). It gives back its sample array once its started jobs
 have ended. SEGMASK, GI and ITERS are those of a stopped sector, and
 STOPCLK is 0. Like every failed sector, it has an LLR frame when
-``LLR_MODE`` asks for one. When no other sector is decoding, nothing is
+``LLR_MODE`` asks for one. When no such sector exists, nothing is
 retired. A marker that finds every sample array taken and takes the last
 free result set retires one sector by the rule above and, if that sector
 is not the oldest holder of a sample array, the oldest holder as well.

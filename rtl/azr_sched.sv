@@ -135,6 +135,7 @@ module azr_sched
   set_mask_t                 converged_wait;
   set_mask_t                 candidate;
   set_mask_t                 decoding;
+  set_mask_t                 first_pass;
   set_mask_t                 cancel_pending;
   set_mask_t                 run_offered;
   logic                      rx_pass_ok;
@@ -171,6 +172,7 @@ module azr_sched
       .output_mask     (output_mask),
       .presented_mask  (presented_mask),
       .decoding        (decoding),
+      .first_pass      (first_pass),
       .holder_mask     (holder_mask),
       .array_taken     (array_taken),
       .older           (older_q),
@@ -450,6 +452,7 @@ module azr_sched
       .converged_wait (converged_wait),
       .candidate      (candidate),
       .decoding       (decoding),
+      .first_pass     (first_pass),
       .new_cancel     (new_cancel)
   );
 
