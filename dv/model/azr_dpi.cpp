@@ -63,6 +63,8 @@ const std::map<std::string, double> kDefaults = {
     {"stall_clocks", 0},
     {"stall2_at", -1},       // clock at which TREADY goes low a second time
     {"stall2_clocks", 0},
+    {"stall_rate", 0},       // percent of clocks that begin a burst of TREADY low
+    {"stall_max", 1},        // longest such burst in clocks
     {"hold_sector", -1},     // sector whose marker waits hold_clocks idle clocks
     {"hold_clocks", 0},
     {"latency_check", 0},    // first-iteration latency target fails the run
@@ -95,13 +97,16 @@ const std::map<std::string, double> kDefaults = {
     {"expect_buffer_full", 0},  // least number of RSN 4 frames
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
     {"expect_overrun_run", 0},  // least number of overrun frames whose last run is unconverged
-    {"victim_check", 0},     // overrun victims must be the model's, every marker settled
-    {"expect_victims", 0},   // least number of markers with a decided victim
+    {"victim_check", 0},     // every marker without a free result set, or taking the last one, settled
+    {"expect_victims", 0},   // least number of markers with a settled victim
     {"expect_new_victim", 0},   // least number of new sectors as victims
-    {"expect_first_pass", 0},   // least number of victims in their first pass
-    {"expect_waiting", 0},   // least number of victims behind an unfinished sector frame
+    {"expect_first_pass", 0},   // least number of older victims with no pass completed
+    {"expect_waiting", 0},   // least number of victims older than the new sector
     {"expect_converged", 0},    // least number of converged victims
     {"expect_run_pending", 0},  // least number of victims with no run after their last pass
+    {"expect_set_retired", 0},  // least number of sectors retired by a marker taking the last free set
+    {"expect_second_gi", 0},    // least number of sectors converging in their second global iteration
+    {"expect_interleaved", 0},  // least number of sector frames begun inside an LLR frame
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
 };
@@ -136,7 +141,9 @@ struct stream_state {
   size_t                       next  = 0;
   int                          lanes = 8;
   std::mt19937_64              ready_rng;
+  std::mt19937_64              burst_rng;
   long                         ready_calls = 0;
+  long                         burst_left  = 0;
   std::vector<std::pair<int, uint32_t>> registers;
 };
 
@@ -242,6 +249,7 @@ int azr_tb_stream_build(int lanes) {
   stream.lanes   = lanes;
   stream.channel = std::make_unique<azr_channel>(cfg);
   stream.ready_rng.seed(cfg.seed * 0x5851f42d4c957f2dULL + 11);
+  stream.burst_rng.seed(cfg.seed * 0x2545f4914f6cdd1dULL + 17);
   plan_registers();
 
   azr_channel                           &ch = *stream.channel;
@@ -380,7 +388,17 @@ int azr_tb_ready(void) {
   const long stall2   = setting("stall2_at");
   const bool stalled  = (stall_at >= 0 && clock >= stall_at && clock < stall_at + setting("stall_clocks")) ||
                        (stall2 >= 0 && clock >= stall2 && clock < stall2 + setting("stall2_clocks"));
-  return uniform(stream.ready_rng) >= settings.at("bp") && !stalled ? 1 : 0;
+  const bool ready    = uniform(stream.ready_rng) >= settings.at("bp") && !stalled;
+
+  // Bursts of TREADY low at random throughout, drawn apart from bp
+  bool burst = stream.burst_left > 0;
+  if (burst) --stream.burst_left;
+  else if (settings.at("stall_rate") > 0.0 && uniform(stream.burst_rng) < settings.at("stall_rate")) {
+    std::uniform_int_distribution<long> length(1, std::max(1L, setting("stall_max")));
+    stream.burst_left = length(stream.burst_rng) - 1;
+    burst             = true;
+  }
+  return ready && !burst ? 1 : 0;
 }
 
 void azr_tb_report(void) {
@@ -401,6 +419,9 @@ void azr_tb_report(void) {
   if (setting("stall2_at") >= 0)
     std::printf("azr_tb: TREADY low again from clock %ld for %ld clocks\n", setting("stall2_at"),
                 setting("stall2_clocks"));
+  if (settings.at("stall_rate") > 0.0)
+    std::printf("azr_tb: TREADY low in bursts of 1 to %ld clocks begun in %.1f %% of clocks\n",
+                std::max(1L, setting("stall_max")), settings.at("stall_rate"));
   if (setting("hold_sector") >= 0)
     std::printf("azr_tb: %ld idle clocks before the marker of sector %ld\n", setting("hold_clocks"),
                 setting("hold_sector"));
