@@ -114,21 +114,17 @@ module azr_tb;
       REG_CNT_LOST
   };
 
-  // Overrun victims as the model decides them
-  localparam int RULE_NEW = 0;
-  localparam int RULE_FIRST_PASS = 1;
-  localparam int RULE_FRAME_BEFORE = 2;
+  // Result sets and overrun victims at the ports
+  localparam int SETS = 5;
+  // Marker beat to the clock at which presentation is judged. PRESENT_LAG
+  // has no figure yet, so this value stands in for it.
+  localparam int PRESENT_LAG = 64;
   localparam int STATE_NO_PASS = 1;
   localparam int STATE_CONVERGED = 2;
   localparam int STATE_NO_RUN = 3;
   localparam int STATE_RUN_CUT = 4;
   localparam int STATE_FULL_RUN = 5;
   localparam int STATES = 6;
-  localparam string RULE_NAME[3] = '{
-      "every older holder started",
-      "in its first pass",
-      "behind an unfinished sector frame"
-  };
   localparam string STATE_NAME[STATES] = '{
       "full frame",
       "no pass completed",
@@ -136,12 +132,6 @@ module azr_tb;
       "no run after its last pass",
       "last run cut below its cap",
       "last run unconverged at its cap"
-  };
-  localparam string UNDECIDED_NAME[4] = '{
-      "",
-      "a set freed within the port allowance of the marker",
-      "a truncated holder",
-      "a holder neither started nor provably waiting"
   };
 
   typedef enum int {
@@ -252,7 +242,6 @@ module azr_tb;
 
   // Scoreboard, cleared by reset
   frame_e         frame_kind;
-  bit             frame_dest;
   int             frame_beat;
   int             frame_seq;
   int             frame_errors;
@@ -262,7 +251,6 @@ module azr_tb;
   bit             frame_latency_due;
   int             next_seq;
   int             sector_frames;
-  int             last_replayed;
   int             frame_written;
   int             written_sector     [int];
   bit     [127:0] replayed_status;
@@ -279,9 +267,31 @@ module azr_tb;
   longint         status_cycle_of    [int];
   longint         prev_status_of     [int];
   int             upper_pending      [$];
-  bit             open_at_marker     [int];
   bit             full_frame_of      [int];
-  bit             first_beat_seen;
+
+  // Frames per TDEST, cleared by reset
+  bit             llr_open;
+  bit             llr_presented;
+  int             llr_seq;
+  int             llr_beat;
+  int             llr_errors;
+  longint         llr_start_cycle;
+  int             beat_dest;
+  int             llr_between;
+  bit             sector_llr_due;
+  bit     [127:0] data_expected      [DATA_BEATS];
+  bit     [127:0] llr_expected       [int];
+  bit             llr_due_of         [int];
+
+  // Result sets and clock stamps, cleared by reset
+  longint         clock_base;
+  longint         present_cycle      [int];
+  longint         sector_end_cycle   [int];
+  longint         frames_end_cycle   [int];
+  longint         retire_cycle       [int];
+  logic   [ 31:0] stopclk_of         [int];
+  int             overrun_state_of   [int];
+  int             victim_marker_of   [int];
 
   // Totals over the run
   int             total_frames;
@@ -310,12 +320,22 @@ module azr_tb;
   int             overrun_run_frames;
   int             upper_checks;
   int             first_pass_checks;
-  int             overrun_checks;
   bit             victim_check;
   int             victim_decided;
   int             victim_undecided;
   int             victim_unexplained;
-  int             victim_rule        [3];
+  int             victim_new;
+  int             victim_first_pass;
+  int             victim_older;
+  int             victim_close;
+  int             set_markers;
+  int             set_retired;
+  int             set_unseen;
+  int             set_undecided;
+  int             set_idle;
+  int             second_gi_frames;
+  int             interleaved_frames;
+  longint         sector_bubbles;
   int             victim_state       [STATES];
   int             upper_bounded;
   longint         upper_margin;
@@ -335,9 +355,11 @@ module azr_tb;
 
   function automatic void mismatch(input int seq, input string field, input logic [127:0] expected,
                                    input logic [127:0] got);
-    frame_errors++;
+    int count;
+    if (beat_dest != 0) count = ++llr_errors;
+    else count = ++frame_errors;
     errors++;
-    if (frame_errors <= PRINT_LIMIT)
+    if (count <= PRINT_LIMIT)
       $error(
           "MISMATCH seed %0d sector %0d field %s expected %0h got %0h",
           seed,
@@ -366,7 +388,6 @@ module azr_tb;
     frame_beat      = 0;
     next_seq        = 0;
     sector_frames   = 0;
-    last_replayed   = -1;
     markers         = 0;
     count_truncated = 0;
     count_overrun   = 0;
@@ -381,15 +402,31 @@ module azr_tb;
     status_cycle_of.delete();
     prev_status_of.delete();
     upper_pending.delete();
-    open_at_marker.delete();
     full_frame_of.delete();
-    first_beat_seen = 1'b0;
+    llr_open        = 1'b0;
+    llr_presented   = 1'b0;
+    llr_seq         = 0;
+    llr_beat        = 0;
+    llr_errors      = 0;
+    llr_start_cycle = 0;
+    beat_dest       = 0;
+    llr_between     = 0;
+    sector_llr_due  = 1'b0;
+    foreach (data_expected[i]) data_expected[i] = '0;
+    llr_expected.delete();
+    llr_due_of.delete();
+    present_cycle.delete();
+    sector_end_cycle.delete();
+    frames_end_cycle.delete();
+    retire_cycle.delete();
+    stopclk_of.delete();
+    overrun_state_of.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
 
   function automatic int outstanding();
     return azr_m_sectors() - sector_frames + llr_pending.size() +
-        (frame_kind != FRAME_NONE ? 1 : 0);
+        (frame_kind != FRAME_NONE ? 1 : 0) + (llr_open ? 1 : 0);
   endfunction
 
   // Expected status of the sector in replayed_status
@@ -399,7 +436,6 @@ module azr_tb;
       fail($sformatf("model does not know sector %0d", seq));
       replayed_status = '0;
     end
-    last_replayed = seq;
   endfunction
 
   function automatic void sector_summary();
@@ -577,72 +613,289 @@ module azr_tb;
     upper_pending = keep;
   endfunction
 
-  // An overrun takes the oldest sector whose frame has not started. The
-  // last marker before this status beat is at or after the one that overran
-  // seq. When another frame was open on the stream at that marker, no older
-  // full frame whose status beat came after it had started, so seq was not
-  // the oldest.
-  function automatic void overrun_order(input int seq);
-    int last;
+  // ==========================================================================
+  // Result sets and overrun victims
+  // ==========================================================================
 
-    last = -1;
-    foreach (marker_cycle[m]) if (marker_cycle[m] < cycle) last = m;
-    if (last < 0 || !open_at_marker.exists(last) || !open_at_marker[last]) return;
-    overrun_checks++;
-    for (int older = seq - 1; older >= 0 && older > seq - STOP_REACH; older--) begin
-      if (!status_cycle_of.exists(older) || !full_frame_of[older]) continue;
-      if (status_cycle_of[older] > marker_cycle[last])
-        mismatch(seq, $sformatf(
-                 "overrun sector, older sector %0d had not started its frame at the marker of %0d",
-                 older, last), wide(older), wide(seq));
-    end
+  // Clock of the specification for a testbench cycle, counted from the
+  // first edge after reset
+  function automatic longint port_clock(input longint at);
+    return at - clock_base;
   endfunction
 
-  // Overrun victims against the model's choice at every marker that found
-  // no free result set. With victim_check a marker that the model cannot
-  // settle fails the run, and without it the differences are only printed.
-  function automatic void victim_checks();
-    int    markers_full;
-    int    marker;
-    int    victim;
-    int    rule;
-    int    undecided;
-    int    holder;
-    int    rsn;
-    int    state;
-    int    extra;
-    string field;
+  // Mismatch of a clock, printed in decimal
+  function automatic void clock_mismatch(input int seq, input string field, input longint expected,
+                                         input longint got);
+    errors++;
+    $error("MISMATCH seed %0d sector %0d field %s expected clock %0d got clock %0d", seed, seq, field,
+           expected, got);
+  endfunction
 
-    markers_full = azr_m_victims();
-    for (int i = 0; i < markers_full; i++) begin
-      azr_m_victim(i, marker, victim, rule, undecided, holder, rsn, state);
-      if (undecided != 0) begin
-        victim_undecided++;
-        $display("overrun: marker of sector %0d undecided, %s (sector %0d)", marker,
-                 UNDECIDED_NAME[undecided], holder);
+  // Mismatch of a marker's outcome, found after the frames have left
+  function automatic void rule_mismatch(input int seq, input string field,
+                                        input logic [127:0] expected, input logic [127:0] got);
+    errors++;
+    $error("MISMATCH seed %0d sector %0d field %s expected %0h got %0h", seed, seq, field, expected,
+           got);
+  endfunction
+
+  // Last clock by which the block has seen marker n, from the beat that
+  // carries the sample GUARD_BEFORE after it and the port allowance
+  function automatic longint marker_seen(input int n);
+    int guard;
+    int beat;
+
+    guard = int'(shadow[REG_ERASURE][23:16]);
+    beat  = marker_beat[n] + guard / P;
+    if (beat < beat_cycle.size()) return beat_cycle[beat] + longint'(PORT_DELAY);
+    return marker_cycle[n] + longint'(guard / P) + longint'(PORT_DELAY);
+  endfunction
+
+  function automatic bit truncated_of(input int seq);
+    logic [127:0] status;
+
+    if (!status_of.exists(seq) || full_frame_of[seq]) return 1'b0;
+    status = status_of[seq];
+    return status[16:14] == RSN_TRUNCATED;
+  endfunction
+
+  // State in which an overrun victim left, from its replay
+  function automatic int overrun_state(input logic [127:0] status);
+    int gi;
+    int iters;
+
+    gi = int'(status[22:19]);
+    if (gi == 0) return STATE_NO_PASS;
+    if (azr_m_replay_converged() != 0) return STATE_CONVERGED;
+    if (gi > GI_MAX) return STATE_FULL_RUN;
+    iters = int'(status[23+4*(gi-1)+:4]);
+    if (iters == 0) return STATE_NO_RUN;
+    return iters < cap_of(gi - 1) ? STATE_RUN_CUT : STATE_FULL_RUN;
+  endfunction
+
+  // Clock stamps of the schedule beat. RETCLK is never 0, comes after the
+  // sector's last sample beat and before its status beat was presented,
+  // and a sector retired for buffer full was not stopped.
+  function automatic void schedule_stamps(input int seq, input logic [127:0] status,
+                                          input logic [127:0] schedule);
+    longint retired;
+
+    stopclk_of[seq]   = schedule[63:32];
+    retired           = clock_base + longint'(schedule[127:96]);
+    retire_cycle[seq] = retired;
+    if (schedule[127:96] == 32'd0) mismatch(seq, "RETCLK", 128'(1), '0);
+    if (last_sample_cycle.exists(seq) && retired <= last_sample_cycle[seq])
+      clock_mismatch(seq, "RETCLK not after the sector's last sample beat",
+                     port_clock(last_sample_cycle[seq]) + 1, port_clock(retired));
+    if (present_cycle.exists(seq) && retired >= present_cycle[seq])
+      clock_mismatch(seq, "RETCLK not before the status beat was presented",
+                     port_clock(present_cycle[seq]) - 1, port_clock(retired));
+    if (status[16:14] == RSN_BUF_FULL && schedule[63:32] != 32'd0)
+      mismatch(seq, "STOPCLK of a sector retired for buffer full", '0, 128'(schedule[63:32]));
+  endfunction
+
+  // Victim frame of marker n, which found no free result set
+  function automatic void victim_frame(input int n, input int victim);
+    logic [127:0] status;
+    string        at;
+
+    if (!status_of.exists(victim)) return;
+    status = status_of[victim];
+    at     = $sformatf("the overrun victim at the marker of sector %0d", n);
+    if (full_frame_of[victim])
+      rule_mismatch(victim, {"frame length of ", at}, wide(1), wide(SECTOR_BEATS));
+    if (status[13:12] != OUT_STATUS_ONLY)
+      rule_mismatch(victim, {"OUT of ", at}, wide(int'(OUT_STATUS_ONLY)), 128'(status[13:12]));
+    if (status[16:14] != RSN_OVERRUN)
+      rule_mismatch(victim, {"RSN of ", at}, wide(int'(RSN_OVERRUN)), 128'(status[16:14]));
+    if (status[18:17] != 2'd0) rule_mismatch(victim, {"BCH of ", at}, '0, 128'(status[18:17]));
+    if (status[102:55] !== 48'hFFFF_FFFF_FFFF)
+      rule_mismatch(victim, {"CORR of ", at}, 128'(48'hFFFF_FFFF_FFFF), 128'(status[102:55]));
+    if (victim == n && status[54:19] != '0)
+      rule_mismatch(victim, {"GI and ITERS of a new sector as ", at}, '0, 128'(status[54:19]));
+  endfunction
+
+  // Marker n takes the last free result set. The oldest other sector still
+  // decoding, told by its RETCLK, is retired by it with RSN 4, or RSN 0 or
+  // 7 when its run converged.
+  function automatic void last_set_check(input int n);
+    logic [127:0] status;
+    longint       seen;
+    int           rsn;
+
+    set_markers++;
+    seen = marker_seen(n);
+    for (int s = 0; s < n; s++) begin
+      if (!status_of.exists(s)) begin
+        set_unseen++;
+        $display("result sets: marker of sector %0d took the last free set, sector %0d left no frame", n, s);
+        return;
+      end
+      status = status_of[s];
+      if (!full_frame_of[s]) begin
+        if (status[16:14] == RSN_TRUNCATED) continue;
+        if (victim_marker_of.exists(s)) continue;
+        set_unseen++;
+        $display(
+            "result sets: marker of sector %0d took the last free set, sector %0d was overrun later, so its retirement there is not seen",
+            n, s);
+        return;
+      end
+      if (!retire_cycle.exists(s) || retire_cycle[s] <= marker_cycle[n]) continue;
+      rsn = int'(status[16:14]);
+      if (retire_cycle[s] > seen) begin
+        clock_mismatch(s, $sformatf(
+                       "RETCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
+                       n), port_clock(seen), port_clock(retire_cycle[s]));
+        return;
+      end
+      if (rsn == int'(RSN_BUF_FULL) || rsn == int'(RSN_NONE) || rsn == int'(RSN_WRONG_CW)) begin
+        set_retired++;
+        $display(
+            "result sets: marker of sector %0d at clock %0d took the last free set and retired sector %0d at clock %0d with RSN %0d",
+            n, port_clock(marker_cycle[n]), s, port_clock(retire_cycle[s]), rsn);
+      end else begin
+        set_undecided++;
+        $display(
+            "result sets: marker of sector %0d took the last free set while sector %0d was retired with RSN %0d at clock %0d, so the sector it retires is open",
+            n, s, rsn, port_clock(retire_cycle[s]));
         if (victim_check)
-          fail($sformatf("overrun victim at the marker of sector %0d undecided", marker));
+          fail($sformatf("sector retired at the marker of sector %0d undecided", n));
+      end
+      return;
+    end
+    set_idle++;
+    $display("result sets: marker of sector %0d took the last free set with no other sector decoding", n);
+  endfunction
+
+  // Result sets over the markers since the last reset, judged once the
+  // stream is done or a reset ends it. A set is taken at an accepted marker
+  // and freed at the last beat of the sector's frames, and a victim gives
+  // its set to the new sector. A set freed within the port allowance of a
+  // marker, or held by a truncated sector, leaves the count of free sets
+  // open, and a marker whose outcome turns on it is undecided.
+  function automatic void result_set_checks(input longint epoch_end);
+    logic   [127:0] status;
+    int             holders[$];
+    int             kept   [$];
+    int             certain;
+    int             doubtful;
+    int             victim;
+    int             place;
+    bit             settled;
+    longint         judged;
+    longint         freed;
+
+    victim_marker_of.delete();
+    settled = 1'b1;
+    for (int n = 0; n < markers; n++) begin
+      judged = marker_cycle[n] + longint'(PRESENT_LAG);
+      if (judged + longint'(PORT_DELAY) >= epoch_end) begin
+        settled = 1'b0;
+        break;
+      end
+
+      // Sets freed by the marker
+      kept.delete();
+      certain  = 0;
+      doubtful = 0;
+      foreach (holders[i]) begin
+        freed = frames_end_cycle.exists(holders[i]) ? frames_end_cycle[holders[i]] : -1;
+        if (freed >= 0 && freed + longint'(PORT_DELAY) < marker_cycle[n]) continue;
+        kept.push_back(holders[i]);
+        if ((freed >= 0 && freed <= judged) || truncated_of(holders[i])) doubtful++;
+        else certain++;
+      end
+      holders = kept;
+
+      // A free set, the last one retiring the oldest sector still decoding
+      if (certain + doubtful < SETS) begin
+        if (certain + doubtful == SETS - 1 && doubtful == 0) last_set_check(n);
+        else if (certain + doubtful == SETS - 1) begin
+          set_undecided++;
+          $display("result sets: marker of sector %0d, whether it took the last free set is open", n);
+          if (victim_check) fail($sformatf("last free set at the marker of sector %0d undecided", n));
+        end
+        holders.push_back(n);
         continue;
       end
+      if (certain < SETS) begin
+        victim_undecided++;
+        $display("result sets: marker of sector %0d, whether it found a free set is open", n);
+        if (victim_check) fail($sformatf("overrun victim at the marker of sector %0d undecided", n));
+        settled = 1'b0;
+        break;
+      end
+
+      // Oldest holder whose status beat was not presented by the judged clock
+      victim = n;
+      place  = -1;
+      foreach (holders[i]) begin
+        if (present_cycle.exists(holders[i]) && present_cycle[holders[i]] <= judged) continue;
+        victim = holders[i];
+        place  = i;
+        break;
+      end
+      foreach (holders[i]) begin
+        if (place >= 0 && i > place) break;
+        if (present_cycle.exists(holders[i]) &&
+            present_cycle[holders[i]] > judged - longint'(PORT_DELAY) &&
+            present_cycle[holders[i]] <= judged + longint'(PORT_DELAY)) begin
+          victim_close++;
+          $display(
+              "result sets: marker of sector %0d, status beat of sector %0d presented %0d clocks from the judged clock",
+              n, holders[i], present_cycle[holders[i]] - judged);
+        end
+      end
       victim_decided++;
-      victim_rule[rule]++;
-      if (rsn == int'(RSN_OVERRUN)) victim_state[state]++;
-      $display("overrun: marker of sector %0d, victim %0d (%s), left as %s", marker, victim,
-               RULE_NAME[rule], rsn == int'(RSN_OVERRUN) ? STATE_NAME[state] : $sformatf(
-               "RSN %0d", rsn));
-      if (rsn != int'(RSN_OVERRUN)) begin
-        field = $sformatf("RSN of the overrun victim at the marker of sector %0d", marker);
-        if (victim_check) mismatch(victim, field, wide(int'(RSN_OVERRUN)), wide(rsn));
-        else $display("overrun: %s differs, not enforced without victim_check", field);
+      victim_marker_of[victim] = n;
+      if (victim == n) victim_new++;
+      else victim_older++;
+      if (victim != n && status_of.exists(victim)) begin
+        status = status_of[victim];
+        if (status[22:19] == 4'd0) victim_first_pass++;
+      end
+      if (overrun_state_of.exists(victim)) victim_state[overrun_state_of[victim]]++;
+      $display("result sets: marker of sector %0d at clock %0d found no free set, victim %0d%s", n,
+               port_clock(marker_cycle[n]), victim, victim == n ? ", the new sector" :
+               (overrun_state_of.exists(victim) ? {", ", STATE_NAME[overrun_state_of[victim]]} : ""));
+      victim_frame(n, victim);
+      if (place >= 0) begin
+        holders.delete(place);
+        holders.push_back(n);
       end
     end
 
-    for (int i = 0; azr_m_unexpected_overrun(i) >= 0; i++) begin
-      extra = azr_m_unexpected_overrun(i);
-      victim_unexplained++;
-      field = "overrun of a sector that no marker made a victim";
-      if (victim_check) mismatch(extra, field, '0, 128'(1));
-      else $display("overrun: sector %0d, %s, not enforced without victim_check", extra, field);
+    // Every overrun is the victim of a marker
+    if (settled)
+      foreach (status_of[seq]) begin
+        status = status_of[seq];
+        if (full_frame_of[seq] || status[16:14] != RSN_OVERRUN || victim_marker_of.exists(seq)) continue;
+        victim_unexplained++;
+        rule_mismatch(seq, "overrun of a sector that no marker made a victim", '0, 128'(1));
+      end
+    buffer_full_checks();
+  endfunction
+
+  // A sector retired for buffer full is retired at a younger sector's marker
+  function automatic void buffer_full_checks();
+    logic   [127:0] status;
+    longint         nearest;
+    bit             matched;
+
+    foreach (status_of[seq]) begin
+      status = status_of[seq];
+      if (!full_frame_of[seq] || status[16:14] != RSN_BUF_FULL || !retire_cycle.exists(seq)) continue;
+      matched = 1'b0;
+      nearest = 0;
+      for (int n = seq + 1; n < markers; n++) begin
+        if (marker_cycle[n] > retire_cycle[seq]) break;
+        nearest = marker_seen(n);
+        if (retire_cycle[seq] <= nearest) matched = 1'b1;
+      end
+      if (!matched)
+        clock_mismatch(seq, "RETCLK of a sector retired for buffer full, at no marker",
+                       port_clock(nearest), port_clock(retire_cycle[seq]));
     end
   endfunction
 
@@ -884,14 +1137,15 @@ module azr_tb;
     full_frame_of[seq]   = !m_axis_tlast;
     upper_stop_checks(seq);
     if (!m_axis_tlast) upper_pending.push_back(seq);
-    if (m_axis_tlast && m_axis_tdata[16:14] == RSN_OVERRUN) overrun_order(seq);
-    if (m_axis_tlast) azr_m_frame_seen(seq, 0, 1);
+    if (llr_open) interleaved_frames++;
     sector_frames++;
     total_frames++;
-    if (m_axis_tlast) sector_status(1'b0, {96'h0, ALL_SEGMENTS});
-    else begin
+    if (m_axis_tlast) begin
+      sector_end_cycle[seq] = cycle;
+      frames_end_cycle[seq] = cycle;
+      sector_status(1'b0, {96'h0, ALL_SEGMENTS});
+    end else begin
       frame_kind = FRAME_SCHEDULE;
-      frame_dest = 1'b0;
       frame_beat = 0;
     end
   endfunction
@@ -901,8 +1155,6 @@ module azr_tb;
     if (m_axis_tdest !== 1'b0) mismatch(frame_seq, "TDEST of the schedule beat", '0, 128'(m_axis_tdest));
     if (m_axis_tuser !== 1'b1) mismatch(frame_seq, "TUSER of the schedule beat", 128'(1), 128'(m_axis_tuser));
     if (m_axis_tlast !== 1'b0) mismatch(frame_seq, "TLAST at beat 1", '0, 128'(m_axis_tlast));
-    if (m_axis_tdata[127:32] !== '0)
-      mismatch(frame_seq, "schedule beat above SEGMASK", '0, 128'(m_axis_tdata[127:32]));
     sector_status(1'b1, m_axis_tdata);
     frame_kind = FRAME_SECTOR;
     frame_beat = 0;
@@ -912,6 +1164,7 @@ module azr_tb;
   function automatic void sector_status(input bit full_frame, input bit [127:0] schedule);
     bit   [127:0] expected;
     bit   [127:0] schedule_expected;
+    bit   [127:0] llr_beat_expected;
     bit   [ 31:0] segmask;
     bit           status_only;
     int           seq;
@@ -930,10 +1183,23 @@ module azr_tb;
       field_got      = field_of(frame_status_in, FIELD_LO[f], FIELD_W[f]);
       if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
     end
+    // SEGMASK from the model, the clock stamps from the rules they follow,
+    // and the beats of both frames kept, as frames of the two TDEST values
+    // interleave
     if (full_frame) begin
       azr_m_schedule_beat(schedule_expected);
-      if (schedule !== schedule_expected) mismatch(seq, "SEGMASK", schedule_expected, schedule);
-    end
+      if (schedule[31:0] !== schedule_expected[31:0])
+        mismatch(seq, "SEGMASK", 128'(schedule_expected[31:0]), 128'(schedule[31:0]));
+      schedule_stamps(seq, frame_status_in, schedule);
+      for (int b = 0; b < DATA_BEATS; b++) azr_m_data_beat(b, data_expected[b]);
+      if (azr_m_replay_converged() != 0 && frame_status_in[22:19] == 4'd2) second_gi_frames++;
+    end else if (expected[16:14] == RSN_OVERRUN) overrun_state_of[seq] = overrun_state(frame_status_in);
+    sector_llr_due = full_frame && (llr_mode == 2 || (llr_mode == 1 && expected[13:12] == OUT_FAILED));
+    if (sector_llr_due)
+      for (int b = 0; b < LLR_BEATS; b++) begin
+        azr_m_llr_beat(b, llr_beat_expected);
+        llr_expected[seq*4096+b] = llr_beat_expected;
+      end
 
     schedule_checks(seq, frame_status_in, segmask);
 
@@ -956,83 +1222,132 @@ module azr_tb;
   function automatic void llr_header();
     int seq;
 
-    seq          = int'(m_axis_tdata[11:0]);
-    frame_seq         = seq;
-    frame_errors      = 0;
-    frame_start_cycle = cycle;
-    frame_kind        = FRAME_LLR;
-    frame_dest   = 1'b1;
-    frame_beat   = 0;
+    seq             = int'(m_axis_tdata[11:0]);
+    llr_seq         = seq;
+    llr_errors      = 0;
+    llr_start_cycle = cycle;
+    llr_open        = 1'b1;
+    llr_presented   = 1'b0;
+    llr_beat        = 0;
     if (m_axis_tdata[127:12] !== '0) mismatch(seq, "LLR header", '0, m_axis_tdata);
+    if (m_axis_tlast !== 1'b0) mismatch(seq, "TLAST on the LLR header", '0, 128'(m_axis_tlast));
     if (llr_pending.size() == 0) begin
       mismatch(seq, "LLR frame without sector", '0, wide(seq));
       return;
     end
     if (llr_pending[0] != seq) mismatch(seq, "LLR sequence", wide(llr_pending[0]), wide(seq));
     void'(llr_pending.pop_front());
-    if (!status_of.exists(seq)) begin
-      mismatch(seq, "LLR frame before its sector frame", '0, wide(seq));
-      return;
-    end
-    if (last_replayed != seq) replay(seq, status_of[seq], 1'b1, {96'h0, segmask_of[seq]});
   endfunction
 
+  // LLR beat, from the beats kept at the sector's replay
+  function automatic void llr_data_beat();
+    bit [127:0] expected;
+    int         key;
+
+    if (m_axis_tuser !== 1'b0) mismatch(llr_seq, "TUSER inside LLR frame", '0, 128'(m_axis_tuser));
+    key      = llr_seq * 4096 + llr_beat;
+    expected = llr_expected.exists(key) ? llr_expected[key] : '0;
+    if (m_axis_tdata !== expected)
+      mismatch(llr_seq, $sformatf("LLR beat %0d", llr_beat), expected, m_axis_tdata);
+    if (m_axis_tlast !== (llr_beat == LLR_BEATS - 1))
+      mismatch(llr_seq, $sformatf("TLAST at LLR frame beat %0d", llr_beat + 1),
+               128'(llr_beat == LLR_BEATS - 1), 128'(m_axis_tlast));
+    llr_expected.delete(key);
+
+    if (llr_beat == LLR_BEATS - 1 || m_axis_tlast === 1'b1) begin
+      for (int b = llr_beat + 1; b < LLR_BEATS; b++) llr_expected.delete(llr_seq * 4096 + b);
+      frames_end_cycle[llr_seq] = cycle;
+      total_llr_frames++;
+      $display("llr    %4d clock %0d %s", llr_seq, llr_start_cycle,
+               llr_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", llr_errors));
+      llr_open = 1'b0;
+    end else llr_beat++;
+  endfunction
+
+  // Data beat of a sector frame
   function automatic void data_beat();
-    bit           [127:0] expected;
     bit           [127:0] written;
     azr_outcome_e         outcome;
     int                   last_beat;
-    bit                   llr_wanted;
 
-    last_beat = frame_kind == FRAME_SECTOR ? DATA_BEATS - 1 : LLR_BEATS - 1;
-    if (m_axis_tdest !== frame_dest)
-      mismatch(frame_seq, "TDEST inside frame", 128'(frame_dest), 128'(m_axis_tdest));
+    last_beat = DATA_BEATS - 1;
     if (m_axis_tuser !== 1'b0) mismatch(frame_seq, "TUSER inside frame", '0, 128'(m_axis_tuser));
-
-    if (frame_kind == FRAME_SECTOR) azr_m_data_beat(frame_beat, expected);
-    else azr_m_llr_beat(frame_beat, expected);
-    if (m_axis_tdata !== expected)
-      mismatch(frame_seq, $sformatf(
-               "%s beat %0d", frame_kind == FRAME_SECTOR ? "data" : "LLR", frame_beat), expected,
+    if (m_axis_tdata !== data_expected[frame_beat])
+      mismatch(frame_seq, $sformatf("data beat %0d", frame_beat), data_expected[frame_beat],
                m_axis_tdata);
 
     // A clean or corrected sector must also give back the data written
     outcome = azr_outcome_e'(frame_status[13:12]);
-    if (frame_kind == FRAME_SECTOR && frame_written >= 0 &&
-        (outcome == OUT_CLEAN || outcome == OUT_CORRECTED)) begin
+    if (frame_written >= 0 && (outcome == OUT_CLEAN || outcome == OUT_CORRECTED)) begin
       azr_tb_written_beat(frame_written, frame_beat, written);
       if (m_axis_tdata !== written)
         mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
     end
     if (m_axis_tlast !== (frame_beat == last_beat))
-      mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + (frame_kind == FRAME_SECTOR ? 2 : 1)),
-               128'(frame_beat == last_beat), 128'(m_axis_tlast));
+      mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + 2), 128'(frame_beat == last_beat),
+               128'(m_axis_tlast));
 
     if (frame_beat == last_beat || m_axis_tlast === 1'b1) begin
-      azr_m_frame_seen(frame_seq, int'(frame_dest), 1);
-      if (frame_kind == FRAME_SECTOR) begin
-        if (frame_latency_due) sector_latency(frame_seq);
-        sector_summary();
-        llr_wanted = llr_mode == 2 || (llr_mode == 1 && outcome == OUT_FAILED);
-        if (llr_wanted) llr_pending.push_back(frame_seq);
-      end else begin
-        total_llr_frames++;
-        $display("llr    %4d clock %0d %s", frame_seq, frame_start_cycle,
-                 frame_errors == 0 ? "ok" : $sformatf("%0d MISMATCHES", frame_errors));
-      end
+      sector_end_cycle[frame_seq] = cycle;
+      if (frame_latency_due) sector_latency(frame_seq);
+      sector_summary();
+      if (sector_llr_due) begin
+        llr_pending.push_back(frame_seq);
+        llr_due_of[frame_seq] = 1'b1;
+      end else frames_end_cycle[frame_seq] = cycle;
       frame_kind = FRAME_NONE;
     end else frame_beat++;
   endfunction
 
+  // Beats on TVALID before they are taken: the first clock at which each
+  // status beat is presented, and an LLR header only once its sector frame
+  // has ended
+  function automatic void present_beat();
+    int seq;
+
+    seq = int'(m_axis_tdata[11:0]);
+    if (m_axis_tdest === 1'b0 && frame_kind == FRAME_NONE && !present_cycle.exists(seq))
+      present_cycle[seq] = cycle;
+    if (m_axis_tdest === 1'b1 && !llr_open && !llr_presented) begin
+      llr_presented = 1'b1;
+      beat_dest     = 1;
+      if (!sector_end_cycle.exists(seq) || sector_end_cycle[seq] >= cycle)
+        mismatch(seq, "LLR header presented before the last beat of its sector frame",
+                 wide(int'(sector_end_cycle.exists(seq) ? port_clock(sector_end_cycle[seq]) : 0)),
+                 wide(int'(port_clock(cycle))));
+      beat_dest = 0;
+    end
+  endfunction
+
+  // Beats taken, tracked per TDEST. At most the one LLR beat already on
+  // TVALID may go between two beats of a sector frame.
   function automatic void take_beat();
     total_beats++;
-    if (frame_kind == FRAME_SCHEDULE) schedule_beat();
-    else if (frame_kind != FRAME_NONE) data_beat();
-    else if (m_axis_tuser !== 1'b1) begin
-      frame_errors = 0;
-      mismatch(next_seq, "first beat without TUSER", 128'(1), 128'(m_axis_tuser));
-    end else if (m_axis_tdest === 1'b0) status_beat();
-    else llr_header();
+    if ($isunknown(m_axis_tdest)) begin
+      mismatch(next_seq, "TDEST", '0, 128'(m_axis_tdest));
+      return;
+    end
+    if (m_axis_tdest) begin
+      if (frame_kind != FRAME_NONE && ++llr_between == 2)
+        mismatch(frame_seq, $sformatf("LLR beats taken after sector frame beat %0d",
+                                      frame_kind == FRAME_SCHEDULE ? 0 : frame_beat + 1), wide(1),
+                 wide(llr_between));
+      beat_dest = 1;
+      if (llr_open) llr_data_beat();
+      else if (m_axis_tuser !== 1'b1)
+        mismatch(llr_pending.size() > 0 ? llr_pending[0] : -1, "first LLR beat without TUSER",
+                 128'(1), 128'(m_axis_tuser));
+      else llr_header();
+      beat_dest = 0;
+    end else begin
+      llr_between = 0;
+      if (frame_kind == FRAME_SCHEDULE) schedule_beat();
+      else if (frame_kind != FRAME_NONE) data_beat();
+      else if (m_axis_tuser !== 1'b1) begin
+        frame_errors = 0;
+        mismatch(next_seq, "first beat without TUSER", 128'(1), 128'(m_axis_tuser));
+      end else status_beat();
+    end
   endfunction
 
   // ==========================================================================
@@ -1058,11 +1373,13 @@ module azr_tb;
       if (!rst_n) reset_applied = 1'b1;
       if (!rst_n) begin
         if (!in_reset) begin
+          result_set_checks(cycle);
           azr_m_reset(int'(SMALL_BUILD));
           scoreboard_clear();
           enabled = 1'b0;
         end
-        in_reset = 1'b1;
+        in_reset   = 1'b1;
+        clock_base = cycle;
       end else in_reset = 1'b0;
 
       // Samples
@@ -1073,7 +1390,6 @@ module azr_tb;
           written_sector[markers] = driven_sector;
           marker_cycle[markers] = cycle;
           marker_beat[markers] = beat_cycle.size() - 1;
-          open_at_marker[markers] = frame_kind != FRAME_NONE;
           if (first_marker_cycle < 0) first_marker_cycle = cycle;
           markers++;
         end
@@ -1093,12 +1409,11 @@ module azr_tb;
 
       // Output stream, with the clock at which each frame's first beat shows
       if (rst_n && m_axis_tvalid && !m_axis_tready) total_stalls++;
-      if (rst_n && m_axis_tvalid && frame_kind == FRAME_NONE && !first_beat_seen) begin
-        azr_m_frame_seen(int'(m_axis_tdata[11:0]), int'(m_axis_tdest), 0);
-        first_beat_seen = 1'b1;
-      end
+      if (rst_n && m_axis_tvalid) present_beat();
+      if (rst_n && frame_kind != FRAME_NONE && m_axis_tready &&
+          !(m_axis_tvalid && m_axis_tdest === 1'b0))
+        sector_bubbles++;
       if (rst_n && m_axis_tvalid && m_axis_tready) begin
-        first_beat_seen = 1'b0;
         take_beat();
         idle_clocks = 0;
       end else if (outstanding() > 0) idle_clocks++;
@@ -1551,7 +1866,7 @@ module azr_tb;
   endfunction
 
   task automatic finish_run();
-    victim_checks();
+    result_set_checks(cycle);
     $display("summary: %0d sector frames, %0d LLR frames, %0d resets, %0d beats, %0d stalls",
              total_frames, total_llr_frames, total_resets, total_beats, total_stalls);
     $display("summary: OUT clean %0d corrected %0d failed %0d status-only %0d", total_outcome[0],
@@ -1580,9 +1895,8 @@ module azr_tb;
     $display(
         "summary: stop times %0d in a pass and %0d in a run, %0d frames without an end pass (%0d from a used result set)",
         cut_pass_frames, cut_run_frames, no_end_pass_frames, stale_set_frames);
-    $display(
-        "summary: %0d overrun frames whose last global iteration has an unconverged run, %0d checked for the oldest sector",
-        overrun_run_frames, overrun_checks);
+    $display("summary: %0d overrun frames whose last global iteration has an unconverged run",
+             overrun_run_frames);
     if (!upper_active)
       $display(
           "summary: stop-time upper bound not checked, TREADY is not always high, %0d first-pass stops",
@@ -1604,24 +1918,33 @@ module azr_tb;
     expect_at_least("expect_overrun_run", "overrun frames with an unconverged last run",
                     overrun_run_frames);
     $display(
-        "summary: overrun victims decided at %0d markers (%0d new sectors, %0d in a first pass, %0d behind an unfinished sector frame), %0d undecided, %0d overruns no marker explains",
-        victim_decided, victim_rule[RULE_NEW], victim_rule[RULE_FIRST_PASS],
-        victim_rule[RULE_FRAME_BEFORE], victim_undecided, victim_unexplained);
+        "summary: overrun victims settled at %0d markers (%0d new sectors, %0d older holders, %0d of them with no pass completed), %0d undecided, %0d overruns no marker explains, %0d presentations within %0d clocks of the judged clock",
+        victim_decided, victim_new, victim_older, victim_first_pass, victim_undecided,
+        victim_unexplained, victim_close, PORT_DELAY);
     $display(
         "summary: overrun victims left as %0d with no pass completed, %0d converged, %0d with no run after the last pass, %0d with a cut run, %0d with an unconverged run at its cap",
         victim_state[STATE_NO_PASS], victim_state[STATE_CONVERGED], victim_state[STATE_NO_RUN],
         victim_state[STATE_RUN_CUT],
         victim_state[STATE_FULL_RUN]);
-    expect_at_least("expect_victims", "markers with a decided overrun victim", victim_decided);
-    expect_at_least("expect_new_victim", "new sectors overrun with every older frame started",
-                    victim_rule[RULE_NEW]);
-    expect_at_least("expect_first_pass", "victims overrun in their first pass",
-                    victim_rule[RULE_FIRST_PASS]);
-    expect_at_least("expect_waiting", "victims behind an unfinished sector frame",
-                    victim_rule[RULE_FRAME_BEFORE]);
+    $display(
+        "summary: %0d markers took the last free result set, %0d retired a decoding sector, %0d with none decoding, %0d not seen, %0d undecided",
+        set_markers, set_retired, set_idle, set_unseen, set_undecided);
+    $display(
+        "summary: %0d sector frames begun inside an LLR frame, %0d clocks with TREADY high and no beat inside a sector frame, %0d sectors converged in their second global iteration",
+        interleaved_frames, sector_bubbles, second_gi_frames);
+    expect_at_least("expect_victims", "markers with a settled overrun victim", victim_decided);
+    expect_at_least("expect_new_victim", "new sectors as their own victim", victim_new);
+    expect_at_least("expect_first_pass", "older victims with no pass completed", victim_first_pass);
+    expect_at_least("expect_waiting", "victims older than the new sector", victim_older);
     expect_at_least("expect_converged", "converged victims", victim_state[STATE_CONVERGED]);
     expect_at_least("expect_run_pending", "victims with no run after their last pass",
                     victim_state[STATE_NO_RUN]);
+    expect_at_least("expect_set_retired", "sectors retired by a marker taking the last free set",
+                    set_retired);
+    expect_at_least("expect_second_gi", "sectors converged in their second global iteration",
+                    second_gi_frames);
+    expect_at_least("expect_interleaved", "sector frames begun inside an LLR frame",
+                    interleaved_frames);
     if (decoded_frames > 0 && last_status_cycle > first_marker_cycle)
       $display(
           "summary: %0d detector passes and %0d LDPC iterations over %0d decoded sectors, %.2f passes and %.2f iterations per sector time",
@@ -1698,7 +2021,6 @@ module azr_tb;
     idle_clocks        = 0;
     errors             = 0;
     driven_sector      = -1;
-    frame_dest         = 1'b0;
     frame_seq          = 0;
     frame_errors       = 0;
     frame_start_cycle  = 0;
@@ -1731,12 +2053,24 @@ module azr_tb;
     overrun_run_frames = 0;
     upper_checks       = 0;
     first_pass_checks  = 0;
-    overrun_checks     = 0;
     victim_check       = 1'b0;
     victim_decided     = 0;
     victim_undecided   = 0;
     victim_unexplained = 0;
-    foreach (victim_rule[i]) victim_rule[i] = 0;
+    victim_new         = 0;
+    victim_first_pass  = 0;
+    victim_older       = 0;
+    victim_close       = 0;
+    set_markers        = 0;
+    set_retired        = 0;
+    set_unseen         = 0;
+    set_undecided      = 0;
+    set_idle           = 0;
+    second_gi_frames   = 0;
+    interleaved_frames = 0;
+    sector_bubbles     = 0;
+    clock_base         = 0;
+    victim_marker_of.delete();
     foreach (victim_state[i]) victim_state[i] = 0;
     upper_bounded      = 0;
     upper_margin       = 0;
@@ -1786,7 +2120,7 @@ module azr_tb;
     budget_check       = azr_tb_case_get("budget_check") != 0.0;
     victim_check       = azr_tb_case_get("victim_check") != 0.0;
     upper_active       = azr_tb_case_get("bp") == 0.0 && azr_tb_case_get("stall_at") < 0.0 &&
-        azr_tb_case_get("stall2_at") < 0.0;
+        azr_tb_case_get("stall2_at") < 0.0 && azr_tb_case_get("stall_rate") == 0.0;
     first_marker_cycle = -1;
     worst_latency_seq  = -1;
     if ((azr_tb_case_get("small") != 0.0) != SMALL_BUILD)

@@ -29,23 +29,6 @@ package azr_tb_dpi_pkg;
   import "DPI-C" function int azr_m_full_budget(input int seq);
   import "DPI-C" function int azr_m_replay_converged();
   import "DPI-C" function void azr_m_clock(input longint cycle);
-  import "DPI-C" function void azr_m_frame_seen(
-    input int seq,
-    input int dest,
-    input int ended
-  );
-  import "DPI-C" function int azr_m_victims();
-  import "DPI-C" function void azr_m_victim(
-    input int index,
-    output int marker,
-    output int victim,
-    output int rule,
-    output int undecided,
-    output int holder,
-    output int reported_rsn,
-    output int state
-  );
-  import "DPI-C" function int azr_m_unexpected_overrun(input int index);
   import "DPI-C" function void azr_m_llr_beat(
     input int b,
     output bit [127:0] beat
