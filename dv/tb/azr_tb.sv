@@ -659,6 +659,21 @@ module azr_tb;
     return status[16:14] == RSN_TRUNCATED;
   endfunction
 
+  // A victim loses its set at the marker that chose it, and its status-only
+  // frame follows that choice, so the frame neither frees the set nor
+  // counts as presented before it
+  function automatic bit overrun_of(input int seq);
+    logic [127:0] status;
+
+    if (!status_of.exists(seq) || full_frame_of[seq]) return 1'b0;
+    status = status_of[seq];
+    return status[16:14] == RSN_OVERRUN;
+  endfunction
+
+  function automatic bit presented_by(input int seq, input longint judged);
+    return present_cycle.exists(seq) && present_cycle[seq] <= judged && !overrun_of(seq);
+  endfunction
+
   // State in which an overrun victim left, from its replay
   function automatic int overrun_state(input logic [127:0] status);
     int gi;
@@ -800,7 +815,8 @@ module azr_tb;
       certain  = 0;
       doubtful = 0;
       foreach (holders[i]) begin
-        freed = frames_end_cycle.exists(holders[i]) ? frames_end_cycle[holders[i]] : -1;
+        freed = frames_end_cycle.exists(holders[i]) && !overrun_of(holders[i]) ?
+            frames_end_cycle[holders[i]] : -1;
         if (freed >= 0 && freed + longint'(PORT_DELAY) < marker_cycle[n]) continue;
         kept.push_back(holders[i]);
         if ((freed >= 0 && freed <= judged) || truncated_of(holders[i])) doubtful++;
@@ -831,14 +847,14 @@ module azr_tb;
       victim = n;
       place  = -1;
       foreach (holders[i]) begin
-        if (present_cycle.exists(holders[i]) && present_cycle[holders[i]] <= judged) continue;
+        if (presented_by(holders[i], judged)) continue;
         victim = holders[i];
         place  = i;
         break;
       end
       foreach (holders[i]) begin
         if (place >= 0 && i > place) break;
-        if (present_cycle.exists(holders[i]) &&
+        if (present_cycle.exists(holders[i]) && !overrun_of(holders[i]) &&
             present_cycle[holders[i]] > judged - longint'(PORT_DELAY) &&
             present_cycle[holders[i]] <= judged + longint'(PORT_DELAY)) begin
           victim_close++;
