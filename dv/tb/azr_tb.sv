@@ -617,8 +617,7 @@ module azr_tb;
   // Result sets and overrun victims
   // ==========================================================================
 
-  // Clock of the specification for a testbench cycle, counted from the
-  // first edge after reset
+  // Specification clock of a testbench cycle
   function automatic longint port_clock(input longint at);
     return at - clock_base;
   endfunction
@@ -631,7 +630,7 @@ module azr_tb;
            expected, got);
   endfunction
 
-  // Mismatch of a marker's outcome, found after the frames have left
+  // Mismatch of a marker's outcome
   function automatic void rule_mismatch(input int seq, input string field,
                                         input logic [127:0] expected, input logic [127:0] got);
     errors++;
@@ -674,7 +673,7 @@ module azr_tb;
     return present_cycle.exists(seq) && present_cycle[seq] <= judged && !overrun_of(seq);
   endfunction
 
-  // State in which an overrun victim left, from its replay
+  // State of an overrun victim
   function automatic int overrun_state(input logic [127:0] status);
     int gi;
     int iters;
@@ -709,7 +708,7 @@ module azr_tb;
       mismatch(seq, "STOPCLK of a sector retired for buffer full", '0, 128'(schedule[63:32]));
   endfunction
 
-  // Victim frame of marker n, which found no free result set
+  // Frame of an overrun victim
   function automatic void victim_frame(input int n, input int victim);
     logic [127:0] status;
     string        at;
@@ -1199,9 +1198,7 @@ module azr_tb;
       field_got      = field_of(frame_status_in, FIELD_LO[f], FIELD_W[f]);
       if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
     end
-    // SEGMASK from the model, the clock stamps from the rules they follow,
-    // and the beats of both frames kept, as frames of the two TDEST values
-    // interleave
+    // SEGMASK, clock stamps, expected beats of both frames
     if (full_frame) begin
       azr_m_schedule_beat(schedule_expected);
       if (schedule[31:0] !== schedule_expected[31:0])
@@ -1255,7 +1252,7 @@ module azr_tb;
     void'(llr_pending.pop_front());
   endfunction
 
-  // LLR beat, from the beats kept at the sector's replay
+  // LLR beat
   function automatic void llr_data_beat();
     bit [127:0] expected;
     int         key;
@@ -1315,9 +1312,7 @@ module azr_tb;
     end else frame_beat++;
   endfunction
 
-  // Beats on TVALID before they are taken: the first clock at which each
-  // status beat is presented, and an LLR header only once its sector frame
-  // has ended
+  // Beats on TVALID, taken or not
   function automatic void present_beat();
     int seq;
 
@@ -1335,8 +1330,8 @@ module azr_tb;
     end
   endfunction
 
-  // Beats taken, tracked per TDEST. At most the one LLR beat already on
-  // TVALID may go between two beats of a sector frame.
+  // Beats taken, per TDEST. A sector frame runs at full rate, so at most
+  // the LLR beat already on TVALID goes between two of its beats.
   function automatic void take_beat();
     total_beats++;
     if ($isunknown(m_axis_tdest)) begin
