@@ -117,9 +117,9 @@ module azr_tb;
 
   // Result sets and overrun victims at the ports
   localparam int SETS = 5;
-  // Marker beat to the clock at which presentation is judged. PRESENT_LAG
-  // has no figure yet, so this value stands in for it.
-  localparam int PRESENT_LAG = 64;
+  // Clocks from the Bth sample beat after a marker's beat, B =
+  // ceil(GUARD_BEFORE / P), to the clock at which presentation is judged
+  localparam int PRESENT_BASE = 6;
   localparam int STATE_NO_PASS = 1;
   localparam int STATE_CONVERGED = 2;
   localparam int STATE_NO_RUN = 3;
@@ -639,6 +639,18 @@ module azr_tb;
            got);
   endfunction
 
+  // Clock m + PRESENT_LAG of marker n, at which presentation is judged,
+  // or the end of time when the stream stopped before it
+  function automatic longint present_judged(input int n);
+    int guard;
+    int beat;
+
+    guard = int'(shadow[REG_ERASURE][23:16]);
+    beat  = marker_beat[n] + (guard + P - 1) / P;
+    if (beat < beat_cycle.size()) return beat_cycle[beat] + longint'(PRESENT_BASE);
+    return 64'h0FFF_FFFF_FFFF_FFFF;
+  endfunction
+
   // Last clock by which the block has seen marker n, from the beat that
   // carries the sample GUARD_BEFORE after it and the port allowance
   function automatic longint marker_seen(input int n);
@@ -804,7 +816,7 @@ module azr_tb;
     victim_marker_of.delete();
     settled = 1'b1;
     for (int n = 0; n < markers; n++) begin
-      judged = marker_cycle[n] + longint'(PRESENT_LAG);
+      judged = present_judged(n);
       if (judged + longint'(PORT_DELAY) >= epoch_end) begin
         settled = 1'b0;
         break;
