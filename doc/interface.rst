@@ -837,8 +837,8 @@ RSN 0.
 
 Result sets follow a similar rule. A marker that takes the last free
 result set, leaving none free, retires the oldest sector other than the new
-one that is still decoding (neither retired nor stopped) and has completed
-its first detector pass, with RSN 4, so a hard sector is not kept while
+one that is still decoding (neither retired nor stopped) and whose first
+LDPC run has ended (RUN0CLK before the marker clock), with RSN 4, so a hard sector is not kept while
 finished sectors wait behind it. A first pass is never cut by this rule. Its jobs that have not started are
 dropped, its started jobs run to their ``job_done``, and its run ends as at
 a stop (Section 6.5). It gives back its sample array once its started jobs

@@ -135,7 +135,6 @@ module azr_sched
   set_mask_t                 converged_wait;
   set_mask_t                 candidate;
   set_mask_t                 decoding;
-  set_mask_t                 first_pass;
   set_mask_t                 cancel_pending;
   set_mask_t                 run_offered;
   logic                      rx_pass_ok;
@@ -172,7 +171,7 @@ module azr_sched
       .output_mask     (output_mask),
       .presented_mask  (presented_mask),
       .decoding        (decoding),
-      .first_pass      (first_pass),
+      .first_open      (first_open),
       .holder_mask     (holder_mask),
       .array_taken     (array_taken),
       .older           (older_q),
@@ -452,7 +451,6 @@ module azr_sched
       .converged_wait (converged_wait),
       .candidate      (candidate),
       .decoding       (decoding),
-      .first_pass     (first_pass),
       .new_cancel     (new_cancel)
   );
 

@@ -30,7 +30,7 @@ module azr_sched_arrival
     input  set_mask_t                 output_mask,
     input  set_mask_t                 presented_mask,
     input  set_mask_t                 decoding,
-    input  set_mask_t                 first_pass,
+    input  set_mask_t                 first_open,
     input  set_mask_t                 holder_mask,
     input  logic        [ ARRAYS-1:0] array_taken,
     input  set_mask_t   [   SETS-1:0] older,
@@ -169,13 +169,14 @@ module azr_sched_arrival
   end
 
   // Last free set: the oldest sector still decoding other than the one the
-  // marker truncates. A first pass is never cut here, because its unwritten
-  // segments would report the previous occupant's Le_det. When it is also the buffer-full victim, the buffer
+  // marker truncates, once its first run has ended. A first pass is never
+  // cut here, because its unwritten segments would report the previous
+  // occupant's Le_det. When it is also the buffer-full victim, the buffer
   // rule retires it and takes its array at once.
   set_mask_t overflow_from;
   set_mask_t overflow_pick;
 
-  assign overflow_from = decoding & ~first_pass & ~trunc_oh;
+  assign overflow_from = decoding & ~first_open & ~trunc_oh;
   assign overflow_pick = set_mask_t'(oldest_of(sel_mask_t'(overflow_from), age));
   assign overflow_oh = (marker && last_free_set && (overflow_pick != buf_full_oh)) ? overflow_pick
       : '0;

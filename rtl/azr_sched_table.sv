@@ -103,7 +103,6 @@ module azr_sched_table
     output set_mask_t               converged_wait,
     output set_mask_t               candidate,
     output set_mask_t               decoding,
-    output set_mask_t               first_pass,
     output set_mask_t               new_cancel
 );
 
@@ -225,7 +224,6 @@ module azr_sched_table
       candidate[i] = first_open[i] || converged_wait[i];
       decoding[i] = (active || (sect_q[i].state == SECT_DECIDE)) && !halted[i]
           && !sect_q[i].buf_full;
-      first_pass[i] = (sect_q[i].state == SECT_PASS) && (sect_q[i].gi == '0);
       withdraw[i] = halted[i] || sect_q[i].buf_full || cancel_pending[i]
           || (sect_q[i].state != SECT_PASS);
       entry_smp[i] = ARRAY_W'(sect_q[i].smp);

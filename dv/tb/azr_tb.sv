@@ -291,6 +291,7 @@ module azr_tb;
   longint         frames_end_cycle   [int];
   longint         retire_cycle       [int];
   logic   [ 31:0] stopclk_of         [int];
+  logic   [ 31:0] run0clk_of         [int];
   int             overrun_state_of   [int];
   int             victim_marker_of   [int];
 
@@ -421,6 +422,7 @@ module azr_tb;
     frames_end_cycle.delete();
     retire_cycle.delete();
     stopclk_of.delete();
+    run0clk_of.delete();
     overrun_state_of.delete();
     foreach (count_out[i]) count_out[i] = 0;
   endfunction
@@ -700,14 +702,14 @@ module azr_tb;
     return iters < cap_of(gi - 1) ? STATE_RUN_CUT : STATE_FULL_RUN;
   endfunction
 
-  // Clock stamps of the schedule beat. RETCLK is never 0, comes after the
-  // sector's last sample beat and before its status beat was presented,
-  // and a sector retired for buffer full was not stopped.
+  // Clock stamps of the schedule beat. RETCLK is never 0 and comes after
+  // the sector's last sample beat and before its status beat was presented.
   function automatic void schedule_stamps(input int seq, input logic [127:0] status,
                                           input logic [127:0] schedule);
     longint retired;
 
     stopclk_of[seq]   = schedule[63:32];
+    run0clk_of[seq]   = schedule[95:64];
     retired           = clock_base + longint'(schedule[127:96]);
     retire_cycle[seq] = retired;
     if (schedule[127:96] == 32'd0) mismatch(seq, "RETCLK", 128'(1), '0);
@@ -717,8 +719,6 @@ module azr_tb;
     if (present_cycle.exists(seq) && retired >= present_cycle[seq])
       clock_mismatch(seq, "RETCLK not before the status beat was presented",
                      port_clock(present_cycle[seq]) - 1, port_clock(retired));
-    if (status[16:14] == RSN_BUF_FULL && schedule[63:32] != 32'd0)
-      mismatch(seq, "STOPCLK of a sector retired for buffer full", '0, 128'(schedule[63:32]));
   endfunction
 
   // Frame of an overrun victim
@@ -746,12 +746,14 @@ module azr_tb;
   // decoding, told by its RETCLK, is retired by it with RSN 4, or RSN 0 or
   // 7 when its run converged.
   function automatic void last_set_check(input int n);
-    logic [127:0] status;
-    longint       seen;
-    int           rsn;
+    logic   [127:0] status;
+    longint         judged;
+    longint         stopped;
+    longint         run0;
+    int             rsn;
 
     set_markers++;
-    seen = marker_seen(n);
+    judged = present_judged(n);
     for (int s = 0; s < n; s++) begin
       if (!status_of.exists(s)) begin
         set_unseen++;
@@ -768,31 +770,33 @@ module azr_tb;
             n, s);
         return;
       end
-      if (!retire_cycle.exists(s) || retire_cycle[s] <= marker_cycle[n]) continue;
+
+      // Still decoding at the marker clock, past its first run
+      if (!retire_cycle.exists(s) || retire_cycle[s] <= judged) continue;
+      stopped = stopclk_of[s] == 32'd0 ? -1 : clock_base + longint'(stopclk_of[s]);
+      if (stopped >= 0 && stopped < judged) continue;
+      run0 = run0clk_of[s] == 32'd0 ? -1 : clock_base + longint'(run0clk_of[s]);
+      if (run0 < 0 || run0 >= judged) continue;
+
       rsn = int'(status[16:14]);
-      if (retire_cycle[s] > seen) begin
+      if (stopped != judged)
         clock_mismatch(s, $sformatf(
-                       "RETCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
-                       n), port_clock(seen), port_clock(retire_cycle[s]));
-        return;
-      end
-      if (rsn == int'(RSN_BUF_FULL) || rsn == int'(RSN_NONE) || rsn == int'(RSN_WRONG_CW)) begin
+                       "STOPCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
+                       n), port_clock(judged), stopped < 0 ? 0 : port_clock(stopped));
+      else if (rsn != int'(RSN_BUF_FULL) && rsn != int'(RSN_NONE) && rsn != int'(RSN_WRONG_CW))
+        mismatch(s, $sformatf("RSN of the sector retired by the marker of sector %0d", n),
+                 128'(int'(RSN_BUF_FULL)), 128'(rsn));
+      else begin
         set_retired++;
         $display(
-            "result sets: marker of sector %0d at clock %0d took the last free set and retired sector %0d at clock %0d with RSN %0d",
-            n, port_clock(marker_cycle[n]), s, port_clock(retire_cycle[s]), rsn);
-      end else begin
-        set_undecided++;
-        $display(
-            "result sets: marker of sector %0d took the last free set while sector %0d was retired with RSN %0d at clock %0d, so the sector it retires is open",
-            n, s, rsn, port_clock(retire_cycle[s]));
-        if (victim_check)
-          fail($sformatf("sector retired at the marker of sector %0d undecided", n));
+            "result sets: marker of sector %0d at clock %0d took the last free set and retired sector %0d with RSN %0d",
+            n, port_clock(judged), s, rsn);
       end
       return;
     end
     set_idle++;
-    $display("result sets: marker of sector %0d took the last free set with no other sector decoding", n);
+    $display("result sets: marker of sector %0d took the last free set with no other sector decoding past its first run",
+             n);
   endfunction
 
   // Result sets over the markers since the last reset, judged once the
@@ -905,7 +909,9 @@ module azr_tb;
     buffer_full_checks();
   endfunction
 
-  // A sector retired for buffer full is retired at a younger sector's marker
+  // A sector retired for buffer full is retired at a younger sector's
+  // marker, and one retired by a marker that took the last free result set
+  // has that marker's clock as its STOPCLK
   function automatic void buffer_full_checks();
     logic   [127:0] status;
     longint         nearest;
@@ -916,6 +922,17 @@ module azr_tb;
       if (!full_frame_of[seq] || status[16:14] != RSN_BUF_FULL || !retire_cycle.exists(seq)) continue;
       matched = 1'b0;
       nearest = 0;
+      if (stopclk_of.exists(seq) && stopclk_of[seq] != 32'd0) begin
+        for (int n = seq + 1; n < markers; n++) begin
+          nearest = present_judged(n);
+          if (nearest == clock_base + longint'(stopclk_of[seq])) matched = 1'b1;
+          if (nearest >= clock_base + longint'(stopclk_of[seq])) break;
+        end
+        if (!matched)
+          clock_mismatch(seq, "STOPCLK of a sector retired by the last free result set, at no marker clock",
+                         port_clock(nearest), longint'(stopclk_of[seq]));
+        continue;
+      end
       for (int n = seq + 1; n < markers; n++) begin
         if (marker_cycle[n] > retire_cycle[seq]) break;
         nearest = marker_seen(n);
@@ -1012,8 +1029,10 @@ module azr_tb;
     // Only a stop time cuts a pass, jobs start in segment order and the
     // cut pass has no run
     if (cut_pass) begin
-      if (reason != RSN_LATENCY)
-        mismatch(seq, "SEGMASK of a sector not stopped by a stop time", wide(ALL_SEGMENTS),
+      if (reason != RSN_LATENCY && !(reason == RSN_BUF_FULL && stopclk_of.exists(seq) &&
+                                     stopclk_of[seq] != 32'd0))
+        mismatch(seq, "SEGMASK of a sector not stopped by a stop time or the last free set",
+                 wide(ALL_SEGMENTS),
                  wide(segmask));
       if ((segmask & (segmask + 32'd1)) != 32'd0)
         mismatch(seq, "SEGMASK not a run of segments from 0", '0, wide(segmask));
