@@ -26,6 +26,7 @@ module azr_ldpc
     output run_done_t                  run_done,
     input  logic                       stop_valid,
     input  logic      [ SET_SEL_W-1:0] stop_tag,
+    output logic                       later_ok,
     output logic                       syn_valid,
     output syndrome_t                  syn,
     // Le_det array, wide reads
@@ -75,13 +76,16 @@ module azr_ldpc
   logic                             begin_memory;
   logic                             begin_stop;
   logic [          1:0]             stop_request;
+  logic [          1:0]             yield_request;
   logic                             lanes_free;
+  logic                             lanes_closing;
   logic [          1:0]             context_idle;
   logic [          1:0]             context_issuing;
   logic [          1:0]             finish_valid;
   logic [          1:0][ITER_W-1:0] finish_iters;
   logic [          1:0]             finish_converged;
   logic [          1:0]             finish_stopped;
+  logic [          1:0]             finish_yielded;
   logic [          1:0]             release_run;
   logic [          3:0]             norm;
   logic [          1:0][FILL_W-1:0] post_buffer_used;
@@ -108,6 +112,7 @@ module azr_ldpc
       .run_done           (run_done),
       .stop_valid         (stop_valid),
       .stop_tag           (stop_tag),
+      .later_ok           (later_ok),
       .preload_start      (preload_start),
       .preload_tag        (preload_tag),
       .preload_memory     (preload_memory),
@@ -119,13 +124,16 @@ module azr_ldpc
       .begin_memory       (begin_memory),
       .begin_stop         (begin_stop),
       .stop_request       (stop_request),
+      .yield_request      (yield_request),
       .lanes_free         (lanes_free),
+      .lanes_closing      (lanes_closing),
       .context_idle       (context_idle),
       .context_issuing    (context_issuing),
       .finish_valid       (finish_valid),
       .finish_iters       (finish_iters),
       .finish_converged   (finish_converged),
       .finish_stopped     (finish_stopped),
+      .finish_yielded     (finish_yielded),
       .release_run        (release_run),
       .write_busy         (write_busy),
       .buffer_empty       (buffer_empty),
@@ -198,13 +206,16 @@ module azr_ldpc
       .begin_memory                (begin_memory),
       .begin_stop                  (begin_stop),
       .stop_request                (stop_request),
+      .yield_request               (yield_request),
       .lanes_free                  (lanes_free),
+      .lanes_closing               (lanes_closing),
       .context_idle                (context_idle),
       .context_issuing             (context_issuing),
       .finish_valid                (finish_valid),
       .finish_iters                (finish_iters),
       .finish_converged            (finish_converged),
       .finish_stopped              (finish_stopped),
+      .finish_yielded              (finish_yielded),
       .release_run                 (release_run),
       .norm                        (norm),
       .memory                      (memory),
@@ -572,6 +583,81 @@ module azr_ldpc
       sign_rd_layer_parity
   ))
   else $error("azr_ldpc: old messages not of the layer whose signs were read");
+
+  // A first run's wait, from its offer to its first read, while no other
+  // first run is outstanding and the buffer takes every LDPC request at once
+  logic       first_wait_active;
+  logic       first_wait_taken;
+  logic       first_wait_memory;
+  logic       first_wait_exempt;
+  int         first_wait_clocks;
+  int         first_wait_max;
+  logic [1:0] memory_first;
+  logic       first_pending;
+  logic       port_stall;
+  logic       other_first;
+  logic       first_read;
+
+  assign other_first = (!first_wait_taken && first_pending) || (!lanes_free &&
+      memory_first[memory] && !(first_wait_taken && (memory == first_wait_memory)));
+  assign port_stall = (led_rd_valid && !led_rd_ready) || (lel_wr_valid && !lel_wr_ready) ||
+      (dat_wr_valid && !dat_wr_ready);
+  assign first_read = first_wait_taken && (|schedule_rd_valid) && (memory == first_wait_memory);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_wait_active <= 1'b0;
+      first_wait_taken  <= 1'b0;
+      first_wait_memory <= 1'b0;
+      first_wait_exempt <= 1'b0;
+      first_wait_clocks <= 0;
+      first_wait_max    <= 0;
+      memory_first      <= '0;
+      first_pending     <= 1'b0;
+    end else begin
+      if (preload_start) begin
+        memory_first[preload_memory] <= run.first;
+      end
+      if (preload_start && run.first) begin
+        first_pending <= 1'b1;
+      end else if (begin_valid) begin
+        first_pending <= 1'b0;
+      end
+      if (!first_wait_active) begin
+        if (run_valid && run.first) begin
+          first_wait_active <= 1'b1;
+          first_wait_taken <= preload_start;
+          first_wait_memory <= preload_memory;
+          first_wait_exempt <= first_pending || port_stall || (!lanes_free && memory_first[memory]);
+          first_wait_clocks <= 1;
+        end
+      end else if (first_read) begin
+        first_wait_active <= 1'b0;
+        if (!first_wait_exempt && (first_wait_clocks > first_wait_max)) begin
+          first_wait_max <= first_wait_clocks;
+        end
+      end else begin
+        first_wait_clocks <= first_wait_clocks + 1;
+        if (!first_wait_taken) begin
+          first_wait_taken  <= preload_start;
+          first_wait_memory <= preload_memory;
+        end
+        if (port_stall || other_first) begin
+          first_wait_exempt <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_first_run_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_wait_active && !first_wait_exempt |-> (first_wait_clocks <= YIELD_WAIT))
+  else
+    $error("azr_ldpc: first run waited %0d clocks, more than %0d", first_wait_clocks, YIELD_WAIT);
+
+  a_later_ok_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) later_ok && run_valid |-> run_ready)
+  else $error("azr_ldpc: later run offered under later_ok and not taken");
 
   a_read_memory_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -29,13 +29,16 @@ module azr_ldpc_ctrl
     input  logic                                begin_memory,
     input  logic                                begin_stop,
     input  logic [            1:0]              stop_request,
+    input  logic [            1:0]              yield_request,
     output logic                                lanes_free,
+    output logic                                lanes_closing,
     output logic [            1:0]              context_idle,
     output logic [            1:0]              context_issuing,
     output logic [            1:0]              finish_valid,
     output logic [            1:0][ ITER_W-1:0] finish_iters,
     output logic [            1:0]              finish_converged,
     output logic [            1:0]              finish_stopped,
+    output logic [            1:0]              finish_yielded,
     input  logic [            1:0]              release_run,
     output logic                                memory,
     output logic [            3:0]              norm,
@@ -155,6 +158,8 @@ module azr_ldpc_ctrl
   logic     [1:0]                  run_ended;
   logic     [1:0]                  converged_q;
   logic     [1:0]                  stopped_q;
+  logic     [1:0]                  yielded_q;
+  logic     [1:0]                  yield_lowered;
   logic     [1:0]                  stop_pending;
   logic     [1:0][     ITER_W-1:0] iters_q;
   logic     [1:0][            1:0] unsatisfied_flags;
@@ -175,6 +180,7 @@ module azr_ldpc_ctrl
       finish_iters[m]     = iters_q[m];
       finish_converged[m] = converged_q[m];
       finish_stopped[m]   = stopped_q[m];
+      finish_yielded[m]   = yielded_q[m];
     end
   end
 
@@ -555,6 +561,7 @@ module azr_ldpc_ctrl
       run_ended         <= '0;
       converged_q       <= '0;
       stopped_q         <= '0;
+      yielded_q         <= '0;
       stop_pending      <= '0;
       iters_q           <= '0;
     end else begin
@@ -587,10 +594,12 @@ module azr_ldpc_ctrl
         decided_iter[stage2_memory] <= stage2_iter;
         if ((clean_now && !no_early_stop_q[stage2_memory]) ||
             (stage2_iter >= cap_q[stage2_memory]) || stop_now) begin
-          run_ended[stage2_memory]   <= 1'b1;
+          run_ended[stage2_memory] <= 1'b1;
           converged_q[stage2_memory] <= clean_now;
-          stopped_q[stage2_memory]   <= stop_now;
-          iters_q[stage2_memory]     <= ITER_W'(stage2_iter);
+          stopped_q[stage2_memory] <= stop_now;
+          yielded_q[stage2_memory]   <= yield_lowered[stage2_memory] && !stop_now &&
+              (stage2_iter >= cap_q[stage2_memory]);
+          iters_q[stage2_memory] <= ITER_W'(stage2_iter);
         end
       end
 
@@ -601,11 +610,35 @@ module azr_ldpc_ctrl
         run_ended[begin_memory]         <= 1'b0;
         converged_q[begin_memory]       <= 1'b0;
         stopped_q[begin_memory]         <= 1'b0;
+        yielded_q[begin_memory]         <= 1'b0;
         stop_pending[begin_memory]      <= begin_stop;
         iters_q[begin_memory]           <= '0;
       end
     end
   end
+
+  // ==========================================================================
+  // Yield and the end of the run at the lanes
+  // ==========================================================================
+
+  // A later run yields by lowering its cap to the iteration being read, and
+  // to no less than YIELD_ITERS. It then ends as a run of that cap, and the
+  // next run takes the lanes at the usual run boundary.
+  logic                   yield_apply;
+  logic [ITERATION_W-1:0] yield_cap;
+
+  assign yield_cap = (candidate_iter < ITERATION_W'(YIELD_ITERS)) ?
+      ITERATION_W'(YIELD_ITERS) : candidate_iter;
+  assign yield_apply = issuing && candidate_valid && yield_request[memory] &&
+      !run_ended[memory] && (yield_cap < cap_q[memory]);
+
+  // The issuing run has at most LATER_LEAD beats left, about the length of a
+  // preload and the offer before it.
+  localparam int LATER_LEAD = BLOCK_COLS + 16;
+  localparam int CLOSING_CIRCULANT = NUM_CIRC - SLOTS * LATER_LEAD;
+
+  assign lanes_closing = lanes_free || run_ended[memory] || (ahead_iter > cap_q[memory]) ||
+      ((ahead_iter == cap_q[memory]) && (int'(ahead_circulant) >= CLOSING_CIRCULANT));
 
   // ==========================================================================
   // Context states
@@ -615,6 +648,7 @@ module azr_ldpc_ctrl
     if (!rst_n) begin
       context_state   <= {CTX_IDLE, CTX_IDLE};
       cap_q           <= '0;
+      yield_lowered   <= '0;
       no_early_stop_q <= '0;
       norm_q          <= '0;
       memory          <= 1'b0;
@@ -625,6 +659,7 @@ module azr_ldpc_ctrl
             if (begin_valid && (int'(begin_memory) == m)) begin
               context_state[m]   <= CTX_ISSUE;
               cap_q[m]           <= begin_cap;
+              yield_lowered[m]   <= 1'b0;
               no_early_stop_q[m] <= begin_no_early_stop;
               norm_q[m]          <= begin_norm;
             end
@@ -634,6 +669,10 @@ module azr_ldpc_ctrl
               context_state[m] <= CTX_FINISH;
             end else if (exhausted && (int'(memory) == m)) begin
               context_state[m] <= CTX_DRAIN;
+            end
+            if (yield_apply && (int'(memory) == m)) begin
+              cap_q[m]         <= yield_cap;
+              yield_lowered[m] <= 1'b1;
             end
           end
           CTX_DRAIN: begin
@@ -729,6 +768,21 @@ module azr_ldpc_ctrl
   a_begin_other_memory :
   assert property (@(posedge clk) disable iff (!rst_n) begin_valid |-> !write_busy[begin_memory])
   else $error("azr_ldpc_ctrl: run begun on a memory with reads or writes in flight");
+
+  a_yield_only_lowers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      yield_apply |-> (yield_cap >= ITERATION_W'(YIELD_ITERS)) &&
+                      (yield_cap > decided_iter[memory]))
+  else $error("azr_ldpc_ctrl: yield to a cap already decided or below YIELD_ITERS");
+
+  for (genvar m = 0; m < 2; m++) begin : g_yield_checks
+    a_yielded_at_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        finish_valid[m] && yielded_q[m] |->
+        !stopped_q[m] && (ITERATION_W'(iters_q[m]) == cap_q[m]) &&
+        (int'(iters_q[m]) >= YIELD_ITERS))
+    else $error("azr_ldpc_ctrl: yielded run not ended at its lowered cap");
+  end
 
   a_one_issuing :
   assert property (@(posedge clk) disable iff (!rst_n)

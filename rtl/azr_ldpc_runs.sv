@@ -22,6 +22,7 @@ module azr_ldpc_runs
     output run_done_t                               run_done,
     input  logic                                    stop_valid,
     input  logic      [  SET_SEL_W-1:0]             stop_tag,
+    output logic                                    later_ok,
     // Preload
     output logic                                    preload_start,
     output logic      [  SET_SEL_W-1:0]             preload_tag,
@@ -35,13 +36,16 @@ module azr_ldpc_runs
     output logic                                    begin_memory,
     output logic                                    begin_stop,
     output logic      [            1:0]             stop_request,
+    output logic      [            1:0]             yield_request,
     input  logic                                    lanes_free,
+    input  logic                                    lanes_closing,
     input  logic      [            1:0]             context_idle,
     input  logic      [            1:0]             context_issuing,
     input  logic      [            1:0]             finish_valid,
     input  logic      [            1:0][ITER_W-1:0] finish_iters,
     input  logic      [            1:0]             finish_converged,
     input  logic      [            1:0]             finish_stopped,
+    input  logic      [            1:0]             finish_yielded,
     output logic      [            1:0]             release_run,
     // Posterior memories
     input  logic      [            1:0]             write_busy,
@@ -66,6 +70,7 @@ module azr_ldpc_runs
     logic                   no_early_stop;
     logic [3:0]             norm;
     logic                   stop;
+    logic                   first;
     logic                   loaded;
     logic [CLOCKS_W-1:0]    clocks;
   } pending_t;
@@ -73,6 +78,7 @@ module azr_ldpc_runs
   typedef struct packed {
     logic                 valid;
     logic [SET_SEL_W-1:0] tag;
+    logic                 first;
     logic [CLOCKS_W-1:0]  clocks;
   } lane_t;
 
@@ -83,6 +89,8 @@ module azr_ldpc_runs
     logic [ITER_W-1:0]    iters;
     logic                 converged;
     logic                 stopped;
+    logic                 yielded;
+    logic                 first;
     logic [CLOCKS_W-1:0]  clocks;
     logic                 started;
     logic                 syn_seen;
@@ -99,6 +107,7 @@ module azr_ldpc_runs
   logic                    release_memory;
   logic                    end_finish;
   logic     [CLOCKS_W-1:0] refused_clocks;
+  logic                    first_waiting;
 
   function automatic logic [CLOCKS_W-1:0] count_up(logic [CLOCKS_W-1:0] value);
     return (value == '1) ? value : value + 1'b1;
@@ -140,6 +149,30 @@ module azr_ldpc_runs
       stop_request[m] = stop_valid && lane[m].valid && (stop_tag == lane[m].tag);
     end
   end
+
+  // ==========================================================================
+  // Yield and later runs
+  // ==========================================================================
+
+  // A first run waits once it is offered or taken. Registered, so the run
+  // port does not reach the lanes' control in the same clock.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_waiting <= 1'b0;
+    end else begin
+      first_waiting <= (run_valid && run.first) || (pending.valid && pending.first);
+    end
+  end
+
+  always_comb begin
+    for (int m = 0; m < 2; m++) begin
+      yield_request[m] = first_waiting && lane[m].valid && !lane[m].first;
+    end
+  end
+
+  // A later run offered now is taken now, and its preload ends about when
+  // the run at the lanes issues its last read.
+  assign later_ok = run_ready && lanes_closing;
 
   // The older run leaves the lanes first when both have finished
   always_comb begin
@@ -191,6 +224,7 @@ module azr_ldpc_runs
         pending.no_early_stop <= cfg_no_early_stop;
         pending.norm          <= cfg_norm;
         pending.stop          <= stop_valid && (stop_tag == run.tag);
+        pending.first         <= run.first;
         pending.loaded        <= 1'b0;
         pending.clocks        <= lanes_free ? count_up(refused_clocks) : refused_clocks;
         next_memory           <= !next_memory;
@@ -213,6 +247,7 @@ module azr_ldpc_runs
         if (begin_valid && (int'(pending.memory) == m)) begin
           lane[m].valid  <= 1'b1;
           lane[m].tag    <= pending.tag;
+          lane[m].first  <= pending.first;
           lane[m].clocks <= count_up(pending.clocks);
         end else if (release_run[m]) begin
           lane[m].valid <= 1'b0;
@@ -234,6 +269,8 @@ module azr_ldpc_runs
         ending.iters     <= finish_iters[release_memory];
         ending.converged <= finish_converged[release_memory];
         ending.stopped   <= finish_stopped[release_memory];
+        ending.yielded   <= finish_yielded[release_memory];
+        ending.first     <= lane[release_memory].first;
         ending.clocks    <= lane[release_memory].clocks;
         ending.started   <= 1'b0;
         ending.syn_seen  <= 1'b0;
@@ -269,6 +306,7 @@ module azr_ldpc_runs
         run_done.iters     <= ending.iters;
         run_done.converged <= ending.converged;
         run_done.stopped   <= ending.stopped;
+        run_done.yielded   <= ending.yielded;
         run_done.clocks    <= ending.clocks;
       end
     end
@@ -305,6 +343,21 @@ module azr_ldpc_runs
   assert property (@(posedge clk) disable iff (!rst_n)
       (syn_done || end_done) |-> (ending.valid && ending.started))
   else $error("azr_ldpc_runs: end pass event without an end pass");
+
+  a_first_never_yields :
+  assert property (@(posedge clk) disable iff (!rst_n) end_finish |-> !(ending.first && ending.yielded))
+  else $error("azr_ldpc_runs: first run of sector %0d yielded", ending.tag);
+
+  a_yield_iterations :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      end_finish && ending.yielded |-> (ending.iters >= ITER_W'(YIELD_ITERS)) && !ending.stopped)
+  else $error("azr_ldpc_runs: yield without its iterations or on a stop");
+
+  // The scheduler offers a later run one clock after it sees later_ok, so
+  // later_ok holds until a run is taken.
+  a_later_ok_holds :
+  assert property (@(posedge clk) disable iff (!rst_n) later_ok && !run_take |=> later_ok)
+  else $error("azr_ldpc_runs: later_ok fell before a run was taken");
 
   a_stopped_is_not_early :
   assert property (@(posedge clk) disable iff (!rst_n) run_done_valid |-> (run_done.iters != '0))

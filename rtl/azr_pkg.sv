@@ -106,6 +106,11 @@ package azr_pkg;
   localparam int PASS_TIME      = SMALL_BUILD ? 8400 : 4200;  // urgent later pass
   localparam int WORD_CLOCKS    = WORD_POS / P;               // a word at line rate
 
+  // Later run yielding to a waiting first run, and the first run's longest
+  // wait from its offer to its first read
+  localparam int YIELD_ITERS    = 2;
+  localparam int YIELD_WAIT     = 2 * ITER_CLOCKS + RUN_OVERHEAD;
+
   // ==========================================================================
   // Configuration
   // ==========================================================================
@@ -288,6 +293,7 @@ package azr_pkg;
     logic [ITER_W-1:0]    iters;
     logic                 converged;
     logic                 stopped;  // ended on a stop request
+    logic                 yielded;  // ended early for a waiting first run
     logic [15:0]          clocks;   // decoder clocks charged to the run
   } azr_run_done_t;
 

@@ -57,6 +57,7 @@ module azr_ldpc_tb;
   azr_run_done_t                       run_done;
   logic                                stop_valid;
   logic               [ SET_SEL_W-1:0] stop_tag;
+  logic                                later_ok;
   logic                                syn_valid;
   azr_syndrome_t                       syn;
   logic                                led_rd_valid;
@@ -85,6 +86,7 @@ module azr_ldpc_tb;
       .run           (run),
       .stop_valid    (stop_valid),
       .stop_tag      (stop_tag),
+      .later_ok      (later_ok),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
       .syn_valid     (syn_valid),
@@ -116,6 +118,13 @@ module azr_ldpc_tb;
   int                             tag_norm      [ RESULT_SETS];
   logic                           tag_stop_sent [ RESULT_SETS];
   logic                           tag_stop_early[ RESULT_SETS];
+  logic                           tag_first     [ RESULT_SETS];
+  int                             tag_yield_iter[ RESULT_SETS];
+  int                             tag_expect    [ RESULT_SETS];
+  logic                           tag_offered   [ RESULT_SETS];
+  logic                           tag_read      [ RESULT_SETS];
+  logic                           tag_exempt    [ RESULT_SETS];
+  longint                         tag_offer_at  [ RESULT_SETS];
   logic                           tag_syn_seen  [ RESULT_SETS];
   azr_syndrome_t                  tag_syn       [ RESULT_SETS];
   string                          tag_name      [ RESULT_SETS];
@@ -124,6 +133,7 @@ module azr_ldpc_tb;
   int                             errors;
   int                             port_errors;
   int                             runs_checked;
+  int                             runs_yielded;
   logic          [ SET_SEL_W-1:0] rsp_tag       [1:BUF_RD_LAT];
   logic          [     COL_W-1:0] rsp_col       [1:BUF_RD_LAT];
   logic                           rsp_valid     [1:BUF_RD_LAT];
@@ -266,9 +276,10 @@ module azr_ldpc_tb;
   // ==========================================================================
 
   // Hands a run over once the decoder takes it. The set's Le_det must be in
-  // place and the set free.
+  // place and the set free. A later run offered as the scheduler offers it
+  // waits for later_ok and must then be taken in its first clock.
   task automatic submit(input string name, input logic [SET_SEL_W-1:0] tag, input int cap,
-                        input int norm);
+                        input int norm, input bit first, input bit wait_ok);
     longint latest;
     latest = watch_clock;
     for (int t = 0; t < RESULT_SETS; t++) begin
@@ -285,6 +296,11 @@ module azr_ldpc_tb;
     tag_stop_sent[tag]  = 1'b0;
     tag_stop_early[tag] = 1'b0;
     tag_syn_seen[tag]   = 1'b0;
+    tag_first[tag]      = first;
+    tag_yield_iter[tag] = 0;
+    tag_offered[tag]    = 1'b0;
+    tag_read[tag]       = 1'b0;
+    tag_exempt[tag]     = 1'b0;
     for (int c = 0; c < BLOCK_COLS; c++) begin
       lel_writes[tag][c] = 0;
       lel_mem[tag][c]    = 'x;
@@ -294,11 +310,21 @@ module azr_ldpc_tb;
       dat_mem[tag][c]    = 'x;
     end
     @(negedge clk);
+    if (!first && wait_ok) begin
+      while (!later_ok) begin
+        @(negedge clk);
+      end
+    end
     cfg.ldpc_norm = 4'(norm);
     run_valid     = 1'b1;
     run.tag       = tag;
     run.cap       = ITER_W'(cap);
+    run.first     = first;
     @(posedge clk);
+    if (!first && wait_ok && !run_ready) begin
+      $error("%s: later run offered under later_ok and not taken", name);
+      errors++;
+    end
     while (!run_ready) begin
       @(posedge clk);
     end
@@ -382,6 +408,33 @@ module azr_ldpc_tb;
       errors++;
     end
 
+    // A yielded run is replayed with its iterations as the cap. It needs a
+    // first run waiting, YIELD_ITERS iterations and no stop, and ends after
+    // the iteration it was reading when the first run began to wait.
+    if (done.yielded) begin
+      runs_yielded++;
+      cap = int'(done.iters);
+      if (tag_first[tag] || done.stopped || tag_yield_iter[tag] == 0 ||
+          int'(done.iters) < YIELD_ITERS || int'(done.iters) >= tag_cap[tag]) begin
+        $error(
+            "%s: yielded after %0d iterations, cap %0d, first %0d, stopped %0d, first run seen at iteration %0d",
+            name, done.iters, tag_cap[tag], tag_first[tag], done.stopped, tag_yield_iter[tag]);
+        errors++;
+      end
+    end
+    if (!tag_first[tag] && !done.stopped && tag_yield_iter[tag] != 0 &&
+        int'(done.iters) > ((tag_yield_iter[tag] + 1 > YIELD_ITERS) ?
+                            tag_yield_iter[tag] + 1 : YIELD_ITERS)) begin
+      $error("%s: %0d iterations after a first run waited at iteration %0d", name, done.iters,
+             tag_yield_iter[tag]);
+      errors++;
+    end
+    if (tag_expect[tag] != 0 && int'(done.iters) != tag_expect[tag]) begin
+      $error("%s: %0d iterations, %0d expected by the yield rule", name, done.iters,
+             tag_expect[tag]);
+      errors++;
+    end
+
     for (int v = 0; v < N_BITS; v++) begin
       azr_u_ldpc_set_lambda(v, int'($signed(led_mem[tag][v/Z][(v%Z)*LE_DET_W+:LE_DET_W])));
     end
@@ -438,10 +491,12 @@ module azr_ldpc_tb;
 
     runs_checked++;
     $display(
-        "%s: set %0d cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d stopped %0d clocks %0d %s",
-        name, tag, tag_cap[tag], tag_norm[tag], stall_pct, done.iters, done.converged,
-        done.stopped, done.clocks, (errors == run_errors) ? "ok" : "MISMATCH");
-    tag_busy[tag] = 1'b0;
+        "%s: set %0d %s cap %0d norm %0d stalls %0d%%, iterations %0d converged %0d stopped %0d yielded %0d clocks %0d %s",
+        name, tag, tag_first[tag] ? "first" : "later", tag_cap[tag], tag_norm[tag], stall_pct,
+        done.iters, done.converged, done.stopped, done.yielded, done.clocks,
+        (errors == run_errors) ? "ok" : "MISMATCH");
+    tag_busy[tag]   = 1'b0;
+    tag_expect[tag] = 0;
   endtask
 
   always @(posedge clk) begin
@@ -532,6 +587,85 @@ module azr_ldpc_tb;
   end
 
   // ==========================================================================
+  // First-run waits and yields
+  // ==========================================================================
+
+  // A first run waits from the clock it is offered to its first read. The
+  // wait is bounded by YIELD_WAIT when no other first run is ahead of it and
+  // the ports never stall. The iteration that a later run at the lanes reads
+  // when a first run begins to wait bounds its iterations.
+  longint yield_clock;
+  int     first_wait_max;
+  int     first_waits;
+  int     first_waits_bounded;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      yield_clock <= 0;
+    end else begin
+      logic [SET_SEL_W-1:0] lane_tag;
+      logic                 waiting;
+      lane_tag = u_dut.u_runs.lane[u_dut.u_ctrl.memory].tag;
+      if (run_valid && run.first && tag_busy[run.tag] && !tag_offered[run.tag]) begin
+        tag_offered[run.tag]  = 1'b1;
+        tag_offer_at[run.tag] = yield_clock;
+      end
+      if (u_dut.u_ctrl.start_iter && u_dut.u_ctrl.candidate_iter == 5'd1 &&
+          tag_busy[lane_tag] && !tag_read[lane_tag]) begin
+        tag_read[lane_tag] = 1'b1;
+        if (tag_first[lane_tag]) begin
+          int wait_clocks;
+          wait_clocks = int'(yield_clock - tag_offer_at[lane_tag]);
+          first_waits++;
+          if (!tag_exempt[lane_tag]) begin
+            first_waits_bounded++;
+            if (wait_clocks > first_wait_max) begin
+              first_wait_max = wait_clocks;
+            end
+            if (wait_clocks > YIELD_WAIT) begin
+              $error("%s: first run waited %0d clocks, bound %0d", tag_name[lane_tag], wait_clocks,
+                     YIELD_WAIT);
+              errors++;
+            end
+          end
+        end
+      end
+      waiting = 1'b0;
+      for (int t = 0; t < RESULT_SETS; t++) begin
+        if (tag_busy[t] && tag_first[t] && tag_offered[t] && !tag_read[t]) begin
+          waiting = 1'b1;
+          if (stall_pct != 0 || (!u_dut.lanes_free && tag_first[lane_tag] && lane_tag != 3'(t))) begin
+            tag_exempt[t] = 1'b1;
+          end
+          for (int o = 0; o < RESULT_SETS; o++) begin
+            if (o != t && tag_busy[o] && tag_first[o] && tag_offered[o] && !tag_read[o] &&
+                tag_offer_at[o] < tag_offer_at[t]) begin
+              tag_exempt[t] = 1'b1;
+            end
+          end
+        end
+      end
+      if (waiting && u_dut.context_issuing[u_dut.u_ctrl.memory] && tag_busy[lane_tag] &&
+          !tag_first[lane_tag] && tag_yield_iter[lane_tag] == 0) begin
+        tag_yield_iter[lane_tag] = u_dut.u_ctrl.candidate_valid ?
+            int'(u_dut.u_ctrl.candidate_iter) : 1;
+      end
+      yield_clock <= yield_clock + 1;
+    end
+  end
+
+  // Waits until the run of a set reads iteration k, and then a little longer,
+  // so a first run offered next arrives inside that iteration.
+  task automatic wait_iteration(input logic [SET_SEL_W-1:0] tag, input int k);
+    while (!(u_dut.context_issuing[u_dut.u_ctrl.memory] &&
+             u_dut.u_runs.lane[u_dut.u_ctrl.memory].tag == tag &&
+             u_dut.u_ctrl.candidate_valid && int'(u_dut.u_ctrl.candidate_iter) == k)) begin
+      @(posedge clk);
+    end
+    repeat (ITER_CLOCKS / 4) @(posedge clk);
+  endtask
+
+  // ==========================================================================
   // Cases
   // ==========================================================================
 
@@ -546,22 +680,30 @@ module azr_ldpc_tb;
     void'(rnd(2));
     $display("azr_ldpc_tb: seed %0d, %0d circulants per clock", seed, CIRC_PER_CLK);
 
-    errors       = 0;
-    runs_checked = 0;
-    stall_pct    = 0;
-    measuring    = 1'b0;
-    gap_sum      = 0;
-    gap_count    = 0;
-    gap_max      = 0;
-    iter_sum     = 0;
-    iter_count   = 0;
-    cfg          = '0;
-    run_valid    = 1'b0;
-    run          = '0;
-    stop_valid   = 1'b0;
-    stop_tag     = '0;
+    errors              = 0;
+    runs_checked        = 0;
+    runs_yielded        = 0;
+    first_wait_max      = 0;
+    first_waits         = 0;
+    first_waits_bounded = 0;
+    stall_pct           = 0;
+    measuring           = 1'b0;
+    gap_sum             = 0;
+    gap_count           = 0;
+    gap_max             = 0;
+    iter_sum            = 0;
+    iter_count          = 0;
+    cfg                 = '0;
+    run_valid           = 1'b0;
+    run                 = '0;
+    stop_valid          = 1'b0;
+    stop_tag            = '0;
     for (int t = 0; t < RESULT_SETS; t++) begin
       tag_busy[t]      = 1'b0;
+      tag_expect[t]    = 0;
+      tag_first[t]     = 1'b0;
+      tag_offered[t]   = 1'b0;
+      tag_read[t]      = 1'b0;
       tag_syn_seen[t]  = 1'b0;
       tag_stop_sent[t] = 1'b0;
     end
@@ -576,21 +718,21 @@ module azr_ldpc_tb;
 
     // One run at a time
     make_channel(3'd1, 30, 8, 1'b0);
-    submit("converging", 3'd1, 8, 6);
+    submit("converging", 3'd1, 8, 6, 1'b1, 1'b0);
     wait_tag(3'd1);
     stall_pct = 20;
     make_channel(3'd2, 1400, 1, 1'b0);
-    submit("cap reached", 3'd2, 4, 6);
+    submit("cap reached", 3'd2, 4, 6, 1'b0, 1'b1);
     wait_tag(3'd2);
     make_channel(3'd4, 100, 4, 1'b0);
     stall_pct = 30;
-    submit("norm 5", 3'd4, 15, 5);
+    submit("norm 5", 3'd4, 15, 5, 1'b1, 1'b0);
     wait_tag(3'd4);
     make_channel(3'd0, 0, 1, 1'b1);
     stall_pct = 25;
-    submit("random word", 3'd0, 2, 7);
+    submit("random word", 3'd0, 2, 7, 1'b0, 1'b0);
     wait_tag(3'd0);
-    submit("cap zero", 3'd0, 0, 6);
+    submit("cap zero", 3'd0, 0, 6, 1'b1, 1'b0);
     wait_tag(3'd0);
 
     // Back to back without stalls, unconverged runs at cap 8
@@ -606,21 +748,28 @@ module azr_ldpc_tb;
       if (n >= RESULT_SETS) begin
         make_channel(tag, 1400, 1, 1'b0);
       end
-      submit($sformatf("back to back %0d", n), tag, 8, 6);
+      submit($sformatf("back to back %0d", n), tag, 8, 6, 1'b0, 1'b1);
     end
     wait_idle();
     measuring = 1'b0;
 
-    // Back to back with stalls, a mix of converging and capped runs
+    // Back to back with stalls, a mix of converging and capped runs, of first
+    // and later runs, and of later runs offered with and without later_ok
     stall_pct = 15;
     for (int n = 0; n < 10; n++) begin
       logic [SET_SEL_W-1:0] tag;
       int                   kind;
+      int                   cap;
+      int                   norm;
+      bit                   first;
       tag  = 3'(n % RESULT_SETS);
       kind = int'(rnd(3));
       wait_tag(tag);
       make_channel(tag, (kind == 0) ? 30 : ((kind == 1) ? 60 : 1400), (kind == 2) ? 1 : 8, 1'b0);
-      submit($sformatf("mixed %0d", n), tag, 1 + int'(rnd(12)), 5 + int'(rnd(4)));
+      cap   = 1 + int'(rnd(12));
+      norm  = 5 + int'(rnd(4));
+      first = rnd(2) != 0;
+      submit($sformatf("mixed %0d", n), tag, cap, norm, first, rnd(2) != 0);
     end
     wait_idle();
 
@@ -631,7 +780,7 @@ module azr_ldpc_tb;
       tag = 3'(n % RESULT_SETS);
       wait_tag(tag);
       make_channel(tag, (n % 3 == 0) ? 30 : 1400, (n % 3 == 0) ? 8 : 1, 1'b0);
-      submit($sformatf("short %0d", n), tag, 1 + int'(rnd(2)), 6);
+      submit($sformatf("short %0d", n), tag, 1 + int'(rnd(2)), 6, n % 2 == 0, 1'b1);
     end
     wait_idle();
 
@@ -640,25 +789,90 @@ module azr_ldpc_tb;
     make_channel(3'd0, 1400, 1, 1'b0);
     make_channel(3'd1, 1400, 1, 1'b0);
     make_channel(3'd2, 1400, 1, 1'b0);
-    submit("stop at the lanes", 3'd0, 12, 6);
-    submit("stop while waiting", 3'd1, 12, 6);
+    submit("stop at the lanes", 3'd0, 12, 6, 1'b1, 1'b0);
+    submit("stop while waiting", 3'd1, 12, 6, 1'b1, 1'b0);
     send_stop(3'd1, 1'b1);
     repeat (700 + int'(rnd(600))) @(posedge clk);
     send_stop(3'd0, 1'b0);
     send_stop(3'd3, 1'b0);
-    submit("after stops", 3'd2, 3, 6);
+    submit("after stops", 3'd2, 3, 6, 1'b1, 1'b0);
     wait_idle();
 
     // Stop for a run that has read all of its cap and drains under the next
     make_channel(3'd3, 1400, 1, 1'b0);
     make_channel(3'd4, 1400, 1, 1'b0);
-    submit("stop while draining", 3'd3, 2, 6);
-    submit("behind the drain", 3'd4, 3, 6);
+    submit("stop while draining", 3'd3, 2, 6, 1'b1, 1'b0);
+    submit("behind the drain", 3'd4, 3, 6, 1'b1, 1'b0);
     while (u_dut.u_ctrl.context_state[u_dut.u_runs.lane[1].valid &&
                                       u_dut.u_runs.lane[1].tag == 3'd3] != 2'd2) begin
       @(posedge clk);
     end
     send_stop(3'd3, 1'b0);
+    wait_idle();
+
+    // Yield: a first run offered in the first, second and fifth iteration of
+    // a later run, and behind a later run taken under later_ok
+    stall_pct = 0;
+    for (int k = 0; k < 3; k++) begin
+      int at;
+      at = (k == 0) ? 1 : ((k == 1) ? 2 : 5);
+      make_channel(3'd0, 1400, 1, 1'b0);
+      make_channel(3'd1, 1400, 1, 1'b0);
+      submit($sformatf("later, first run in iteration %0d", at), 3'd0, 12, 6, 1'b0, 1'b1);
+      tag_expect[0] = (at > YIELD_ITERS) ? at : YIELD_ITERS;
+      wait_iteration(3'd0, at);
+      submit($sformatf("first, offered in iteration %0d", at), 3'd1, 3, 6, 1'b1, 1'b0);
+      wait_idle();
+    end
+
+    // The longest wait: the later run behind the one at the lanes is taken
+    // under later_ok, and the first run is offered right after it
+    make_channel(3'd2, 1400, 1, 1'b0);
+    make_channel(3'd3, 1400, 1, 1'b0);
+    make_channel(3'd4, 1400, 1, 1'b0);
+    submit("later at the lanes", 3'd2, 4, 6, 1'b0, 1'b1);
+    submit("later under later_ok", 3'd3, 12, 6, 1'b0, 1'b1);
+    tag_expect[3] = YIELD_ITERS;
+    submit("first behind two later runs", 3'd4, 3, 6, 1'b1, 1'b0);
+    wait_idle();
+
+    // A first run never yields, and a stop wins over a yield
+    make_channel(3'd0, 1400, 1, 1'b0);
+    make_channel(3'd1, 1400, 1, 1'b0);
+    submit("first at the lanes", 3'd0, 6, 6, 1'b1, 1'b1);
+    tag_expect[0] = 6;
+    wait_iteration(3'd0, 3);
+    submit("first behind a first run", 3'd1, 2, 6, 1'b1, 1'b0);
+    wait_idle();
+    make_channel(3'd2, 1400, 1, 1'b0);
+    make_channel(3'd3, 1400, 1, 1'b0);
+    submit("later, stopped and yielding", 3'd2, 12, 6, 1'b0, 1'b1);
+    wait_iteration(3'd2, 3);
+    submit("first behind a stop", 3'd3, 2, 6, 1'b1, 1'b0);
+    send_stop(3'd2, 1'b0);
+    wait_idle();
+
+    // Early stopping and a yield in one run, with converging channels
+    make_channel(3'd4, 60, 4, 1'b0);
+    make_channel(3'd0, 30, 8, 1'b0);
+    submit("later, converging", 3'd4, 12, 6, 1'b0, 1'b1);
+    submit("first, converging", 3'd0, 8, 6, 1'b1, 1'b0);
+    wait_idle();
+
+    // Yields under stalls, first and later runs at random
+    stall_pct = 20;
+    for (int n = 0; n < 8; n++) begin
+      logic [SET_SEL_W-1:0] tag;
+      int                   cap;
+      bit                   first;
+      tag = 3'(n % RESULT_SETS);
+      wait_tag(tag);
+      make_channel(tag, 1400, 1, 1'b0);
+      cap   = 2 + int'(rnd(10));
+      first = rnd(3) == 0;
+      submit($sformatf("yield mix %0d", n), tag, cap, 6, first, 1'b1);
+      repeat (int'(rnd(2 * ITER_CLOCKS))) @(posedge clk);
+    end
     wait_idle();
 
     // Drain and pipeline overlap measured on the unconverged back-to-back runs
@@ -689,9 +903,23 @@ module azr_ldpc_tb;
       errors++;
     end
 
+    // First-run waits and yields
+    $display(
+        "azr_ldpc_tb: %0d runs yielded, largest first-run wait %0d clocks over %0d of %0d first runs (bound %0d, %0d in the decoder's own count)",
+        runs_yielded, first_wait_max, first_waits_bounded, first_waits, YIELD_WAIT,
+        u_dut.first_wait_max);
+    if (runs_yielded < 5 || first_waits_bounded < 6) begin
+      $error("azr_ldpc_tb: yields or bounded first-run waits not exercised");
+      errors++;
+    end
+    if (u_dut.first_wait_max != first_wait_max) begin
+      $error("azr_ldpc_tb: decoder counted a largest wait of %0d clocks", u_dut.first_wait_max);
+      errors++;
+    end
+
     errors += port_errors;
-    if (runs_checked != 38) begin
-      $error("azr_ldpc_tb: %0d runs checked, 38 expected", runs_checked);
+    if (runs_checked != 61) begin
+      $error("azr_ldpc_tb: %0d runs checked, 61 expected", runs_checked);
       errors++;
     end
     if (errors != 0) begin
