@@ -42,6 +42,7 @@ module azr_sched
     output logic        [  TAG_W-1:0] cancel_tag,
     output logic                      run_valid,
     input  logic                      run_ready,
+    input  logic                      later_ok,
     output run_t                      run,
     input  logic                      run_done_valid,
     // A stopped run still reports its iterations and end pass like any other.
@@ -315,6 +316,7 @@ module azr_sched
       .new_oh         (marker && !untracked ? new_oh : '0),
       .run_valid      (run_valid),
       .run_ready      (run_ready),
+      .later_ok       (later_ok),
       .run            (run),
       .run_done_valid (run_done_valid),
       .run_done       (run_done),

@@ -31,6 +31,7 @@ module azr_sched_run
     // LDPC
     output logic                  run_valid,
     input  logic                  run_ready,
+    input  logic                  later_ok,
     output run_t                  run,
     input  logic                  run_done_valid,
     // Only the tag of a report is read here.
@@ -77,6 +78,8 @@ module azr_sched_run
 
   // First runs, then later runs, each oldest sector first. The decoder can
   // take a run while another iterates, so up to RUN_SLOTS are outstanding.
+  // A later run is offered only while the decoder shows later_ok, so a first
+  // run never waits behind two later runs.
   set_mask_t              first_oldest;
   set_mask_t              later_oldest;
   set_mask_t              run_oh;
@@ -96,7 +99,7 @@ module azr_sched_run
   assign run_pick = TAG_W'(index_of(sel_mask_t'(run_oh)));
   assign run_take = run_valid_q && run_ready;
   assign run_load = !run_valid_q && (runs_out_q < RUNS_W'(RUN_SLOTS)) && !hold
-      && (|(first_wait | later_wait));
+      && ((|first_wait) || ((|later_wait) && later_ok));
 
   always_comb begin
     offered_oh = '0;
@@ -217,6 +220,10 @@ module azr_sched_run
   assert property (@(posedge clk) disable iff (!rst_n)
       run_load && |first_wait |-> |(run_oh & first_wait))
   else $error("azr_sched_run: later run started ahead of a first run");
+
+  a_later_run_ok :
+  assert property (@(posedge clk) disable iff (!rst_n) run_valid && !run.first |-> later_ok)
+  else $error("azr_sched_run: later run offered without later_ok");
 
   a_run_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -76,6 +76,7 @@ module azr_top
   // Scheduler and LDPC
   logic                                           run_valid;
   logic                                           run_ready;
+  logic                                           later_ok;
   azr_run_t                                       run;
   logic                                           run_done_valid;
   azr_run_done_t                                  run_done;
@@ -336,6 +337,7 @@ module azr_top
       .run_done      (run_done),
       .stop_valid    (stop_valid),
       .stop_tag      (stop_tag),
+      .later_ok      (later_ok),
       .syn_valid     (syn_valid),
       .syn           (syn),
       .led_rd_valid  (ldpc_led_rd_valid),
@@ -377,6 +379,7 @@ module azr_top
       .cancel_tag    (cancel_tag),
       .run_valid     (run_valid),
       .run_ready     (run_ready),
+      .later_ok      (later_ok),
       .run           (run),
       .run_done_valid(run_done_valid),
       .run_done      (run_done),
