@@ -94,6 +94,7 @@ module azr_ldpc
   logic                             end_start;
   logic [SET_SEL_W-1:0]             end_tag;
   logic                             end_memory;
+  logic                             end_stopped;
   logic                             end_done;
   logic                             syn_done;
 
@@ -140,6 +141,7 @@ module azr_ldpc
       .end_start          (end_start),
       .end_tag            (end_tag),
       .end_memory         (end_memory),
+      .end_stopped        (end_stopped),
       .end_done           (end_done),
       .syn_done           (syn_done)
   );
@@ -268,8 +270,10 @@ module azr_ldpc
   // Le_det port
   // ==========================================================================
 
-  // The end pass goes first. A request that was not taken keeps the port, so
-  // the buffer sees a stable request.
+  // The preload goes first, so the lanes never wait for the end pass of the
+  // run they have left. The end pass of a stopped run goes first instead,
+  // because it bounds the stop time. A request that was not taken keeps the
+  // port, so the buffer sees a stable request.
   logic    end_led_valid;
   logic    end_led_ready;
   led_rd_t end_led_rd;
@@ -277,19 +281,24 @@ module azr_ldpc
   logic    preload_led_ready;
   led_rd_t preload_led_rd;
   logic    hold_preload;
+  logic    hold_end;
   logic    grant_preload;
 
-  assign grant_preload     = hold_preload || !end_led_valid;
-  assign led_rd_valid      = grant_preload ? preload_led_valid : end_led_valid;
-  assign led_rd            = grant_preload ? preload_led_rd : end_led_rd;
-  assign end_led_ready     = led_rd_ready && !grant_preload;
+  assign grant_preload = hold_preload ||
+      (!hold_end && preload_led_valid && !(end_led_valid && end_stopped));
+
+  assign led_rd_valid = grant_preload ? preload_led_valid : end_led_valid;
+  assign led_rd = grant_preload ? preload_led_rd : end_led_rd;
+  assign end_led_ready = led_rd_ready && !grant_preload;
   assign preload_led_ready = led_rd_ready && grant_preload;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_preload <= 1'b0;
+      hold_end     <= 1'b0;
     end else begin
       hold_preload <= grant_preload && preload_led_valid && !led_rd_ready;
+      hold_end     <= !grant_preload && end_led_valid && !led_rd_ready;
     end
   end
 

@@ -54,6 +54,7 @@ module azr_ldpc_runs
     output logic                                    end_start,
     output logic      [  SET_SEL_W-1:0]             end_tag,
     output logic                                    end_memory,
+    output logic                                    end_stopped,
     input  logic                                    end_done,
     input  logic                                    syn_done
 );
@@ -191,6 +192,7 @@ module azr_ldpc_runs
   assign end_start = ending.valid && !ending.started;
   assign end_tag = ending.tag;
   assign end_memory = ending.memory;
+  assign end_stopped = ending.stopped;
   assign end_finish = ending.valid && ending.started && (ending.syn_seen || syn_done) &&
       (ending.end_seen || end_done);
 
