@@ -134,9 +134,17 @@ segment end + 32 positions (or the sector end) are written.
 ----------------------
 
 ``run`` (``azr_run_t``, valid and ready) commits a run on the result set
-``tag``. The decoder takes a run while the previous one still iterates and
-loads its Le_det into the idle posterior memory, so from the scheduler's
-view the run has started once it is taken. ``run_done``
+``tag``, with ``first`` set for the sector's first run. The decoder takes a
+run while the previous one still iterates and loads its Le_det into the
+idle posterior memory, so from the scheduler's view the run has started
+once it is taken. The scheduler offers a first run whenever it is ready,
+and a later run only while the decoder holds ``later_ok`` (level) high.
+``later_ok`` high implies that a run offered in that clock is taken in that
+clock, and it stays high until a run is taken (Section 8.1). A later run
+that has made at least ``YIELD_ITERS`` (2) iterations while a first run
+waits ends after its current iteration with its end pass, and ``run_done``
+reports it with ``yielded`` set (Section 8.2). The scheduler treats a
+yielded run like any other unconverged run. ``run_done``
 (``azr_run_done_t``, event) follows the run's end pass. ``syndrome``
 (``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
 decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
@@ -353,6 +361,7 @@ Port                      Dir   Type
 run (request)             in    run_t, default azr_run_t
 run_done (event)          out   run_done_t, default azr_run_done_t
 stop (event)              in    stop_valid, stop_tag
+later_ok                  out   logic, a later run may be offered
 syn (event)               out   syndrome_t, default azr_syndrome_t
 led_rd (request)          out   led_rd_t, default azr_set_wide_addr_t
 led_rsp                   in    logic [LED_WIDE_W-1:0]
@@ -375,6 +384,7 @@ job (request)             out   azr_job_t
 job_done (event)          in    azr_job_done_t
 cancel (event)            out   cancel_valid, cancel_tag
 run (request)             out   azr_run_t
+later_ok                  in    logic, from the LDPC
 run_done (event)          in    azr_run_done_t
 stop (event)              out   stop_valid, stop_tag
 handoff (request)         out   azr_handoff_t
@@ -601,14 +611,17 @@ run is taken into a waiting slot, its Le_det is loaded into the posterior
 memory that no run holds, and it goes to the lanes as soon as the run
 before it has issued its last read. The earlier run drains and reaches its
 outcome under the new run's first iteration, and its end pass then reads
-its own memory while the new run iterates in the other. The modules are
+its own memory while the new run iterates in the other. A later run gives
+the lanes to a waiting first run (Section 8.2), and ``later_ok`` tells the
+scheduler when a later run may be offered (Section 8.1). The modules are
 listed in the following table.
 
 ================== ======================= ==================================================
 Module             Role                    Work
 ================== ======================= ==================================================
 azr_ldpc_runs      Run slots               Waiting slot, one lane slot per memory, end-pass
-                                           slot, memory choice, stop requests, ``run_done``
+                                           slot, memory choice, stop and yield requests,
+                                           ``later_ok``, ``run_done``
 azr_ldpc_preload   Preload                 145 wide Le_det reads into the idle memory,
                                            one block column per clock
 azr_ldpc_ctrl      Read schedule           Layer schedule, write-pending marks, read
@@ -635,7 +648,24 @@ last one used is free, which means no run iterates or drains in it, no end
 pass reads it and its write buffer is empty. The preload then reads the
 run's Le_det one block column per clock and writes it into that memory,
 sign extended to the posterior width. The Le_det port is shared with the
-end pass, which goes first. A request that is not taken keeps the port.
+end pass. The preload goes first, so the lanes never wait for the end pass
+of the run they have left. The end pass of a stopped run goes first
+instead, because it is part of the stop time's drain (Interface
+Specification, Section 6.5). A request that is not taken keeps the port.
+
+The scheduler offers a later run only while ``later_ok`` is high.
+``later_ok`` is high when a run offered now would be taken and the run at
+the lanes, if any, has at most ``LATER_LEAD`` read beats left. That run
+then reads its last iteration, at its cap or at the cap lowered by a yield,
+and its schedule has reached the last ``LATER_LEAD`` beats of that
+iteration, or it has reached its outcome. ``LATER_LEAD`` is 161 beats, the
+145 clocks of the preload and 16 clocks for the offer register of the
+scheduler, the read latency and the start of the next run. A later run is
+therefore taken in the clock of its offer, and its preload ends about when
+the run at the lanes issues its last read. Neither condition can fall
+before a run is taken, so ``later_ok`` stays high until then. The waiting
+slot never holds a later run while more than ``LATER_LEAD`` beats remain of
+the run before it, which bounds the wait of a first run (Section 8.2).
 
 Each memory has a run context in ``azr_ldpc_ctrl`` with the states in the
 following table.
@@ -668,8 +698,8 @@ number to the next run's first layer. The check memory is shared, because
 the new run's first iteration writes every sign and record that its second
 iteration reads.
 
-8.2 Stop requests
------------------
+8.2 Stop requests and yields
+----------------------------
 
 A stop for the waiting run is kept in its slot and passed to the lanes
 with it, so the run ends after its first iteration. A stop for a run at
@@ -679,6 +709,29 @@ set whenever a stop was held at the deciding outcome, also when the cap
 was reached in the same iteration. The reported iterations are those whose
 updates are in the posterior memory, so the model replays a stopped run
 with that count as its cap.
+
+A first run waits from its offer (``run_valid`` with ``first``) until it
+goes to the lanes. While one waits, a later run that issues yields. It
+lowers its cap to the iteration it is reading, and to no less than
+``YIELD_ITERS`` (2), so it ends after that iteration with its end pass,
+exactly as a run of that cap. The first run, preloaded meanwhile into the
+other memory, takes the lanes at the usual run boundary while the yielded
+run drains and makes its end pass. ``run_done`` reports the iterations,
+``converged`` when the last iteration was clean, ``stopped`` 0 and
+``yielded`` 1, and the model replays the run with that count as its cap.
+First runs never yield. A stop held at the deciding outcome takes
+precedence, and the run then reports ``stopped`` 1 and ``yielded`` 0. A
+run that converges before the lowered cap ends on its zero syndrome and
+reports ``yielded`` 0.
+
+The longest wait of a first run is that of one offered just after a later
+run was taken under ``later_ok``. It waits for the rest of the run at the
+lanes, at most ``LATER_LEAD`` beats, and for ``YIELD_ITERS`` iterations of
+the later run. When no other first run is outstanding and the buffer takes
+every request of the decoder at once, as its arbiters do for the decoder,
+the wait from the offer to the first read is at most ``YIELD_WAIT`` = 2 *
+``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (880 large, 1,610 small), which
+``a_first_run_wait`` in ``azr_ldpc`` asserts.
 
 8.3 Run charge
 --------------
@@ -694,20 +747,34 @@ offered.
 -------------------------
 
 ``make test-ldpc`` runs back-to-back runs against the model and prints the
-figures in the following table as means over its unconverged runs at a cap
-of 8 without stalls (seed 1, measured by the simulator).
+figures in the following table (seed 1, measured by the simulator). The
+first two are means over its unconverged later runs at a cap of 8, each
+offered under ``later_ok``, without stalls. The third is the longest wait
+of a first run over its cases without stalls, among them a first run
+offered right after a later run was taken under ``later_ok``.
 
 =============================================== ============ ============
 Quantity                                        Large        Small
 =============================================== ============ ============
 Iteration, start to start                       291 clocks   581 clocks
 Last read of a run to first read of the next    4 clocks     4 clocks
+First run, offer to first read, longest         747 clocks   1,326 clocks
 =============================================== ============ ============
 
 The 4 clocks are the detection that the cap is reached, the context
 change and the first read of the next run. A run that ends early on a
 zero syndrome hands over at its outcome, and the reads of its next
 iteration issued until then are dropped.
+
+At full load with early stopping off, ``make test-throughput`` measured
+2.00 detector passes and 12.03 LDPC iterations per sector time in the large
+build and 2.00 and 15.00 in the small build, against 16, over sectors 8 to
+39 of 48. In the large build the later runs of those sectors made three to
+five iterations (ITERS of their status beats) and ended on a yield, and
+after each first run the lanes stood idle until the next later pass had
+ended. Both builds stay below the 16 iterations per sector time that the
+decoder credit of a sector stands for (Interface Specification, Section
+6.4).
 
 8.5 Write buffer
 ----------------
