@@ -740,7 +740,8 @@ module azr_tb;
         mismatch(seq, "ITERS after a cut pass", '0, 128'(status[23+4*(gi-1)+:4]));
     end
 
-    // Run caps, every run but the last one at its cap
+    // Run caps. Every first run but the last is at its cap, and every later
+    // run but the last is at its cap or yielded after YIELD_ITERS iterations.
     for (int g = 0; g < GI_MAX; g++) begin
       iters = int'(status[23+4*g+:4]);
       if (g >= gi && iters != 0)
@@ -748,7 +749,8 @@ module azr_tb;
       if (g < gi && iters > cap_of(g))
         mismatch(seq, $sformatf("ITERS of global iteration %0d above its cap", g), wide(cap_of(g)),
                  wide(iters));
-      if (g < gi - 1 && iters != cap_of(g))
+      if (g < gi - 1 && (g == 0 ? iters != cap_of(g) :
+                         iters < (cap_of(g) < YIELD_ITERS ? cap_of(g) : YIELD_ITERS)))
         mismatch(seq, $sformatf("ITERS of global iteration %0d before the last", g),
                  wide(cap_of(g)), wide(iters));
     end
