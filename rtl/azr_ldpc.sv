@@ -26,6 +26,7 @@ module azr_ldpc
     output run_done_t                  run_done,
     input  logic                       stop_valid,
     input  logic      [ SET_SEL_W-1:0] stop_tag,
+    output logic                       later_ok,
     output logic                       syn_valid,
     output syndrome_t                  syn,
     // Le_det array, wide reads
@@ -75,13 +76,16 @@ module azr_ldpc
   logic                             begin_memory;
   logic                             begin_stop;
   logic [          1:0]             stop_request;
+  logic [          1:0]             yield_request;
   logic                             lanes_free;
+  logic                             lanes_closing;
   logic [          1:0]             context_idle;
   logic [          1:0]             context_issuing;
   logic [          1:0]             finish_valid;
   logic [          1:0][ITER_W-1:0] finish_iters;
   logic [          1:0]             finish_converged;
   logic [          1:0]             finish_stopped;
+  logic [          1:0]             finish_yielded;
   logic [          1:0]             release_run;
   logic [          3:0]             norm;
   logic [          1:0][FILL_W-1:0] post_buffer_used;
@@ -90,6 +94,7 @@ module azr_ldpc
   logic                             end_start;
   logic [SET_SEL_W-1:0]             end_tag;
   logic                             end_memory;
+  logic                             end_stopped;
   logic                             end_done;
   logic                             syn_done;
 
@@ -108,6 +113,7 @@ module azr_ldpc
       .run_done           (run_done),
       .stop_valid         (stop_valid),
       .stop_tag           (stop_tag),
+      .later_ok           (later_ok),
       .preload_start      (preload_start),
       .preload_tag        (preload_tag),
       .preload_memory     (preload_memory),
@@ -119,19 +125,23 @@ module azr_ldpc
       .begin_memory       (begin_memory),
       .begin_stop         (begin_stop),
       .stop_request       (stop_request),
+      .yield_request      (yield_request),
       .lanes_free         (lanes_free),
+      .lanes_closing      (lanes_closing),
       .context_idle       (context_idle),
       .context_issuing    (context_issuing),
       .finish_valid       (finish_valid),
       .finish_iters       (finish_iters),
       .finish_converged   (finish_converged),
       .finish_stopped     (finish_stopped),
+      .finish_yielded     (finish_yielded),
       .release_run        (release_run),
       .write_busy         (write_busy),
       .buffer_empty       (buffer_empty),
       .end_start          (end_start),
       .end_tag            (end_tag),
       .end_memory         (end_memory),
+      .end_stopped        (end_stopped),
       .end_done           (end_done),
       .syn_done           (syn_done)
   );
@@ -198,13 +208,16 @@ module azr_ldpc
       .begin_memory                (begin_memory),
       .begin_stop                  (begin_stop),
       .stop_request                (stop_request),
+      .yield_request               (yield_request),
       .lanes_free                  (lanes_free),
+      .lanes_closing               (lanes_closing),
       .context_idle                (context_idle),
       .context_issuing             (context_issuing),
       .finish_valid                (finish_valid),
       .finish_iters                (finish_iters),
       .finish_converged            (finish_converged),
       .finish_stopped              (finish_stopped),
+      .finish_yielded              (finish_yielded),
       .release_run                 (release_run),
       .norm                        (norm),
       .memory                      (memory),
@@ -257,8 +270,10 @@ module azr_ldpc
   // Le_det port
   // ==========================================================================
 
-  // The end pass goes first. A request that was not taken keeps the port, so
-  // the buffer sees a stable request.
+  // The preload goes first, so the lanes never wait for the end pass of the
+  // run they have left. The end pass of a stopped run goes first instead,
+  // because it bounds the stop time. A request that was not taken keeps the
+  // port, so the buffer sees a stable request.
   logic    end_led_valid;
   logic    end_led_ready;
   led_rd_t end_led_rd;
@@ -266,19 +281,24 @@ module azr_ldpc
   logic    preload_led_ready;
   led_rd_t preload_led_rd;
   logic    hold_preload;
+  logic    hold_end;
   logic    grant_preload;
 
-  assign grant_preload     = hold_preload || !end_led_valid;
-  assign led_rd_valid      = grant_preload ? preload_led_valid : end_led_valid;
-  assign led_rd            = grant_preload ? preload_led_rd : end_led_rd;
-  assign end_led_ready     = led_rd_ready && !grant_preload;
+  assign grant_preload = hold_preload ||
+      (!hold_end && preload_led_valid && !(end_led_valid && end_stopped));
+
+  assign led_rd_valid = grant_preload ? preload_led_valid : end_led_valid;
+  assign led_rd = grant_preload ? preload_led_rd : end_led_rd;
+  assign end_led_ready = led_rd_ready && !grant_preload;
   assign preload_led_ready = led_rd_ready && grant_preload;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_preload <= 1'b0;
+      hold_end     <= 1'b0;
     end else begin
       hold_preload <= grant_preload && preload_led_valid && !led_rd_ready;
+      hold_end     <= !grant_preload && end_led_valid && !led_rd_ready;
     end
   end
 
@@ -572,6 +592,81 @@ module azr_ldpc
       sign_rd_layer_parity
   ))
   else $error("azr_ldpc: old messages not of the layer whose signs were read");
+
+  // A first run's wait, from its offer to its first read, while no other
+  // first run is outstanding and the buffer takes every LDPC request at once
+  logic       first_wait_active;
+  logic       first_wait_taken;
+  logic       first_wait_memory;
+  logic       first_wait_exempt;
+  int         first_wait_clocks;
+  int         first_wait_max;
+  logic [1:0] memory_first;
+  logic       first_pending;
+  logic       port_stall;
+  logic       other_first;
+  logic       first_read;
+
+  assign other_first = (!first_wait_taken && first_pending) || (!lanes_free &&
+      memory_first[memory] && !(first_wait_taken && (memory == first_wait_memory)));
+  assign port_stall = (led_rd_valid && !led_rd_ready) || (lel_wr_valid && !lel_wr_ready) ||
+      (dat_wr_valid && !dat_wr_ready);
+  assign first_read = first_wait_taken && (|schedule_rd_valid) && (memory == first_wait_memory);
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      first_wait_active <= 1'b0;
+      first_wait_taken  <= 1'b0;
+      first_wait_memory <= 1'b0;
+      first_wait_exempt <= 1'b0;
+      first_wait_clocks <= 0;
+      first_wait_max    <= 0;
+      memory_first      <= '0;
+      first_pending     <= 1'b0;
+    end else begin
+      if (preload_start) begin
+        memory_first[preload_memory] <= run.first;
+      end
+      if (preload_start && run.first) begin
+        first_pending <= 1'b1;
+      end else if (begin_valid) begin
+        first_pending <= 1'b0;
+      end
+      if (!first_wait_active) begin
+        if (run_valid && run.first) begin
+          first_wait_active <= 1'b1;
+          first_wait_taken <= preload_start;
+          first_wait_memory <= preload_memory;
+          first_wait_exempt <= first_pending || port_stall || (!lanes_free && memory_first[memory]);
+          first_wait_clocks <= 1;
+        end
+      end else if (first_read) begin
+        first_wait_active <= 1'b0;
+        if (!first_wait_exempt && (first_wait_clocks > first_wait_max)) begin
+          first_wait_max <= first_wait_clocks;
+        end
+      end else begin
+        first_wait_clocks <= first_wait_clocks + 1;
+        if (!first_wait_taken) begin
+          first_wait_taken  <= preload_start;
+          first_wait_memory <= preload_memory;
+        end
+        if (port_stall || other_first) begin
+          first_wait_exempt <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_first_run_wait :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      first_wait_active && !first_wait_exempt |-> (first_wait_clocks <= YIELD_WAIT))
+  else
+    $error("azr_ldpc: first run waited %0d clocks, more than %0d", first_wait_clocks, YIELD_WAIT);
+
+  a_later_ok_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) later_ok && run_valid |-> run_ready)
+  else $error("azr_ldpc: later run offered under later_ok and not taken");
 
   a_read_memory_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
