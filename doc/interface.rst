@@ -198,8 +198,9 @@ Bits        Name     Meaning
 =========== ======== ========================================================
 [31:0]      SEGMASK  Bit j set when segment j (Section 5.2) of the sector's
                      last detector pass completed
-[63:32]     STOPCLK  Clock at which the sector was stopped (Section 6.5),
-                     0 when it was not stopped
+[63:32]     STOPCLK  Clock at which the sector was stopped (Section 6.5)
+                     or retired by a marker that took the last free result
+                     set (Section 6.6), 0 otherwise
 [95:64]     RUN0CLK  Clock at which the sector's first LDPC run ended
                      (``run_done``), 0 when it had no run
 [127:96]    RETCLK   Clock at which the sector was retired (Section 6.3)
@@ -843,7 +844,7 @@ finished sectors wait behind it. A first pass is never cut by this rule. Its job
 dropped, its started jobs run to their ``job_done``, and its run ends as at
 a stop (Section 6.5). It gives back its sample array once its started jobs
 have ended. SEGMASK, GI and ITERS are those of a stopped sector, and
-STOPCLK is 0. Like every failed sector, it has an LLR frame when
+STOPCLK is the marker clock m + PRESENT_LAG (Section 6.2). Like every failed sector, it has an LLR frame when
 ``LLR_MODE`` asks for one. When no such sector exists, nothing is
 retired. A marker that finds every sample array taken and takes the last
 free result set retires one sector by the rule above and, if that sector

@@ -475,7 +475,8 @@ module azr_sched_table
       // one waiting for its run is retired at once with that run dropped.
       // One retired for another reason in this clock keeps that reason.
       if (overflow_oh[i] && (sect_d[i].state != SECT_RETIRED)) begin
-        sect_d[i].overflow = 1'b1;
+        sect_d[i].overflow    = 1'b1;
+        sect_d[i].stamps.stop = now_q;
         if (sect_d[i].state == SECT_WAIT_RUN) begin
           sect_d[i] = retire(sect_d[i], halt_reason(sect_d[i].stopped), now_q);
         end else if (sect_d[i].state != SECT_PASS) begin
@@ -612,11 +613,11 @@ module azr_sched_table
         sect_q[i].overflow |-> !run_load_oh[i] && !job_oh[i])
     else $error("azr_sched_table: work given to sector %0d after a last-set marker", i);
 
-    // A stop stamp is written only by a stop, and a last-set retirement
-    // leaves it at 0.
+    // A stop stamp is written only by a stop or a last-set retirement
     a_stop_stamp :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0) |-> sect_q[i].stopped)
+        (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0)
+        |-> sect_q[i].stopped || sect_q[i].overflow)
     else $error("azr_sched_table: sector %0d has a stop clock without a stop", i);
 
     a_retire_stamp :
