@@ -848,7 +848,9 @@ STOPCLK is the marker clock m + PRESENT_LAG (Section 6.2). Like every failed sec
 ``LLR_MODE`` asks for one. When no such sector exists, nothing is
 retired. A marker that finds every sample array taken and takes the last
 free result set retires one sector by the rule above and, if that sector
-is not the oldest holder of a sample array, the oldest holder as well.
+is not the oldest holder of a sample array, the oldest holder as well. When
+the two are one sector, it is retired by the sample-array rule alone, with
+STOPCLK 0.
 
 A holder that is retired for another reason in the clock of that marker
 keeps its reason, GI and SEGMASK. This happens to a sector stopped in mid-pass

@@ -779,6 +779,14 @@ module azr_tb;
       if (run0 < 0 || run0 >= judged) continue;
 
       rsn = int'(status[16:14]);
+      // The oldest holder of a sample array with every array taken is
+      // retired by the sample-array rule alone, with STOPCLK 0
+      if (stopped < 0 && rsn == int'(RSN_BUF_FULL)) begin
+        set_retired++;
+        $display("result sets: marker of sector %0d took the last free set and the last sample array of sector %0d",
+                 n, s);
+        return;
+      end
       if (stopped != judged)
         clock_mismatch(s, $sformatf(
                        "STOPCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
