@@ -127,12 +127,12 @@ test: test-outer test-bch-py
 # Top level
 # ============================================================================
 
-TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
+TOP_CASES_large := smoke random scales reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
                    adapt adapt_trunc adapt_stall asperity_edge erasure512 dropouts regs reset_first reset_idle \
                    erased_sector no_signal wrong_cw bch_bias stale_set line_rate stop_pass stop_run buffer_passes \
                    stop_hard first_pass_stop overrun_victim overrun_waiting overrun_later overrun_run overrun_first \
                    overrun_new overrun_outer dr22_ready dr22_stall interleave
-TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt small_line_rate small_wrong_cw \
+TOP_CASES_small := small_smoke small_random small_scales small_hard_easy small_adapt small_line_rate small_wrong_cw \
                    small_overrun
 
 # Cases that fail on the current design, listed as known issues in the test
