@@ -159,3 +159,47 @@ table.
      - A forward store written one clock after each read cannot serve a window's last position in the clock after it is formed without a read during write or a bubble.
      - The last position's metrics reach the backward recursion through a bypass register.
      - ``make test-det``, back-to-back windows and jobs bit-exact; the wrapper's assertion that no read and write meet on one address in one clock
+
+4. Review of the scheduling rework
+==================================
+
+Later runs that yield to first runs, stop times computed along the
+pipeline, sector and LLR frames interleaved beat by beat, retirement at the
+last free result set with the overrun victim defined at the ports, and the
+extrinsic scales were reviewed in the same way before their design. The
+findings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 32 32 23
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test
+   * - DR-21
+     - high
+     - An easy sector converges early and sets the stop time of a hard sector ahead of it, whose third pass starts jobs just before that stop time. At the stop they run to their end, so the hard sector's values are final about 1,250 clocks late and the easy sector leaves after 1.5 sector times.
+     - A later-pass job starts only if it ends before its sector's earliest stop time (Interface Specification, Section 6.5), so a stop never waits for a detector job.
+     - Top cases ``dr21`` and ``dr21_gap`` (STOPCLK checked from both sides, easy sectors within 1.5 sector times); the stop unit's assertion that no job of a sector runs in the clock of its stop
+   * - DR-22
+     - high
+     - A hard sector is kept while younger sectors converge and wait behind it, until a marker finds every result set taken and overruns the hard sector, which then leaves status only without the LLRs that a sector retired on overflow must carry.
+     - A marker that takes the last free result set retires the oldest decoding sector past its first run with RSN 4 and its LLRs. The victim of a marker that finds no free set is the oldest holder whose status beat has not been presented at the marker clock, and the outer decoder and output abandon it.
+     - Top cases ``dr22_ready`` (ready sink) and ``dr22_stall`` (stalled sink), every frame bit-exact, and ``overrun_outer`` (victim held by the outer decoder)
+   * - DR-23
+     - medium
+     - With Le_ldpc scaled as it is stored, a bit that the LDPC decoder overruled is reported with the detector's sign, so the outer decoder undoes the correction and the LLR frame disagrees with the data beats.
+     - Le_det is scaled as the detector stores it and Le_ldpc where the detector reads it as a priori, so the reported LLR after a run is the decoder's L.
+     - ``make test-model`` (reported sign equals the sign of L at every scale from 4/8 to 8/8); top cases ``scales`` and ``small_scales`` bit-exact at non-unit scales
+   * - DR-24
+     - medium
+     - A rule that starts a later run only if two iterations fit before the next first run can be ready leaves the decoder idle after an early convergence.
+     - Any ready later run starts when the decoder is free for it, and yields to a ready first run after two iterations, so a first run waits at most YIELD_WAIT.
+     - ``make test-throughput`` and ``make test-long`` report the iterations used per sector time; the LDPC assertion ``a_first_run_wait`` and ``make test-ldpc`` (longest wait printed)
+   * - DR-25
+     - medium
+     - An access table that gives the output narrow reads of the data area makes a sector frame take about 517 clocks instead of the 259 that every latency term assumes.
+     - The output reads the data area wide, one 128-bit beat per clock, as the access table of the microarchitecture states.
+     - ``make test-long`` measures the latency of every sector that converges in its first global iteration; ``make test-output-unit`` checks full-rate frames
