@@ -26,6 +26,8 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ``CAP_LATER``                9            ``LDPC`` [11:8]
 ``GI_LIMIT``                 8            ``LDPC`` [15:12]
 ``LDPC`` reset value         0x00008986   ``LDPC``
+``DET_SCALE``                8 (8/8)      ``SCALE`` [3:0]
+``LDPC_SCALE``               8 (8/8)      ``SCALE`` [11:8]
 ============================ ============ =====================================
 
 The first cap is held at 8 by the stop-time bounds of the Interface
@@ -41,7 +43,10 @@ and 16, only 4 % of sectors converge in their first global iteration, and
 (Section 5.4). No point of the sweep meets the premise, and this point is
 the best that it found within the bounds of Section 4. At 14.85 dB the
 demand falls to 1.97 passes and 14.0 iterations per sector, but only 10 %
-of sectors converge in their first global iteration.
+of sectors converge in their first global iteration. The extrinsic scales,
+the first cap, lower densities and check messages kept from run to run
+were swept later at 4 units per nat (Section 7), and none of them meets the
+premise either.
 
 2. Measurement
 ==============
@@ -183,8 +188,8 @@ global iteration that the full schedule ran, failed sectors included.
 
 The following table gives the figures at the SNR where the full schedule
 reaches an SFR of 1e-2, for each density and two ``LDPC`` values at 3 units
-per nat. It was measured by ``make perf-sweep``. The sectors are those of
-the two points that bracket the crossing.
+per nat. It was measured by ``make perf-sweep-registers``. The sectors are
+those of the two points that bracket the crossing.
 
 ======= ========== ========= ====== ========== ======== ========== ===========
 Density ``LDPC``   SNR (dB)  Passes Iterations First GI Limited    Sectors
@@ -236,10 +241,10 @@ Density ``LDPC``   SNR    1    2    3    4    5    6    7    8    Never
 ---------------------
 
 The following table compares the register settings at density 1.75 on the
-same 384 sectors at each of two SNRs, as measured by ``make perf-sweep``.
-Only the setting named differs from the reference, which is ``LDPC``
-0x89C6 (``CAP_FIRST`` 12) at 4 units per nat. The SFR of
-the full schedule at 14.8 dB is 5.2e-3 or less except at 2 units per nat
+same 384 sectors at each of two SNRs, as measured by ``make
+perf-sweep-registers``. Only the setting named differs from the
+reference, which is ``LDPC`` 0x89C6 (``CAP_FIRST`` 12) at 4 units per nat.
+The SFR of the full schedule at 14.8 dB is 5.2e-3 or less except at 2 units per nat
 (2.1e-2), ``NORM`` 5 (1.3e-2) and ``NORM`` 7 (7.1e-2). At 14.85 dB it is zero
 except at ``NORM`` 7 (7.8e-3). The table therefore compares the demand and
 the limited SFR. ``NORM`` 7 stopped at 14.8 dB after 336 sectors with 24
@@ -283,7 +288,7 @@ densities swept, together with 1.5, and the higher of the two is kept. The
 defaults are those with the smallest demand within the bounds of Section 4.
 The following table gives the figures of the chosen point and of two other
 first caps on the same 480 sectors per SNR (192 at 14.7 dB), as measured by
-``make perf-sweep``.
+``make perf-sweep-registers``.
 
 ========== ====== ========== ====== ========== ======== ==========
 ``LDPC``   SNR    SFR        Passes Iterations First GI Limited
@@ -383,17 +388,295 @@ converged to a wrong codeword with zero BCH syndromes in the comparison.
 The run took 845 s on three threads of a shared machine. An earlier run with
 ``CAP_FIRST`` 12 gave the same crossings and gap.
 
-7. Running
+7. Demand levers
+================
+
+7.1 Method
+----------
+
+Four levers on the demand at the crossing were swept at 4 metric units per
+nat, each by a set of its own, with the program and the method of Section
+5.1. Every set decodes blocks of 16 sectors on three threads with seed 11,
+and a setting stops at a point after 24 failures. The SNR of the crossing
+and the figures there are interpolated as in Section 2. The histogram is
+that of the grid point nearest the crossing. The sets are given in the
+following table with the sectors per point and the run time of each on a
+shared machine. Every set was run whole by its make target. The run times
+were estimated beforehand from the time per sector of runs of 48 sectors
+per point.
+
+=========================== ================================= ======= =========
+Make target                 Lever                             Sectors Run time
+=========================== ================================= ======= =========
+``make perf-sweep-scales``  ``DET_SCALE`` and ``LDPC_SCALE``  240     22 min
+                            from 4/8 to 8/8
+``make perf-sweep-caps``    ``CAP_FIRST`` from 8 to 12 with   480     16 min
+                            the later cap that fits
+``make perf-sweep-density`` Density 1.0 to 1.75 at two        480     18 min
+                            jitter values
+``make perf-sweep-carry``   Check messages kept from run to   480     6 min
+                            run
+=========================== ================================= ======= =========
+
+The register values are the reset values (``LDPC`` 0x00008986, ``SCALE``
+0x00000808) except where a table names another. The figures of Sections 5
+and 6 were not measured again. ``make perf-sweep-registers`` holds the sets
+that gave Section 5. It was not run again after the sweep program gained
+the settings of this section, which at their defaults do not change a
+decode.
+
+7.2 Extrinsic scales
+--------------------
+
+The following table gives the figures at the crossing for each pair of
+scales at density 1.75. Every setting ran on the same 240 sectors per
+point at 14.7, 14.75, 14.8 and 14.85 dB, or fewer where it stopped. The
+crossing lies between 14.8 and 14.85 dB for
+every pair, and no setting failed at 14.85 dB, so each SNR is an upper
+bound. The last column counts the failures at 14.8 dB.
+
+========= ========== ====== ====== ========== ======== ========== ==========
+DET_SCALE LDPC_SCALE SNR    Passes Iterations First GI Limited    Failures
+                     (dB)                              SFR
+========= ========== ====== ====== ========== ======== ========== ==========
+4/8       4/8        14.83  2.94   23.7       4 %      3.0e-01    30 of 192
+4/8       5/8        14.83  2.74   21.8       4 %      2.7e-01    19 of 240
+4/8       6/8        14.82  2.70   21.4       3 %      2.6e-01    10 of 240
+4/8       7/8        14.82  2.62   20.6       3 %      2.4e-01    8 of 240
+4/8       8/8        14.82  2.61   20.4       3 %      2.3e-01    6 of 240
+5/8       4/8        14.82  2.63   20.7       5 %      2.5e-01    11 of 240
+5/8       5/8        14.82  2.56   20.0       4 %      2.1e-01    6 of 240
+5/8       6/8        14.82  2.50   19.4       3 %      2.0e-01    5 of 240
+5/8       7/8        14.82  2.45   18.9       3 %      1.6e-01    5 of 240
+5/8       8/8        14.82  2.42   18.6       3 %      1.3e-01    5 of 240
+6/8       4/8        14.82  2.48   19.2       5 %      1.9e-01    8 of 240
+6/8       5/8        14.81  2.50   19.4       3 %      2.1e-01    4 of 240
+6/8       6/8        14.82  2.40   18.4       4 %      1.3e-01    5 of 240
+6/8       7/8        14.81  2.47   19.2       2 %      1.9e-01    3 of 240
+6/8       8/8        14.81  2.46   19.0       2 %      1.8e-01    3 of 240
+7/8       4/8        14.82  2.47   19.1       4 %      1.8e-01    5 of 240
+7/8       5/8        14.81  2.41   18.5       4 %      1.4e-01    4 of 240
+7/8       6/8        14.81  2.43   18.8       2 %      1.8e-01    3 of 240
+7/8       7/8        14.81  2.37   18.1       4 %      1.4e-01    4 of 240
+7/8       8/8        14.81  2.38   18.2       4 %      1.3e-01    4 of 240
+8/8       4/8        14.82  2.38   18.2       5 %      1.2e-01    5 of 240
+8/8       5/8        14.81  2.34   18.0       4 %      1.2e-01    4 of 240
+8/8       6/8        14.81  2.35   17.9       4 %      1.4e-01    4 of 240
+8/8       7/8        14.81  2.38   18.2       4 %      1.3e-01    4 of 240
+8/8       8/8        14.82  2.37   18.0       5 %      1.5e-01    5 of 240
+========= ========== ====== ====== ========== ======== ========== ==========
+
+A ``DET_SCALE`` below 7/8 raises the demand, and more so the lower
+``LDPC_SCALE`` is. At a ``DET_SCALE`` of 8/8 every ``LDPC_SCALE`` from 4/8
+to 8/8 gives 2.34 to 2.38 passes and 17.9 to 18.2 iterations, which is
+within the spread between samples of this size. The same setting gave 2.37
+passes and 18.0 iterations here, 2.42 and 18.6 in the caps set and 2.45 and
+18.8 in Section 5.4. The limited SFR falls from 1.5e-1 at 8/8 to 1.2e-1 at
+an ``LDPC_SCALE`` of 4/8 or 5/8. No pair moves the crossing by more than
+the grid resolves, and none brings the common sector into its first global
+iteration.
+
+7.3 First cap
+-------------
+
+By the hand trace of Section 4.3 the second run of a hard sector starts 290
+clocks later for every step of the first cap, while the stop time of the
+easy sector behind it stays. The later cap that fits therefore falls by one
+for each step, so ``CAP_FIRST`` + ``CAP_LATER`` is 17. A first cap above 8
+is excluded by the stop-time bounds of Section 4.2, so these figures show
+what the model reaches, not what the block delivers at line rate. The
+following table gives the figures at the crossing on the same 480 sectors
+per point at 14.7, 14.75, 14.8, 14.825 and 14.85 dB, or fewer where a
+setting stopped. Every bracketing point had 480. ``SCALE`` 0x0508 is
+``LDPC_SCALE`` 5/8 with ``DET_SCALE`` 8/8. The first row is an upper
+bound, and the failures are those of the two points that bracket the
+crossing.
+
+=========== =========== ======== ====== ====== ========== ======== ======== ========
+CAP_FIRST   CAP_LATER   SCALE    SNR    Passes Iterations First GI Limited  Failures
+                                 (dB)                              SFR
+=========== =========== ======== ====== ====== ========== ======== ======== ========
+8           9           0x0808   14.80  2.42   18.6       3 %      2.1e-1   9 + 0
+8           9           0x0508   14.80  2.37   18.2       3 %      1.9e-1   7 + 1
+9           8           0x0808   14.81  2.47   19.2       8 %      2.6e-1   8 + 1
+9           8           0x0508   14.80  2.48   19.4       8 %      2.6e-1   6 + 1
+10          7           0x0808   14.81  2.56   20.0       14 %     3.2e-1   9 + 1
+10          7           0x0508   14.81  2.57   20.1       14 %     3.2e-1   8 + 1
+11          6           0x0808   14.81  2.87   21.7       19 %     4.2e-1   10 + 1
+11          6           0x0508   14.81  2.82   21.3       20 %     3.9e-1   13 + 1
+12          5           0x0808   14.83  3.26   22.6       35 %     4.1e-1   5 + 3
+12          5           0x0508   14.83  3.24   22.4       36 %     4.0e-1   5 + 4
+=========== =========== ======== ====== ====== ========== ======== ======== ========
+
+The histogram of global iterations at unit scales is given in the following
+table, at 14.8 dB for the first caps 8 to 11 and at 14.825 dB for 12.
+
+=========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+CAP_FIRST   SNR    1    2    3    4    5    6    7    8    Never
+=========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+8           14.8   10   308  113  31   7    1    0    0    10
+9           14.8   35   236  154  31   11   2    1    2    8
+10          14.8   56   176  164  44   25   4    1    0    10
+11          14.8   74   92   176  72   22   15   3    0    26
+12          14.825 162  56   113  53   5    1    0    0    90
+=========== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+
+A larger first cap raises the share that converges in the first global
+iteration from 3 % to 35 %, but the shorter later cap lengthens the tail,
+so the mean demand at the crossing grows from 2.42 passes and 18.6
+iterations to 3.26 and 22.6. At first caps of 11 and 12, many sectors
+never converge within 8 global iterations although their information bits
+are right (16 and 85 of 480 at the points above). The sweep counts them as
+decoded, and the block would hand them to the outer decoder as
+unconverged.
+
+7.4 Density and jitter
+----------------------
+
+The channel of Section 3 was run at four densities and at two values of
+its jitter parameter, 0.03 and 0.10 channel bit periods rms. The SNR counts
+the white noise only, so jitter adds to the noise. By a first-order
+estimate from the slope of the transition response, jitter of 0.03 is
+about 1 % of the noise power at the crossing and 0.10 about 10 %, at every
+density swept. The following table gives the figures at the crossing at
+the reset values of ``LDPC`` and ``SCALE``. Each density and jitter ran on
+its own grid of nine points 0.05 dB apart (six at 1.75 and 0.03), with 480
+sectors per point or fewer where the setting stopped. The bracketing points
+had 480 sectors each, except 432 below the crossing at 1.75 and 0.03. The
+crossing at 1.0 and 0.03 is an upper bound.
+
+======= ====== ====== ====== ========== ======== ======== ========
+Density Jitter SNR    Passes Iterations First GI Limited  Failures
+               (dB)                              SFR
+======= ====== ====== ====== ========== ======== ======== ========
+1.0     0.03   12.00  2.85   22.7       0 %      4.8e-1   5 + 0
+1.0     0.10   12.47  2.91   23.4       0 %      4.1e-1   19 + 1
+1.25    0.03   12.78  2.62   20.8       3 %      2.9e-1   16 + 2
+1.25    0.10   13.28  2.34   18.3       7 %      1.5e-1   16 + 2
+1.5     0.03   13.72  2.58   20.5       3 %      2.5e-1   12 + 1
+1.5     0.10   14.29  2.26   17.4       8 %      1.3e-1   19 + 4
+1.75    0.03   14.78  2.81   22.3       2 %      3.0e-1   26 + 1
+1.75    0.10   15.41  2.49   19.4       2 %      2.4e-1   8 + 1
+======= ====== ====== ====== ========== ======== ======== ========
+
+The histogram of global iterations at the grid point nearest each crossing
+is given in the following table.
+
+======= ====== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+Density Jitter SNR    1    2    3    4    5    6    7    8    Never
+======= ====== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+1.0     0.03   12.0   0    206  193  52   13   8    2    1    5
+1.0     0.10   12.45  0    156  195  56   22   19   7    4    21
+1.25    0.03   12.8   22   335  99   13   6    2    0    0    3
+1.25    0.10   13.3   54   357  61   2    2    0    2    0    2
+1.5     0.03   13.7   4    250  150  38   11   6    4    4    13
+1.5     0.10   14.3   42   357  61   12   2    0    2    0    4
+1.75    0.03   14.8   13   350  94   14   7    1    0    0    1
+1.75    0.10   15.4   7    296  121  30   10   7    1    0    8
+======= ====== ====== ==== ==== ==== ==== ==== ==== ==== ==== =======
+
+No density below 1.75 brings the common sector into its first global
+iteration. At a jitter of 0.03 the demand at the crossing is 2.6 to 2.9
+passes and 20.5 to 22.7 iterations at every density, and 1.0 needs the
+most, because its waterfall is the steepest. Its SFR falls from 7.5e-1 at
+11.8 dB to none in 480 sectors at 12.05 dB. A jitter of 0.10 moves every
+crossing up by 0.47 to 0.63 dB, and from 1.25 to 1.75 the demand there is
+lower by about 0.3 passes and 2.5 to 3 iterations, because the waterfall
+is wider. The least demand, 2.26 passes and 17.4 iterations at density 1.5
+and jitter 0.10, still exceeds the supply. At 1.75 and 0.03 this sample
+gave 2.81 passes and 22.3 iterations at 14.78 dB, against 2.42 and 18.6 at
+14.80 dB in the caps set, whose grid draws other channel instances. The
+spread between samples is therefore as large as the differences between
+densities.
+
+7.5 Kept check messages
+-----------------------
+
+With kept messages, a later run starts from L = Le_det + Le_ldpc and takes
+the previous run's check messages as R_old in its first iteration. The
+block does not build this, and the model does it only for the sweep. The
+following table gives the figures at the crossing with ``SCALE`` 0x0508 on
+the same 480 sectors per point at 14.6 to 14.9 dB in steps of 0.05 dB,
+fewer where a setting stopped after 24 failures. The crossing of the first
+cap of 12 without kept messages is an upper bound.
+
+=========== =========== ====== ====== ====== ========== ======== ======== ==========
+CAP_FIRST   CAP_LATER   Kept   SNR    Passes Iterations First GI Limited  Failures
+                               (dB)                              SFR
+=========== =========== ====== ====== ====== ========== ======== ======== ==========
+8           9           no     14.80  2.46   19.0       3 %      2.4e-1   5 + 1
+8           9           yes    14.75  2.80   20.4       0 %      4.3e-1   30 + 4
+12          5           no     14.85  2.86   20.3       46 %     3.0e-1   5 + 0
+12          5           yes    14.76  3.09   20.6       8 %      6.3e-1   6 + 2
+=========== =========== ====== ====== ====== ========== ======== ======== ==========
+
+The sectors below the crossing of the second row were 192, where that
+setting stopped at 14.7 dB. Kept messages move the crossing about 0.05 dB
+lower at the first cap of 8 and about 0.09 dB lower at 12, and the demand
+at their own crossing is higher than without them at theirs. At one SNR
+they save work. At 14.8 dB and the first cap of 8 they give 2.32 passes and
+15.8 iterations against 2.47 and 19.1 without, and 2 failures in 480
+against 5. At the first cap of 12 they give 2.59 passes and 18.0
+iterations at 14.8 dB against 5.27 and 33.1 without (on 288 sectors, where
+that setting stopped), because a later run of 5 iterations no longer
+starts from zero messages.
+
+7.6 Result
+----------
+
+No setting of the four sets brings the mean demand at the crossing within
+two passes and 16 iterations per sector, and none lets the common sector
+converge in its first global iteration. The following table gives the
+least demand found for each lever at its crossing, with the setting it
+differs from measured in the same set. Every row is at density 1.75 and
+jitter 0.03 unless it names another.
+
+================================= ====== ====== ========== ======== =========================
+Setting                           SNR    Passes Iterations First GI Make target
+                                  (dB)
+================================= ====== ====== ========== ======== =========================
+Reset values                      14.82  2.37   18.0       5 %      ``perf-sweep-scales``
+``LDPC_SCALE`` 5/8                14.81  2.34   18.0       4 %      ``perf-sweep-scales``
+Reset values                      14.80  2.42   18.6       3 %      ``perf-sweep-caps``
+Reset values                      14.78  2.81   22.3       2 %      ``perf-sweep-density``
+Density 1.5                       13.72  2.58   20.5       3 %      ``perf-sweep-density``
+Density 1.5, jitter 0.10          14.29  2.26   17.4       8 %      ``perf-sweep-density``
+``LDPC_SCALE`` 5/8                14.80  2.46   19.0       3 %      ``perf-sweep-carry``
+``LDPC_SCALE`` 5/8, kept messages 14.75  2.80   20.4       0 %      ``perf-sweep-carry``
+================================= ====== ====== ========== ======== =========================
+
+The reset values gave 2.37 to 2.81 passes and 18.0 to 22.3 iterations on
+the three samples, and ``LDPC_SCALE`` 5/8 gave 2.34 and 2.46 passes on two,
+so at this sample size a lever must save more than about 0.4 passes to be
+seen. The reset caps give the least demand of the first caps, and a first
+cap of 12 buys its 35 % of sectors converging in the first global
+iteration with 3.26 passes and 22.6 iterations. A ``DET_SCALE`` of 8/8
+with an ``LDPC_SCALE`` from 4/8 to 8/8 gives the least demand of the
+scales. Kept check messages bring the iterations at one SNR below 16 (15.8
+at 14.8 dB) but not the passes (2.32), and because they also move the
+crossing 0.05 dB lower, the demand at their own crossing is higher. About
+0.05 dB above each crossing the demand is close to the supply, for example
+2.02 passes and 14.6 iterations at 14.85 dB at density 1.75, because the
+waterfall is 0.1 to 0.25 dB wide.
+
+8. Running
 ==========
 
 ``make perf-sweep`` builds ``build/perf/azr_sweep`` from ``dv/perf`` and the
-model sources and runs the sets of ``SWEEP_SETS`` on three threads into
-``build/perf/perf-sweep.log``. It prints a line per setting and SNR and a
-crossing line per setting, and exits nonzero when a density set does not
-bracket an SFR of 1e-2. The figures of Section 5 come from these sets, run
-one at a time with the same program and settings. The target itself has not
-been run from start to end, which takes about 40 minutes on a shared
-machine.
+model sources and runs the sets of ``SWEEP_NAMES`` one after another on
+three threads, by the targets ``make perf-sweep-registers``,
+``perf-sweep-scales``, ``perf-sweep-caps``, ``perf-sweep-density`` and
+``perf-sweep-carry``. Each set is the list ``SWEEP_SETS_<set>`` of
+``dv/tests.mk`` and writes ``build/perf/perf-sweep-<set>.log``. A run prints
+a line per setting and SNR, the run time of each point and a crossing line
+per setting with the figures of Section 7 and the histogram. It exits
+nonzero when a setting of a run without ``check=0`` does not bracket an SFR
+of 1e-2. The figures of Section 5 come from the registers set, run one run
+at a time, and those of Section 7 from the other four targets. The scales
+and caps sets ran on a build of the program that printed SNRs to two
+decimals, so 14.825 dB appears there as 14.82. ``make perf-sweep`` itself
+has not been run from start to end, which takes about 40 minutes for the
+registers set and about an hour for the others.
 
 ``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
 Section 6 on three threads and writes ``build/perf/perf.log`` in about 15
@@ -405,8 +688,15 @@ and checks no requirement.
 
 Both programs take ``key=value`` settings. ``azr_perf`` takes ``snr`` (a
 comma-separated list), ``sectors``, ``failures``, ``block``, ``threads``,
-``seed``, ``ldpc`` (the ``LDPC`` register value), ``llr_units``,
-``density``, ``jitter``, ``models`` (``both``, ``fixed`` or ``float``),
-``check`` and ``verbose``. ``azr_sweep`` takes ``density``, ``llr_units``,
-``ldpc`` and ``snr`` as comma-separated lists, and ``sectors``,
-``failures``, ``block``, ``threads``, ``seed``, ``limited`` and ``jitter``.
+``seed``, ``ldpc`` (the ``LDPC`` register value), ``scale`` (the
+``SCALE`` register value), ``llr_units``, ``density``, ``jitter``,
+``models`` (``both``, ``fixed`` or ``float``), ``check`` and ``verbose``.
+The floating-point reference applies the scales as the real factors k/8.
+Sum-product decoding is not invariant to the scale of its input, so the
+comparison of Section 6 is made at 8/8 only.
+``azr_sweep`` takes ``density``, ``jitter``, ``llr_units``, ``ldpc``,
+``scale``, ``carry`` (1 for kept check messages) and ``snr`` as
+comma-separated lists, and ``sectors``, ``failures``, ``block``,
+``threads``, ``seed``, ``limited`` and ``check``. It decodes every
+combination of the ``ldpc``, ``scale`` and ``carry`` values on the same
+sectors.

@@ -368,9 +368,9 @@ perf-quick: $(BUILD)/perf/azr_perf
 
 # Operating point: each set is a list of sweep runs, each run's keys joined
 # by colons. A run with check=0 compares settings at fixed SNRs, any other
-# must bracket an SFR of 1e-2 for every setting. The registers set is the
-# density and register sweep at 3 metric units per nat, and the other sets
-# sweep one lever each at 4 units per nat. Every set stays on three threads.
+# must bracket an SFR of 1e-2 for every setting. The registers set holds
+# the earlier density and register runs, and the other sets sweep one lever
+# each at 4 metric units per nat. Every set stays on three threads.
 SWEEP_SRC   := dv/perf/azr_sweep.cpp $(filter-out %/azr_dpi.cpp,$(MODEL_SRC))
 SWEEP_BASE  := block=16 threads=3 seed=11
 SWEEP_NAMES := registers scales caps density carry
@@ -411,7 +411,7 @@ SWEEP_SETS_density := \
 # Check messages kept from run to run, at the least demand of the caps and
 # scales sets and at the first cap of 12
 SWEEP_SETS_carry := \
-  density=1.75:snr=14.6,14.65,14.7,14.75,14.8,14.85:llr_units=4:ldpc=0x8986,0x85c6:scale=0x0508:carry=0,1:sectors=480:failures=24
+  density=1.75:snr=14.6,14.65,14.7,14.75,14.8,14.85,14.9:llr_units=4:ldpc=0x8986,0x85c6:scale=0x0508:carry=0,1:sectors=480:failures=24
 
 $(BUILD)/perf/azr_sweep: $(SWEEP_SRC) $(MODEL_HDR)
 	mkdir -p $(dir $@)
