@@ -366,9 +366,9 @@ SNR (dB) Floating point                Fixed point
 \        Sectors  Failed   SFR        Sectors  Failed   SFR
 ======== ======== ======== ========== ======== ======== ==========
 14.5     96       94       9.8e-1     96       96       1.0
-14.6     96       60       6.3e-1     96       75       7.8e-1
-14.7     960      48       5.0e-2     384      54       1.4e-1
-14.8     960      2        2.1e-3     960      7        7.3e-3
+14.6     96       65       6.8e-1     96       77       8.0e-1
+14.7     960      47       4.9e-2     384      54       1.4e-1
+14.8     960      2        2.1e-3     960      8        8.3e-3
 14.9     960      0        0          960      0        0
 ======== ======== ======== ========== ======== ======== ==========
 
@@ -385,7 +385,8 @@ Requirement                                  0.3 dB or less
 
 The requirement is met at the operating point. No fixed-point sector
 converged to a wrong codeword with zero BCH syndromes in the comparison.
-The run took 845 s on three threads of a shared machine. An earlier run with
+The run took 467 s on three threads of a shared machine, and it gave the
+same figures on the model before the scales were added. An earlier run with
 ``CAP_FIRST`` 12 gave the same crossings and gap.
 
 7. Demand levers
@@ -679,7 +680,7 @@ has not been run from start to end, which takes about 40 minutes for the
 registers set and about an hour for the others.
 
 ``make perf`` builds ``build/perf/azr_perf``, runs the comparison of
-Section 6 on three threads and writes ``build/perf/perf.log`` in about 15
+Section 6 on three threads and writes ``build/perf/perf.log`` in about 10
 minutes on a shared machine. It ends with a
 ``PASS`` or ``FAIL`` line for the gap and exits nonzero on a failure, or when
 the sweep does not bracket an SFR of 1e-2 for both models. ``make
