@@ -198,12 +198,13 @@ Bits        Name     Meaning
 =========== ======== ========================================================
 [31:0]      SEGMASK  Bit j set when segment j (Section 5.2) of the sector's
                      last detector pass completed
-[63:32]     STOPCLK  Clock at which the sector was stopped (Section 6.5)
-                     or retired by a marker that took the last free result
-                     set (Section 6.6), 0 otherwise
+[63:32]     STOPCLK  Clock at which the sector was stopped (Section 6.5),
+                     0 when it was not stopped
 [95:64]     RUN0CLK  Clock at which the sector's first LDPC run ended
                      (``run_done``), 0 when it had no run
-[127:96]    RETCLK   Clock at which the sector was retired (Section 6.3)
+[127:96]    RETCLK   Clock at which the sector was retired (Section 6.3),
+                     the marker clock for a sector retired by a marker
+                     that took the last free result set (Section 6.6)
 =========== ======== ========================================================
 
 SEGMASK is 0xFFFFFFFF unless the last pass was cut (Section 6). The clock
@@ -843,8 +844,8 @@ LDPC run has ended (RUN0CLK before the marker clock), with RSN 4, so a hard sect
 finished sectors wait behind it. A first pass is never cut by this rule. Its jobs that have not started are
 dropped, its started jobs run to their ``job_done``, and its run ends as at
 a stop (Section 6.5). It gives back its sample array once its started jobs
-have ended. SEGMASK, GI and ITERS are those of a stopped sector, and
-STOPCLK is the marker clock m + PRESENT_LAG (Section 6.2). Like every failed sector, it has an LLR frame when
+have ended. SEGMASK, GI and ITERS are those of a stopped sector, STOPCLK is 0, and
+RETCLK is the marker clock m + PRESENT_LAG (Section 6.2). Like every failed sector, it has an LLR frame when
 ``LLR_MODE`` asks for one. When no such sector exists, nothing is
 retired. A marker that finds every sample array taken and takes the last
 free result set retires one sector by the rule above and, if that sector

@@ -371,17 +371,18 @@ RUN0CLK     The clock of the ``run_done`` of the sector's first run, which
             is also the clock in which an unconverged first run ends the
             sector's candidacy for stop times
 STOPCLK     The clock in which ``stop_due`` first reaches the entry while it
-            decodes, from which no job or run is offered to it, or the
-            marker clock of a marker that takes the last free set and
-            retires it. A buffer-full victim and a truncated sector keep 0.
+            decodes, from which no job or run is offered to it. A sector
+            retired by a marker that takes the last free set, a buffer-full
+            victim and a truncated sector keep 0.
 RETCLK      The clock in which the entry is marked retired. With RSN 0 it is
             the clock of ``run_done``. With RSN 1 and 2 it is also the clock
             of ``run_done``, although the entry is marked ``DECIDE_LAT``
-            clocks later. After a stop or a last-set marker it is the clock
-            after the last started job has reported, the clock of the stopped
-            run's ``run_done``, or the clock after the stop when no job or run
-            was left. A buffer-full victim is retired in the marker clock or
-            at its run's ``run_done``.
+            clocks later. After a stop it is the clock after the last
+            started job has reported, the clock of the stopped run's
+            ``run_done``, or the clock after the stop when no job or run was
+            left. A sector that a last-set marker retires keeps the marker
+            clock while it winds down. A buffer-full victim is retired in the
+            marker clock or at its run's ``run_done``.
 =========== ==================================================================
 
 4.5 Counters

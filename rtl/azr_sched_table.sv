@@ -329,7 +329,8 @@ module azr_sched_table
     result.state         = SECT_RETIRED;
     result.reason        = reason;
     result.has_smp       = 1'b0;
-    result.stamps.retire = clock;
+    // A last-set marker stamps the retirement when it takes the set
+    result.stamps.retire = current.overflow ? current.stamps.retire : clock;
     return result;
   endfunction
 
@@ -475,8 +476,8 @@ module azr_sched_table
       // one waiting for its run is retired at once with that run dropped.
       // One retired for another reason in this clock keeps that reason.
       if (overflow_oh[i] && (sect_d[i].state != SECT_RETIRED)) begin
-        sect_d[i].overflow    = 1'b1;
-        sect_d[i].stamps.stop = now_q;
+        sect_d[i].overflow      = 1'b1;
+        sect_d[i].stamps.retire = now_q;
         if (sect_d[i].state == SECT_WAIT_RUN) begin
           sect_d[i] = retire(sect_d[i], halt_reason(sect_d[i].stopped), now_q);
         end else if (sect_d[i].state != SECT_PASS) begin
@@ -613,11 +614,10 @@ module azr_sched_table
         sect_q[i].overflow |-> !run_load_oh[i] && !job_oh[i])
     else $error("azr_sched_table: work given to sector %0d after a last-set marker", i);
 
-    // A stop stamp is written only by a stop or a last-set retirement
+    // A stop stamp is written only by a stop
     a_stop_stamp :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0)
-        |-> sect_q[i].stopped || sect_q[i].overflow)
+        (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0) |-> sect_q[i].stopped)
     else $error("azr_sched_table: sector %0d has a stop clock without a stop", i);
 
     a_retire_stamp :

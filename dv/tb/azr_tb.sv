@@ -772,25 +772,20 @@ module azr_tb;
       end
 
       // Still decoding at the marker clock, past its first run
-      if (!retire_cycle.exists(s) || retire_cycle[s] <= judged) continue;
+      if (!retire_cycle.exists(s) || retire_cycle[s] < judged) continue;
       stopped = stopclk_of[s] == 32'd0 ? -1 : clock_base + longint'(stopclk_of[s]);
       if (stopped >= 0 && stopped < judged) continue;
       run0 = run0clk_of[s] == 32'd0 ? -1 : clock_base + longint'(run0clk_of[s]);
       if (run0 < 0 || run0 >= judged) continue;
 
       rsn = int'(status[16:14]);
-      // The oldest holder of a sample array with every array taken is
-      // retired by the sample-array rule alone, with STOPCLK 0
-      if (stopped < 0 && rsn == int'(RSN_BUF_FULL)) begin
-        set_retired++;
-        $display("result sets: marker of sector %0d took the last free set and the last sample array of sector %0d",
-                 n, s);
-        return;
-      end
-      if (stopped != judged)
+      if (retire_cycle[s] != judged)
         clock_mismatch(s, $sformatf(
-                       "STOPCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
-                       n), port_clock(judged), stopped < 0 ? 0 : port_clock(stopped));
+                       "RETCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
+                       n), port_clock(judged), port_clock(retire_cycle[s]));
+      else if (stopped >= 0)
+        clock_mismatch(s, $sformatf("STOPCLK of the sector retired by the marker of sector %0d", n), 0,
+                       port_clock(stopped));
       else if (rsn != int'(RSN_BUF_FULL) && rsn != int'(RSN_NONE) && rsn != int'(RSN_WRONG_CW))
         mismatch(s, $sformatf("RSN of the sector retired by the marker of sector %0d", n),
                  128'(int'(RSN_BUF_FULL)), 128'(rsn));
@@ -917,9 +912,7 @@ module azr_tb;
     buffer_full_checks();
   endfunction
 
-  // A sector retired for buffer full is retired at a younger sector's
-  // marker, and one retired by a marker that took the last free result set
-  // has that marker's clock as its STOPCLK
+  // A sector retired for buffer full is retired at a younger sector's marker
   function automatic void buffer_full_checks();
     logic   [127:0] status;
     longint         nearest;
@@ -930,17 +923,6 @@ module azr_tb;
       if (!full_frame_of[seq] || status[16:14] != RSN_BUF_FULL || !retire_cycle.exists(seq)) continue;
       matched = 1'b0;
       nearest = 0;
-      if (stopclk_of.exists(seq) && stopclk_of[seq] != 32'd0) begin
-        for (int n = seq + 1; n < markers; n++) begin
-          nearest = present_judged(n);
-          if (nearest == clock_base + longint'(stopclk_of[seq])) matched = 1'b1;
-          if (nearest >= clock_base + longint'(stopclk_of[seq])) break;
-        end
-        if (!matched)
-          clock_mismatch(seq, "STOPCLK of a sector retired by the last free result set, at no marker clock",
-                         port_clock(nearest), longint'(stopclk_of[seq]));
-        continue;
-      end
       for (int n = seq + 1; n < markers; n++) begin
         if (marker_cycle[n] > retire_cycle[seq]) break;
         nearest = marker_seen(n);
@@ -1037,8 +1019,7 @@ module azr_tb;
     // Only a stop time cuts a pass, jobs start in segment order and the
     // cut pass has no run
     if (cut_pass) begin
-      if (reason != RSN_LATENCY && !(reason == RSN_BUF_FULL && stopclk_of.exists(seq) &&
-                                     stopclk_of[seq] != 32'd0))
+      if (reason != RSN_LATENCY && reason != RSN_BUF_FULL)
         mismatch(seq, "SEGMASK of a sector not stopped by a stop time or the last free set",
                  wide(ALL_SEGMENTS),
                  wide(segmask));
