@@ -84,26 +84,18 @@ module azr_tb;
   localparam int ITER_TARGET = 16;
   localparam logic [31:0] LDPC_RESET = 32'h0000_8986;
 
-  // Stop-time bounds
-  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;
-  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;
-  localparam int FRAME_CLOCKS = 260;
+  // Stop times and latency, constants of the specification
+  localparam int SECTOR_INPUT_BEATS = SMALL_BUILD ? 9280 : 4640;
+  localparam int STOP_BASE = SMALL_BUILD ? 1550 : 1110;
   localparam int OUTER_CLOCKS = 800;
-  localparam int SECTOR_OUT = OUTER_CLOCKS + FRAME_CLOCKS;
-  localparam int LLR_CLOCKS = 2065;
-  localparam int JOB_CLOCKS = 1400;
-  localparam int STOP_DRAIN = JOB_CLOCKS > LDPC_DRAIN ? JOB_CLOCKS : LDPC_DRAIN;
   localparam int STOP_LAT = 24;
   localparam int STOP_REACH = 31;
-  localparam int SECTOR_SAMPLES = 37120;
-  // The specification gives no figure for the pipeline between the ports and
-  // the scheduler, so the upper stop-time bound allows this many clocks at
-  // the input and again at the output.
-  localparam int PORT_DELAY = 64;
-  // A marker this close after the last sample of the sector before comes
-  // long before that sector's first pass can end, because the job of its
-  // last segment covers 1,216 positions at one position per clock.
-  localparam int FIRST_PASS_GAP = 256;
+  localparam int YIELD_ITERS = 2;
+  // Last beat of a sector on adc_data to its last word stored. The
+  // specification does not give the figure yet, so this value stands in
+  // for it until it does.
+  localparam int INTAKE_DELAY = 16;
+  localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
 
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
@@ -277,8 +269,14 @@ module azr_tb;
   longint         beat_cycle         [$];
   int             marker_beat        [int];
   longint         status_cycle_of    [int];
-  longint         prev_status_of     [int];
-  int             upper_pending      [$];
+  longint         clock_base;
+  bit             stamped_of         [int];
+  longint         stop_clock_of      [int];
+  longint         run0_clock_of      [int];
+  longint         retire_clock_of    [int];
+  longint         allow_of           [int];
+  int             stop_pending       [$];
+  int             hard_pending       [$];
   bit             open_at_marker     [int];
   bit             full_frame_of      [int];
   bit             first_beat_seen;
@@ -308,8 +306,18 @@ module azr_tb;
   int             no_end_pass_frames;
   int             stale_set_frames;
   int             overrun_run_frames;
-  int             upper_checks;
-  int             first_pass_checks;
+  int             stop_sectors;
+  int             stop_pairs;
+  int             stopped_sectors;
+  longint         stop_early_margin;
+  longint         stop_late_margin;
+  int             stop_late_checks;
+  int             latency_allow_checks;
+  longint         latency_allow_margin;
+  int             yielded_runs;
+  int             yield_at_limit;
+  int             yield_above;
+  int             hard_checks;
   int             overrun_checks;
   bit             victim_check;
   int             victim_decided;
@@ -317,8 +325,6 @@ module azr_tb;
   int             victim_unexplained;
   int             victim_rule        [3];
   int             victim_state       [STATES];
-  int             upper_bounded;
-  longint         upper_margin;
   bit             upper_active;
   longint         steady_passes;
   longint         steady_iters;
@@ -362,6 +368,7 @@ module azr_tb;
   // ==========================================================================
 
   function automatic void scoreboard_clear();
+    stop_drain(1'b1);
     frame_kind      = FRAME_NONE;
     frame_beat      = 0;
     next_seq        = 0;
@@ -379,8 +386,13 @@ module azr_tb;
     beat_cycle.delete();
     marker_beat.delete();
     status_cycle_of.delete();
-    prev_status_of.delete();
-    upper_pending.delete();
+    stamped_of.delete();
+    stop_clock_of.delete();
+    run0_clock_of.delete();
+    retire_clock_of.delete();
+    allow_of.delete();
+    stop_pending.delete();
+    hard_pending.delete();
     open_at_marker.delete();
     full_frame_of.delete();
     first_beat_seen = 1'b0;
@@ -436,145 +448,266 @@ module azr_tb;
     return longint'(cap) * longint'(ITER_CLOCKS) + longint'(RUN_OVERHEAD);
   endfunction
 
-  // Earliest stop time that any younger sector seen so far can set for
-  // sector seq. L_Y is at least its marker plus a sector time, a younger
-  // sector d sequence numbers away charges at most d older first runs, and
-  // the bound before its first run starts is the largest.
-  function automatic longint earliest_stop(input int seq);
-    longint earliest;
-    longint stop;
-    longint allow;
-    longint llr;
-    int     d;
+  // ==========================================================================
+  // Stop times
+  // ==========================================================================
 
-    allow    = longint'(shadow[REG_BUDGET][31:16]);
-    llr      = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
-    earliest = -1;
-    for (int y = seq + 1; marker_cycle.exists(y); y++) begin
-      d    = y - seq;
-      stop = marker_cycle[y] + longint'(SECTOR_CLOCKS) - longint'(WORD_CLOCKS) + allow -
-          longint'(LDPC_DRAIN) - (longint'(d) + 1) * run_clocks(cap_of(0)) - longint'(FRAME_CLOCKS) -
-          longint'(d) * longint'(SECTOR_OUT) - (longint'(d) + 1) * llr;
-      if (earliest < 0 || stop < earliest) earliest = stop;
+  // Testbench cycle of a clock stamp of the schedule beat, NEVER for 0
+  function automatic longint stamp_cycle(input logic [31:0] stamp);
+    return stamp == '0 ? NEVER : clock_base + longint'(stamp);
+  endfunction
+
+  // Clock of the schedule beat's stamps for a testbench cycle
+  function automatic logic [127:0] clock_of(input longint cycle_at);
+    return cycle_at == NEVER ? '0 : 128'($unsigned(cycle_at - clock_base));
+  endfunction
+
+  function automatic longint allow_for(input int y);
+    return allow_of.exists(y) ? allow_of[y] : longint'(shadow[REG_BUDGET][31:16]);
+  endfunction
+
+  // Beats of sector y taken on adc_data, a truncated sector's up to the
+  // next marker
+  function automatic int beats_of(input int y);
+    int taken;
+
+    taken = (marker_beat.exists(y + 1) ? marker_beat[y+1] : beat_cycle.size()) - marker_beat[y];
+    return taken > SECTOR_INPUT_BEATS ? SECTOR_INPUT_BEATS : taken;
+  endfunction
+
+  // First clock at which the stop time that sector y sets for a sector d
+  // sequence numbers older is due, NEVER when y's beats end before it.
+  // While y is received with b beats taken, L_Y - t is SECTOR_INPUT_BEATS -
+  // b + INTAKE_DELAY, so t >= T(O, Y) holds once b reaches the beats needed
+  // below, and after y's last beat it holds from a fixed clock on.
+  function automatic longint stop_due(input int y, input int d);
+    longint offset;
+    longint needed;
+    int     taken;
+    int     beat;
+
+    offset = allow_for(y) - longint'(STOP_BASE) - longint'(d) * longint'(OUTER_CLOCKS);
+    needed = longint'(SECTOR_INPUT_BEATS) + longint'(INTAKE_DELAY) + offset;
+    taken  = beats_of(y);
+    if (needed <= 1) return marker_cycle[y];
+    if (needed <= longint'(taken)) begin
+      beat = marker_beat[y] + int'(needed) - 1;
+      return beat_cycle[beat];
     end
-    return earliest;
+    if (taken < SECTOR_INPUT_BEATS) return NEVER;
+    beat = marker_beat[y] + SECTOR_INPUT_BEATS - 1;
+    return beat_cycle[beat] + needed - longint'(SECTOR_INPUT_BEATS);
   endfunction
 
-  // The stop time that the younger sector y sets for sector seq in the
-  // first clock it is a candidate is already due, whatever k_Y is
-  function automatic bit due_at_marker(input int seq, input int y);
-    longint allow;
-    longint llr;
+  // A full frame that converged in its first global iteration
+  function automatic bit first_converged(input int seq);
+    logic [1:0] outcome;
+    logic [2:0] reason;
+    logic [3:0] gi;
 
-    allow = longint'(shadow[REG_BUDGET][31:16]);
-    llr   = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
-    return longint'(SECTOR_CLOCKS - WORD_CLOCKS + 1) + allow - longint'(LDPC_DRAIN) -
-        run_clocks(cap_of(0)) - longint'(FRAME_CLOCKS) -
-        longint'(y - seq) * (longint'(SECTOR_OUT) + llr) <= 0;
+    if (!status_of.exists(seq)) return 1'b0;
+    outcome = status_of[seq][13:12];
+    reason  = status_of[seq][16:14];
+    gi      = status_of[seq][22:19];
+    return outcome != OUT_STATUS_ONLY && gi == 4'd1 &&
+        (reason == RSN_NONE || reason == RSN_WRONG_CW);
   endfunction
 
-  // Latest clock at which the status beat of sector seq may leave, from
-  // the stop time that the younger sector y sets for it, or -1 when y gives
-  // no bound. The block sees y's marker once the sample GUARD_BEFORE after
-  // it has arrived, and then it already holds L_Y exactly. When the stop
-  // time that y sets in that clock is due at once, the stop follows within
-  // STOP_LAT. A sector that converged in its first global iteration stays a
-  // candidate until its hand-off, so its stop time, no later than with the
-  // smallest X_Y and its real L_Y, is reached. After the stop come the
-  // drain, the outer decoding behind the frame before, and at most one LLR
-  // frame on the stream.
-  function automatic longint latest_status(input int seq, input int y,
-                                           input logic [127:0] y_status);
-    longint allow;
-    longint llr;
-    longint charge;
-    longint seen;
-    longint stop;
-    longint after_drain;
-    longint after_previous;
-    int     guard;
-    int     d;
-    int     first_beat;
-    int     last_beat;
-    bit     first_gi;
-
-    allow      = longint'(shadow[REG_BUDGET][31:16]);
-    llr        = llr_mode != 0 ? longint'(LLR_CLOCKS) : 0;
-    guard      = int'(shadow[REG_ERASURE][23:16]);
-    d          = y - seq;
-    charge     = longint'(FRAME_CLOCKS) + longint'(d) * (longint'(SECTOR_OUT) + llr);
-    first_gi   = y_status[13:12] != OUT_STATUS_ONLY && y_status[22:19] == 4'd1 &&
-        (y_status[16:14] == RSN_NONE || y_status[16:14] == RSN_WRONG_CW);
-    if (y_status[13:12] == OUT_STATUS_ONLY || !marker_beat.exists(y) ||
-        !prev_status_of.exists(seq))
-      return -1;
-    first_beat = marker_beat[y] + guard / P;
-    last_beat  = marker_beat[y] + (SECTOR_SAMPLES - 1 + guard) / P;
-    if (last_beat >= beat_cycle.size()) return -1;
-    seen = beat_cycle[first_beat] + longint'(PORT_DELAY);
-
-    if (due_at_marker(seq, y)) stop = seen;
-    else if (first_gi) begin
-      stop = beat_cycle[last_beat] + longint'(PORT_DELAY) + allow - longint'(STOP_DRAIN) - charge;
-      if (stop < seen) stop = seen;
-    end else return -1;
-    stop += longint'(STOP_LAT);
-
-    after_drain    = stop + longint'(STOP_DRAIN);
-    after_previous = prev_status_of[seq] + longint'(FRAME_CLOCKS);
-    return (after_drain > after_previous ? after_drain : after_previous) + longint'(OUTER_CLOCKS) +
-        llr + longint'(PORT_DELAY);
-  endfunction
-
-  // A stop due as soon as y's marker is seen, with that marker right after
-  // the last sample of sector seq, falls in seq's first pass, so seq leaves
-  // stopped after one pass with no run
-  function automatic void first_pass_stop(input int seq, input int y);
-    logic [127:0] status;
-
-    if (m_axis_tlast || !due_at_marker(seq, y) || !last_sample_cycle.exists(seq) ||
-        !marker_cycle.exists(y) || marker_cycle[y] - last_sample_cycle[seq] > FIRST_PASS_GAP)
+  // Clocks at which sector y is a candidate while an older sector decodes:
+  // surely before sure_end, and possibly up to and including may_end. A
+  // sector that converged in its first global iteration stays a candidate
+  // until its hand-off, which follows the retirement of every older sector.
+  // A status-only or unreported sector may have been one.
+  function automatic void candidate_window(input int y, output longint sure_end,
+                                           output longint may_end);
+    if (!stamped_of.exists(y) || !stamped_of[y]) begin
+      sure_end = marker_cycle[y];
+      may_end  = NEVER;
       return;
-    first_pass_checks++;
-    status = status_of[seq];
-    if (status[16:14] != RSN_LATENCY)
-      mismatch(seq, $sformatf("RSN of a sector stopped in its first pass at sector %0d's marker", y),
-               wide(int'(RSN_LATENCY)), 128'(status[16:14]));
-    if (status[22:19] != 4'd1)
-      mismatch(seq, $sformatf("GI of a sector stopped in its first pass at sector %0d's marker", y),
-               wide(1), 128'(status[22:19]));
-    if (status[54:23] != '0)
-      mismatch(seq, $sformatf("ITERS of a sector stopped in its first pass at sector %0d's marker",
-                              y), '0, 128'(status[54:23]));
+    end
+    if (first_converged(y)) begin
+      sure_end = NEVER;
+      may_end  = NEVER;
+    end else if (run0_clock_of[y] != NEVER) begin
+      sure_end = run0_clock_of[y];
+      may_end  = run0_clock_of[y];
+    end else begin
+      sure_end = retire_clock_of[y];
+      may_end  = retire_clock_of[y];
+    end
   endfunction
 
-  // Older full frames against what the status beat of sector y, now in
-  // m_axis_tdata, shows of y's stop times. The bound on the status beat
-  // holds only while the sink keeps TREADY high.
-  function automatic void upper_stop_checks(input int y);
-    int     keep [$];
-    longint bound;
+  // STOPCLK, or RETCLK of a sector not stopped, against S_O(t) of every
+  // younger sector. The stop must follow a clock t with t >= S_O(t) by at
+  // most STOP_LAT, counting every sector that may have been a candidate,
+  // and come no later than STOP_LAT after the first such clock of the
+  // sectors that surely were.
+  function automatic void stop_check(input int o);
+    longint retire;
+    longint stop;
+    longint due;
+    longint sure_end;
+    longint may_end;
+    longint sure_first;
+    longint may_first;
+    longint allowed_first;
+    longint got;
+    longint limit;
+    int     d;
 
-    foreach (upper_pending[i]) begin
-      int seq;
-      seq = upper_pending[i];
-      if (seq < y) begin
-        first_pass_stop(seq, y);
-        bound = upper_active ? latest_status(seq, y, m_axis_tdata) : -1;
-        if (bound >= 0) begin
-          upper_checks++;
-          if (status_cycle_of[seq] > bound)
-            mismatch(seq, $sformatf("status beat after the latest stop time that sector %0d allows", y),
-                     wide(int'(bound)), wide(int'(status_cycle_of[seq])));
-          else if (upper_bounded == 0 || bound - status_cycle_of[seq] < upper_margin) begin
-            upper_margin = bound - status_cycle_of[seq];
-            upper_bounded = 1;
-          end
-        end
-      end
-      if (y - seq < STOP_REACH) keep.push_back(seq);
+    retire        = retire_clock_of[o];
+    stop          = stop_clock_of[o];
+    sure_first    = NEVER;
+    may_first     = NEVER;
+    allowed_first = NEVER;
+    stop_sectors++;
+    for (int y = o + 1; marker_cycle.exists(y) && marker_cycle[y] < retire; y++) begin
+      d   = y - o > STOP_REACH ? STOP_REACH : y - o;
+      due = stop_due(y, d);
+      candidate_window(y, sure_end, may_end);
+      stop_pairs++;
+      if (due < sure_end && due < retire && due < sure_first) sure_first = due;
+      if (due <= may_end && due < may_first) may_first = due;
+      if (stop != NEVER && due <= stop && may_end >= stop - longint'(STOP_LAT) &&
+          due < allowed_first)
+        allowed_first = due;
     end
-    upper_pending = keep;
+
+    if (stop != NEVER) begin
+      stopped_sectors++;
+      if (allowed_first == NEVER)
+        mismatch(o, "STOPCLK with no stop time due in the STOP_LAT clocks before it",
+                 clock_of(may_first), clock_of(stop));
+      else if (stopped_sectors == 1 || stop - allowed_first < stop_early_margin)
+        stop_early_margin = stop - allowed_first;
+      got = stop;
+    end else got = retire;
+
+    if (sure_first != NEVER) begin
+      stop_late_checks++;
+      limit = sure_first + longint'(STOP_LAT);
+      if (got > limit)
+        mismatch(o, stop != NEVER ? "STOPCLK later than STOP_LAT after the stop time" :
+                     "RETCLK of a sector not stopped, later than STOP_LAT after its stop time",
+                 clock_of(limit), clock_of(got));
+      else if (stop_late_checks == 1 || limit - got < stop_late_margin)
+        stop_late_margin = limit - got;
+    end
+  endfunction
+
+  // A hard sector that does not converge in its first global iteration
+  // gets a second one with a run. That run reaches CAP_LATER, converges or
+  // yields, unless the next sector converged in its first global iteration
+  // and stayed a candidate.
+  function automatic void hard_check_sector(input int seq);
+    logic [2:0] reason;
+    int         gi;
+    int         second;
+    bit         converged;
+
+    reason    = status_of[seq][16:14];
+    gi        = int'(status_of[seq][22:19]);
+    second    = int'(status_of[seq][30:27]);
+    converged = reason == RSN_NONE || reason == RSN_WRONG_CW;
+    if (status_of[seq][13:12] == OUT_STATUS_ONLY || (converged && gi == 1)) return;
+    hard_checks++;
+    if (gi < 2 || (gi == 2 && (segmask_of[seq] != ALL_SEGMENTS || second == 0)))
+      mismatch(seq, "GI of a hard sector, a second global iteration with a run", wide(2), wide(gi));
+    if (!first_converged(seq + 1) && gi >= 2 && second != cap_of(1) && !(converged && gi == 2) &&
+        !(gi > 2 && second >= YIELD_ITERS))
+      mismatch(seq, "ITERS of a hard sector's second run, the next sector not a candidate",
+               wide(cap_of(1)), wide(second));
+  endfunction
+
+  // Each sector's check waits for the frames of the younger sectors whose
+  // candidacy it depends on, or for the end of the run or a reset
+  function automatic bit younger_reported(input int o, input int reach);
+    for (int y = o + 1; y <= o + reach; y++) if (!stamped_of.exists(y)) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  function automatic void stop_drain(input bit all);
+    int keep[$];
+
+    foreach (stop_pending[i]) begin
+      if (all || younger_reported(stop_pending[i], STOP_REACH)) stop_check(stop_pending[i]);
+      else keep.push_back(stop_pending[i]);
+    end
+    stop_pending = keep;
+    keep.delete();
+    foreach (hard_pending[i]) begin
+      if (all || younger_reported(hard_pending[i], 1)) hard_check_sector(hard_pending[i]);
+      else keep.push_back(hard_pending[i]);
+    end
+    hard_pending = keep;
+  endfunction
+
+  // Clock stamps of a sector frame, checked for what the status beat
+  // implies, then queued for the stop-time check
+  function automatic void stop_record(input int seq, input azr_reason_e reason,
+                                      input logic [3:0] first_iters,
+                                      input logic [127:32] schedule, input bit full_frame);
+    longint marker;
+    longint status_at;
+    int     sector;
+    bit     stopped_rsn;
+
+    allow_of[seq]   = longint'(shadow[REG_BUDGET][31:16]);
+    stamped_of[seq] = 1'b0;
+    sector          = written_sector.exists(seq) ? written_sector[seq] : -1;
+    if (azr_tb_case_get("hard_check") != 0.0 && sector >= 0 &&
+        sector >= int'(azr_tb_case_get("hard_sector")) &&
+        sector < int'(azr_tb_case_get("hard_sector")) + int'(azr_tb_case_get("hard_count")))
+      hard_pending.push_back(seq);
+    if (full_frame) begin
+      stop_clock_of[seq]   = stamp_cycle(schedule[63:32]);
+      run0_clock_of[seq]   = stamp_cycle(schedule[95:64]);
+      retire_clock_of[seq] = stamp_cycle(schedule[127:96]);
+      marker               = marker_cycle.exists(seq) ? marker_cycle[seq] : 0;
+      status_at            = status_cycle_of.exists(seq) ? status_cycle_of[seq] : cycle;
+      stopped_rsn          = reason == RSN_LATENCY;
+      if (retire_clock_of[seq] == NEVER)
+        mismatch(seq, "RETCLK of a full frame", 128'(1), '0);
+      else if (retire_clock_of[seq] <= marker || retire_clock_of[seq] >= status_at)
+        mismatch(seq, "RETCLK outside the marker to the status beat", clock_of(status_at),
+                 128'(schedule[127:96]));
+      else stamped_of[seq] = 1'b1;
+      if ((run0_clock_of[seq] == NEVER) != (first_iters == 4'd0))
+        mismatch(seq, "RUN0CLK against ITERS of the first run", 128'(first_iters),
+                 128'(schedule[95:64]));
+      else if (run0_clock_of[seq] != NEVER &&
+               (run0_clock_of[seq] <= marker || run0_clock_of[seq] >= status_at))
+        mismatch(seq, "RUN0CLK outside the marker to the status beat", clock_of(status_at),
+                 128'(schedule[95:64]));
+      if (stopped_rsn && stop_clock_of[seq] == NEVER)
+        mismatch(seq, "STOPCLK of a sector retired with RSN 3", 128'(1), '0);
+      if (stop_clock_of[seq] != NEVER) begin
+        if (!stopped_rsn && reason != RSN_NONE && reason != RSN_WRONG_CW)
+          mismatch(seq, "RSN of a stopped sector", wide(int'(RSN_LATENCY)), 128'(reason));
+        if (stop_clock_of[seq] <= marker || stop_clock_of[seq] > retire_clock_of[seq])
+          mismatch(seq, "STOPCLK outside the marker to RETCLK", 128'(schedule[127:96]),
+                   128'(schedule[63:32]));
+      end
+      if (stamped_of[seq]) stop_pending.push_back(seq);
+    end
+    stop_drain(1'b0);
+  endfunction
+
+  // Stop-time and latency figures of the run
+  function automatic void stop_summary();
+    $display(
+        "summary: stop times checked on %0d sectors against %0d younger sectors, %0d stopped, least margin %0d clocks after the earliest allowed STOPCLK, %0d bounded from above with a least margin of %0d clocks, INTAKE_DELAY %0d",
+        stop_sectors, stop_pairs, stopped_sectors, stopped_sectors > 0 ? stop_early_margin : 0,
+        stop_late_checks, stop_late_checks > 0 ? stop_late_margin : 0, INTAKE_DELAY);
+    if (!upper_active)
+      $display("summary: latency against LATENCY_ALLOW not checked, TREADY is not always high");
+    else
+      $display(
+          "summary: latency against LATENCY_ALLOW from L_Y checked on %0d sectors, least margin %0d clocks",
+          latency_allow_checks, latency_allow_checks > 0 ? latency_allow_margin : 0);
+    $display(
+        "summary: %0d yielded later runs, %0d at YIELD_ITERS and %0d above, %0d hard sectors checked",
+        yielded_runs, yield_at_limit, yield_above, hard_checks);
   endfunction
 
   // An overrun takes the oldest sector whose frame has not started. The
@@ -704,7 +837,6 @@ module azr_tb;
     bit           cut_pass;
     bit           any_run;
     int           full_gi;
-    longint       floor_cycle;
 
     outcome   = azr_outcome_e'(status[13:12]);
     reason    = azr_reason_e'(status[16:14]);
@@ -748,25 +880,32 @@ module azr_tb;
       if (g < gi && iters > cap_of(g))
         mismatch(seq, $sformatf("ITERS of global iteration %0d above its cap", g), wide(cap_of(g)),
                  wide(iters));
-      if (g < gi - 1 && iters != cap_of(g))
-        mismatch(seq, $sformatf("ITERS of global iteration %0d before the last", g),
-                 wide(cap_of(g)), wide(iters));
+      if (g < gi - 1 && iters != cap_of(g)) begin
+        if (g == 0 || iters < YIELD_ITERS)
+          mismatch(seq, $sformatf("ITERS of global iteration %0d before the last", g),
+                   wide(cap_of(g)), wide(iters));
+        else yield_count(iters);
+      end
+    end
+
+    // A later run that yielded and then retired the sector for the limit or
+    // for credit
+    if (gi >= 2 && gi <= GI_MAX && !converged && (reason == RSN_LIMIT || reason == RSN_CREDIT)) begin
+      iters = int'(status[23+4*(gi-1)+:4]);
+      if (iters < cap_of(gi - 1) && iters >= YIELD_ITERS) yield_count(iters);
+      else if (iters < cap_of(gi - 1))
+        mismatch(seq, "ITERS of a last run below its cap and below YIELD_ITERS",
+                 wide(cap_of(gi - 1)), wide(iters));
     end
     if (outcome != OUT_STATUS_ONLY && !(reason == RSN_BUF_FULL && gi == 1) &&
         !(reason == RSN_LATENCY && gi == 1) && !(converged && gi == 1 && !no_early_stop) &&
         int'(status[26:23]) != cap_of(0))
       mismatch(seq, "ITERS of the first run", wide(cap_of(0)), wide(int'(status[26:23])));
 
-    // Stop time not before the earliest that a younger candidate can set
+    // Stop times are checked from the schedule beat's stamps
     if (reason == RSN_LATENCY) begin
       if (!marker_cycle.exists(seq + 1))
         mismatch(seq, "RSN 3 with no younger sector", '0, wide(seq + 1));
-      else begin
-        floor_cycle = earliest_stop(seq);
-        if (cycle < floor_cycle)
-          mismatch(seq, "status beat of a stopped sector before the earliest stop time",
-                   wide(int'(floor_cycle)), wide(int'(cycle)));
-      end
       if (cut_pass) cut_pass_frames++;
       else if (gi >= 1 && gi <= GI_MAX && status[23+4*(gi-1)+:4] != 4'd0 &&
                int'(status[23+4*(gi-1)+:4]) < cap_of(gi - 1))
@@ -797,17 +936,6 @@ module azr_tb;
                  wide(int'(outcome) + 16 * int'(reason)));
       if (status[102:55] !== {3{NO_POSITION}})
         mismatch(seq, "CORR of a wrong codeword", {80'h0, {3{NO_POSITION}}}, 128'(status[102:55]));
-    end
-
-    // A hard sector gets a full second global iteration or converges
-    if (azr_tb_case_get("hard_check") != 0.0 && sector >= 0 &&
-        sector >= int'(azr_tb_case_get("hard_sector")) &&
-        sector < int'(azr_tb_case_get("hard_sector")) + int'(azr_tb_case_get("hard_count")) &&
-        !(converged && gi == 1)) begin
-      if (gi < 2) mismatch(seq, "GI of a hard sector", wide(2), wide(gi));
-      else if (int'(status[30:27]) != cap_of(1) && !(converged && gi == 2))
-        mismatch(seq, "ITERS of a hard sector's second run", wide(cap_of(1)),
-                 wide(int'(status[30:27])));
     end
 
     // Throughput and latency, the latency taken at the frame's last beat
@@ -841,9 +969,11 @@ module azr_tb;
     if (reason == RSN_BUF_FULL) buffer_retired++;
   endfunction
 
-  // Clocks from the last sample to the last beat of the sector frame
+  // Clocks from the last sample to the last beat of the sector frame, and
+  // with TREADY always high, that beat against A_Y = L_Y + LATENCY_ALLOW
   function automatic void sector_latency(input int seq);
     longint latency;
+    longint deadline;
 
     first_gi_sectors++;
     if (!last_sample_cycle.exists(seq)) begin
@@ -860,6 +990,22 @@ module azr_tb;
       if (latency_check)
         mismatch(seq, "latency after the last sample", wide(LATENCY_TARGET), wide(int'(latency)));
     end
+    if (!upper_active || !marker_beat.exists(seq) || beats_of(seq) < SECTOR_INPUT_BEATS) return;
+    deadline = beat_cycle[marker_beat[seq]+SECTOR_INPUT_BEATS-1] + longint'(INTAKE_DELAY) +
+        allow_for(seq);
+    latency_allow_checks++;
+    if (cycle > deadline) begin
+      if (latency_check)
+        mismatch(seq, "last beat of the sector frame after L_Y + LATENCY_ALLOW", clock_of(deadline),
+                 clock_of(cycle));
+    end else if (latency_allow_checks == 1 || deadline - cycle < latency_allow_margin)
+      latency_allow_margin = deadline - cycle;
+  endfunction
+
+  function automatic void yield_count(input int iters);
+    yielded_runs++;
+    if (iters == YIELD_ITERS) yield_at_limit++;
+    else yield_above++;
   endfunction
 
   // Status beat of a sector frame. A full frame is replayed once its
@@ -878,12 +1024,8 @@ module azr_tb;
     status_of[seq] = m_axis_tdata;
     frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
 
-    // Stop times that this sector set for older ones
     status_cycle_of[seq] = cycle;
-    prev_status_of[seq]  = status_cycle_of.exists(seq - 1) ? status_cycle_of[seq-1] : 0;
     full_frame_of[seq]   = !m_axis_tlast;
-    upper_stop_checks(seq);
-    if (!m_axis_tlast) upper_pending.push_back(seq);
     if (m_axis_tlast && m_axis_tdata[16:14] == RSN_OVERRUN) overrun_order(seq);
     if (m_axis_tlast) azr_m_frame_seen(seq, 0, 1);
     sector_frames++;
@@ -936,6 +1078,8 @@ module azr_tb;
     end
 
     schedule_checks(seq, frame_status_in, segmask);
+    stop_record(seq, azr_reason_e'(frame_status_in[16:14]), frame_status_in[26:23],
+                schedule[127:32], full_frame);
 
     frame_status = expected;
     count_out[azr_outcome_e'(expected[13:12])]++;
@@ -1064,6 +1208,7 @@ module azr_tb;
         end
         in_reset = 1'b1;
       end else in_reset = 1'b0;
+      if (!rst_n) clock_base = cycle;
 
       // Samples
       if (rst_n && adc_valid) begin
@@ -1551,6 +1696,7 @@ module azr_tb;
   endfunction
 
   task automatic finish_run();
+    stop_drain(1'b1);
     victim_checks();
     $display("summary: %0d sector frames, %0d LLR frames, %0d resets, %0d beats, %0d stalls",
              total_frames, total_llr_frames, total_resets, total_beats, total_stalls);
@@ -1583,18 +1729,7 @@ module azr_tb;
     $display(
         "summary: %0d overrun frames whose last global iteration has an unconverged run, %0d checked for the oldest sector",
         overrun_run_frames, overrun_checks);
-    if (!upper_active)
-      $display(
-          "summary: stop-time upper bound not checked, TREADY is not always high, %0d first-pass stops",
-          first_pass_checks);
-    else if (upper_bounded == 0)
-      $display(
-          "summary: stop-time upper bound checked on %0d pairs, none gave a bound, %0d first-pass stops",
-          upper_checks, first_pass_checks);
-    else
-      $display(
-          "summary: stop-time upper bound checked on %0d pairs, least margin %0d clocks, %0d first-pass stops",
-          upper_checks, upper_margin, first_pass_checks);
+    stop_summary();
     expect_at_least("expect_corrected", "corrected frames", total_outcome[OUT_CORRECTED]);
     expect_at_least("expect_cut_pass", "frames stopped in a pass", cut_pass_frames);
     expect_at_least("expect_cut_run", "frames stopped in a run", cut_run_frames);
@@ -1729,8 +1864,19 @@ module azr_tb;
     no_end_pass_frames = 0;
     stale_set_frames   = 0;
     overrun_run_frames = 0;
-    upper_checks       = 0;
-    first_pass_checks  = 0;
+    clock_base         = 0;
+    stop_sectors       = 0;
+    stop_pairs         = 0;
+    stopped_sectors    = 0;
+    stop_early_margin  = 0;
+    stop_late_margin   = 0;
+    stop_late_checks   = 0;
+    latency_allow_checks = 0;
+    latency_allow_margin = 0;
+    yielded_runs       = 0;
+    yield_at_limit     = 0;
+    yield_above        = 0;
+    hard_checks        = 0;
     overrun_checks     = 0;
     victim_check       = 1'b0;
     victim_decided     = 0;
@@ -1738,8 +1884,6 @@ module azr_tb;
     victim_unexplained = 0;
     foreach (victim_rule[i]) victim_rule[i] = 0;
     foreach (victim_state[i]) victim_state[i] = 0;
-    upper_bounded      = 0;
-    upper_margin       = 0;
     upper_active       = 1'b0;
     steady_passes      = 0;
     steady_iters       = 0;
