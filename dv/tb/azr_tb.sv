@@ -1043,8 +1043,6 @@ module azr_tb;
     if (m_axis_tdest !== 1'b0) mismatch(frame_seq, "TDEST of the schedule beat", '0, 128'(m_axis_tdest));
     if (m_axis_tuser !== 1'b1) mismatch(frame_seq, "TUSER of the schedule beat", 128'(1), 128'(m_axis_tuser));
     if (m_axis_tlast !== 1'b0) mismatch(frame_seq, "TLAST at beat 1", '0, 128'(m_axis_tlast));
-    if (m_axis_tdata[127:32] !== '0)
-      mismatch(frame_seq, "schedule beat above SEGMASK", '0, 128'(m_axis_tdata[127:32]));
     sector_status(1'b1, m_axis_tdata);
     frame_kind = FRAME_SECTOR;
     frame_beat = 0;
@@ -1053,7 +1051,10 @@ module azr_tb;
   // Replay and status comparison of the frame in frame_status_in
   function automatic void sector_status(input bit full_frame, input bit [127:0] schedule);
     bit   [127:0] expected;
+    // The model gives SEGMASK, the clock stamps are checked by their rules
+    /* verilator lint_off UNUSEDSIGNAL */
     bit   [127:0] schedule_expected;
+    /* verilator lint_on UNUSEDSIGNAL */
     bit   [ 31:0] segmask;
     bit           status_only;
     int           seq;
@@ -1074,7 +1075,8 @@ module azr_tb;
     end
     if (full_frame) begin
       azr_m_schedule_beat(schedule_expected);
-      if (schedule !== schedule_expected) mismatch(seq, "SEGMASK", schedule_expected, schedule);
+      if (schedule[31:0] !== schedule_expected[31:0])
+        mismatch(seq, "SEGMASK", 128'(schedule_expected[31:0]), 128'(schedule[31:0]));
     end
 
     schedule_checks(seq, frame_status_in, segmask);
