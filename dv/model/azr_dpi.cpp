@@ -104,6 +104,9 @@ const std::map<std::string, double> kDefaults = {
     {"expect_run_pending", 0},  // least number of victims with no run after their last pass
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
     {"steady_skip", 0},      // sectors left out of the throughput count at each end
+    {"expect_stopped", 0},   // least number of full frames with a nonzero STOPCLK
+    {"expect_yield", 0},     // least number of later runs that yielded
+    {"expect_yield_above", 0},  // least number of those with ITERS above YIELD_ITERS
 };
 
 std::map<std::string, double> settings = kDefaults;

@@ -317,6 +317,7 @@ module azr_tb;
   int             yielded_runs;
   int             yield_at_limit;
   int             yield_above;
+  int             yield_iters        [16];
   int             hard_checks;
   int             overrun_checks;
   bit             victim_check;
@@ -708,6 +709,12 @@ module azr_tb;
     $display(
         "summary: %0d yielded later runs, %0d at YIELD_ITERS and %0d above, %0d hard sectors checked",
         yielded_runs, yield_at_limit, yield_above, hard_checks);
+    if (yielded_runs > 0) begin
+      string counts;
+      counts = "";
+      foreach (yield_iters[i]) if (yield_iters[i] > 0) counts = {counts, $sformatf(" %0d at %0d", yield_iters[i], i)};
+      $display("summary: yielded runs by ITERS:%s", counts);
+    end
   endfunction
 
   // An overrun takes the oldest sector whose frame has not started. The
@@ -1004,6 +1011,7 @@ module azr_tb;
 
   function automatic void yield_count(input int iters);
     yielded_runs++;
+    yield_iters[iters]++;
     if (iters == YIELD_ITERS) yield_at_limit++;
     else yield_above++;
   endfunction
@@ -1732,6 +1740,9 @@ module azr_tb;
         "summary: %0d overrun frames whose last global iteration has an unconverged run, %0d checked for the oldest sector",
         overrun_run_frames, overrun_checks);
     stop_summary();
+    expect_at_least("expect_stopped", "frames with a nonzero STOPCLK", stopped_sectors);
+    expect_at_least("expect_yield", "yielded later runs", yielded_runs);
+    expect_at_least("expect_yield_above", "yielded later runs above YIELD_ITERS", yield_above);
     expect_at_least("expect_corrected", "corrected frames", total_outcome[OUT_CORRECTED]);
     expect_at_least("expect_cut_pass", "frames stopped in a pass", cut_pass_frames);
     expect_at_least("expect_cut_run", "frames stopped in a run", cut_run_frames);
@@ -1878,6 +1889,7 @@ module azr_tb;
     yielded_runs       = 0;
     yield_at_limit     = 0;
     yield_above        = 0;
+    foreach (yield_iters[i]) yield_iters[i] = 0;
     hard_checks        = 0;
     overrun_checks     = 0;
     victim_check       = 1'b0;
