@@ -131,9 +131,9 @@ TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset 
                    adapt adapt_trunc adapt_stall asperity_edge erasure512 dropouts regs reset_first reset_idle \
                    erased_sector no_signal wrong_cw bch_bias stale_set line_rate stop_pass stop_run buffer_passes \
                    stop_hard first_pass_stop overrun_victim overrun_waiting overrun_later overrun_run overrun_first \
-                   overrun_new
+                   overrun_new dr21 dr21_gap yield
 TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt small_line_rate small_wrong_cw \
-                   small_overrun
+                   small_overrun small_yield
 
 # Cases that fail on the current design, listed as known issues in the test
 # plan. They run and report, but do not fail the target.
@@ -208,8 +208,8 @@ mutant-%:
 # Long runs, outside the test target
 # ============================================================================
 
-LONG_CASES_large := long200
-LONG_CASES_small := small_long200
+LONG_CASES_large := long200 long200_hi
+LONG_CASES_small := small_long200 small_long200_hi
 THRU_CASES_large := throughput
 THRU_CASES_small := small_throughput
 SWEEP_ARGS       ?= 14.6 15.0 0.1 800 3 1.75 4 0x89C6
@@ -228,7 +228,8 @@ long-run-%: $(BUILD)/top-%/vlt/azr_tb
 	for case in $(CASES); do \
 	  $< +case=dv/tests/cases/$$case.txt +verilator+error+limit+100000 > $(BUILD)/top-$*/vlt/$$case.log 2>&1 || status=1; \
 	  echo "verilator $* $$case:"; \
-	  grep -E '^summary: (first|budget|[0-9]+ detector)' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || true; \
+	  grep -E '^summary: (first|budget|[0-9]+ detector|steady|stop times|latency against|[0-9]+ yielded)' \
+	    $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || true; \
 	  grep -oE '(PASS|FAIL) seed.*' $(BUILD)/top-$*/vlt/$$case.log | sed 's/^/  /' || echo "  FAIL no verdict"; \
 	done; exit $$status
 
