@@ -819,7 +819,7 @@ module azr_tb;
     end
     window = marker_cycle[sectors-skip] - marker_cycle[skip];
     $display(
-        "summary: steady state, sectors %0d to %0d over %0d clocks: %0d detector passes and %0d LDPC iterations, %.2f passes and %.2f iterations per sector time against %0d and %0d",
+        "summary: steady state, sectors %0d to %0d over %0d clocks: %0d detector passes and %0d LDPC iterations, %.2f passes and %.2f iterations per sector time against %.2f and %0d",
         skip,
         sectors - skip - 1,
         window,
@@ -827,7 +827,7 @@ module azr_tb;
         steady_iters,
         real'(steady_passes) * real'(SECTOR_CLOCKS) / real'(window),
         real'(steady_iters) * real'(SECTOR_CLOCKS) / real'(window),
-        PASS_TARGET,
+        real'(PASS_TARGET),
         ITER_TARGET
     );
   endtask
