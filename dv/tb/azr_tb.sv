@@ -310,6 +310,7 @@ module azr_tb;
   int             stop_pairs;
   int             stopped_sectors;
   longint         stop_early_margin;
+  int             stop_early_checks;
   longint         stop_late_margin;
   int             stop_late_checks;
   int             latency_allow_checks;
@@ -579,8 +580,11 @@ module azr_tb;
       if (allowed_first == NEVER)
         mismatch(o, "STOPCLK with no stop time due in the STOP_LAT clocks before it",
                  clock_of(may_first), clock_of(stop));
-      else if (stopped_sectors == 1 || stop - allowed_first < stop_early_margin)
-        stop_early_margin = stop - allowed_first;
+      else begin
+        if (stop_early_checks == 0 || stop - allowed_first < stop_early_margin)
+          stop_early_margin = stop - allowed_first;
+        stop_early_checks++;
+      end
       got = stop;
     end else got = retire;
 
@@ -698,7 +702,7 @@ module azr_tb;
   function automatic void stop_summary();
     $display(
         "summary: stop times checked on %0d sectors against %0d younger sectors, %0d stopped, least margin %0d clocks after the earliest allowed STOPCLK, %0d bounded from above with a least margin of %0d clocks, INTAKE_DELAY %0d",
-        stop_sectors, stop_pairs, stopped_sectors, stopped_sectors > 0 ? stop_early_margin : 0,
+        stop_sectors, stop_pairs, stopped_sectors, stop_early_checks > 0 ? stop_early_margin : 0,
         stop_late_checks, stop_late_checks > 0 ? stop_late_margin : 0, INTAKE_DELAY);
     if (!upper_active)
       $display("summary: latency against LATENCY_ALLOW not checked, TREADY is not always high");
@@ -1882,6 +1886,7 @@ module azr_tb;
     stop_pairs         = 0;
     stopped_sectors    = 0;
     stop_early_margin  = 0;
+    stop_early_checks  = 0;
     stop_late_margin   = 0;
     stop_late_checks   = 0;
     latency_allow_checks = 0;
