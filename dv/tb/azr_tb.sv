@@ -356,6 +356,14 @@ module azr_tb;
       );
   endfunction
 
+  // Mismatch of a clock, checked after the sector's frame has passed
+  function automatic void clock_mismatch(input int seq, input string field, input longint expected,
+                                         input longint got);
+    errors++;
+    $error("MISMATCH seed %0d sector %0d field %s expected %0d got %0d", seed, seq, field, expected,
+           got);
+  endfunction
+
   function automatic logic [127:0] wide(input int value);
     return 128'($unsigned(value));
   endfunction
@@ -457,11 +465,6 @@ module azr_tb;
   // Testbench cycle of a clock stamp of the schedule beat, NEVER for 0
   function automatic longint stamp_cycle(input logic [31:0] stamp);
     return stamp == '0 ? NEVER : clock_base + longint'(stamp);
-  endfunction
-
-  // Clock of the schedule beat's stamps for a testbench cycle
-  function automatic logic [127:0] clock_of(input longint cycle_at);
-    return cycle_at == NEVER ? '0 : 128'($unsigned(cycle_at - clock_base));
   endfunction
 
   function automatic longint allow_for(input int y);
@@ -578,8 +581,8 @@ module azr_tb;
     if (stop != NEVER) begin
       stopped_sectors++;
       if (allowed_first == NEVER)
-        mismatch(o, "STOPCLK with no stop time due in the STOP_LAT clocks before it",
-                 clock_of(may_first), clock_of(stop));
+        clock_mismatch(o, "STOPCLK, the earliest clock a stop time was due",
+                       may_first == NEVER ? 0 : may_first - clock_base, stop - clock_base);
       else begin
         if (stop_early_checks == 0 || stop - allowed_first < stop_early_margin)
           stop_early_margin = stop - allowed_first;
@@ -592,9 +595,9 @@ module azr_tb;
       stop_late_checks++;
       limit = sure_first + longint'(STOP_LAT);
       if (got > limit)
-        mismatch(o, stop != NEVER ? "STOPCLK later than STOP_LAT after the stop time" :
-                     "RETCLK of a sector not stopped, later than STOP_LAT after its stop time",
-                 clock_of(limit), clock_of(got));
+        clock_mismatch(o, stop != NEVER ? "STOPCLK, STOP_LAT after the first stop time due" :
+                           "RETCLK of a sector not stopped, STOP_LAT after the first stop time due",
+                       limit - clock_base, got - clock_base);
       else if (stop_late_checks == 1 || limit - got < stop_late_margin)
         stop_late_margin = limit - got;
     end
@@ -674,24 +677,24 @@ module azr_tb;
       if (retire_clock_of[seq] == NEVER)
         mismatch(seq, "RETCLK of a full frame", 128'(1), '0);
       else if (retire_clock_of[seq] <= marker || retire_clock_of[seq] >= status_at)
-        mismatch(seq, "RETCLK outside the marker to the status beat", clock_of(status_at),
-                 128'(schedule[127:96]));
+        clock_mismatch(seq, "RETCLK between the marker and the status beat", status_at - clock_base,
+                       longint'(schedule[127:96]));
       else stamped_of[seq] = 1'b1;
       if ((run0_clock_of[seq] == NEVER) != (first_iters == 4'd0))
         mismatch(seq, "RUN0CLK against ITERS of the first run", 128'(first_iters),
                  128'(schedule[95:64]));
       else if (run0_clock_of[seq] != NEVER &&
                (run0_clock_of[seq] <= marker || run0_clock_of[seq] >= status_at))
-        mismatch(seq, "RUN0CLK outside the marker to the status beat", clock_of(status_at),
-                 128'(schedule[95:64]));
+        clock_mismatch(seq, "RUN0CLK between the marker and the status beat", status_at - clock_base,
+                       longint'(schedule[95:64]));
       if (stopped_rsn && stop_clock_of[seq] == NEVER)
         mismatch(seq, "STOPCLK of a sector retired with RSN 3", 128'(1), '0);
       if (stop_clock_of[seq] != NEVER) begin
         if (!stopped_rsn && reason != RSN_NONE && reason != RSN_WRONG_CW)
           mismatch(seq, "RSN of a stopped sector", wide(int'(RSN_LATENCY)), 128'(reason));
         if (stop_clock_of[seq] <= marker || stop_clock_of[seq] > retire_clock_of[seq])
-          mismatch(seq, "STOPCLK outside the marker to RETCLK", 128'(schedule[127:96]),
-                   128'(schedule[63:32]));
+          clock_mismatch(seq, "STOPCLK between the marker and RETCLK", longint'(schedule[127:96]),
+                         longint'(schedule[63:32]));
       end
       if (stamped_of[seq]) stop_pending.push_back(seq);
     end
@@ -1007,8 +1010,8 @@ module azr_tb;
     latency_allow_checks++;
     if (cycle > deadline) begin
       if (latency_check)
-        mismatch(seq, "last beat of the sector frame after L_Y + LATENCY_ALLOW", clock_of(deadline),
-                 clock_of(cycle));
+        clock_mismatch(seq, "last beat of the sector frame, L_Y + LATENCY_ALLOW", deadline - clock_base,
+                       cycle - clock_base);
     end else if (latency_allow_checks == 1 || deadline - cycle < latency_allow_margin)
       latency_allow_margin = deadline - cycle;
   endfunction
