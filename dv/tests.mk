@@ -131,7 +131,7 @@ TOP_CASES_large := smoke random reset_mid truncation outer hard_easy full_reset 
                    adapt adapt_trunc adapt_stall asperity_edge erasure512 dropouts regs reset_first reset_idle \
                    erased_sector no_signal wrong_cw bch_bias stale_set line_rate stop_pass stop_run buffer_passes \
                    stop_hard first_pass_stop overrun_victim overrun_waiting overrun_later overrun_run overrun_first \
-                   overrun_new dr21 dr21_gap yield
+                   overrun_new line_rate_pair dr21 dr21_gap yield
 TOP_CASES_small := small_smoke small_random small_hard_easy small_adapt small_line_rate small_wrong_cw \
                    small_overrun small_yield
 
