@@ -356,7 +356,7 @@ module azr_tb;
       );
   endfunction
 
-  // Mismatch of a clock, checked after the sector's frame has passed
+  // Mismatch found after the sector's frame has passed, in decimal
   function automatic void clock_mismatch(input int seq, input string field, input longint expected,
                                          input longint got);
     errors++;
@@ -619,12 +619,16 @@ module azr_tb;
     converged = reason == RSN_NONE || reason == RSN_WRONG_CW;
     if (status_of[seq][13:12] == OUT_STATUS_ONLY || (converged && gi == 1)) return;
     hard_checks++;
-    if (gi < 2 || (gi == 2 && (segmask_of[seq] != ALL_SEGMENTS || second == 0)))
-      mismatch(seq, "GI of a hard sector, a second global iteration with a run", wide(2), wide(gi));
+    if (gi < 2) clock_mismatch(seq, "GI of a hard sector", 2, longint'(gi));
+    else if (gi == 2 && segmask_of[seq] != ALL_SEGMENTS)
+      clock_mismatch(seq, "SEGMASK of a hard sector's second pass", longint'(ALL_SEGMENTS),
+                     longint'(segmask_of[seq]));
+    else if (gi == 2 && second == 0)
+      clock_mismatch(seq, "ITERS of a hard sector's second run, at least", 1, 0);
     if (!first_converged(seq + 1) && gi >= 2 && second != cap_of(1) && !(converged && gi == 2) &&
         !(gi > 2 && second >= YIELD_ITERS))
-      mismatch(seq, "ITERS of a hard sector's second run, the next sector not a candidate",
-               wide(cap_of(1)), wide(second));
+      clock_mismatch(seq, "ITERS of a hard sector's second run, the next sector not a candidate",
+                     longint'(cap_of(1)), longint'(second));
   endfunction
 
   // Each sector's check waits for the frames of the younger sectors whose
