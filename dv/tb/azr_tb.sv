@@ -453,11 +453,6 @@ module azr_tb;
     return gi_limit > GI_MAX ? GI_MAX : gi_limit;
   endfunction
 
-  // Run time at a cap
-  function automatic longint run_clocks(input int cap);
-    return longint'(cap) * longint'(ITER_CLOCKS) + longint'(RUN_OVERHEAD);
-  endfunction
-
   // ==========================================================================
   // Stop times
   // ==========================================================================
