@@ -269,7 +269,7 @@ module azr_tb;
   longint         beat_cycle         [$];
   int             marker_beat        [int];
   longint         status_cycle_of    [int];
-  longint         clock_base;
+  longint         stamp_base;
   bit             stamped_of         [int];
   longint         stop_clock_of      [int];
   longint         run0_clock_of      [int];
@@ -357,8 +357,8 @@ module azr_tb;
   endfunction
 
   // Mismatch found after the sector's frame has passed, in decimal
-  function automatic void clock_mismatch(input int seq, input string field, input longint expected,
-                                         input longint got);
+  function automatic void deferred_mismatch(input int seq, input string field,
+                                            input longint expected, input longint got);
     errors++;
     $error("MISMATCH seed %0d sector %0d field %s expected %0d got %0d", seed, seq, field, expected,
            got);
@@ -459,7 +459,7 @@ module azr_tb;
 
   // Testbench cycle of a clock stamp of the schedule beat, NEVER for 0
   function automatic longint stamp_cycle(input logic [31:0] stamp);
-    return stamp == '0 ? NEVER : clock_base + longint'(stamp);
+    return stamp == '0 ? NEVER : stamp_base + longint'(stamp);
   endfunction
 
   function automatic longint allow_for(input int y);
@@ -576,8 +576,8 @@ module azr_tb;
     if (stop != NEVER) begin
       stopped_sectors++;
       if (allowed_first == NEVER)
-        clock_mismatch(o, "STOPCLK, the earliest clock a stop time was due",
-                       may_first == NEVER ? 0 : may_first - clock_base, stop - clock_base);
+        deferred_mismatch(o, "STOPCLK, the earliest clock a stop time was due",
+                          may_first == NEVER ? 0 : may_first - stamp_base, stop - stamp_base);
       else begin
         if (stop_early_checks == 0 || stop - allowed_first < stop_early_margin)
           stop_early_margin = stop - allowed_first;
@@ -590,9 +590,9 @@ module azr_tb;
       stop_late_checks++;
       limit = sure_first + longint'(STOP_LAT);
       if (got > limit)
-        clock_mismatch(o, stop != NEVER ? "STOPCLK, STOP_LAT after the first stop time due" :
-                           "RETCLK of a sector not stopped, STOP_LAT after the first stop time due",
-                       limit - clock_base, got - clock_base);
+        deferred_mismatch(o, stop != NEVER ? "STOPCLK, STOP_LAT after the first stop time due" :
+                          "RETCLK of a sector not stopped, STOP_LAT after the first stop time due",
+                          limit - stamp_base, got - stamp_base);
       else if (stop_late_checks == 1 || limit - got < stop_late_margin)
         stop_late_margin = limit - got;
     end
@@ -614,16 +614,16 @@ module azr_tb;
     converged = reason == RSN_NONE || reason == RSN_WRONG_CW;
     if (status_of[seq][13:12] == OUT_STATUS_ONLY || (converged && gi == 1)) return;
     hard_checks++;
-    if (gi < 2) clock_mismatch(seq, "GI of a hard sector", 2, longint'(gi));
+    if (gi < 2) deferred_mismatch(seq, "GI of a hard sector", 2, longint'(gi));
     else if (gi == 2 && segmask_of[seq] != ALL_SEGMENTS)
-      clock_mismatch(seq, "SEGMASK of a hard sector's second pass", longint'(ALL_SEGMENTS),
-                     longint'(segmask_of[seq]));
+      deferred_mismatch(seq, "SEGMASK of a hard sector's second pass", longint'(ALL_SEGMENTS),
+                        longint'(segmask_of[seq]));
     else if (gi == 2 && second == 0)
-      clock_mismatch(seq, "ITERS of a hard sector's second run, at least", 1, 0);
+      deferred_mismatch(seq, "ITERS of a hard sector's second run, at least", 1, 0);
     if (!first_converged(seq + 1) && gi >= 2 && second != cap_of(1) && !(converged && gi == 2) &&
         !(gi > 2 && second >= YIELD_ITERS))
-      clock_mismatch(seq, "ITERS of a hard sector's second run, the next sector not a candidate",
-                     longint'(cap_of(1)), longint'(second));
+      deferred_mismatch(seq, "ITERS of a hard sector's second run, the next sector not a candidate",
+                        longint'(cap_of(1)), longint'(second));
   endfunction
 
   // Each sector's check waits for the frames of the younger sectors whose
@@ -676,24 +676,24 @@ module azr_tb;
       if (retire_clock_of[seq] == NEVER)
         mismatch(seq, "RETCLK of a full frame", 128'(1), '0);
       else if (retire_clock_of[seq] <= marker || retire_clock_of[seq] >= status_at)
-        clock_mismatch(seq, "RETCLK between the marker and the status beat", status_at - clock_base,
-                       longint'(schedule[127:96]));
+        deferred_mismatch(seq, "RETCLK between the marker and the status beat",
+                          status_at - stamp_base, longint'(schedule[127:96]));
       else stamped_of[seq] = 1'b1;
       if ((run0_clock_of[seq] == NEVER) != (first_iters == 4'd0))
         mismatch(seq, "RUN0CLK against ITERS of the first run", 128'(first_iters),
                  128'(schedule[95:64]));
       else if (run0_clock_of[seq] != NEVER &&
                (run0_clock_of[seq] <= marker || run0_clock_of[seq] >= status_at))
-        clock_mismatch(seq, "RUN0CLK between the marker and the status beat", status_at - clock_base,
-                       longint'(schedule[95:64]));
+        deferred_mismatch(seq, "RUN0CLK between the marker and the status beat",
+                          status_at - stamp_base, longint'(schedule[95:64]));
       if (stopped_rsn && stop_clock_of[seq] == NEVER)
         mismatch(seq, "STOPCLK of a sector retired with RSN 3", 128'(1), '0);
       if (stop_clock_of[seq] != NEVER) begin
         if (!stopped_rsn && reason != RSN_NONE && reason != RSN_WRONG_CW)
           mismatch(seq, "RSN of a stopped sector", wide(int'(RSN_LATENCY)), 128'(reason));
         if (stop_clock_of[seq] <= marker || stop_clock_of[seq] > retire_clock_of[seq])
-          clock_mismatch(seq, "STOPCLK between the marker and RETCLK", longint'(schedule[127:96]),
-                         longint'(schedule[63:32]));
+          deferred_mismatch(seq, "STOPCLK between the marker and RETCLK",
+                            longint'(schedule[127:96]), longint'(schedule[63:32]));
       end
       if (stamped_of[seq]) stop_pending.push_back(seq);
     end
@@ -718,7 +718,8 @@ module azr_tb;
     if (yielded_runs > 0) begin
       string counts;
       counts = "";
-      foreach (yield_iters[i]) if (yield_iters[i] > 0) counts = {counts, $sformatf(" %0d at %0d", yield_iters[i], i)};
+      foreach (yield_iters[i])
+      if (yield_iters[i] > 0) counts = {counts, $sformatf(" %0d at %0d", yield_iters[i], i)};
       $display("summary: yielded runs by ITERS:%s", counts);
     end
   endfunction
@@ -903,7 +904,8 @@ module azr_tb;
 
     // A later run that yielded and then retired the sector for the limit or
     // for credit
-    if (gi >= 2 && gi <= GI_MAX && !converged && (reason == RSN_LIMIT || reason == RSN_CREDIT)) begin
+    if (gi >= 2 && gi <= GI_MAX && !converged &&
+        (reason == RSN_LIMIT || reason == RSN_CREDIT)) begin
       iters = int'(status[23+4*(gi-1)+:4]);
       if (iters < cap_of(gi - 1) && iters >= YIELD_ITERS) yield_count(iters);
       else if (iters < cap_of(gi - 1))
@@ -1009,8 +1011,8 @@ module azr_tb;
     latency_allow_checks++;
     if (cycle > deadline) begin
       if (latency_check)
-        clock_mismatch(seq, "last beat of the sector frame, L_Y + LATENCY_ALLOW", deadline - clock_base,
-                       cycle - clock_base);
+        deferred_mismatch(seq, "last beat of the sector frame, L_Y + LATENCY_ALLOW",
+                          deadline - stamp_base, cycle - stamp_base);
     end else if (latency_allow_checks == 1 || deadline - cycle < latency_allow_margin)
       latency_allow_margin = deadline - cycle;
   endfunction
@@ -1224,7 +1226,7 @@ module azr_tb;
         end
         in_reset = 1'b1;
       end else in_reset = 1'b0;
-      if (!rst_n) clock_base = cycle;
+      if (!rst_n) stamp_base = cycle;
 
       // Samples
       if (rst_n && adc_valid) begin
@@ -1883,7 +1885,7 @@ module azr_tb;
     no_end_pass_frames = 0;
     stale_set_frames   = 0;
     overrun_run_frames = 0;
-    clock_base         = 0;
+    stamp_base         = 0;
     stop_sectors       = 0;
     stop_pairs         = 0;
     stopped_sectors    = 0;
