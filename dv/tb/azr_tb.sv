@@ -96,6 +96,9 @@ module azr_tb;
   // for it until it does.
   localparam int INTAKE_DELAY = 16;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
+  // The specification gives no figure for the pipeline between the ports and
+  // the scheduler's view of a marker, so this many clocks are allowed.
+  localparam int PORT_DELAY = 64;
 
   localparam logic [11:0] DUMP_REG[6] = '{
       REG_CTRL,
