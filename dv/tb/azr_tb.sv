@@ -91,10 +91,8 @@ module azr_tb;
   localparam int STOP_LAT = 24;
   localparam int STOP_REACH = 31;
   localparam int YIELD_ITERS = 2;
-  // Last beat of a sector on adc_data to its last word stored. The
-  // specification does not give the figure yet, so this value stands in
-  // for it until it does.
-  localparam int INTAKE_DELAY = 16;
+  // INTAKE_DELAY is INTAKE_BASE + ceil(GUARD_BEFORE / P)
+  localparam int INTAKE_BASE = 7;
   localparam longint NEVER = 64'h7FFF_FFFF_FFFF_FFFF;
   // The specification gives no figure for the pipeline between the ports and
   // the scheduler's view of a marker, so this many clocks are allowed.
@@ -278,6 +276,7 @@ module azr_tb;
   longint         run0_clock_of      [int];
   longint         retire_clock_of    [int];
   longint         allow_of           [int];
+  int             guard_beats_of     [int];
   int             stop_pending       [$];
   int             hard_pending       [$];
   bit             open_at_marker     [int];
@@ -404,6 +403,7 @@ module azr_tb;
     run0_clock_of.delete();
     retire_clock_of.delete();
     allow_of.delete();
+    guard_beats_of.delete();
     stop_pending.delete();
     hard_pending.delete();
     open_at_marker.delete();
@@ -469,6 +469,32 @@ module azr_tb;
     return allow_of.exists(y) ? allow_of[y] : longint'(shadow[REG_BUDGET][31:16]);
   endfunction
 
+  // Beats of ceil(GUARD_BEFORE / P), and INTAKE_DELAY, as sector y saw them
+  function automatic int guard_beats_for(input int y);
+    if (guard_beats_of.exists(y)) return guard_beats_of[y];
+    return (int'(shadow[REG_ERASURE][23:16]) + P - 1) / P;
+  endfunction
+
+  function automatic int intake_delay(input int y);
+    return INTAKE_BASE + guard_beats_for(y);
+  endfunction
+
+  // L_Y once y's beats have ended. INTAKE_DELAY holds when the beats after
+  // the last one follow in the next clocks. Otherwise the last word may wait
+  // for the beats that carry the guard samples, so the latest L_Y is taken
+  // from the beat ceil(GUARD_BEFORE / P) after the last one, NEVER when the
+  // stream ends first.
+  function automatic longint last_word(input int y, input bit latest);
+    int last;
+    int guard;
+
+    last  = marker_beat[y] + SECTOR_INPUT_BEATS - 1;
+    guard = guard_beats_for(y);
+    if (!latest) return beat_cycle[last] + longint'(intake_delay(y));
+    if (last + guard >= beat_cycle.size()) return NEVER;
+    return beat_cycle[last+guard] + longint'(INTAKE_BASE);
+  endfunction
+
   // Beats of sector y taken on adc_data, a truncated sector's up to the
   // next marker
   function automatic int beats_of(input int y);
@@ -482,15 +508,17 @@ module azr_tb;
   // sequence numbers older is due, NEVER when y's beats end before it.
   // While y is received with b beats taken, L_Y - t is SECTOR_INPUT_BEATS -
   // b + INTAKE_DELAY, so t >= T(O, Y) holds once b reaches the beats needed
-  // below, and after y's last beat it holds from a fixed clock on.
-  function automatic longint stop_due(input int y, input int d);
+  // below, and after y's last beat it holds from L_Y + offset on, with the
+  // earliest or the latest L_Y.
+  function automatic longint stop_due(input int y, input int d, input bit latest);
     longint offset;
     longint needed;
+    longint word;
     int     taken;
     int     beat;
 
     offset = allow_for(y) - longint'(STOP_BASE) - longint'(d) * longint'(OUTER_CLOCKS);
-    needed = longint'(SECTOR_INPUT_BEATS) + longint'(INTAKE_DELAY) + offset;
+    needed = longint'(SECTOR_INPUT_BEATS) + longint'(intake_delay(y)) + offset;
     taken  = beats_of(y);
     if (needed <= 1) return marker_cycle[y];
     if (needed <= longint'(taken)) begin
@@ -498,8 +526,8 @@ module azr_tb;
       return beat_cycle[beat];
     end
     if (taken < SECTOR_INPUT_BEATS) return NEVER;
-    beat = marker_beat[y] + SECTOR_INPUT_BEATS - 1;
-    return beat_cycle[beat] + needed - longint'(SECTOR_INPUT_BEATS);
+    word = last_word(y, latest);
+    return word == NEVER ? NEVER : word + offset;
   endfunction
 
   // A full frame that converged in its first global iteration
@@ -549,6 +577,7 @@ module azr_tb;
     longint retire;
     longint stop;
     longint due;
+    longint due_latest;
     longint sure_end;
     longint may_end;
     longint sure_first;
@@ -566,10 +595,12 @@ module azr_tb;
     stop_sectors++;
     for (int y = o + 1; marker_cycle.exists(y) && marker_cycle[y] < retire; y++) begin
       d   = y - o > STOP_REACH ? STOP_REACH : y - o;
-      due = stop_due(y, d);
+      due        = stop_due(y, d, 1'b0);
+      due_latest = stop_due(y, d, 1'b1);
       candidate_window(y, sure_end, may_end);
       stop_pairs++;
-      if (due < sure_end && due < retire && due < sure_first) sure_first = due;
+      if (due_latest < sure_end && due_latest < retire && due_latest < sure_first)
+        sure_first = due_latest;
       if (due <= may_end && due < may_first) may_first = due;
       if (stop != NEVER && due <= stop && may_end >= stop - longint'(STOP_LAT) &&
           due < allowed_first)
@@ -662,7 +693,8 @@ module azr_tb;
     int     sector;
     bit     stopped_rsn;
 
-    allow_of[seq]   = longint'(shadow[REG_BUDGET][31:16]);
+    allow_of[seq]       = longint'(shadow[REG_BUDGET][31:16]);
+    guard_beats_of[seq] = (int'(shadow[REG_ERASURE][23:16]) + P - 1) / P;
     stamped_of[seq] = 1'b0;
     sector          = written_sector.exists(seq) ? written_sector[seq] : -1;
     if (azr_tb_case_get("hard_check") != 0.0 && sector >= 0 &&
@@ -706,9 +738,9 @@ module azr_tb;
   // Stop-time and latency figures of the run
   function automatic void stop_summary();
     $display(
-        "summary: stop times checked on %0d sectors against %0d younger sectors, %0d stopped, least margin %0d clocks after the earliest allowed STOPCLK, %0d bounded from above with a least margin of %0d clocks, INTAKE_DELAY %0d",
+        "summary: stop times checked on %0d sectors against %0d younger sectors, %0d stopped, least margin %0d clocks after the earliest allowed STOPCLK, %0d bounded from above with a least margin of %0d clocks, INTAKE_DELAY %0d + ceil(GUARD_BEFORE / P)",
         stop_sectors, stop_pairs, stopped_sectors, stop_early_checks > 0 ? stop_early_margin : 0,
-        stop_late_checks, stop_late_checks > 0 ? stop_late_margin : 0, INTAKE_DELAY);
+        stop_late_checks, stop_late_checks > 0 ? stop_late_margin : 0, INTAKE_BASE);
     if (!upper_active)
       $display("summary: latency against LATENCY_ALLOW not checked, TREADY is not always high");
     else
@@ -1009,8 +1041,9 @@ module azr_tb;
         mismatch(seq, "latency after the last sample", wide(LATENCY_TARGET), wide(int'(latency)));
     end
     if (!upper_active || !marker_beat.exists(seq) || beats_of(seq) < SECTOR_INPUT_BEATS) return;
-    deadline = beat_cycle[marker_beat[seq]+SECTOR_INPUT_BEATS-1] + longint'(INTAKE_DELAY) +
-        allow_for(seq);
+    deadline = last_word(seq, 1'b1);
+    if (deadline == NEVER) return;
+    deadline += allow_for(seq);
     latency_allow_checks++;
     if (cycle > deadline) begin
       if (latency_check)
