@@ -9,281 +9,256 @@ module azr_sched_stop
     parameter  int SETS       = RESULT_SETS,
     parameter  int SECTOR_LEN = SECTOR_CLOCKS,
     localparam int TAG_W      = $clog2(SETS),
-    localparam int WORDS      = SECTOR_LEN / WORD_CLOCKS,
-    localparam int WORDS_W    = $clog2(WORDS + 1),
 
     localparam type set_mask_t = logic [SETS-1:0]
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
-    // Cap, allowance and LLR mode only
+    input  logic                       clk,
+    input  logic                       rst_n,
+    // Latency allowance only
     /* verilator lint_off UNUSEDSIGNAL */
-    input  azr_cfg_t                cfg,
+    input  azr_cfg_t                   cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     // Sector table view
-    input  set_mask_t [   SETS-1:0] older,
-    input  logic      [  SEQ_W-1:0] entry_seq     [SETS],
-    input  set_mask_t               candidate,
-    input  set_mask_t               first_open,
-    input  set_mask_t               first_run,
-    input  set_mask_t               first_lead,
-    input  set_mask_t               converged_wait,
-    input  set_mask_t               decoding,
-    input  set_mask_t               fresh,
-    input  set_mask_t               deadline_set,
-    input  logic                    rx_valid,
-    input  logic      [  TAG_W-1:0] rx_tag,
-    input  logic      [WORDS_W-1:0] rx_words,
+    input  set_mask_t [      SETS-1:0] older,
+    input  logic      [     SEQ_W-1:0] entry_seq [SETS],
+    input  set_mask_t                  candidate,
+    input  set_mask_t                  decoding,
+    input  set_mask_t                  fresh,
+    input  logic                       rx_valid,
+    input  logic      [     TAG_W-1:0] rx_tag,
+    // Intake events
+    input  logic      [WORD_IDX_W-1:0] words,
+    input  logic                       words_done,
     // Sectors whose earliest stop time has been reached
-    output set_mask_t               stop_due
+    output set_mask_t                  stop_due,
+    // Sectors whose earliest stop time is within a job
+    output set_mask_t                  stop_near
 );
 
-  localparam int COUNT_W = $clog2(SETS + 1);
   localparam int DISTANCE_MAX = (1 << DISTANCE_W) - 1;
 
-  // Stop-time bounds, clocks
+  // Stop-time terms, clocks
   localparam int ITER_LEN = SECTOR_LEN / 16;
-  localparam int RUN_EXTRA = sector_scaled(RUN_OVERHEAD, SECTOR_LEN);
-  localparam int RUN_DRAIN = ITER_LEN + RUN_EXTRA;  // a stopped run's end
-  localparam int LDPC_DRAIN = 2 * RUN_DRAIN;  // iterating run and the one behind it
-  localparam int JOB_LEN = sector_scaled(JOB_CLOCKS, SECTOR_LEN);
-  localparam int STOP_DRAIN = (JOB_LEN > LDPC_DRAIN) ? JOB_LEN : LDPC_DRAIN;
+  localparam int RUN_DRAIN = ITER_LEN + sector_scaled(RUN_OVERHEAD, SECTOR_LEN);
   localparam int FRAME_LEN = sector_scaled(FRAME_CLOCKS, SECTOR_LEN);
-  localparam int SECTOR_OUT = sector_scaled(OUTER_CLOCKS, SECTOR_LEN) + FRAME_LEN;
-  localparam int LLR_LEN = sector_scaled(LLR_CLOCKS, SECTOR_LEN);
-  localparam int UNIT_W = $clog2(SECTOR_OUT + LLR_LEN + 1);
-  localparam int COST_W = UNIT_W + DISTANCE_W;
+  localparam int STOP_BASE = RUN_DRAIN + 2 * FRAME_LEN;
+  localparam int OUTER_LEN = sector_scaled(OUTER_CLOCKS, SECTOR_LEN);
+  localparam int JOB_LEN = sector_scaled(JOB_CLOCKS, SECTOR_LEN);
+  localparam int COST_MAX = DISTANCE_MAX * OUTER_LEN;
+  localparam int COST_W = $clog2(COST_MAX + 1);
+
+  // A word count at the scheduler proves the beats that completed the word
+  // and the guard beats behind it, which reached the ports INTAKE_WORD
+  // clocks before the count is read. The deadline of a sector being received
+  // is taken from those beats alone, so it is never earlier than the one at
+  // the ports and later by at most WORD_LEAD clocks.
+  localparam int INTAKE_WORD = 7;
+  localparam int WORD_LEAD = INTAKE_WORD + WORD_CLOCKS - 1;
+
+  // Later-pass jobs are held back this many clocks early, which covers the
+  // lead of the deadline and the clocks from the comparison to the offer.
+  localparam int NEAR_MARGIN = WORD_LEAD + 4;
+  localparam int NEAR_W = $clog2(COST_MAX + JOB_LEN + NEAR_MARGIN + 1);
 
   typedef logic signed [BUDGET_W-1:0] budget_t;
   typedef logic [DISTANCE_W-1:0] distance_t;
+  typedef logic [COST_W-1:0] cost_t;
+  typedef logic [NEAR_W-1:0] near_t;
 
-  // Deadlines stop counting here, far enough from the most negative value
-  // that a bound can still be taken off without wrapping.
+  // Clocks left stop falling here, far enough from the most negative value
+  // that no cost can reach it.
   localparam budget_t LEFT_FLOOR = budget_t'(-(1 << (BUDGET_W - 2)));
 
   // ==========================================================================
   // Configuration terms
   // ==========================================================================
 
-  // Bounds of a candidate's remaining path by its phase and by the first
-  // runs ahead of it, with its own frame included
-  logic    [ITER_W-1:0] cap_first_eff;
-  budget_t              allow_q;
-  logic    [UNIT_W-1:0] unit_q;
-  budget_t              before_run_q  [SETS];
-  budget_t              in_run_q      [SETS];
-  budget_t              after_run_q;
-
-  assign cap_first_eff = (cfg.cap_first == '0) ? ITER_W'(1) : cfg.cap_first;
+  // Clocks from the clock of the last word stored, and from a word count
+  // of the sector being received, to its own stop time
+  budget_t done_left_q;
+  budget_t rx_first_q;
+  budget_t rx_second_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      allow_q <= '0;
-      unit_q  <= '0;
-      for (int k = 0; k < SETS; k++) begin
-        before_run_q[k] <= '0;
-        in_run_q[k]     <= '0;
-      end
-      after_run_q <= '0;
+      done_left_q <= '0;
+      rx_first_q  <= '0;
+      rx_second_q <= '0;
     end else begin
-      budget_t run_first;
-      run_first = budget_t'(int'(cap_first_eff) * ITER_LEN + RUN_EXTRA);
-      allow_q <= budget_t'(cfg.latency_allow);
-      unit_q  <= UNIT_W'(SECTOR_OUT) + ((cfg.llr_mode == LLR_NONE) ? '0 : UNIT_W'(LLR_LEN));
-      for (int k = 0; k < SETS; k++) begin
-        before_run_q[k] <= budget_t'(LDPC_DRAIN + FRAME_LEN) + budget_t'(k + 1) * run_first;
-        in_run_q[k] <= budget_t'(RUN_DRAIN + FRAME_LEN) + budget_t'(k + 1) * run_first;
-      end
-      after_run_q <= budget_t'(STOP_DRAIN + FRAME_LEN);
+      done_left_q <= budget_t'(cfg.latency_allow) - budget_t'(STOP_BASE);
+      rx_first_q <= budget_t'(cfg.latency_allow) + budget_t'(SECTOR_LEN + INTAKE_WORD - STOP_BASE);
+      rx_second_q <= budget_t'(cfg.latency_allow)
+          + budget_t'(SECTOR_LEN + INTAKE_WORD - STOP_BASE - WORD_CLOCKS);
     end
   end
 
   // ==========================================================================
-  // Deadlines
+  // Word count of the sector being received
   // ==========================================================================
 
-  // Clocks left to each sector's deadline. The sector being received uses
-  // the earliest clock at which its last word can be stored.
-  budget_t left_q      [SETS];
-  budget_t rx_budget_q;
+  // The count rises by one word at a time and restarts at 0 with a marker,
+  // so the clocks left for the next count are ready before it arrives.
+  logic    [WORD_IDX_W-1:0] words_q;
+  budget_t                  rx_now_q;
+  budget_t                  rx_next_q;
+  logic                     word_step;
+  budget_t                  rx_left;
+
+  assign word_step = (words != words_q);
+
+  always_comb begin
+    if (words == '0) begin
+      rx_left = rx_first_q;
+    end else if (word_step) begin
+      rx_left = rx_next_q;
+    end else begin
+      rx_left = rx_now_q;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      words_q   <= '0;
+      rx_now_q  <= '0;
+      rx_next_q <= '0;
+    end else begin
+      words_q <= words;
+      if (words == '0) begin
+        rx_now_q  <= rx_first_q;
+        rx_next_q <= rx_second_q;
+      end else if (word_step) begin
+        rx_now_q  <= rx_next_q;
+        rx_next_q <= rx_next_q - budget_t'(WORD_CLOCKS);
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Candidate stage: clocks left to each sector's own stop time
+  // ==========================================================================
+
+  // left_q[y] is A_Y - STOP_BASE less the present clock. It keeps the latest
+  // value, so a stop time never moves earlier.
+  budget_t left_q[SETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int i = 0; i < SETS; i++) begin
         left_q[i] <= '0;
       end
-      rx_budget_q <= '0;
     end else begin
       for (int i = 0; i < SETS; i++) begin
-        if (deadline_set[i]) begin
-          left_q[i] <= allow_q;
-        end else if (left_q[i] > LEFT_FLOOR) begin
-          left_q[i] <= left_q[i] - 1'b1;
-        end
-      end
-      rx_budget_q <= budget_t'((WORDS - 1 - int'(rx_words)) * WORD_CLOCKS + 1) + allow_q;
-    end
-  end
-
-  // ==========================================================================
-  // Candidate stage A: phase and first runs ahead
-  // ==========================================================================
-
-  // A new entry's deadline is valid two clocks after its marker, once the
-  // word count of the sector being received has been reloaded, so the
-  // entry joins the candidates only then.
-  set_mask_t fresh_q;
-  set_mask_t fresh_late_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      fresh_q      <= '0;
-      fresh_late_q <= '0;
-    end else begin
-      fresh_q      <= fresh;
-      fresh_late_q <= fresh_q;
-    end
-  end
-
-  logic      [COUNT_W-1:0] ahead_a [SETS];
-  logic                    in_run_a[SETS];
-  logic                    after_a [SETS];
-  budget_t                 left_a  [SETS];
-  set_mask_t               cand_a;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < SETS; i++) begin
-        ahead_a[i]  <= '0;
-        in_run_a[i] <= 1'b0;
-        after_a[i]  <= 1'b0;
-        left_a[i]   <= '0;
-      end
-      cand_a <= '0;
-    end else begin
-      for (int i = 0; i < SETS; i++) begin
-        logic [COUNT_W-1:0] count;
-        count = '0;
-        for (int j = 0; j < SETS; j++) begin
-          if (j != i && first_open[j] && !first_lead[j] && older[j][i]) begin
-            count = count + 1'b1;
-          end
-        end
-        ahead_a[i]  <= count;
-        in_run_a[i] <= first_run[i];
-        after_a[i]  <= converged_wait[i];
-        left_a[i]   <= (rx_valid && (rx_tag == TAG_W'(i))) ? rx_budget_q : left_q[i];
-      end
-      cand_a <= candidate & ~(fresh | fresh_q | fresh_late_q);
-    end
-  end
-
-  // ==========================================================================
-  // Candidate stage B: clocks from now to the candidate's own stop time
-  // ==========================================================================
-
-  // A marker can give a retired entry's set to a new sector in the same
-  // clock, so each stage drops the entries being reallocated. Otherwise a
-  // candidate or a stop of the previous occupant would apply to the new one.
-  budget_t   slack_b[SETS];
-  set_mask_t cand_b;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (int i = 0; i < SETS; i++) begin
-        slack_b[i] <= '0;
-      end
-      cand_b <= '0;
-    end else begin
-      for (int i = 0; i < SETS; i++) begin
-        budget_t bound;
-        if (after_a[i]) begin
-          bound = after_run_q;
-        end else if (in_run_a[i]) begin
-          bound = in_run_q[ahead_a[i]];
+        logic    rx_here;
+        budget_t fall;
+        budget_t offer;
+        rx_here = rx_valid && (rx_tag == TAG_W'(i));
+        fall    = (left_q[i] > LEFT_FLOOR) ? left_q[i] - 1'b1 : left_q[i];
+        offer   = words_done ? done_left_q : rx_left;
+        if (fresh[i]) begin
+          left_q[i] <= rx_first_q;
+        end else if (rx_here && (offer >= left_q[i])) begin
+          left_q[i] <= offer;
         end else begin
-          bound = before_run_q[ahead_a[i]];
+          left_q[i] <= fall;
         end
-        slack_b[i] <= left_a[i] - bound;
       end
-      cand_b <= cand_a & ~fresh;
     end
   end
 
   // ==========================================================================
-  // Candidate stage C: latest value since the sector became a candidate
+  // Pairs: outer decoding of the sectors from the older one to the candidate
   // ==========================================================================
 
-  budget_t   slack_c[SETS];
-  set_mask_t cand_c;
+  // The distances of a new entry are ready two clocks after its marker and
+  // its near costs three, so the entry joins the candidates only then.
+  set_mask_t fresh_1_q;
+  set_mask_t fresh_2_q;
+  set_mask_t fresh_3_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int i = 0; i < SETS; i++) begin
-        slack_c[i] <= '0;
-      end
-      cand_c <= '0;
+      fresh_1_q <= '0;
+      fresh_2_q <= '0;
+      fresh_3_q <= '0;
     end else begin
-      for (int i = 0; i < SETS; i++) begin
-        if (cand_c[i] && (slack_c[i] > slack_b[i])) begin
-          slack_c[i] <= slack_c[i] - 1'b1;
-        end else begin
-          slack_c[i] <= slack_b[i];
-        end
-      end
-      cand_c <= cand_b & candidate & ~fresh;
+      fresh_1_q <= fresh;
+      fresh_2_q <= fresh_1_q;
+      fresh_3_q <= fresh_2_q;
     end
   end
 
-  // ==========================================================================
-  // Pairs: frames of the sectors from the older one to the candidate
-  // ==========================================================================
-
-  distance_t              distance_p[SETS] [SETS];
-  logic      [COST_W-1:0] cost_p    [SETS] [SETS];
-  set_mask_t              hit_p     [SETS];
+  distance_t distance_q[SETS][SETS];
+  cost_t     cost_q    [SETS][SETS];
+  near_t     near_q    [SETS][SETS];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int o = 0; o < SETS; o++) begin
         for (int y = 0; y < SETS; y++) begin
-          distance_p[o][y] <= '0;
-          cost_p[o][y]     <= '0;
+          distance_q[o][y] <= '0;
+          cost_q[o][y]     <= '0;
+          near_q[o][y]     <= '0;
         end
-        hit_p[o] <= '0;
       end
     end else begin
       for (int o = 0; o < SETS; o++) begin
         for (int y = 0; y < SETS; y++) begin
           logic [SEQ_W-1:0] diff;
           diff = entry_seq[y] - entry_seq[o];
-          distance_p[o][y] <= (diff > SEQ_W'(DISTANCE_MAX)) ? distance_t'(DISTANCE_MAX)
+          distance_q[o][y] <= (diff > SEQ_W'(DISTANCE_MAX)) ? distance_t'(DISTANCE_MAX)
               : distance_t'(diff);
-          cost_p[o][y] <= COST_W'(distance_p[o][y]) * COST_W'(unit_q);
-          hit_p[o][y] <= (o != y) && older[o][y] && decoding[o] && !fresh[o] && cand_c[y]
-              && (slack_c[y] <= budget_t'(cost_p[o][y]));
+          cost_q[o][y] <= cost_t'(distance_q[o][y]) * cost_t'(OUTER_LEN);
+          near_q[o][y] <= near_t'(cost_q[o][y]) + near_t'(JOB_LEN + NEAR_MARGIN);
         end
       end
     end
   end
 
   // ==========================================================================
-  // Stop
+  // Stop and near
   // ==========================================================================
 
-  set_mask_t stop_q;
+  set_mask_t            cand_stop;
+  set_mask_t            cand_near;
+  set_mask_t            joining;
+  set_mask_t [SETS-1:0] hit;
+  set_mask_t [SETS-1:0] close;
+  set_mask_t            stop_q;
+  set_mask_t            near_out_q;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      stop_q <= '0;
-    end else begin
-      for (int o = 0; o < SETS; o++) begin
-        stop_q[o] <= (|hit_p[o]) && decoding[o] && !fresh[o];
+  assign cand_stop = candidate & ~(fresh | fresh_1_q | fresh_2_q);
+  assign cand_near = candidate & ~(fresh | fresh_1_q | fresh_2_q | fresh_3_q);
+  assign joining   = fresh_1_q | fresh_2_q | fresh_3_q;
+
+  // A candidate whose costs are not ready yet counts as near for every
+  // older sector, so no later-pass job is offered against it unseen.
+  always_comb begin
+    for (int o = 0; o < SETS; o++) begin
+      for (int y = 0; y < SETS; y++) begin
+        hit[o][y] = (o != y) && older[o][y] && cand_stop[y]
+            && (left_q[y] <= budget_t'(cost_q[o][y]));
+        close[o][y] = (o != y) && older[o][y]
+            && ((cand_near[y] && (left_q[y] <= budget_t'(near_q[o][y]))) || joining[y]);
       end
     end
   end
 
-  assign stop_due = stop_q;
+  // A marker can give a retired entry's set to a new sector in the same
+  // clock, so the stop of the previous occupant is dropped there.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stop_q     <= '0;
+      near_out_q <= '0;
+    end else begin
+      for (int o = 0; o < SETS; o++) begin
+        stop_q[o]     <= (|hit[o]) && decoding[o] && !fresh[o];
+        near_out_q[o] <= (|close[o]) && !fresh[o];
+      end
+    end
+  end
+
+  assign stop_due  = stop_q;
+  assign stop_near = near_out_q;
 
   // ==========================================================================
   // Assertions
@@ -293,16 +268,16 @@ module azr_sched_stop
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
   for (genvar i = 0; i < SETS; i++) begin : g_checks
-    budget_t slack_past;
+    budget_t left_past;
     logic    cand_past;
 
     always_ff @(posedge clk or negedge rst_n) begin
       if (!rst_n) begin
-        slack_past <= '0;
-        cand_past  <= 1'b0;
+        left_past <= '0;
+        cand_past <= 1'b0;
       end else begin
-        slack_past <= slack_c[i];
-        cand_past  <= cand_c[i];
+        left_past <= left_q[i];
+        cand_past <= cand_stop[i];
       end
     end
 
@@ -310,23 +285,29 @@ module azr_sched_stop
     // it fall by one per clock at most.
     a_stop_time_never_earlier :
     assert property (@(posedge clk) disable iff (!rst_n)
-        cand_c[i] && cand_past |-> slack_c[i] >= slack_past - budget_t'(1))
+        cand_stop[i] && cand_past |-> left_q[i] >= left_past - budget_t'(1))
     else $error("azr_sched_stop: stop time of candidate %0d moved earlier", i);
 
-    // The bound tables hold SETS entries and are read at the count of
-    // first runs ahead, which leaves out the candidate itself.
-    a_ahead_in_table :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(ahead_a[i]) < SETS)
-    else $error("azr_sched_stop: bound table of candidate %0d read past its end", i);
-
-    a_stop_only_older :
+    a_stop_only_decoding :
     assert property (@(posedge clk) disable iff (!rst_n) stop_due[i] |-> $past(decoding[i]))
     else $error("azr_sched_stop: stop of sector %0d that was not decoding", i);
+
+    a_stop_is_near :
+    assert property (@(posedge clk) disable iff (!rst_n) stop_due[i] |-> stop_near[i])
+    else $error("azr_sched_stop: stop of sector %0d without its near flag", i);
   end
 
   a_tag_range :
   assert property (@(posedge clk) disable iff (!rst_n) rx_valid |-> int'(rx_tag) < SETS)
   else $error("azr_sched_stop: tag of the sector being received out of range");
+
+  a_word_steps :
+  assert property (@(posedge clk) disable iff (!rst_n) (words != '0) && (words != $past(
+      words
+  )) |-> words == $past(
+      words
+  ) + 1'b1)
+  else $error("azr_sched_stop: word count moved by more than one word");
   // verilator coverage_on
 `endif
 
