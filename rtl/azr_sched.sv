@@ -123,10 +123,13 @@ module azr_sched
   set_mask_t                 later_wait;
   set_mask_t                 in_run;
   set_mask_t                 stopping;
+  // Table classes of the former stop-time phases, read by no unit now
+  /* verilator lint_off UNUSEDSIGNAL */
   set_mask_t                 first_open;
   set_mask_t                 first_run;
   set_mask_t                 first_lead;
   set_mask_t                 converged_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
   set_mask_t                 candidate;
   set_mask_t                 decoding;
   set_mask_t                 cancel_pending;
@@ -190,6 +193,9 @@ module azr_sched
   set_mask_t new_cancel;
   set_mask_t revoke_oh;
   set_mask_t job_oh;
+  set_mask_t job_count_oh;
+  set_mask_t stop_near;
+  set_mask_t stop_due;
   set_mask_t job_start;
   set_mask_t job_offered;
   logic      job_done_live;
@@ -215,6 +221,8 @@ module azr_sched
       .entry_ran     (ran_mask),
       .new_cancel    (new_cancel),
       .revoke        (revoke_oh),
+      .stop_near     (stop_near),
+      .stop_due      (stop_due),
       .job_valid     (job_valid),
       .job_ready     (job_ready),
       .job           (job),
@@ -223,6 +231,7 @@ module azr_sched
       .cancel_valid  (cancel_valid),
       .cancel_tag    (cancel_tag),
       .job_oh        (job_oh),
+      .job_count_oh  (job_count_oh),
       .job_start     (job_start),
       .job_offered   (job_offered),
       .job_done_live (job_done_live),
@@ -235,16 +244,7 @@ module azr_sched
   // Credit pool and stop times
   // ==========================================================================
 
-  set_mask_t deadline_set;
-  logic      credit_ok;
-  set_mask_t stop_due;
-
-  always_comb begin
-    deadline_set = '0;
-    if (rx_valid_q && (evt.done || marker)) begin
-      deadline_set[rx_tag_q] = 1'b1;
-    end
-  end
+  logic credit_ok;
 
   azr_sched_credit #(
       .SECTOR_LEN(SECTOR_LEN)
@@ -267,23 +267,20 @@ module azr_sched
       .SETS      (SETS),
       .SECTOR_LEN(SECTOR_LEN)
   ) u_stop (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cfg           (cfg),
-      .older         (older_q),
-      .entry_seq     (entry_seq),
-      .candidate     (candidate),
-      .first_open    (first_open),
-      .first_run     (first_run),
-      .first_lead    (first_lead),
-      .converged_wait(converged_wait | first_lead),
-      .decoding      (decoding),
-      .fresh         (marker ? new_oh : '0),
-      .deadline_set  (deadline_set),
-      .rx_valid      (rx_valid_q),
-      .rx_tag        (rx_tag_q),
-      .rx_words      (rx_words_q),
-      .stop_due      (stop_due)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cfg       (cfg),
+      .older     (older_q),
+      .entry_seq (entry_seq),
+      .candidate (candidate),
+      .decoding  (decoding),
+      .fresh     (marker ? new_oh : '0),
+      .rx_valid  (rx_valid_q),
+      .rx_tag    (rx_tag_q),
+      .words     (evt.words),
+      .words_done(evt.done),
+      .stop_due  (stop_due),
+      .stop_near (stop_near)
   );
 
   // ==========================================================================
@@ -391,7 +388,7 @@ module azr_sched
       .set_free_tag   (set_free_tag),
       .stop_due       (stop_due),
       .rx_pass_ok     (rx_pass_ok),
-      .job_oh         (job_oh),
+      .job_oh         (job_count_oh),
       .job_start      (job_start),
       .job_offered    (job_offered),
       .cancel_pending (cancel_pending),

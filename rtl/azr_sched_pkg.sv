@@ -15,7 +15,6 @@ package azr_sched_pkg;
   localparam int JOB_CLOCKS = 1400;  // longest segment job
   localparam int OUTER_CLOCKS = 800;  // hand-off and outer decoding, unconverged
   localparam int FRAME_CLOCKS = 260;  // sector frame
-  localparam int LLR_CLOCKS = 2065;  // LLR frame
 
   // Clocks given for a sector of SECTOR_CLOCKS, at a sector of length clocks.
   // A scheduler built for short sectors keeps the proportions of its bounds.
