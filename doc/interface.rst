@@ -684,8 +684,8 @@ OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged s
 FRAME_CLOCKS     260     260     Sector frame at full rate
 STOP_BASE        1,110   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
 STOP_LAT         24      24      Longest delay from a stop time to the stop
-INTAKE_DELAY     see 6.5 see 6.5 Last beat of a sector on ``adc_data`` to its last word
-                                 stored
+INTAKE_DELAY     7 to 39 7 to 71 Last beat of a sector on ``adc_data`` to its last word
+                                 stored, 7 + ceil(``GUARD_BEFORE`` / P)
 PRESENT_LAG      see 6.2 see 6.2 Marker beat to the clock at which presentation is
                                  judged
 ABANDON_CLOCKS   see 6.2 see 6.2 Longest read of an abandoned set after that clock
@@ -723,7 +723,8 @@ becomes a candidate again. A truncated sector and an overrun victim are
 never candidates.
 
 **Deadline.** L_Y is the clock in which Y's last word is stored, which is
-INTAKE_DELAY clocks after the clock of Y's last beat on ``adc_data``.
+INTAKE_DELAY = 7 + ceil(``GUARD_BEFORE`` / P) clocks after the clock of Y's
+last beat on ``adc_data`` when the beats after it follow in the next clocks.
 While Y is being received, with b of its beats taken up to clock t, L_Y is
 taken as the earliest clock it can have, t + (SECTOR_BEATS - b) +
 INTAKE_DELAY. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.

@@ -186,27 +186,75 @@ azr_sched_table       Sector table and ages, entry classes, the buffer rule, seg
 azr_sched_arrival     Marker decisions (truncation, overrun and buffer-full victims,
                       sample array of the new sector), the sector being received
 azr_sched_dispatch    Job order (urgent later pass, first passes, later passes),
-                      withdrawal of offered jobs, cancels and live job reports
+                      withdrawal of offered jobs, later-pass jobs held back near a
+                      stop time, cancels and live job reports
 azr_sched_run         Run order (first runs, then later runs), outstanding runs and
                       stop requests
-azr_sched_stop        Deadlines, the bound of every candidate, its stop time and the
-                      stop of every older sector whose earliest stop time is reached
+azr_sched_stop        Deadlines, the stop time of every candidate, the stop of every
+                      older sector whose earliest stop time is reached and the
+                      sectors whose earliest stop time is within a job
 azr_sched_credit      Credit pool and the buffer time of an urgent later pass
 azr_sched_handoff     Status queue and the in-order hand-off register
 ===================== =================================================================
 
-The stop unit is a pipeline of five stages, so a stop takes effect at most
-``STOP_LAT`` clocks after its stop time (Interface Specification, Section
-6.5). The first stage counts the older sectors whose first run is still
-open and selects the candidate's phase, the second takes the bound off the
-clocks left to the deadline, and the third keeps the latest stop time by
-letting the clocks left fall by one per clock unless a later value arrives.
-The fourth stage compares each candidate's stop time, less the frames of
-the sectors between, with every older sector, and the fifth ORs the
-comparisons of each older sector. Each stage holds one subtraction or
-comparison of 21 bits. The decision on another global iteration waits
-``DECIDE_LAT`` (3) clocks after ``run_done`` so that the credit pool has
-taken the run's charge.
+The stop unit holds for each entry the clocks left to its own stop time
+A_Y - STOP_BASE (Interface Specification, Section 6.5), which falls by one
+each clock. A marker sets it for a sector whose last word is a whole sector
+away. While the sector is received, each word count that the intake reports
+proves the beats of the counted words and the guard beats behind them, which
+were on ``adc_data`` 7 clocks before the count is read. The unit takes the
+deadline from those beats alone, so it is never earlier than the deadline at
+the ports and later by at most 7 + WORD_CLOCKS - 1 clocks. The count rises
+by one word at a time, so the value of the next count is formed before it
+arrives. The clock in which the last word is stored gives the deadline
+exactly. The unit keeps the latest value, so the clocks left fall by one per
+clock at most and a stop time never moves earlier.
+
+Three further stages hold for each pair of an older sector and a younger
+entry the distance d of their sequence numbers, d times OUTER_CLOCKS, and
+that cost plus JOB_CLOCKS and a margin. In each clock every older
+sector is compared with every candidate younger than it. ``stop_due`` is
+set in the next clock when the clocks left of some candidate are at most
+the cost of the pair, and ``stop_near`` when they are at most the cost plus
+JOB_CLOCKS plus 10 + WORD_CLOCKS clocks. That margin covers the lead of
+the deadline and the clocks from the comparison to a job offer, so
+``stop_near`` rises no later than the specification's rule requires. A new
+entry is compared only two clocks after its marker, when its costs are
+ready, and counts as near for every older sector until then. Each stage
+holds one subtraction or comparison of 21 bits. The stop takes effect in
+the clock in which ``stop_due`` is set. The clocks from the specification's
+stop time to that clock are given in the following table.
+
+=================================================== ========== ==========
+Term                                                Large      Small
+=================================================== ========== ==========
+Lead of the deadline held over the one at the ports 0 to 14    0 to 22
+Comparison to ``stop_due``                          1          1
+Longest delay from the stop time to the stop        15         23
+=================================================== ========== ==========
+
+The lead holds at any beat rate, and the delay holds at full rate. Each
+clock without a beat between the stop time and the stop adds one clock,
+because until the word count moves the unit cannot tell a missing beat from
+one still in the intake. A candidate whose
+stop time is already due at its marker, which needs a distance of at least
+5 (large) or 10 (small) at ``LATENCY_ALLOW`` 0, stops the older sector 3
+clocks after its marker reaches the scheduler, which is INTAKE_DELAY - 1
+clocks after the marker on ``adc_data``.
+
+The dispatch offers a job of a later pass only while its sector's
+``stop_near`` is clear. An offered later-pass job whose sector's
+``stop_near`` rises is withdrawn and parked. The table has already counted
+its segment, so the parked job is offered again before any other job of its
+sector once ``stop_near`` is clear, without being counted again
+(``job_count_oh``), and it is dropped with its sector's pass. First-pass
+jobs are not held back. Assertions check that no later-pass job is offered
+in the clock after ``stop_near`` was set for its sector and that no
+later-pass job of a sector has started without its ``job_done`` in the
+clock in which the sector's stop takes effect.
+
+The decision on another global iteration waits ``DECIDE_LAT`` (3) clocks
+after ``run_done`` so that the credit pool has taken the run's charge.
 
 Table reads by tag go through a view of eight entries, the tag's range,
 whose entries 5 to 7 are zero. An assertion checks that no tag beyond the
