@@ -1,5 +1,5 @@
 # ============================================================================
-# azr_sched_stop.sby : stop times of the scheduler never move earlier
+# azr_sched_stop.sby : stop times and near flags against a direct reference
 # ============================================================================
 
 [tasks]
@@ -8,13 +8,13 @@ reach
 
 [options]
 prove: mode prove
-prove: depth 2
+prove: depth 8
 reach: mode cover
-reach: depth 8
-timeout 600
+reach: depth 12
+timeout 900
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_ldpc_code_pkg.sv azr_sched_pkg.sv azr_sched_stop.sv azr_sched_stop_check.sv azr_sched_stop_formal.sv --top azr_sched_stop_formal
