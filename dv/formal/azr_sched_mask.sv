@@ -16,7 +16,7 @@ module azr_sched_mask
     input logic          [ SETS-1:0][SETS-1:0] older,
     input logic                                rx_valid,
     input logic          [TAG_W-1:0]           rx_tag,
-    input logic          [ SETS-1:0]           stop_hit       [SETS],
+    input logic          [ SETS-1:0][SETS-1:0] stop_hit,
     input logic          [ SETS-1:0]           stop_due,
     input logic          [ SETS-1:0]           buf_full_oh,
     input logic          [ SETS-1:0]           job_offered,
@@ -27,7 +27,11 @@ module azr_sched_mask
     input azr_job_done_t                       job_done,
     input logic          [ SETS-1:0]           handoff_take_oh,
     input logic                                handoff_valid,
-    input azr_handoff_t                        handoff
+    input azr_handoff_t                        handoff,
+    input logic          [ SETS-1:0]           park,
+    input logic          [ SETS-1:0]           withdrawn,
+    input logic                                offer_valid,
+    input azr_job_t                            offer
 );
 
   localparam logic [SEG_W:0] JOBS_ALL = (SEG_W + 1)'(SEGMENTS);
@@ -100,6 +104,7 @@ module azr_sched_mask
   logic            p_table;
   logic            p_order;
   logic            p_receiving;
+  logic            p_park;
 
   assign p_handoff_mask = !(handoff_valid && !handoff.status_only) || (handoff.seg_mask == report_q);
 
@@ -206,6 +211,33 @@ module azr_sched_mask
     end
   end
 
+  // A parked later-pass job belongs to its sector's present pass, was
+  // counted as offered and has not started, and is not offered meanwhile.
+  // It is dropped in the clock after its sector's pass is withdrawn. An
+  // offered job is a later-pass job exactly when its sector has completed an
+  // end pass, a later-pass job offered has been counted, and no later pass
+  // has more jobs started than offered.
+  always_comb begin
+    p_park = 1'b1;
+    for (int i = 0; i < SETS; i++) begin
+      if (park[i] && !withdrawn[i] && ((entry[i].state != SECT_PASS) || !entry[i].ran
+          || (entry[i].jobs_started >= entry[i].jobs_issued)
+          || (offer_valid && (offer.tag == SET_SEL_W'(i))))) begin
+        p_park = 1'b0;
+      end
+      if (offer_valid && (offer.tag == SET_SEL_W'(i)) && !withdrawn[i]
+          && (offer.first == entry[i].ran)) begin
+        p_park = 1'b0;
+      end
+      if (entry[i].ran && (entry[i].state == SECT_PASS)
+          && ((entry[i].jobs_started > entry[i].jobs_issued)
+          || (offer_valid && (offer.tag == SET_SEL_W'(i)) && !offer.first
+          && (entry[i].jobs_started >= entry[i].jobs_issued)))) begin
+        p_park = 1'b0;
+      end
+    end
+  end
+
 `ifdef FORMAL
   always_comb begin
     if (rst_n) begin
@@ -216,6 +248,7 @@ module azr_sched_mask
       a_table : assert (p_table);
       a_order : assert (p_order);
       a_receiving : assert (p_receiving);
+      a_park : assert (p_park);
 `ifdef AZR_MASK_FAULT
       c_drain_buf_full : cover (|drain_buf_full);
 `else
@@ -240,6 +273,10 @@ module azr_sched_mask
   assert property (@(posedge clk) disable iff (!rst_n) p_receiving)
   else $error("azr_sched_mask: sector being received not the youngest in decoding");
 
+  a_park :
+  assert property (@(posedge clk) disable iff (!rst_n) p_park)
+  else $error("azr_sched_mask: parked job apart from its sector's pass");
+
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) p_order)
   else $error("azr_sched_mask: age order of the entries not strict and total");
@@ -263,7 +300,7 @@ bind azr_sched azr_sched_mask #(
     .older          (older_q),
     .rx_valid       (rx_valid_q),
     .rx_tag         (rx_tag_q),
-    .stop_hit       (u_stop.hit_p),
+    .stop_hit       (u_stop.hit),
     .stop_due       (stop_due),
     .buf_full_oh    (buf_full_oh),
     .job_offered    (job_offered),
@@ -274,5 +311,9 @@ bind azr_sched azr_sched_mask #(
     .job_done       (job_done),
     .handoff_take_oh(handoff_take_oh),
     .handoff_valid  (handoff_valid),
-    .handoff        (handoff)
+    .handoff        (handoff),
+    .park           (u_dispatch.park_q),
+    .withdrawn      (withdraw),
+    .offer_valid    (job_valid),
+    .offer          (job)
 );
