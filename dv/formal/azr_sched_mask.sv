@@ -6,32 +6,34 @@ module azr_sched_mask
   import azr_pkg::*;
   import azr_sched_pkg::*;
 #(
-    parameter  int SETS  = RESULT_SETS,
-    localparam int TAG_W = $clog2(SETS)
+    parameter  int SETS    = RESULT_SETS,
+    parameter  int ARRAY_W = 2,
+    localparam int TAG_W   = $clog2(SETS)
 ) (
-    input logic                                clk,
-    input logic                                rst_n,
-    input sect_t                               entry          [SETS],
-    input sect_t                               entry_next     [SETS],
-    input logic          [ SETS-1:0][SETS-1:0] older,
-    input logic                                rx_valid,
-    input logic          [TAG_W-1:0]           rx_tag,
-    input logic          [ SETS-1:0][SETS-1:0] stop_hit,
-    input logic          [ SETS-1:0]           stop_due,
-    input logic          [ SETS-1:0]           buf_full_oh,
-    input logic          [ SETS-1:0]           job_offered,
-    input logic          [ SETS-1:0]           job_start,
-    input logic                                new_valid,
-    input logic          [ SETS-1:0]           new_oh,
-    input logic                                done_take,
-    input azr_job_done_t                       job_done,
-    input logic          [ SETS-1:0]           handoff_take_oh,
-    input logic                                handoff_valid,
-    input azr_handoff_t                        handoff,
-    input logic          [ SETS-1:0]           park,
-    input logic          [ SETS-1:0]           withdrawn,
-    input logic                                offer_valid,
-    input azr_job_t                            offer
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input sect_t                                 entry          [SETS],
+    input sect_t                                 entry_next     [SETS],
+    input logic          [   SETS-1:0][SETS-1:0] older,
+    input logic                                  rx_valid,
+    input logic          [  TAG_W-1:0]           rx_tag,
+    input logic          [   SETS-1:0][SETS-1:0] stop_hit,
+    input logic          [   SETS-1:0]           stop_due,
+    input logic          [   SETS-1:0]           buf_full_oh,
+    input logic          [   SETS-1:0]           job_offered,
+    input logic          [   SETS-1:0]           job_start,
+    input logic                                  new_valid,
+    input logic          [   SETS-1:0]           new_oh,
+    input logic                                  done_take,
+    input azr_job_done_t                         job_done,
+    input logic          [   SETS-1:0]           handoff_take_oh,
+    input logic                                  handoff_valid,
+    input azr_handoff_t                          handoff,
+    input logic          [   SETS-1:0]           park,
+    input logic          [   SETS-1:0]           withdrawn,
+    input logic          [ARRAY_W-1:0]           park_smp       [SETS],
+    input logic                                  offer_valid,
+    input azr_job_t                              offer
 );
 
   localparam logic [SEG_W:0] JOBS_ALL = (SEG_W + 1)'(SEGMENTS);
@@ -105,6 +107,7 @@ module azr_sched_mask
   logic            p_order;
   logic            p_receiving;
   logic            p_park;
+  logic            p_park_array;
 
   assign p_handoff_mask = !(handoff_valid && !handoff.status_only) || (handoff.seg_mask == report_q);
 
@@ -216,10 +219,17 @@ module azr_sched_mask
   // It is dropped in the clock after its sector's pass is withdrawn. An
   // offered job is a later-pass job exactly when its sector has completed an
   // end pass, a later-pass job offered has been counted, and no later pass
-  // has more jobs started than offered.
+  // has more jobs started than offered. The parked job reads its sector's
+  // array, which follows from the offer that was parked, so the induction
+  // states it only with the owner lemmas of the offered job.
   always_comb begin
-    p_park = 1'b1;
+    p_park       = 1'b1;
+    p_park_array = 1'b1;
     for (int i = 0; i < SETS; i++) begin
+      if (park[i] && !withdrawn[i]
+          && (!entry[i].has_smp || (park_smp[i] != ARRAY_W'(entry[i].smp)))) begin
+        p_park_array = 1'b0;
+      end
       if (park[i] && !withdrawn[i] && ((entry[i].state != SECT_PASS) || !entry[i].ran
           || (entry[i].jobs_started >= entry[i].jobs_issued)
           || (offer_valid && (offer.tag == SET_SEL_W'(i))))) begin
@@ -249,6 +259,9 @@ module azr_sched_mask
       a_order : assert (p_order);
       a_receiving : assert (p_receiving);
       a_park : assert (p_park);
+`ifdef AZR_OWN_JOBS
+      a_park_array : assert (p_park_array);
+`endif
 `ifdef AZR_MASK_FAULT
       c_drain_buf_full : cover (|drain_buf_full);
 `else
@@ -277,6 +290,10 @@ module azr_sched_mask
   assert property (@(posedge clk) disable iff (!rst_n) p_park)
   else $error("azr_sched_mask: parked job apart from its sector's pass");
 
+  a_park_array :
+  assert property (@(posedge clk) disable iff (!rst_n) p_park_array)
+  else $error("azr_sched_mask: parked job on an array its sector does not hold");
+
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) p_order)
   else $error("azr_sched_mask: age order of the entries not strict and total");
@@ -291,7 +308,8 @@ module azr_sched_mask
 endmodule
 
 bind azr_sched azr_sched_mask #(
-    .SETS(SETS)
+    .SETS   (SETS),
+    .ARRAY_W(ARRAY_W)
 ) u_mask (
     .clk            (clk),
     .rst_n          (rst_n),
@@ -314,6 +332,7 @@ bind azr_sched azr_sched_mask #(
     .handoff        (handoff),
     .park           (u_dispatch.park_q),
     .withdrawn      (withdraw),
+    .park_smp       (u_dispatch.park_smp_q),
     .offer_valid    (job_valid),
     .offer          (job)
 );
