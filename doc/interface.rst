@@ -705,16 +705,15 @@ RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
 YIELD_ITERS      2       2       Iterations a later run completes before it yields
 YIELD_WAIT       880     1,610   2 * ITER_CLOCKS + RUN_OVERHEAD, longest wait of a
                                  ready first run with no first run ahead of it
-JOB_CLOCKS       1,400   1,400   Longest segment job, from its start to ``job_done``
+JOB_CLOCKS       1,700   1,700   Longest segment job, from its start to ``job_done``
 OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged sector
 FRAME_CLOCKS     260     260     Sector frame at full rate
 STOP_BASE        1,110   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
 STOP_LAT         24      24      Longest delay from a stop time to the stop
-INTAKE_DELAY     see 6.5 see 6.5 Last beat of a sector on ``adc_data`` to its last word
-                                 stored
+INTAKE_DELAY     7 + B   7 + B   Last beat of a sector on ``adc_data`` to its last word
+                                 stored, B = ceil(``GUARD_BEFORE`` / P) (Section 6.5)
 PRESENT_LAG      6 + B   6 + B   Marker beat to the clock at which presentation is
-                                 judged, B = ceil(``GUARD_BEFORE`` / P), with a sample
-                                 beat in every clock (Section 6.2)
+                                 judged, with a sample beat in every clock (Section 6.2)
 ABANDON_CLOCKS   2       2       Longest read of an abandoned set after that clock
 PASS_TIME        4,200   8,400   Longest urgent later pass, first job to last
                                  ``job_done``
@@ -750,7 +749,8 @@ becomes a candidate again. A truncated sector and an overrun victim are
 never candidates.
 
 **Deadline.** L_Y is the clock in which Y's last word is stored, which is
-INTAKE_DELAY clocks after the clock of Y's last beat on ``adc_data``.
+INTAKE_DELAY = 7 + ceil(``GUARD_BEFORE`` / P) clocks after the clock of Y's
+last beat on ``adc_data`` when the beats after it follow in the next clocks.
 While Y is being received, with b of its beats taken up to clock t, L_Y is
 taken as the earliest clock it can have, t + (SECTOR_BEATS - b) +
 INTAKE_DELAY. Y's deadline is A_Y = L_Y + ``LATENCY_ALLOW``.

@@ -12,10 +12,9 @@ package azr_sched_pkg;
   localparam int DECIDE_LAT = 3;  // run done to the credit decision
 
   // Clocks of a full-length sector, scaled by sector_scaled
-  localparam int JOB_CLOCKS = 1400;  // longest segment job
+  localparam int JOB_CLOCKS = 1700;  // longest segment job, take to job_done
   localparam int OUTER_CLOCKS = 800;  // hand-off and outer decoding, unconverged
   localparam int FRAME_CLOCKS = 260;  // sector frame
-  localparam int LLR_CLOCKS = 2065;  // LLR frame
 
   // Clocks given for a sector of SECTOR_CLOCKS, at a sector of length clocks.
   // A scheduler built for short sectors keeps the proportions of its bounds.
