@@ -748,12 +748,14 @@ module azr_tb;
   function automatic void last_set_check(input int n);
     logic   [127:0] status;
     longint         judged;
+    longint         next_judged;
     longint         stopped;
     longint         run0;
     int             rsn;
 
     set_markers++;
-    judged = present_judged(n);
+    judged      = present_judged(n);
+    next_judged = n + 1 < markers ? present_judged(n + 1) : 64'h0FFF_FFFF_FFFF_FFFF;
     for (int s = 0; s < n; s++) begin
       if (!status_of.exists(s)) begin
         set_unseen++;
@@ -771,8 +773,9 @@ module azr_tb;
         return;
       end
 
-      // Still decoding at the marker clock, past its first run
-      if (!retire_cycle.exists(s) || retire_cycle[s] <= judged) continue;
+      // Still decoding at the marker clock, past its first run. A sector
+      // that the marker retires in its own clock was decoding up to it.
+      if (!retire_cycle.exists(s) || retire_cycle[s] < judged) continue;
       stopped = stopclk_of[s] == 32'd0 ? -1 : clock_base + longint'(stopclk_of[s]);
       if (stopped >= 0 && stopped < judged) continue;
       run0 = run0clk_of[s] == 32'd0 ? -1 : clock_base + longint'(run0clk_of[s]);
@@ -780,11 +783,24 @@ module azr_tb;
 
       rsn = int'(status[16:14]);
       // The oldest holder of a sample array with every array taken is
-      // retired by the sample-array rule alone, with STOPCLK 0
+      // retired by the sample-array rule alone, with STOPCLK 0. Its RETCLK
+      // is the marker clock, or the end of its run, before the next marker.
       if (stopped < 0 && rsn == int'(RSN_BUF_FULL)) begin
+        if (retire_cycle[s] >= next_judged)
+          clock_mismatch(s, $sformatf(
+                         "RETCLK of the sample-array victim at the marker of sector %0d, which took the last free result set",
+                         n), port_clock(judged), port_clock(retire_cycle[s]));
         set_retired++;
         $display("result sets: marker of sector %0d took the last free set and the last sample array of sector %0d",
                  n, s);
+        return;
+      end
+      // Retired in the marker clock for a reason of its own, which it keeps
+      if (stopped < 0 && retire_cycle[s] == judged &&
+          (rsn == int'(RSN_NONE) || rsn == int'(RSN_WRONG_CW))) begin
+        set_retired++;
+        $display("result sets: marker of sector %0d took the last free set as sector %0d left with RSN %0d",
+                 n, s, rsn);
         return;
       end
       if (stopped != judged)
