@@ -930,12 +930,14 @@ module azr_tb;
   function automatic void last_set_check(input int n);
     logic   [127:0] status;
     longint         judged;
+    longint         next_judged;
     longint         stopped;
     longint         run0;
     int             rsn;
 
     set_markers++;
-    judged = present_judged(n);
+    judged      = present_judged(n);
+    next_judged = n + 1 < markers ? present_judged(n + 1) : 64'h0FFF_FFFF_FFFF_FFFF;
     for (int s = 0; s < n; s++) begin
       if (!status_of.exists(s)) begin
         set_unseen++;
@@ -953,7 +955,8 @@ module azr_tb;
         return;
       end
 
-      // Still decoding at the marker clock, past its first run
+      // Still decoding at the marker clock, past its first run. A sector
+      // that the marker retires in its own clock was decoding up to it.
       if (!retire_cycle.exists(s) || retire_cycle[s] < judged) continue;
       stopped = stopclk_of[s] == 32'd0 ? -1 : clock_base + longint'(stopclk_of[s]);
       if (stopped >= 0 && stopped < judged) continue;
@@ -961,22 +964,37 @@ module azr_tb;
       if (run0 < 0 || run0 >= judged) continue;
 
       rsn = int'(status[16:14]);
+      // RSN 4 with STOPCLK 0. The last-set rule stamps the marker clock as
+      // RETCLK. The sample-array rule, when it picks the same sector, retires
+      // it alone, in the marker clock or at the end of its run before the
+      // next marker.
+      if (stopped < 0 && rsn == int'(RSN_BUF_FULL)) begin
+        if (retire_cycle[s] != judged && retire_cycle[s] >= next_judged)
+          clock_mismatch(s, $sformatf(
+                         "RETCLK of the sector retired by the marker of sector %0d, which took the last free result set",
+                         n), port_clock(judged), port_clock(retire_cycle[s]));
+        set_retired++;
+        $display(
+            "result sets: marker of sector %0d at clock %0d took the last free set and retired sector %0d at clock %0d",
+            n, port_clock(judged), s, port_clock(retire_cycle[s]));
+        return;
+      end
+
+      // Retired in the marker clock for a reason of its own, which it keeps
+      if (stopped < 0 && retire_cycle[s] == judged &&
+          (rsn == int'(RSN_NONE) || rsn == int'(RSN_WRONG_CW))) begin
+        set_retired++;
+        $display("result sets: marker of sector %0d took the last free set as sector %0d left with RSN %0d",
+                 n, s, rsn);
+        return;
+      end
       if (retire_cycle[s] != judged)
         clock_mismatch(s, $sformatf(
                        "RETCLK of the oldest sector decoding at the marker of sector %0d, which took the last free result set",
                        n), port_clock(judged), port_clock(retire_cycle[s]));
-      else if (stopped >= 0)
-        clock_mismatch(s, $sformatf("STOPCLK of the sector retired by the marker of sector %0d", n), 0,
-                       port_clock(stopped));
-      else if (rsn != int'(RSN_BUF_FULL) && rsn != int'(RSN_NONE) && rsn != int'(RSN_WRONG_CW))
+      else
         mismatch(s, $sformatf("RSN of the sector retired by the marker of sector %0d", n),
                  128'(int'(RSN_BUF_FULL)), 128'(rsn));
-      else begin
-        set_retired++;
-        $display(
-            "result sets: marker of sector %0d at clock %0d took the last free set and retired sector %0d with RSN %0d",
-            n, port_clock(judged), s, rsn);
-      end
       return;
     end
     set_idle++;
