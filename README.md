@@ -47,24 +47,33 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   consecutive runs, the next run's Le_det preloaded into the idle one, end
   pass and drain overlapped with the next run, write buffer and bypass,
   write-pending interlock, compressed check memory, early stop, iteration
-  caps, stop after the current iteration, and an end pass writing Le_ldpc,
-  hard decisions and the BCH syndromes of the word less the coset.
+  caps, stop after the current iteration, later runs that yield to a waiting
+  first run after two iterations, and an end pass writing Le_ldpc, hard
+  decisions and the BCH syndromes of the word less the coset.
 * Code of 16 x 145 circulants of 256, column weight 4, girth 8, designed and
   proved by `scripts/azr_gen_ldpc.py` (`doc/ldpc_code.rst`).
 * Global scheduler: sector table, first-pass jobs and first runs ahead of
-  later work, separate first and later caps, credit pool, global iteration
-  limit, stop times set by younger sectors from guaranteed clock bounds,
-  cut passes reported by their segment mask, a per-sector buffer rule, and
-  every retirement and error outcome of the specification, with a 16-entry
-  status queue.
+  later work, later runs offered only when the decoder is free for them,
+  separate first and later caps, credit pool, global iteration limit, stop
+  times computed along the pipeline from the deadline of each younger
+  candidate, later-pass jobs held back when they could outlive a stop, cut
+  passes reported by their segment mask, a per-sector buffer rule for sample
+  arrays, retirement of the oldest decoding sector when the last result set
+  is taken, an overrun victim chosen by the status beats presented on the
+  stream, clock stamps of every sector's stop, first run and retirement in
+  the schedule beat, and every retirement and error outcome of the
+  specification, with a 16-entry status queue.
 * Outer decoder: 64-position read pass with syndromes, the set of
   unsatisfied LDPC checks and an exact rank-based 16-least-reliable list,
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
   logarithm, the BCH word stored as a fixed coset, the first ranked candidate
   that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks applied in the
-  sector frame.
+  sector frame, and an abandon that turns an overrun victim into its
+  status-only frame.
 * Output framer with sector frames (status, schedule and data beats) on
-  TDEST 0 and LLR frames on TDEST 1, in sequence order, under backpressure.
+  TDEST 0 and LLR frames on TDEST 1, each in sequence order, interleaved
+  beat by beat with sector-frame beats first, under backpressure, and a
+  report of each status beat presented.
 * APB4 register block with locking, PSLVERR, counters and a level interrupt.
   The C header is `sw/azr_regs.h`.
 
