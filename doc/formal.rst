@@ -333,24 +333,31 @@ overrun victim younger than a presented holder (``c_skip_presented``, step
 2.6 Stop time
 -------------
 
-``azr_sched_stop`` alone at its full size (5 result sets), with every input
-free, and the checker ``azr_sched_stop_check`` bound into it. A candidate's
-stop time is an absolute clock, held in the unit as the clocks left to it.
+``azr_sched_stop`` alone at its full size (5 result sets), with the checker
+``azr_sched_stop_check`` bound into it, in an environment that keeps the
+sector table consistent (``azr_sched_stop_formal``, whose assumptions are
+written there, the main one being markers at least 4 clocks apart). The
+checker builds a direct reference of the interface specification's rule
+(Section 6.5) from the deadline that the scheduler sees: for every older
+sector the least stop time over the candidates, each the candidate's
+deadline less STOP_BASE and d times OUTER_CLOCKS.
 
 ==================== ==========================================================
 Property             Statement
 ==================== ==========================================================
-a_candidate          While a sector stays a candidate, the clocks left to its
-                     stop time fall by one per clock at most, so the stop time
-                     never moves earlier once set.
+a_not_early          No sector is stopped before the clock at which the
+                     reference's earliest stop time is reached.
+a_latency            A decoding sector whose earliest stop time has been
+                     reached is stopped within the unit's latency.
+a_near               ``stop_near`` is set whenever the earliest stop time lies
+                     within JOB_CLOCKS plus the unit's margin, so no
+                     later-pass job is offered that could outlive a stop.
 ==================== ==========================================================
 
-The stop time the candidate sets for an older sector is its own, earlier by
-the cost of the frames between the two. The checker states that it never
-moves earlier while that cost holds (``a_older``), in simulation only,
-because the bit-level induction of the subtraction did not finish within
-three minutes. The ``reach`` task covers a candidate whose stop time is
-kept, one whose stop time moves later and a stop.
+How the deadline that the scheduler sees relates to the port formula of the
+specification (INTAKE_DELAY) is derived from the RTL and checked by the port
+probe ``azr_sched_stop_port`` in simulation, not proved. The ``reach`` task
+covers a stop, a stop time that moves later and a near flag.
 
 2.7 Segment mask of a cut pass
 ------------------------------
@@ -430,8 +437,8 @@ azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     PASS
                                3 sets
 azr_sched_mask  fault          2 arrays,      cover, 30 clocks           PASS
                                3 sets
-azr_sched_stop  prove          5 sets         unbounded, 2-induction     PASS
-azr_sched_stop  reach          5 sets         cover, 8 clocks            PASS
+azr_sched_stop  prove          5 sets         unbounded, 8-induction     PASS
+azr_sched_stop  reach          5 sets         cover, 12 clocks           PASS
 =============== ============== ============== ========================== ===========
 
 A cover task passes when every cover is reached within its depth, at the
