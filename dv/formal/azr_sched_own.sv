@@ -37,6 +37,7 @@ module azr_sched_own
     input logic     [   SETS-1:0]           buf_full_oh,
     input logic     [   SETS-1:0]           trunc_oh,
     input logic     [   SETS-1:0]           decoding,
+    input logic     [   SETS-1:0]           first_open,
     input logic     [   SETS-1:0]           presented,
     input logic                             status_push_due,
     input logic                             abandon_valid,
@@ -237,17 +238,17 @@ module azr_sched_own
   end
 
   // A marker that takes the last free set retires one sector that is still
-  // decoding, neither truncated nor the buffer-full victim, and the oldest
-  // such sector.
+  // decoding past its first run, neither truncated nor the buffer-full
+  // victim, and the oldest such sector.
   always_comb begin
     p_overflow = 1'b1;
     for (int i = 0; i < SETS; i++) begin
       if (overflow_oh[i]) begin
-        if (!marker || !decoding[i] || trunc_oh[i] || buf_full_oh[i] || new_oh[i]) begin
+        if (!marker || !decoding[i] || first_open[i] || trunc_oh[i] || buf_full_oh[i] || new_oh[i]) begin
           p_overflow = 1'b0;
         end
         for (int j = 0; j < SETS; j++) begin
-          if ((j != i) && decoding[j] && !trunc_oh[j] && older[j][i]) begin
+          if ((j != i) && decoding[j] && !first_open[j] && !trunc_oh[j] && older[j][i]) begin
             p_overflow = 1'b0;
           end
         end
@@ -372,6 +373,7 @@ bind azr_sched azr_sched_own #(
     .buf_full_oh     (buf_full_oh),
     .trunc_oh        (trunc_oh),
     .decoding        (decoding),
+    .first_open      (first_open),
     .presented       (presented_mask),
     .status_push_due (status_push_due),
     .abandon_valid   (abandon_valid),
