@@ -49,6 +49,7 @@ const std::map<std::string, double> kDefaults = {
     {"tail_beats", 64},      // beats after the last sector
     {"trunc_sector", -1},    // sector cut short by the next marker
     {"trunc_beat", 0},
+    {"trunc_count", 1},      // sectors cut short from trunc_sector on
     {"reset_sector", -1},    // sector during which reset is asserted
     {"reset_beat", 0},
     {"reset_clocks", 8},
@@ -281,7 +282,8 @@ int azr_tb_stream_build(int lanes) {
   for (long s = 0; s < setting("sectors"); ++s) {
     long first = static_cast<long>(ch.bits());
     stream.sector_first.push_back(first);
-    long beats = s == trunc_sector ? setting("trunc_beat") : sector_beats;
+    bool cut   = trunc_sector >= 0 && s >= trunc_sector && s < trunc_sector + setting("trunc_count");
+    long beats = cut ? setting("trunc_beat") : sector_beats;
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
     // Placed impairments, then random ones, which may start before the
