@@ -621,21 +621,30 @@ module azr_ldpc_ctrl
   // Yield and the end of the run at the lanes
   // ==========================================================================
 
-  // A later run yields by lowering its cap to the iteration being read, and
-  // to no less than YIELD_ITERS. It then ends as a run of that cap, and the
-  // next run takes the lanes at the usual run boundary.
-  logic                   yield_apply;
-  logic [ITERATION_W-1:0] yield_cap;
-
-  assign yield_cap = (candidate_iter < ITERATION_W'(YIELD_ITERS)) ?
-      ITERATION_W'(YIELD_ITERS) : candidate_iter;
-  assign yield_apply = issuing && candidate_valid && yield_request[memory] &&
-      !run_ended[memory] && (yield_cap < cap_q[memory]);
-
   // The issuing run has at most LATER_LEAD beats left, about the length of a
   // preload and the offer before it.
   localparam int LATER_LEAD = BLOCK_COLS + 16;
   localparam int CLOSING_CIRCULANT = NUM_CIRC - SLOTS * LATER_LEAD;
+
+  // A later run yields once, by lowering its cap to the iteration after the
+  // one being read, or to the second after it when at most YIELD_LEAD beats
+  // of the current one are left, and to no less than YIELD_ITERS. The first
+  // run then waits at most YIELD_LEAD beats and two iterations. YIELD_LEAD
+  // keeps 24 clocks of YIELD_WAIT for the hand-over and interlock stalls.
+  localparam int YIELD_LEAD = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+  localparam int YIELD_CIRCULANT = NUM_CIRC - SLOTS * YIELD_LEAD;
+
+  logic                   yield_apply;
+  logic                   yield_late;
+  logic [ITERATION_W-1:0] yield_next;
+  logic [ITERATION_W-1:0] yield_cap;
+
+  assign yield_late = (ahead_iter != candidate_iter) || (int'(ahead_circulant) >= YIELD_CIRCULANT);
+  assign yield_next = candidate_iter + (yield_late ? ITERATION_W'(2'd2) : ITERATION_W'(1'b1));
+  assign yield_cap = (yield_next < ITERATION_W'(YIELD_ITERS)) ?
+      ITERATION_W'(YIELD_ITERS) : yield_next;
+  assign yield_apply = issuing && candidate_valid && yield_request[memory] &&
+      !run_ended[memory] && !yield_lowered[memory] && (yield_cap < cap_q[memory]);
 
   assign lanes_closing = lanes_free || run_ended[memory] || (ahead_iter > cap_q[memory]) ||
       ((ahead_iter == cap_q[memory]) && (int'(ahead_circulant) >= CLOSING_CIRCULANT));

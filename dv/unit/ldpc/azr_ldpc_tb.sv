@@ -409,8 +409,9 @@ module azr_ldpc_tb;
     end
 
     // A yielded run is replayed with its iterations as the cap. It needs a
-    // first run waiting, YIELD_ITERS iterations and no stop, and ends after
-    // the iteration it was reading when the first run began to wait.
+    // first run waiting, YIELD_ITERS iterations and no stop, and ends at most
+    // two iterations after the one it was reading when the first run began
+    // to wait.
     if (done.yielded) begin
       runs_yielded++;
       cap = int'(done.iters);
@@ -423,8 +424,8 @@ module azr_ldpc_tb;
       end
     end
     if (!tag_first[tag] && !done.stopped && tag_yield_iter[tag] != 0 &&
-        int'(done.iters) > ((tag_yield_iter[tag] + 1 > YIELD_ITERS) ?
-                            tag_yield_iter[tag] + 1 : YIELD_ITERS)) begin
+        int'(done.iters) > ((tag_yield_iter[tag] + 2 > YIELD_ITERS) ?
+                            tag_yield_iter[tag] + 2 : YIELD_ITERS)) begin
       $error("%s: %0d iterations after a first run waited at iteration %0d", name, done.iters,
              tag_yield_iter[tag]);
       errors++;
@@ -590,6 +591,10 @@ module azr_ldpc_tb;
   // First-run waits and yields
   // ==========================================================================
 
+  // Read beats left in an iteration of a later run up to which a waiting
+  // first run lets it make two more iterations
+  localparam int YIELD_LEAD = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+
   // A first run waits from the clock it is offered to its first read. The
   // wait is bounded by YIELD_WAIT when no other first run is ahead of it and
   // the ports never stall. The iteration that a later run at the lanes reads
@@ -654,15 +659,15 @@ module azr_ldpc_tb;
     end
   end
 
-  // Waits until the run of a set reads iteration k, and then a little longer,
-  // so a first run offered next arrives inside that iteration.
-  task automatic wait_iteration(input logic [SET_SEL_W-1:0] tag, input int k);
+  // Waits until the run of a set reads iteration k, and then the given
+  // clocks, so a first run offered next arrives inside that iteration.
+  task automatic wait_iteration(input logic [SET_SEL_W-1:0] tag, input int k, input int after);
     while (!(u_dut.context_issuing[u_dut.u_ctrl.memory] &&
              u_dut.u_runs.lane[u_dut.u_ctrl.memory].tag == tag &&
              u_dut.u_ctrl.candidate_valid && int'(u_dut.u_ctrl.candidate_iter) == k)) begin
       @(posedge clk);
     end
-    repeat (ITER_CLOCKS / 4) @(posedge clk);
+    repeat (after) @(posedge clk);
   endtask
 
   // ==========================================================================
@@ -810,23 +815,39 @@ module azr_ldpc_tb;
     send_stop(3'd3, 1'b0);
     wait_idle();
 
-    // Yield: a first run offered in the first, second and fifth iteration of
-    // a later run, and behind a later run taken under later_ok
+    // Yield: a first run offered at the start of the first, second and
+    // fifth iteration of a later run, three quarters into its first and
+    // fourth, just inside the last YIELD_LEAD beats of its third, and behind
+    // a later run taken under later_ok. An offer at the start of iteration k
+    // ends the later run after iteration k + 1, and one in the last
+    // YIELD_LEAD beats after iteration k + 2. The offer inside YIELD_LEAD
+    // gives the longest wait.
     stall_pct = 0;
-    for (int k = 0; k < 3; k++) begin
+    for (int k = 0; k < 6; k++) begin
       int at;
-      at = (k == 0) ? 1 : ((k == 1) ? 2 : 5);
+      bit late;
+      int next;
+      int after;
+      at    = (k == 0) ? 1 : ((k == 1) ? 2 : ((k == 2) ? 5 : ((k == 3) ? 1 : ((k == 4) ? 4 : 3))));
+      late  = k >= 3;
+      next  = at + (late ? 2 : 1);
+      after = late ? 3 * ITER_CLOCKS / 4 : 0;
+      if (k == 5) begin
+        after = ITER_CLOCKS - YIELD_LEAD + 8;
+      end
       make_channel(3'd0, 1400, 1, 1'b0);
       make_channel(3'd1, 1400, 1, 1'b0);
-      submit($sformatf("later, first run in iteration %0d", at), 3'd0, 12, 6, 1'b0, 1'b1);
-      tag_expect[0] = (at > YIELD_ITERS) ? at : YIELD_ITERS;
-      wait_iteration(3'd0, at);
-      submit($sformatf("first, offered in iteration %0d", at), 3'd1, 3, 6, 1'b1, 1'b0);
+      submit($sformatf("later, first run %s in iteration %0d", late ? "late" : "early", at), 3'd0,
+             12, 6, 1'b0, 1'b1);
+      tag_expect[0] = (next > YIELD_ITERS) ? next : YIELD_ITERS;
+      wait_iteration(3'd0, at, after);
+      submit($sformatf("first, offered %s in iteration %0d", late ? "late" : "early", at), 3'd1, 3,
+             6, 1'b1, 1'b0);
       wait_idle();
     end
 
-    // The longest wait: the later run behind the one at the lanes is taken
-    // under later_ok, and the first run is offered right after it
+    // The later run behind the one at the lanes is taken under later_ok, and
+    // the first run is offered right after it
     make_channel(3'd2, 1400, 1, 1'b0);
     make_channel(3'd3, 1400, 1, 1'b0);
     make_channel(3'd4, 1400, 1, 1'b0);
@@ -841,13 +862,13 @@ module azr_ldpc_tb;
     make_channel(3'd1, 1400, 1, 1'b0);
     submit("first at the lanes", 3'd0, 6, 6, 1'b1, 1'b1);
     tag_expect[0] = 6;
-    wait_iteration(3'd0, 3);
+    wait_iteration(3'd0, 3, ITER_CLOCKS / 4);
     submit("first behind a first run", 3'd1, 2, 6, 1'b1, 1'b0);
     wait_idle();
     make_channel(3'd2, 1400, 1, 1'b0);
     make_channel(3'd3, 1400, 1, 1'b0);
     submit("later, stopped and yielding", 3'd2, 12, 6, 1'b0, 1'b1);
-    wait_iteration(3'd2, 3);
+    wait_iteration(3'd2, 3, ITER_CLOCKS / 4);
     submit("first behind a stop", 3'd3, 2, 6, 1'b1, 1'b0);
     send_stop(3'd2, 1'b0);
     wait_idle();
@@ -918,8 +939,8 @@ module azr_ldpc_tb;
     end
 
     errors += port_errors;
-    if (runs_checked != 61) begin
-      $error("azr_ldpc_tb: %0d runs checked, 61 expected", runs_checked);
+    if (runs_checked != 67) begin
+      $error("azr_ldpc_tb: %0d runs checked, 67 expected", runs_checked);
       errors++;
     end
     if (errors != 0) begin
