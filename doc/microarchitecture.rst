@@ -154,11 +154,12 @@ once it is taken. The scheduler offers a first run whenever it is ready,
 and a later run only while the decoder holds ``later_ok`` (level) high.
 ``later_ok`` high implies that a run offered in that clock is taken in that
 clock, and it stays high until a run is taken (Section 8.1). A later run
-that has made at least ``YIELD_ITERS`` (2) iterations while a first run
-waits ends after its current iteration with its end pass, and ``run_done``
-reports it with ``yielded`` set (Section 8.2). The scheduler treats a
-yielded run like any other unconverged run. ``run_done``
-(``azr_run_done_t``, event) follows the run's end pass. ``syndrome``
+that is iterating while a first run waits ends with its end pass after at
+least ``YIELD_ITERS`` (2) iterations and at most two iterations past the
+one it was reading, and ``run_done`` reports it with ``yielded`` set
+(Section 8.2). The scheduler treats a yielded run like any other
+unconverged run. ``run_done`` (``azr_run_done_t``, event) follows the
+run's end pass. ``syndrome``
 (``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
 decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
 the run of that tag, whether it iterates or waits for the lanes, to end
@@ -890,25 +891,32 @@ updates are in the posterior memory, so the model replays a stopped run
 with that count as its cap.
 
 A first run waits from its offer (``run_valid`` with ``first``) until it
-goes to the lanes. While one waits, a later run that issues yields. It
-lowers its cap to the iteration it is reading, and to no less than
-``YIELD_ITERS`` (2), so it ends after that iteration with its end pass,
-exactly as a run of that cap. The first run, preloaded meanwhile into the
-other memory, takes the lanes at the usual run boundary while the yielded
-run drains and makes its end pass. ``run_done`` reports the iterations,
-``converged`` when the last iteration was clean, ``stopped`` 0 and
-``yielded`` 1, and the model replays the run with that count as its cap.
-First runs never yield. A stop held at the deciding outcome takes
-precedence, and the run then reports ``stopped`` 1 and ``yielded`` 0. A
-run that converges before the lowered cap ends on its zero syndrome and
-reports ``yielded`` 0.
+goes to the lanes. While one waits, a later run that issues yields once.
+It lowers its cap to the iteration after the one it is reading, or to the
+second iteration after it when at most ``YIELD_LEAD`` read beats of the
+current iteration are left, and to no less than ``YIELD_ITERS`` (2). It
+then ends after that iteration with its end pass, exactly as a run of that
+cap. A cap at or below the lowered one is kept. ``YIELD_LEAD`` is
+``YIELD_WAIT`` less two iterations and 24 clocks, which is 276 beats in
+the large build and 426 in the small build. The 24 clocks cover the
+hand-over of the lanes and the interlock stalls of the two iterations. The
+first run, preloaded meanwhile into the other memory, takes the lanes at
+the usual run boundary while the yielded run drains and makes its end
+pass. ``run_done`` reports the iterations, ``converged`` when the last
+iteration was clean, ``stopped`` 0 and ``yielded`` 1, and the model
+replays the run with that count as its cap. First runs never yield. A stop
+held at the deciding outcome takes precedence, and the run then reports
+``stopped`` 1 and ``yielded`` 0. A run that converges before the lowered
+cap ends on its zero syndrome and reports ``yielded`` 0.
 
-The longest wait of a first run is that of one offered just after a later
-run was taken under ``later_ok``. It waits for the rest of the run at the
-lanes, at most ``LATER_LEAD`` beats, and for ``YIELD_ITERS`` iterations of
-the later run. When no other first run is outstanding and the buffer takes
-every request of the decoder at once, as its arbiters do for the decoder,
-the wait from the offer to the first read is at most ``YIELD_WAIT`` = 2 *
+A first run offered just after a later run was taken under ``later_ok``
+waits for the rest of the run at the lanes, at most ``LATER_LEAD`` beats,
+and for ``YIELD_ITERS`` iterations of the later run. One offered while a
+later run issues waits for the rest of the current iteration and one more,
+or for at most ``YIELD_LEAD`` beats and two more. The second case is the
+longest. When no other first run is outstanding and the buffer takes every
+request of the decoder at once, as its arbiters do for the decoder, the
+wait from the offer to the first read is at most ``YIELD_WAIT`` = 2 *
 ``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (880 large, 1,610 small), which
 ``a_first_run_wait`` in ``azr_ldpc`` asserts.
 
@@ -930,14 +938,15 @@ figures in the following table (seed 1, measured by the simulator). The
 first two are means over its unconverged later runs at a cap of 8, each
 offered under ``later_ok``, without stalls. The third is the longest wait
 of a first run over its cases without stalls, among them a first run
-offered right after a later run was taken under ``later_ok``.
+offered just inside the last ``YIELD_LEAD`` beats of an iteration of a
+later run.
 
 =============================================== ============ ============
 Quantity                                        Large        Small
 =============================================== ============ ============
 Iteration, start to start                       291 clocks   581 clocks
 Last read of a run to first read of the next    4 clocks     4 clocks
-First run, offer to first read, longest         747 clocks   1,326 clocks
+First run, offer to first read, longest         855 clocks   1,580 clocks
 =============================================== ============ ============
 
 The 4 clocks are the detection that the cap is reached, the context
@@ -946,14 +955,16 @@ zero syndrome hands over at its outcome, and the reads of its next
 iteration issued until then are dropped.
 
 At full load with early stopping off, ``make test-throughput`` measured
-2.00 detector passes and 12.03 LDPC iterations per sector time in the large
-build and 2.00 and 15.00 in the small build, against 16, over sectors 8 to
-39 of 48. In the large build the later runs of those sectors made three to
-five iterations (ITERS of their status beats) and ended on a yield, and
-after each first run the lanes stood idle until the next later pass had
-ended. Both builds stay below the 16 iterations per sector time that the
-decoder credit of a sector stands for (Interface Specification, Section
-6.4).
+2.00 detector passes and 13.00 LDPC iterations per sector time in the large
+build and 2.00 and 14.00 in the small build, against 16, over sectors 8 to
+39 of 48. The later runs of those sectors made five iterations in the large
+build and six in the small build (ITERS of their status beats) and ended on
+a yield. After each first run the lanes stood idle until the next later
+pass had ended, because a later pass shares the engines with the first pass
+of the sector being received and takes more than a sector time from its
+first job to its run. Both builds stay below the 16 iterations per sector
+time that the decoder credit of a sector stands for (Interface
+Specification, Section 6.4).
 
 8.5 Write buffer
 ----------------
