@@ -158,16 +158,15 @@ that is iterating while a first run waits ends with its end pass after at
 least ``YIELD_ITERS`` (2) iterations and at most two iterations past the
 one it was reading, and ``run_done`` reports it with ``yielded`` set
 (Section 8.2). The scheduler treats a yielded run like any other
-unconverged run. ``run_done`` (``azr_run_done_t``, event) follows the
-run's end pass. ``syndrome``
-(``azr_syndrome_t``, event) carries s1 and s3 of the end pass to the outer
-decoder no later than ``run_done``. ``stop`` with ``stop_tag`` (event) asks
-the run of that tag, whether it iterates or waits for the lanes, to end
-after its current iteration. At least one iteration is made, the end pass
-follows as usual, and ``run_done`` reports the iterations made with
-``stopped`` set and ``converged`` set when that iteration was clean. A stop
-for a run whose outcome is already decided, or for a tag with no run, is
-ignored.
+unconverged run. ``run_done`` (``azr_run_done_t``, event) follows the run's
+end pass. ``syndrome`` (``azr_syndrome_t``, event) carries s1 and s3 of the
+end pass to the outer decoder no later than ``run_done``. ``stop`` with
+``stop_tag`` (event) asks the run of that tag, whether it iterates or waits
+for the lanes, to end after its current iteration. At least one iteration
+is made, the end pass follows as usual, and ``run_done`` reports the
+iterations made with ``stopped`` set and ``converged`` set when that
+iteration was clean. A stop for a run whose outcome is already decided, or
+for a tag with no run, is ignored.
 
 A run is offered only while its sector is not stopped and no stop for it
 is due in that clock. A sector whose stop takes effect before its run is
