@@ -648,10 +648,13 @@ Runs start in the following order.
    iteration.
 
 A first run is never cut short by another run. A later run that is
-iterating while a first run is ready yields. Once it has completed
-YIELD_ITERS iterations it ends after its current iteration, with its end
-pass, as an ordinary run of fewer iterations. ITERS reports the iterations
-it made, and the sector is not retired for it. It is then decided like any
+iterating when a first run becomes ready yields once. It ends, with its end
+pass, as an ordinary run of fewer iterations, after the iteration that
+follows the one it is reading at that time, or after the second iteration
+that follows when at most YIELD_LEAD clocks of reads of its current
+iteration are left. It never ends before it has completed YIELD_ITERS
+iterations, and a run whose cap comes first ends at its cap. ITERS reports
+the iterations it made, and the sector is not retired for it. It is then decided like any
 run that ended unconverged (Section 6.4). The first run starts while the
 yielding run's end pass drains. When no other first run is ahead of it, a
 first run starts its first iteration at most YIELD_WAIT clocks after it is
@@ -703,6 +706,8 @@ ITER_CLOCKS      290     580     One LDPC iteration
 RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
 RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
 YIELD_ITERS      2       2       Iterations a later run completes before it yields
+YIELD_LEAD       276     426     YIELD_WAIT - 2 * ITER_CLOCKS - 24, the reads left
+                                 below which a yielding run makes one more iteration
 YIELD_WAIT       880     1,610   2 * ITER_CLOCKS + RUN_OVERHEAD, longest wait of a
                                  ready first run with no first run ahead of it
 JOB_CLOCKS       1,700   1,700   Longest segment job, from its start to ``job_done``
