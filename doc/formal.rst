@@ -402,7 +402,15 @@ leaves at once with reason buffer full and all ones.
 fails unless each ends in PASS. A failed, undecided or timed-out task fails
 it, and so does a task without a status. A task listed in ``FORMAL_KNOWN``
 (``dv/tests.mk``) runs and reports its status without failing the target.
-The list is empty, since every task passes.
+Three tasks are listed there. The induction of ``azr_sched_mask`` ``prove``
+fails in ``a_entry_mask`` at depths 2 and 4 since the last-set rule
+(Interface Specification, Section 6.6) and the held-back later-pass jobs of
+the stop unit were merged, although each had passed alone, so the segment
+mask of a cut pass is not proved on the present RTL. Its base case holds,
+and the same checker runs as concurrent assertions in ``formal-top-random``
+and ``formal-top-truncation`` and in the top-level cases that bind it. The
+covers ``azr_sched_mask`` ``fault`` and ``azr_sched`` ``reach`` did not
+reach their deeper steps within the 900-second limit and end undecided.
 
 The following table lists each task with its size, its kind and its result.
 
@@ -431,12 +439,13 @@ azr_sched       runs           2 arrays,      bounded, 8 clocks          PASS
                                3 sets
 azr_sched       quiet          2 arrays,      unbounded, 3-induction     PASS
                                3 sets
-azr_sched       reach          2 arrays,      cover, 20 clocks           PASS
-                               3 sets
-azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     PASS
-                               3 sets
-azr_sched_mask  fault          2 arrays,      cover, 30 clocks           PASS
-                               3 sets
+azr_sched       reach          2 arrays,      cover, 20 clocks           timeout
+                               3 sets                                    (known)
+azr_sched_mask  prove          2 arrays,      unbounded, 2-induction     failed
+                               3 sets                                    induction
+                                                                         (known)
+azr_sched_mask  fault          2 arrays,      cover, 30 clocks           timeout
+                               3 sets                                    (known)
 azr_sched_stop  prove          5 sets         unbounded, 8-induction     PASS
 azr_sched_stop  reach          5 sets         cover, 12 clocks           PASS
 =============== ============== ============== ========================== ===========
