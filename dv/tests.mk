@@ -127,7 +127,7 @@ test: test-outer test-bch-py
 # Top level
 # ============================================================================
 
-TOP_CASES_large := smoke random scales reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
+TOP_CASES_large := smoke random scales adapt_cut reset_mid truncation outer hard_easy full_reset sink_stall dr1_ready dr1_stall dr8 \
                    adapt adapt_trunc adapt_stall asperity_edge erasure512 dropouts regs reset_first reset_idle \
                    erased_sector no_signal wrong_cw bch_bias stale_set line_rate stop_pass stop_run buffer_passes \
                    stop_hard first_pass_stop overrun_victim overrun_waiting overrun_later overrun_run overrun_first \
@@ -186,7 +186,7 @@ test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)
 MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 
 # Survivors without a killing test or a proof, listed as known issues
-MUTANT_KNOWN ?= M34 M31
+MUTANT_KNOWN ?= M34
 
 MUTANT_DIR   := $(BUILD)/mutants
 MUTANT_IDS   := $(shell awk -F '\t' -v units=" $(MUTANT_UNITS) " \
