@@ -258,8 +258,10 @@ COV_TARGET   := 90
 
 # Cover points never hit, listed as known issues in the README: the
 # detector engine's c_stale_response in the top-level testbench, which the
-# detector unit test reaches with a held sample port
-COV_KNOWN    := azr_det_engine_=1
+# detector unit test reaches with a held sample port, and the hand-off's
+# c_abandon_waiting, an overrun victim that waits in the hand-off register
+# at its marker, which no case reaches
+COV_KNOWN    := azr_det_engine_=1 azr_sched_handoff__S5=1
 COV_EXPECTED  = $(foreach b,$(BUILDS),$(foreach c,$(TOP_CASES_$(b)),$(COV_DATA)/top-$(b)-$(c).dat)) \
                 $(UNIT_COV_DATA)
 

@@ -309,12 +309,15 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
     schedule.iters[0] = std::max(cfg.cap_first, 1);
   }
 
-  // Only a stop time or a marker that takes the last free result set (RSN 4)
-  // cuts a pass, and no run follows the cut pass. A mask that breaks this
-  // rule is replayed as a full pass, so the schedule beat and the values it
-  // affects are reported as mismatches.
+  // Only a stop time or a marker that takes the last free result set cuts a
+  // pass, and no run follows the cut pass. The marker cuts only a later pass
+  // (RSN 4 with GI 2 or more), because it retires only sectors whose first
+  // run has ended. A mask that breaks these rules is replayed as a full pass,
+  // so the schedule beat and the values it affects are reported as
+  // mismatches.
   const uint32_t mask_in  = schedule_in ? schedule_in[0] : kAllSegments;
-  const bool     cut_ok   = (rsn_in == kRsnLatency || rsn_in == kRsnBufFull) && !overrun && gi_in > 0 &&
+  const bool     last_set = rsn_in == kRsnBufFull && gi_in >= 2;
+  const bool     cut_ok   = (rsn_in == kRsnLatency || last_set) && !overrun && gi_in > 0 &&
                       gi_in <= kGiMax && schedule.iters[gi_in - 1] == 0;
   schedule.last_mask = cut_ok ? mask_in : kAllSegments;
   segmask            = schedule.last_mask;

@@ -310,14 +310,23 @@ void test_schedules(const std::vector<uint8_t> &cw) {
   check(beat[0] == mask && beat[1] == 0 && beat[2] == 0 && beat[3] == 0, "cut pass schedule beat echoes SEGMASK");
   check(field(exp, 14, 3) == 3 && field(exp, 19, 4) == 2 && field(exp, 23, 8) == 1, "cut pass status: RSN 3, GI 2, ITERS 1 0");
   check(llr_frame() == expected, "cut pass LLRs: masked segments from the cut pass, others from the pass before");
+  const std::vector<int> cut_expected = expected;
 
-  // A partial mask with RSN 4 is replayed as a full pass
+  // A later pass cut by a marker that took the last free result set (RSN 4)
+  // is replayed like one cut by a stop time
   status_beat(status, 4, 2, {1, 0});
+  check(azr_m_replay(0, status, schedule, exp) == 0, "replay of a pass cut by the last free set");
+  azr_m_schedule_beat(beat);
+  check(beat[0] == mask, "last-set cut schedule beat echoes SEGMASK");
+  check(llr_frame() == cut_expected, "last-set cut LLRs as those of a stop time");
+
+  // A partial mask with another reason is replayed as a full pass
+  status_beat(status, 2, 2, {1, 0});
   azr_m_replay(0, status, schedule, exp);
   azr_m_schedule_beat(beat);
   for (int k = 0; k < kK; ++k) expected[k] = azr::sat(second[k] + first.le_ldpc[k], azr::kLlrMax);
-  check(beat[0] == 0xFFFFFFFFu, "buffer-full schedule beat is a full pass");
-  check(llr_frame() == expected, "buffer-full LLRs of a full second pass");
+  check(beat[0] == 0xFFFFFFFFu, "credit schedule beat is a full pass");
+  check(llr_frame() == expected, "credit LLRs of a full second pass");
 
   // A partial mask followed by a run is no cut either
   status_beat(status, 3, 2, {1, 1});

@@ -1218,7 +1218,7 @@ module azr_tb;
     // Only a stop time cuts a pass, jobs start in segment order and the
     // cut pass has no run
     if (cut_pass) begin
-      if (reason != RSN_LATENCY && reason != RSN_BUF_FULL)
+      if (reason != RSN_LATENCY && !(reason == RSN_BUF_FULL && gi >= 2))
         mismatch(seq, "SEGMASK of a sector not stopped by a stop time or the last free set",
                  wide(ALL_SEGMENTS),
                  wide(segmask));

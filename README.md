@@ -124,7 +124,7 @@ beside the figure. The operating point is a user density of 1.75 with
 |---|---|---|---|
 | Lint, both builds | clean beyond the waivers | | `make lint` |
 | Synthesis read, both builds | no latch, loop, undriven or multiply driven net | | `make elab` |
-| Top level, both builds, both simulators | status, schedule, data and LLR beats of every sector equal to the model in every case but the known issues below | bit-exact | `make test-top` |
+| Top level, both builds, both simulators | status, SEGMASK, data and LLR beats of every sector equal to the model in every case; stop times, overrun victims and the last-set rule checked at the ports from the clock stamps | bit-exact | `make test-top` |
 | Detector, LDPC and posterior-memory units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
 | Outer decoder and output units, both simulators | every output equal to the model or to the frame rules | bit-exact | `make test-outer-unit`, `make test-output-unit` |
 | LDPC clocks per iteration | 291 large, 581 small | about 290 | `make test-ldpc` |
@@ -136,11 +136,14 @@ beside the figure. The operating point is a user density of 1.75 with
 | Check limit 4, 1,000 unconverged sectors at 14.79 dB | 0 correct corrections rejected, 0 false corrections admitted | 0 false | `make test-outer` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
+| Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
+| Demand with check messages kept from run to run (model only), 14.80 dB | 2.32 passes, 15.8 iterations | within 2 and 16 | `make perf-sweep-carry` |
 | 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
 | 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 14.41 large, 2.00 and 16.03 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | THRU_RESULTS, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
+| Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 98.3 % and 96.7 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
-| Proofs | FIFO, arbiter, response timing, framer order and frame lengths, stop time and segment mask of a cut pass unbounded; scheduler ownership of arrays and sets and of offered and started jobs unbounded at 2 sample arrays and 3 result sets; cancelled jobs bounded at 9 clocks, run ownership at 8 | | `make formal` |
+| Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
@@ -151,6 +154,10 @@ beside the figure. The operating point is a user density of 1.75 with
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 unit netlists in `azr_top`, every unit of the detector and the LDPC decoder among them (3.35 million cells) | bit-exact | `make gls-top` |
 | Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
 
+The synthesis, layout, equivalence and gate-level rows were measured on the
+RTL before the scheduling rework and the extrinsic scales. The scheduler,
+output, outer decoder, detector, LDPC control and registers have changed
+since and were not synthesized, laid out or checked at gate level again.
 `doc/synthesis.rst` gives the synthesis figures per unit,
 `doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
 coverage per file. The design is too large to lay out whole, so layout runs
@@ -161,78 +168,74 @@ Section 2).
 ## Known issues
 
 The block is not declared release 1.0. Four parts of the LDPC decoder are
-not laid out, the cases of the overrun victim and of the later cap after a
-stop time (DR-16) fail, and the 200-sector budget target is missed, as
-listed below.
+not laid out, the units changed by the scheduling rework were not
+synthesized, laid out or checked at gate level again, the full-load LDPC
+throughput and the 200-sector budget target are missed, and one proof ends
+undecided, as listed below.
 
-* No point of the operating-point sweep meets the premise of the scheduling
-  targets, that the common sector converges in its first global iteration
-  and the mean demand fits two passes and 16 LDPC iterations. At the chosen
-  point the mean sector needs 2.45 passes and 18.8 iterations, and 4 % of
-  sectors converge in their first global iteration (`doc/performance.rst`,
-  Section 1). The figures at the crossing move by a few hundredths of a dB.
-* The 200-sector budget target is missed after the stop-time rework, the
-  second attempt at it. At 14.79 dB with asperities in 10 % of the sectors,
-  192 sectors of the large build and 199 of the small build are retired
-  with RSN 3 or 2, of which the model decodes 184 and 170 with the full
-  budget. Only one sector (large) converged in its first global iteration,
-  and it left within 4,718 clocks of its last sample, so the latency target
-  was met where it was measured but was not measured in the small build.
-  The large build used 1.49 passes and 7.95 LDPC iterations per sector time
-  and the small build 1.98 and 11.91, so most of the loss comes from the
-  stop times and not from the engines or the decoder.
-  Both builds gave the same figures, and `make test-throughput` the same
-  as well, when run again after the last scheduler fixes.
-* The stop-time bounds of the specification (Section 6.5) are conservative.
-  A hard sector followed by an easy one gets its second pass on the spare
-  engines, but the stop time that the easy sector sets cuts the hard
-  sector's second run to about one iteration, against the full later cap
-  that DR-16 asks for. The cases `line_rate`, `small_line_rate` and
-  `stop_hard` fail on this and are listed in `TOP_KNOWN`. With a nonzero
-  `LLR_MODE` every older sector is charged an LLR frame of 2,065 clocks, so
-  older sectors are stopped earlier still.
-* Full-load throughput of the LDPC in the large build is 14.41 iterations
-  per sector time against 16 (`make test-throughput`, counted over sectors 8
-  to 39 of 48). The detector reaches its 2.00 passes in both builds and the
-  small build's decoder its 16. The count takes each counted sector's work
-  from its status beat, so work that spills over the ends of the window is
-  counted with the sector that did it.
-* Sectors that leave without an end pass are reached at the top level by
-  `stale_set` and `first_pass_stop`, in result sets that held another
-  sector. A stop that takes effect before a sector's run is offered drops
-  the run, but a run offered in the few clocks between the stop time and
-  the stop (at most `STOP_LAT`) still starts and makes one iteration.
-* A marker that finds no free result set overruns the oldest sector that
-  the outer decoder has not yet taken, in whatever state it is, and the
-  new sector of a victim whose LDPC run goes on waits for that run before
-  its first detector job (`doc/microarchitecture.rst`, Section 4.3). The
-  hand-off is not visible at the ports, and the model takes a sector as
-  handed off no earlier than the last beat of the frame before it, while
-  the specification (Section 6.2) lets the outer decoder take sectors
-  ahead of older frames held on the stream. Behind a stalled stream the
-  model therefore expects older victims than the design chooses, and
-  `overrun_victim`, `overrun_waiting`, `overrun_later`, `overrun_run` and
-  `small_overrun` fail on that and are listed in `TOP_KNOWN`
-  (`dv/tests/README.rst`, Section 7). At those markers it is not checked
-  that the design chose the right victim. `overrun_first` and
-  `overrun_new` pass. A victim with its run in progress was reached only
-  by variants of `overrun_victim` that are not in the suite, where every
-  frame was bit-exact.
-* The testbench bounds the status beat of a stopped sector from below and,
-  while the sink keeps TREADY high, from above, and checks that a stop due
-  at a marker close behind a sector's last sample falls in its first pass.
-  A late stop of an easy sector that still leaves within the upper bound is
-  not seen.
-* Of the scheduler proofs, the ownership of arrays, sets and jobs is
-  unbounded at 2 sample arrays and 3 result sets, but the cancelled-job
-  property is bounded at 9 clocks, short of the 15-clock sector lifetime
-  at that size, and run ownership at 8 clocks. Run ownership cannot hold
-  without bound, because the run of an overrun victim goes on without an
-  owner, and in simulation it is a counting cover. That the new sector
-  leaves such a victim's result set alone until the run has reported is
-  proved without bound. The RTL's own
-  assertions that no run is offered to a stopped sector or in the clock a
-  stop is due run in simulation only.
+* No setting of the operating-point sweep meets the premise of the
+  scheduling targets, that the mean demand at the 1e-2 crossing fits two
+  passes and 16 LDPC iterations. The sweep over first caps from 8 to 12,
+  the two extrinsic scales from 4/8 to 8/8, user densities from 1.0 to
+  1.75 at two shares of jitter, and check messages kept from run to run
+  found at least 2.26 passes and 17.4 iterations (density 1.5, jitter 0.10
+  bit periods rms, `make perf-sweep-density`). Kept check messages bring
+  the demand at 14.80 dB to 2.32 passes and 15.8 iterations, and move the
+  crossing down by about 0.05 dB (`make perf-sweep-carry`,
+  `doc/performance.rst`, Section 7). The differences between the best
+  settings lie within the spread of the samples, so the reset values
+  (density 1.75, `LDPC` 0x00008986, `SCALE` 0x00000808) were kept, and the
+  0.3 dB comparison and the check limit were not measured again.
+* Full-load throughput of the LDPC decoder is 13.00 iterations per sector
+  time in the large build and 14.00 in the small build against 16, with
+  2.00 detector passes (`make test-throughput`, sectors 8 to 39 of 48),
+  after two attempts. Later runs yield to first runs, and at full load the
+  detector is saturated, so a yielded later run's sector gets no further
+  pass before it is retired, and the decoder idles until the next later
+  pass ends. Before the yield the large build gave 14.41. Reaching 16 would
+  need a longer first-run wait than YIELD_WAIT or later-pass jobs ahead of
+  first-pass jobs that have slack, both changes of the specification.
+* LONG_RESULTS
+* The segment mask of a cut pass is not proved on the present RTL. The
+  induction of `azr_sched_mask` fails in its lemma `a_entry_mask` at depths
+  2 and 4 since the last-set rule and the held-back later-pass jobs were
+  merged, although each passed alone, and the covers of `azr_sched_mask`
+  (`fault`) and `azr_sched` (`reach`) end undecided at their time limit.
+  The three tasks are listed in `FORMAL_KNOWN` (`doc/formal.rst`, Section
+  3). The mask checker still runs as concurrent assertions in the
+  top-level cases that bind it. Run ownership of the scheduler is bounded
+  at 8 clocks, because the run of an overrun victim goes on without an
+  owner.
+* A stop takes effect at most 15 clocks (large) or 23 clocks (small) after
+  its stop time while samples arrive at line rate, within STOP_LAT (24).
+  The scheduler sees a sector's progress in whole words, so a pause in the
+  sample stream right after a stop time delays the stop by the length of
+  the pause, beyond STOP_LAT.
+* A marker that takes the last free result set retires the oldest decoding
+  sector only once that sector's first run has ended (Interface
+  Specification, Section 6.6), so a first pass is never cut by it and the
+  rule does not retire a sector still in its first global iteration.
+* The result set of a truncated sector is freed at its hand-off, which the
+  ports do not show, so the testbench leaves undecided a marker whose free
+  sets turn on it. A victim's status-only frame does not show which marker
+  took its set.
+* A detector job that follows a cancelled job on one engine is charged only
+  its own clocks, so the clocks of cancelled jobs are charged to no job and
+  the engine part of the credit pool is slightly optimistic after a
+  truncation or an overrun. JOB_CLOCKS is 1,700 clocks, from the take of a
+  job to its `job_done`, because an engine takes its next job before the
+  current one ends.
+* The cover point `c_abandon_waiting` of the hand-off, an overrun victim
+  found waiting in the hand-off register at its marker, is reached by no
+  case, because the register loads only while the outer decoder is ready
+  and is taken in the next clock. It is listed in `COV_KNOWN` of
+  `dv/tests.mk` beside the detector engine's `c_stale_response`.
+* Several retuned cases reach their arrangement in narrow windows of their
+  settings: `yield` and `small_yield` (idle gaps after each sector),
+  `stop_pass` and `stop_run` (latency allowance) and `first_pass_stop` and
+  `stale_set` (cut sectors), as `dv/tests/README.rst` gives for each. The
+  yield cases run at caps of 2 and 15 and with idle gaps, not at the reset
+  caps at full line rate.
 * Layout covers every unit but four parts of the LDPC decoder
   (`doc/layout.rst`). The variable nodes (`azr_ldpc_vnu`), the check
   memory, the Q store and the posterior memory fail at their ports, each
@@ -255,6 +258,11 @@ listed below.
   pass. Most cells that layout adds are hold buffers on unit inputs, for
   the same reason as the failures above. Paths between units are timed
   against port budgets only.
+* The scheduler, output, outer decoder, detector, LDPC control and
+  registers changed in the scheduling rework and with the extrinsic scales,
+  and their synthesis, layout, equivalence to their netlists and gate-level
+  runs were not repeated, so the sign-off figures above describe the RTL
+  before these changes.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
