@@ -152,7 +152,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: every unit of the layout, the LMS and the whole sector buffer proved equal; routed: every layout that passed proved equal, the detector dispatch also in the small build | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 unit netlists in `azr_top`, every unit of the detector and the LDPC decoder among them (3.35 million cells) | bit-exact | `make gls-top` |
-| Mutants | 43 killed, 1 proved equivalent, 1 surviving, 1 waived, 4 removed (`dv/mutants/README.rst`) | | `make mutants` |
+| Mutants | 40 killed, 1 proved equivalent, 1 surviving, 1 waived, 7 removed (`dv/mutants/README.rst`) | | `make mutants` |
 
 The synthesis, layout, equivalence and gate-level rows were measured on the
 RTL before the scheduling rework and the extrinsic scales. The scheduler,
@@ -269,7 +269,9 @@ undecided, as listed below.
   check-store macros (`doc/synthesis.rst`).
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
-  and M08 is waived. Every other row is killed.
+  and M08 is waived. Every other row is killed. M18, M48 and M49 left the
+  table because the rework removed their lines, and no draw was made over
+  the lines that the rework added.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   15 minutes and 99 CPU minutes on 8 cores, which gives about 50 minutes
   for all six targets on two cores, against the requirements' 10 minutes
