@@ -67,11 +67,11 @@ script fails when the cover points never hit differ from that list.
 ==========
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
-``.ci/run``, from every Verilator run of ``make test`` but the eight
-top-level cases listed as known issues, which stop at their first mismatch
-and write no coverage file. The totals are 98.3 % of the line points (1,876
-of 1,909), 96.7 % of the branch points (2,708 of 2,800) and 13 of 15 cover
-points.
+``.ci/run`` after the scheduling rework, from every Verilator run of ``make
+test``. The totals are 97.8 % of the line points (1,955 of 2,000), 96.8 % of
+the branch points (2,800 of 2,892) and 16 of 18 cover points, the two never
+hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
+engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 
 The figures of each module, as the tool reports them, are given in the
 following table.
@@ -79,71 +79,66 @@ following table.
 ======================================== ============= ======= ============= =======
 Design unit                              Lines         %       Branches      %
 ======================================== ============= ======= ============= =======
-azr_buf_arb__A3_Tz14                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__A4_Tz11                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__A4_Tz13                     4 / 4         100.0   2 / 2         100.0
-azr_buf_arb__Tz10                        4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A3_Tz8                      4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz5                      4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__A4_Tz7                      4 / 4         100.0   2 / 2         100.0
+azr_buf_arb__Tz4                         4 / 4         100.0   2 / 2         100.0
 azr_buf_data\_                           6 / 6         100.0   8 / 8         100.0
 azr_buf_led\_                            5 / 5         100.0   8 / 8         100.0
 azr_buf_lel\_                            5 / 5         100.0   8 / 8         100.0
 azr_buf_rsp__A4_S2_W280                  8 / 8         100.0   7 / 8         87.5
 azr_buf_rsp__A5_S3_W1c0                  8 / 8         100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W1c0_WBz12            8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W1c0_WBz6             8 / 8         100.0   7 / 8         87.5
 azr_buf_rsp__A5_S3_W200                  8 / 8         100.0   7 / 8         87.5
-azr_buf_rsp__A5_S3_W40_WBz12             8 / 8         100.0   7 / 8         87.5
+azr_buf_rsp__A5_S3_W40_WBz6              8 / 8         100.0   7 / 8         87.5
 azr_buf_samples\_                        5 / 5         100.0   2 / 2         100.0
 azr_det_acs                              16 / 16       100.0   10 / 12       83.3
-azr_det_acs__Bz12                        8 / 8         100.0   5 / 6         83.3
-azr_det_acs__Bz6                         8 / 8         100.0   5 / 6         83.3
+azr_det_acs__Bz6                         16 / 16       100.0   10 / 12       83.3
 azr_det_alpha_mem                        8 / 8         100.0   20 / 20       100.0
-azr_det_app__Tz25                        14 / 14       100.0   4 / 4         100.0
-azr_det_app__Tz7                         14 / 14       100.0   4 / 4         100.0
-azr_det_arb__N8_I3_Tz15_TBz16            6 / 6         100.0   10 / 12       83.3
-azr_det_arb__N8_I3_Tz17_TBz16            6 / 6         100.0   10 / 12       83.3
-azr_det_arb__N8_I3_Tz18_TBz19            6 / 6         100.0   10 / 12       83.3
+azr_det_app__Tz23                        19 / 19       100.0   4 / 4         100.0
+azr_det_app__Tz7                         19 / 19       100.0   4 / 4         100.0
+azr_det_arb__N8_I3_Tz11_TBz10            6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz12_TBz13            6 / 6         100.0   10 / 12       83.3
 azr_det_arb__N8_I3_Tz1_TBz2              6 / 6         100.0   11 / 12       91.7
 azr_det_arb__N8_I3_Tz3_TBz2              6 / 6         100.0   12 / 12       100.0
 azr_det_arb__N8_I3_Tz4_TBz5              6 / 6         100.0   12 / 12       100.0
-azr_det_arb__Tz15_TBz16                  6 / 6         100.0   11 / 12       91.7
-azr_det_arb__Tz17_TBz16                  6 / 6         100.0   10 / 12       83.3
-azr_det_arb__Tz18_TBz19                  6 / 6         100.0   10 / 12       83.3
+azr_det_arb__N8_I3_Tz9_TBz10             6 / 6         100.0   11 / 12       91.7
+azr_det_arb__Tz11_TBz10                  6 / 6         100.0   10 / 12       83.3
+azr_det_arb__Tz12_TBz13                  6 / 6         100.0   10 / 12       83.3
 azr_det_arb__Tz1_TBz2                    6 / 6         100.0   11 / 12       91.7
 azr_det_arb__Tz3_TBz2                    6 / 6         100.0   12 / 12       100.0
 azr_det_arb__Tz4_TBz5                    6 / 6         100.0   12 / 12       100.0
+azr_det_arb__Tz9_TBz10                   6 / 6         100.0   11 / 12       91.7
 azr_det_bmu                              38 / 38       100.0   20 / 20       100.0
 azr_det_datapath                         22 / 22       100.0   24 / 24       100.0
-azr_det_dispatch\_                       26 / 26       100.0   32 / 32       100.0
+azr_det_dispatch\_                       28 / 28       100.0   36 / 36       100.0
 azr_det_engine\_                         60 / 60       100.0   86 / 92       93.5
 azr_det_ideal                            12 / 12       100.0   8 / 8         100.0
 azr_det_slot                             22 / 22       100.0   48 / 48       100.0
 azr_det_winbuf                           30 / 30       100.0   28 / 28       100.0
 azr_det_writer\_                         48 / 48       100.0   68 / 72       94.4
-azr_fifo__Tz1                            3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz1_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz20_D10                       3 / 3         100.0   12 / 14       85.7
-azr_fifo__Tz21                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz14_D10                       3 / 3         100.0   12 / 14       85.7
+azr_fifo__Tz15_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz16_D4                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz17                           3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz1_D4                         6 / 6         100.0   28 / 28       100.0
+azr_fifo__Tz21_D5                        3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz22                           3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz2_D4                         6 / 6         100.0   28 / 28       100.0
 azr_fifo__Tz2_D5                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz3                            6 / 6         100.0   28 / 28       100.0
-azr_fifo__Tz3_D4                         3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz3                            3 / 3         100.0   14 / 14       100.0
+azr_fifo__Tz3_D4                         6 / 6         100.0   28 / 28       100.0
 azr_fifo__Tz4                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz4_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz4_D5                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz5                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz5_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz6_D4                         6 / 6         100.0   28 / 28       100.0
-azr_fifo__Tz7                            3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz7_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz8_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fifo__Tz9                            3 / 3         100.0   14 / 14       100.0
 azr_fir__S4_Tz1                          15 / 17       88.2    16 / 16       100.0
 azr_fir__S8_Tz1                          15 / 17       88.2    16 / 16       100.0
-azr_gf_exp__Tz22                         6 / 6         100.0   4 / 4         100.0
+azr_gf_exp__Tz18                         6 / 6         100.0   4 / 4         100.0
 azr_gf_exp__Tz5                          6 / 6         100.0   4 / 4         100.0
-azr_gf_inv__Tz23                         3 / 3         100.0   2 / 2         100.0
+azr_gf_inv__Tz19                         3 / 3         100.0   2 / 2         100.0
 azr_gf_inv__Tz6                          3 / 3         100.0   2 / 2         100.0
 azr_gf_log\_                             12 / 18       66.7    8 / 8         100.0
-azr_gf_log__Tz24                         6 / 9         66.7    4 / 4         100.0
+azr_gf_log__Tz20                         6 / 9         66.7    4 / 4         100.0
 azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
 azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0
 azr_intake                               36 / 36       100.0   70 / 70       100.0
@@ -153,29 +148,30 @@ azr_ldpc_cmem                            14 / 14       100.0   26 / 28       92.
 azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   26 / 28       92.9
 azr_ldpc_cnu                             18 / 18       100.0   56 / 60       93.3
 azr_ldpc_cnu__S1                         18 / 18       100.0   54 / 60       90.0
-azr_ldpc_ctrl                            74 / 76       97.4    122 / 124     98.4
-azr_ldpc_ctrl__S1_BB6                    74 / 76       97.4    122 / 124     98.4
+azr_ldpc_ctrl                            74 / 76       97.4    130 / 132     98.5
+azr_ldpc_ctrl__S1_BB6                    74 / 76       97.4    130 / 132     98.5
 azr_ldpc_endpass\_                       22 / 22       100.0   70 / 76       92.1
 azr_ldpc_pmem                            93 / 93       100.0   71 / 72       98.6
 azr_ldpc_pmem__S1                        93 / 93       100.0   71 / 72       98.6
 azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
 azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
 azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
-azr_ldpc_runs\_                          38 / 38       100.0   76 / 84       90.5
+azr_ldpc_runs\_                          44 / 44       100.0   79 / 88       89.8
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
 azr_ldpc_vnu                             60 / 60       100.0   40 / 40       100.0
 azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
 azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
 azr_lms                                  21 / 21       100.0   95 / 96       99.0
-azr_outer                                35 / 38       92.1    53 / 56       94.6
-azr_outer_fetch__Tz1                     1 / 1         100.0   2 / 2         100.0
-azr_outer_fetch__Tz2                     1 / 1         100.0   2 / 2         100.0
+azr_outer                                41 / 48       85.4    61 / 64       95.3
+azr_outer_fetch__Tz1                     2 / 2         100.0   10 / 10       100.0
+azr_outer_fetch__Tz2                     1 / 2         50.0    9 / 10        90.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
-azr_outer_read\_                         44 / 44       100.0   48 / 48       100.0
-azr_outer_select\_                       80 / 80       100.0   120 / 120     100.0
+azr_outer_read\_                         50 / 52       96.2    52 / 52       100.0
+azr_outer_select\_                       87 / 90       96.7    125 / 128     97.7
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
-azr_output                               14 / 14       100.0   32 / 32       100.0
+azr_output                               42 / 42       100.0   84 / 84       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0
+azr_output_llr\_                         12 / 12       100.0   12 / 12       100.0
 azr_ram_2p__We0                          2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D200_W100                    2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D20_Wa00                     3 / 3         100.0   12 / 12       100.0
@@ -188,18 +184,18 @@ azr_ram_sp__D91_W1c0                     1 / 1         100.0   4 / 4         100
 azr_ram_sp__D91_W200                     1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__D91_W280                     1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__W100                         2 / 2         100.0   8 / 8         100.0
-azr_regs                                 77 / 79       97.5    21 / 22       95.5
-azr_sched\_                              2 / 2         100.0   4 / 4         100.0
-azr_sched_arrival__pi1                   15 / 15       100.0   22 / 22       100.0
+azr_regs                                 80 / 82       97.6    21 / 22       95.5
+azr_sched\_                              1 / 1         100.0   2 / 2         100.0
+azr_sched_arrival__pi1                   15 / 15       100.0   24 / 24       100.0
 azr_sched_credit__S1220                  4 / 4         100.0   12 / 12       100.0
-azr_sched_credit__S2440                  4 / 4         100.0   11 / 12       91.7
-azr_sched_dispatch__A4_S5                12 / 12       100.0   12 / 12       100.0
-azr_sched_handoff__S5                    6 / 6         100.0   10 / 10       100.0
+azr_sched_credit__S2440                  4 / 4         100.0   12 / 12       100.0
+azr_sched_dispatch__A4_S5                15 / 16       93.8    18 / 18       100.0
+azr_sched_handoff__S5                    8 / 9         88.9    14 / 16       87.5
 azr_sched_run__S5                        10 / 10       100.0   22 / 22       100.0
-azr_sched_stop__S5_SB1220                28 / 28       100.0   27 / 28       96.4
-azr_sched_stop__S5_SB2440                27 / 28       96.4    26 / 28       92.9
-azr_sched_table__A4_S5_SB1220            28 / 30       93.3    55 / 58       94.8
-azr_sched_table__A4_S5_SB2440            25 / 30       83.3    46 / 58       79.3
+azr_sched_stop__S5_SB1220                24 / 24       100.0   19 / 20       95.0
+azr_sched_stop__S5_SB2440                24 / 24       100.0   19 / 20       95.0
+azr_sched_table__A4_S5_SB1220            34 / 37       91.9    70 / 72       97.2
+azr_sched_table__A4_S5_SB2440            32 / 37       86.5    63 / 72       87.5
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
