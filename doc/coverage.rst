@@ -208,22 +208,24 @@ Module                                   Lines   Branches
 ======================================== ======= =======
 azr_buf_rsp__A4_S2_W280                  100.0   87.5
 azr_buf_rsp__A5_S3_W1c0                  100.0   87.5
-azr_buf_rsp__A5_S3_W1c0_WBz12            100.0   87.5
+azr_buf_rsp__A5_S3_W1c0_WBz6             100.0   87.5
 azr_buf_rsp__A5_S3_W200                  100.0   87.5
-azr_buf_rsp__A5_S3_W40_WBz12             100.0   87.5
+azr_buf_rsp__A5_S3_W40_WBz6              100.0   87.5
 azr_det_acs                              100.0   83.3
-azr_det_acs__Bz12                        100.0   83.3
 azr_det_acs__Bz6                         100.0   83.3
-azr_det_arb__N8_I3_Tz15_TBz16            100.0   83.3
-azr_det_arb__N8_I3_Tz17_TBz16            100.0   83.3
-azr_det_arb__N8_I3_Tz18_TBz19            100.0   83.3
-azr_det_arb__Tz17_TBz16                  100.0   83.3
-azr_det_arb__Tz18_TBz19                  100.0   83.3
-azr_fifo__Tz20_D10                       100.0   85.7
+azr_det_arb__N8_I3_Tz11_TBz10            100.0   83.3
+azr_det_arb__N8_I3_Tz12_TBz13            100.0   83.3
+azr_det_arb__Tz11_TBz10                  100.0   83.3
+azr_det_arb__Tz12_TBz13                  100.0   83.3
+azr_fifo__Tz14_D10                       100.0   85.7
 azr_fir__S4_Tz1                          88.2    100.0
 azr_fir__S8_Tz1                          88.2    100.0
 azr_gf_log\_                             66.7    100.0
-azr_gf_log__Tz24                         66.7    100.0
+azr_gf_log__Tz20                         66.7    100.0
 azr_gf_log__Tz7                          66.7    100.0
-azr_sched_table__A4_S5_SB2440            83.3    79.3
+azr_ldpc_runs\_                          100.0   89.8
+azr_outer                                85.4    95.3
+azr_outer_fetch__Tz2                     50.0    90.0
+azr_sched_handoff__S5                    88.9    87.5
+azr_sched_table__A4_S5_SB2440            86.5    87.5
 ======================================== ======= =======
