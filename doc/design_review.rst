@@ -138,7 +138,7 @@ table.
      - high
      - With the oldest sector's later pass ahead of first-pass jobs, an arriving sector's last segments wait for 32 later jobs, its first pass ends late, and the stop time it sets cuts the older sector's second run after about one iteration whether or not it converges.
      - First-pass jobs and first runs go ahead of later work, and the older sector's later pass runs on the spare engines.
-     - Top cases ``line_rate`` and ``small_line_rate``. Both are known issues: the bounds of the stop time (Interface Specification, Section 6.5) still cut the hard sector's second run to one iteration (README, known issues)
+     - Top cases ``line_rate``, ``small_line_rate``, ``line_rate_pair`` and ``stop_hard``, which check that the hard sector gets its second global iteration at the full later cap unless the sector behind it converges, and that every first-iteration sector leaves within 1.5 sector times
    * - DR-17
      - high
      - A cut in mid-pass leaves Le_det mixed between two passes at positions set by dispatch timing, so the model cannot replay the sector.

@@ -138,11 +138,12 @@ beside the figure. The operating point is a user density of 1.75 with
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
 | Demand with check messages kept from run to run (model only), 14.80 dB | 2.32 passes, 15.8 iterations | within 2 and 16 | `make perf-sweep-carry` |
-| 200 sectors at 14.79 dB, retired for budget and decodable with the full budget | 184 large, 170 small | 0 | `make test-long` |
-| 200 sectors, worst latency of sectors converging in their first global iteration | 4,718 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | THRU_RESULTS, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
+| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 54 of 59 large (124 more retired for buffer full), small build not measured | 0 | `make test-long` |
+| 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector) | 6,960 clocks (1.5 sector times) | `make test-long` |
+| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors | 0, 6,960 clocks | `make test-long` |
+| Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
-| Line and branch coverage of the RTL, cover points | 98.3 % and 96.7 %, 13 of 15 cover points (one point in two hierarchies never hit) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 97.8 % and 96.8 %, 16 of 18 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
@@ -187,7 +188,7 @@ undecided, as listed below.
   (density 1.75, `LDPC` 0x00008986, `SCALE` 0x00000808) were kept, and the
   0.3 dB comparison and the check limit were not measured again.
 * Full-load throughput of the LDPC decoder is 13.00 iterations per sector
-  time in the large build and 14.00 in the small build against 16, with
+  time in the large build and 14.12 in the small build against 16, with
   2.00 detector passes (`make test-throughput`, sectors 8 to 39 of 48),
   after two attempts. Later runs yield to first runs, and at full load the
   detector is saturated, so a yielded later run's sector gets no further
@@ -195,7 +196,20 @@ undecided, as listed below.
   pass ends. Before the yield the large build gave 14.41. Reaching 16 would
   need a longer first-run wait than YIELD_WAIT or later-pass jobs ahead of
   first-pass jobs that have slack, both changes of the specification.
-* LONG_RESULTS
+* The 200-sector budget target is missed in the large build. At 14.79 dB
+  with asperities in 10 % of the sectors, 59 sectors are retired for budget
+  (RSN 2 or 3), of which the model decodes 54 with the full budget, and 124
+  are retired for buffer full by the last-set rule, because the five
+  result sets fill with sectors that wait in order behind hard ones. The
+  block used 2.00 passes and 9.43 LDPC iterations per sector time in steady
+  state. The one sector that converged in its first global iteration left
+  6,333 clocks after its last word. At 14.89 dB, 0.1 dB above, as a check
+  of the scheduler alone, 41 are retired for budget, of which the model
+  decodes 38, and 45 for buffer full, so the check fails as well, while
+  the 39 first-iteration sectors left within 6,868 clocks. Both runs were
+  made with `make test-long` on the present RTL. Before the rework 192
+  sectors were retired for budget at 14.79 dB, 184 of them decodable. The small build's runs had not ended
+  when these figures were written and are not reported.
 * The segment mask of a cut pass is not proved on the present RTL. The
   induction of `azr_sched_mask` fails in its lemma `a_entry_mask` at depths
   2 and 4 since the last-set rule and the held-back later-pass jobs were
@@ -273,11 +287,11 @@ undecided, as listed below.
   table because the rework removed their lines, and no draw was made over
   the lines that the rework added.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
-  15 minutes and 99 CPU minutes on 8 cores, which gives about 50 minutes
-  for all six targets on two cores, against the requirements' 10 minutes
-  for lint, test and elab and 30 minutes for all six
-  (`dv/tests/README.rst`, Section 9). Verilator builds take about half of
-  the CPU time.
+  20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
+  gives about 55 minutes for all six targets on two cores, against the
+  requirements' 10 minutes for lint, test and elab and 30 minutes for all
+  six (`dv/tests/README.rst`, Section 9). Verilator builds take about half
+  of the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one. A correct correction that
   leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
