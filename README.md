@@ -138,9 +138,9 @@ beside the figure. The operating point is a user density of 1.75 with
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
 | Demand with check messages kept from run to run (model only), 14.80 dB | 2.32 passes, 15.8 iterations | within 2 and 16 | `make perf-sweep-carry` |
-| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 54 of 59 large (124 more retired for buffer full), small build not measured | 0 | `make test-long` |
-| 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector) | 6,960 clocks (1.5 sector times) | `make test-long` |
-| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors | 0, 6,960 clocks | `make test-long` |
+| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 54 of 59 large (124 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
+| 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
+| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
 | Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 97.8 % and 96.8 %, 16 of 18 cover points (two never hit, listed) | 90 % | `make coverage` |
@@ -196,7 +196,7 @@ undecided, as listed below.
   pass ends. Before the yield the large build gave 14.41. Reaching 16 would
   need a longer first-run wait than YIELD_WAIT or later-pass jobs ahead of
   first-pass jobs that have slack, both changes of the specification.
-* The 200-sector budget target is missed in the large build. At 14.79 dB
+* The 200-sector budget target is missed in both builds. At 14.79 dB
   with asperities in 10 % of the sectors, 59 sectors are retired for budget
   (RSN 2 or 3), of which the model decodes 54 with the full budget, and 124
   are retired for buffer full by the last-set rule, because the five
@@ -206,10 +206,15 @@ undecided, as listed below.
   6,333 clocks after its last word. At 14.89 dB, 0.1 dB above, as a check
   of the scheduler alone, 41 are retired for budget, of which the model
   decodes 38, and 45 for buffer full, so the check fails as well, while
-  the 39 first-iteration sectors left within 6,868 clocks. Both runs were
-  made with `make test-long` on the present RTL. Before the rework 192
-  sectors were retired for budget at 14.79 dB, 184 of them decodable. The small build's runs had not ended
-  when these figures were written and are not reported.
+  the 39 first-iteration sectors left within 6,868 clocks. In the small
+  build 4 sectors are retired for budget at each SNR, all 4 decodable,
+  and 192 and 112 for buffer full, with 2.00 and 1.99 passes and 14.04 and
+  14.13 iterations per sector time. No sector converged in its first
+  global iteration at 14.79 dB, and 5 did at 14.89 dB, within 13,405
+  clocks. The runs are those of `make test-long` on the present RTL, the
+  small build's started from its binary directly. Before the rework 192
+  and 199 sectors were retired for budget at 14.79 dB, 184 and 170 of
+  them decodable.
 * The segment mask of a cut pass is not proved on the present RTL. The
   induction of `azr_sched_mask` fails in its lemma `a_entry_mask` at depths
   2 and 4 since the last-set rule and the held-back later-pass jobs were
