@@ -130,13 +130,7 @@ module azr_sched
   set_mask_t                 later_wait;
   set_mask_t                 in_run;
   set_mask_t                 stopping;
-  // Table classes of the former stop-time phases, read by no unit now
-  /* verilator lint_off UNUSEDSIGNAL */
   set_mask_t                 first_open;
-  set_mask_t                 first_run;
-  set_mask_t                 first_lead;
-  set_mask_t                 converged_wait;
-  /* verilator lint_on UNUSEDSIGNAL */
   set_mask_t                 candidate;
   set_mask_t                 decoding;
   set_mask_t                 cancel_pending;
@@ -420,7 +414,6 @@ module azr_sched
       .run_done_valid (run_done_valid),
       .run_done       (run_done),
       .run_done_oh    (run_done_oh),
-      .run_offered    (run_offered),
       .orphan         (orphan),
       .credit_ok      (credit_ok),
       .handoff_take_oh(handoff_take_oh),
@@ -445,9 +438,6 @@ module azr_sched
       .in_run         (in_run),
       .stopping       (stopping),
       .first_open     (first_open),
-      .first_run      (first_run),
-      .first_lead     (first_lead),
-      .converged_wait (converged_wait),
       .candidate      (candidate),
       .decoding       (decoding),
       .new_cancel     (new_cancel)

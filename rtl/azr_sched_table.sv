@@ -71,7 +71,6 @@ module azr_sched_table
     input  run_done_t               run_done,
     /* verilator lint_on UNUSEDSIGNAL */
     input  set_mask_t               run_done_oh,
-    input  set_mask_t               run_offered,
     input  set_mask_t               orphan,
     input  logic                    credit_ok,
     // Hand-off
@@ -98,9 +97,6 @@ module azr_sched_table
     output set_mask_t               in_run,
     output set_mask_t               stopping,
     output set_mask_t               first_open,
-    output set_mask_t               first_run,
-    output set_mask_t               first_lead,
-    output set_mask_t               converged_wait,
     output set_mask_t               candidate,
     output set_mask_t               decoding,
     output set_mask_t               new_cancel
@@ -215,13 +211,8 @@ module azr_sched_table
           && (!rx_here || (rx_words >= SEG_READY_WORDS[sect_q[i].jobs_issued[SEG_W-1:0]]));
       later_in_pass[i] = in_pass && sect_q[i].ran;
       first_open[i] = active && !sect_q[i].ran && !sect_q[i].truncated;
-      first_run[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i]
-          && sect_q[i].behind;
-      first_lead[i] = first_open[i] && (sect_q[i].state == SECT_RUN) && !run_offered[i]
-          && !sect_q[i].behind;
-      converged_wait[i] = (sect_q[i].state == SECT_RETIRED) && sect_q[i].converged
-          && (sect_q[i].gi == 4'd1);
-      candidate[i] = first_open[i] || converged_wait[i];
+      candidate[i] = first_open[i] || ((sect_q[i].state == SECT_RETIRED) && sect_q[i].converged
+          && (sect_q[i].gi == 4'd1));
       decoding[i] = (active || (sect_q[i].state == SECT_DECIDE)) && !halted[i]
           && !sect_q[i].buf_full;
       withdraw[i] = halted[i] || sect_q[i].buf_full || cancel_pending[i]
