@@ -460,15 +460,19 @@ single candidate) ahead of trials, then trials in list order.
 The unsatisfied count of a candidate is the number of LDPC checks that d
 with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
 plus a term for every check that an odd number of the candidate's positions
-touch, counted with multiplicity, which is +1 when the check is not in U and
--1 when it is. In rank order, the first candidate that zeroes both BCH
-syndromes and has an unsatisfied count of at most ``CHECK_LIMIT`` is
-applied. The sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty
-candidate), and its corrected positions in CORR in ascending order. When no
-candidate is accepted, it leaves as failed with OUT 2 and BCH 3,
-uncorrected. The empty candidate is accepted only under the same count, so
-an unconverged sector whose syndromes are zero but whose decisions leave
-more than ``CHECK_LIMIT`` checks unsatisfied fails with BCH 3.
+touch, which is +1 when the check is not in U and -1 when it is. A position
+is supported when at least three of its four checks are in U. A candidate
+is accepted when it zeroes both BCH syndromes and either its unsatisfied
+count is at most ``CHECK_LIMIT`` or every one of its positions is
+supported. Wrong LDPC parity bits keep their checks unsatisfied whatever
+candidate is applied, so the second test looks only at the candidate's own
+positions. In rank order, the first accepted candidate is applied. The
+sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty candidate),
+and its corrected positions in CORR in ascending order. When no candidate
+is accepted, it leaves as failed with OUT 2 and BCH 3, uncorrected. The
+empty candidate has no position, so it is always accepted, and an
+unconverged sector whose syndromes are zero leaves with OUT 1 and BCH 1
+whatever its unsatisfied count.
 
 5.8 Erasure detection
 ---------------------
