@@ -196,12 +196,12 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
   std::stable_sort(cands.begin(), cands.end(),
                    [](const OuterCandidate &a, const OuterCandidate &b) { return a.score < b.score; });
 
-  // Confirmation: zero syndromes, and few checks left once the flipped
-  // positions' checks are toggled in U
+  // Acceptance
   for (auto &c : cands) {
     int c1 = s1;
     int c3 = s3;
     std::vector<int> flipped;
+    c.supported = true;
     for (int i = 0; i < c.count; ++i) {
       const int x = gf_pow_alpha(kLastExp - c.pos[i]);
       c1 ^= x;
@@ -209,6 +209,9 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
       int checks[4];
       ldpc_position_checks(c.pos[i], checks);
       flipped.insert(flipped.end(), checks, checks + 4);
+      int in_u = 0;
+      for (int k = 0; k < 4; ++k) in_u += std::binary_search(u.begin(), u.end(), checks[k]);
+      if (in_u < 3) c.supported = false;
     }
     std::sort(flipped.begin(), flipped.end());
     std::vector<int> odd;
@@ -221,13 +224,14 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
     std::vector<int> left;
     std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
     c.unsatisfied = static_cast<int>(left.size());
-    c.confirmed   = c1 == 0 && c3 == 0 && c.unsatisfied <= check_limit;
+    c.syndromes_zero = c1 == 0 && c3 == 0;
+    c.accepted = c.syndromes_zero && (c.unsatisfied <= check_limit || c.supported);
   }
   out.ranked = cands;
 
   out.bch = 3;
   for (const auto &c : cands) {
-    if (!c.confirmed) continue;
+    if (!c.accepted) continue;
     out.bch   = c.count == 0 ? 1 : 2;
     out.count = c.count;
     for (int i = 0; i < c.count; ++i) out.pos[i] = c.pos[i];

@@ -35,12 +35,14 @@ int outer_solve(int s1, int s3, int roots[2]);
 // ============================================================================
 
 struct OuterCandidate {
-  int count = 0;              // positions, 0 to 3
-  int pos[3] = {kNoPos, kNoPos, kNoPos};
-  int score  = 0;
-  int trial  = kPairTrial;    // list index of the trial, or kPairTrial
-  int unsatisfied = 0;        // LDPC checks left in the corrected word
-  bool confirmed = false;     // zeroes both syndromes, unsatisfied within the limit
+  int  count          = 0;        // positions, 0 to 3
+  int  pos[3]         = {kNoPos, kNoPos, kNoPos};
+  int  score          = 0;
+  int  trial          = kPairTrial;   // list index of the trial, or kPairTrial
+  int  unsatisfied    = 0;        // LDPC checks left in the corrected word
+  bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
+  bool supported      = false;    // every position has three or four checks in U
+  bool accepted       = false;    // syndromes zero, count within the limit or supported
 };
 
 struct OuterResult {
@@ -56,7 +58,8 @@ struct OuterResult {
 };
 
 // Decodes an unconverged sector from its kN reported LLRs. The first ranked
-// candidate that leaves at most check_limit unsatisfied checks is applied.
+// candidate that zeroes both syndromes and either leaves at most check_limit
+// unsatisfied checks or has all its positions supported is applied.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices

@@ -333,7 +333,7 @@ void rank_at(const OuterResult &r, int bias, int &confirmed, int &first, int &ah
   first     = order.empty() ? -1 : order[0].second;
   ahead     = 0;
   for (const auto &o : order) {
-    if (r.ranked[o.second].confirmed) {
+    if (r.ranked[o.second].accepted) {
       confirmed = o.second;
       break;
     }
@@ -575,20 +575,30 @@ Background coset_background(int magnitude) {
   return b;
 }
 
-// Candidates' confirmation against a full recount of the flipped word
-bool confirmation_matches(const std::vector<int> &llr, const OuterResult &r) {
+// Candidates' acceptance against full recounts of the word. A position has
+// k of its four checks in U exactly when flipping it alone changes the count
+// by 4 - 2k, so support is found without the position's check list.
+bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
   std::vector<uint8_t> word(kN);
   for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
+  const int before = azr::ldpc_unsatisfied(word.data());
   for (const auto &c : r.ranked) {
     std::vector<uint8_t> w = word;
-    for (int i = 0; i < c.count; ++i) w[c.pos[i]] ^= 1;
+    bool supported = true;
+    for (int i = 0; i < c.count; ++i) {
+      w[c.pos[i]] ^= 1;
+      std::vector<uint8_t> single = word;
+      single[c.pos[i]] ^= 1;
+      const int in_u = (4 - (azr::ldpc_unsatisfied(single.data()) - before)) / 2;
+      supported &= in_u >= 3;
+    }
     std::vector<int> hd(w.begin(), w.end());
     int s1 = 0;
     int s3 = 0;
     azr::bch_syndromes(hd.data(), s1, s3);
     const int  left = azr::ldpc_unsatisfied(w.data());
-    const bool ok   = s1 == 0 && s3 == 0 && left <= g_limit;
-    if (ok != c.confirmed || left != c.unsatisfied) return false;
+    const bool ok   = s1 == 0 && s3 == 0 && (left <= g_limit || supported);
+    if (ok != c.accepted || supported != c.supported || left != c.unsatisfied) return false;
   }
   return true;
 }
@@ -753,12 +763,12 @@ void test_corners(std::mt19937 &rng) {
       const std::vector<int> llr = word_llr(b, Pattern{e, {100, 6, 100}});
       azr::outer_decode(llr.data(), g_bias, g_limit, r);
       check(r.dropped >= 1 && r.bch == 2 && applied(r) == e, "pair out of range dropped, trial corrects");
-      check(confirmation_matches(llr, r), "confirmation equals a full recount (pair out of range)");
+      check(acceptance_matches(llr, r), "acceptance equals a full recount (pair out of range)");
     }
     check(found == 5, "pairs out of range found");
   }
 
-  // Confirmation against a full recount on random patterns of weight 2 to 6
+  // Acceptance against a full recount on random patterns of weight 2 to 6
   {
     int same = 0;
     const int words = 20;
@@ -769,9 +779,9 @@ void test_corners(std::mt19937 &rng) {
       for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 80));
       const std::vector<int> llr = word_llr(b, p);
       azr::outer_decode(llr.data(), g_bias, g_limit, r);
-      same += confirmation_matches(llr, r);
+      same += acceptance_matches(llr, r);
     }
-    check(same == words, "confirmation by U equals a full recount");
+    check(same == words, "acceptance by U equals a full recount");
   }
 
   test_wrong_codeword();
@@ -933,7 +943,7 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
         OuterResult r;
         azr::outer_decode(llr.data(), cfg.bch_bias, 1 << 30, r);
         for (const auto &c : r.ranked) {
-          if (!c.confirmed) continue;
+          if (!c.accepted) continue;
           std::vector<int> pos(c.pos, c.pos + c.count);
           std::sort(pos.begin(), pos.end());
           const bool right = pos == errors;
