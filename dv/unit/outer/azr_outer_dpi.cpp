@@ -2,8 +2,10 @@
 // azr_outer_dpi.cpp : outer decoder sectors and model results
 // ============================================================================
 
+#include <algorithm>
 #include <cstdint>
 #include <random>
+#include <set>
 #include <vector>
 
 #include "azr_m_outer.h"
@@ -21,6 +23,25 @@ int sector_kind = 0;
 
 int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
+// Splits the reported LLRs into detector and LDPC parts, as the sector
+// buffer holds them, and runs the model
+void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, int check_limit, int no_ldpc) {
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+  for (int v = 0; v < kPositions; ++v) {
+    int led = azr::sat(r[v] / 2, 63);
+    if (pick(3) == 0) led = pick(127) - 63;
+    int lel = azr::sat(r[v] - led, 127);
+    if (no_ldpc) {
+      led = azr::sat(r[v], 63);
+      lel = pick(255) - 127;
+    }
+    led_of[v] = led;
+    lel_of[v] = lel;
+    reported[v] = no_ldpc ? led : azr::sat(led + lel, 127);
+  }
+  azr::outer_decode(reported.data(), bias, check_limit, result);
+}
+
 }  // namespace
 
 // ============================================================================
@@ -34,6 +55,9 @@ int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 //  5  three errors of small |r|
 //  6  four errors
 //  7  no error, reliabilities only
+//  8  directed, two information and two parity bits wrong
+//  9  directed, one information and two parity bits wrong
+// 10  directed, two parity bits wrong
 
 extern "C" {
 
@@ -104,22 +128,51 @@ int azr_outer_gen(int seed, int bias, int check_limit, int no_ldpc) {
   for (int v = 0; v < kPositions; ++v) {
     if (codeword[v]) r[v] = -r[v];
   }
-
-  // Split into detector and LDPC parts, as the sector buffer holds them
-  for (int v = 0; v < kPositions; ++v) {
-    int led = azr::sat(r[v] / 2, 63);
-    if (pick(3) == 0) led = pick(127) - 63;
-    int lel = azr::sat(r[v] - led, 127);
-    if (no_ldpc) {
-      led = azr::sat(r[v], 63);
-      lel = pick(255) - 127;
-    }
-    led_of[v] = led;
-    lel_of[v] = lel;
-    reported[v] = no_ldpc ? led : azr::sat(led + lel, 127);
-  }
-  azr::outer_decode(reported.data(), bias, check_limit, result);
+  split_and_decode(r, rng, bias, check_limit, no_ldpc);
   return sector_kind;
+}
+
+// Directed sector: a valid codeword with info_errors information bits and
+// parity_errors LDPC parity bits inverted at weak magnitudes, placed so that
+// no two of them share a check. Returns 1 when U has four checks for every
+// wrong bit and the model corrects exactly the wrong information bits.
+int azr_outer_directed(int seed, int info_errors, int parity_errors, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+  sector_kind = info_errors == 2 ? 8 : (info_errors == 1 ? 9 : 10);
+
+  std::vector<int> r;
+  std::vector<int> wrong_info;
+  std::vector<uint8_t> hd(kPositions);
+  std::vector<int> unsatisfied;
+  for (int tries = 0; tries < 64; ++tries) {
+    r.assign(kPositions, 0);
+    for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
+    const int decoys = pick(32);
+    for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+
+    std::set<int> wrong;
+    while (static_cast<int>(wrong.size()) < info_errors) wrong.insert(pick(kInfo));
+    wrong_info.assign(wrong.begin(), wrong.end());
+    while (static_cast<int>(wrong.size()) < info_errors + parity_errors) wrong.insert(kInfo + pick(kPositions - kInfo));
+    for (int v : wrong) r[v] = -1 - pick(14);
+
+    for (int v = 0; v < kPositions; ++v) {
+      if (codeword[v]) r[v] = -r[v];
+      hd[v] = static_cast<uint8_t>(azr::hard(r[v]));
+    }
+    azr::ldpc_unsatisfied_set(std::vector<int>(hd.begin(), hd.end()).data(), unsatisfied);
+    if (static_cast<int>(unsatisfied.size()) == 4 * (info_errors + parity_errors)) break;
+  }
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  const bool intended = static_cast<int>(unsatisfied.size()) == 4 * (info_errors + parity_errors) &&
+                        result.bch == (info_errors == 0 ? 1 : 2) && result.count == info_errors &&
+                        std::equal(wrong_info.begin(), wrong_info.end(), result.pos);
+  return intended ? 1 : 0;
 }
 
 int azr_outer_led(int v) { return led_of[v]; }

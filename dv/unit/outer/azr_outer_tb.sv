@@ -11,6 +11,13 @@ module azr_outer_tb;
     input int check_limit,
     input int no_ldpc
   );
+  import "DPI-C" function int azr_outer_directed(
+    input int seed,
+    input int info_errors,
+    input int parity_errors,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
   import "DPI-C" function int azr_outer_hard(input int v);
@@ -23,6 +30,7 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
+  localparam int KINDS = 11;
 
   // ==========================================================================
   // Unit under test
@@ -262,7 +270,7 @@ module azr_outer_tb;
   int          sectors;
   int          failures;
   int          count_bch [4];
-  int          count_kind[8];
+  int          count_kind[KINDS];
   int          cycle;
   int          resets;
   int          abandoned;
@@ -274,7 +282,9 @@ module azr_outer_tb;
     $error("seed %0d: %s", seed, message);
   endtask
 
-  task automatic run_sector(int index);
+  // A directed sector has info_errors of 0 to 2 and its own check limit, a
+  // random one has info_errors -1
+  task automatic run_sector(int index, int info_errors = -1, int parity_errors = 0, int directed_limit = 0);
     int bias;
     int check_limit;
     int no_ldpc;
@@ -288,15 +298,24 @@ module azr_outer_tb;
     string where;
 
     bias    = (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
-    no_ldpc = int'(index % 7 == 6);
-    case (next_random() % 4)
-      0: check_limit = 0;
-      1: check_limit = 24;
-      2: check_limit = 255;
-      default: check_limit = int'(next_random() % 41);
-    endcase
     bad_seen = bad_writes;
-    kind    = azr_outer_gen(int'(seed) * 100003 + index, bias, check_limit, no_ldpc);
+    if (info_errors < 0) begin
+      no_ldpc = int'(index % 7 == 6);
+      case (next_random() % 4)
+        0: check_limit = 0;
+        1: check_limit = 24;
+        2: check_limit = 255;
+        default: check_limit = int'(next_random() % 41);
+      endcase
+      kind = azr_outer_gen(int'(seed) * 100003 + index, bias, check_limit, no_ldpc);
+    end else begin
+      no_ldpc     = 0;
+      check_limit = directed_limit;
+      if (azr_outer_directed(int'(seed) * 100003 + index, info_errors, parity_errors, bias, check_limit) == 0) begin
+        fail($sformatf("sector %0d: directed sector not built as intended", index));
+      end
+      kind = 8 + (2 - info_errors);
+    end
     count_kind[kind]++;
     for (int v = 0; v < N_BITS; v++) begin
       led_mem[v] = LE_DET_W'(azr_outer_led(v));
@@ -314,6 +333,7 @@ module azr_outer_tb;
     abandon_expect = 1'b0;
     plan_done      = 1'b0;
     plan           = ((abandon_random() % 3) == 0) ? plan_e'(1 + abandon_random() % (PLANS - 1)) : PLAN_NONE;
+    if (info_errors >= 0) plan = PLAN_NONE;
     plan_delay     = (plan == PLAN_READ) ? int'(abandon_random() % 600) : int'(abandon_random() % 40);
     @(negedge clk);
     @(negedge clk);
@@ -457,6 +477,14 @@ module azr_outer_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
+    // Directed sectors first, with no reset or abandon between them. Their
+    // wrong LDPC parity bits keep 8 checks unsatisfied after the right
+    // correction, above every check limit used here.
+    run_sector(sectors, 2, 2, 4);
+    for (int k = 1; k <= 3; k++) run_sector(sectors + k, 2, 2, (k == 2) ? 0 : 7);
+    run_sector(sectors + 4, 1, 2, 4);
+    run_sector(sectors + 5, 0, 2, 4);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
@@ -472,9 +500,9 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d", count_kind[0], count_kind[1],
-             count_kind[2], count_kind[3], count_kind[4], count_kind[5], count_kind[6],
-             count_kind[7]);
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d", count_kind[0],
+             count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5], count_kind[6],
+             count_kind[7], count_kind[8], count_kind[9], count_kind[10]);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
