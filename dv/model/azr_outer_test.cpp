@@ -30,6 +30,7 @@ constexpr int kFieldOrder = 65535;
 constexpr int kLastExp    = kK - 1;
 constexpr int kBiasSweep[] = {0, 16, 32, 64, 96, 128, 192, 255};
 constexpr int kBiasProposed = 192;   // fewest candidates ahead of the applied one
+constexpr int kParityPatterns = 300;   // per sweep with wrong parity bits
 
 int g_bias     = 0;   // BCH_BIAS reset value
 int g_limit    = 0;   // CHECK_LIMIT reset value
@@ -297,6 +298,97 @@ struct Pattern {
   std::vector<int> mag;   // |LLR| at the error positions
 };
 
+// Wrong bits at random information positions, magnitudes as decoded
+Pattern info_pattern(std::mt19937 &rng, const Background &b, int weight) {
+  Pattern p;
+  p.pos = random_positions(rng, weight);
+  for (int v : p.pos) p.mag.push_back(b.mag[v]);
+  return p;
+}
+
+// One wrong bit from the list and two anywhere, magnitudes as decoded
+Pattern list_triple(std::mt19937 &rng, const Background &b, const std::vector<int> &list) {
+  Pattern p;
+  p.pos = {list[rng() % list.size()]};
+  while (p.pos.size() < 3) {
+    const int q = static_cast<int>(rng() % kK);
+    if (std::find(p.pos.begin(), p.pos.end(), q) == p.pos.end()) p.pos.push_back(q);
+  }
+  for (int v : p.pos) p.mag.push_back(b.mag[v]);
+  return p;
+}
+
+// Parity positions on each LDPC check
+const std::vector<std::vector<int>> &parity_on_check() {
+  static const std::vector<std::vector<int>> table = [] {
+    std::vector<std::vector<int>> t(azr::kChecks);
+    for (int v = kK; v < kN; ++v) {
+      int checks[4];
+      azr::ldpc_position_checks(v, checks);
+      for (int c : checks) t[c].push_back(v);
+    }
+    return t;
+  }();
+  return table;
+}
+
+// Checks of position v that the pattern leaves unsatisfied
+int checks_in_u(const Pattern &p, int v) {
+  int mine[4];
+  azr::ldpc_position_checks(v, mine);
+  int in_u = 0;
+  for (int c : mine) {
+    int touched = 0;
+    for (int q : p.pos) {
+      int theirs[4];
+      azr::ldpc_position_checks(q, theirs);
+      touched += std::count(theirs, theirs + 4, c);
+    }
+    in_u += touched & 1;
+  }
+  return in_u;
+}
+
+// Adds weak wrong parity bits: one on each of `shared` checks of every wrong
+// information bit, then `extra` at random parity positions. The code has no
+// two columns sharing two checks, so every parity bit on a check of an
+// information bit shares exactly that one check with it. With `shared` above
+// zero the draw is repeated until every wrong information bit has exactly
+// 4 - shared checks unsatisfied, because a parity bit drawn for one
+// information bit can land on a check of another.
+void add_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
+  std::uniform_int_distribution<int> weak(1, 24);
+  const Pattern base = p;
+  for (int tries = 0; tries < 1000; ++tries) {
+    p = base;
+    auto fresh = [&](int v) { return std::find(p.pos.begin(), p.pos.end(), v) == p.pos.end(); };
+    for (size_t i = 0; i < base.pos.size(); ++i) {
+      int checks[4];
+      azr::ldpc_position_checks(base.pos[i], checks);
+      std::shuffle(checks, checks + 4, rng);
+      for (int k = 0; k < shared; ++k) {
+        std::vector<int> on;
+        for (int v : parity_on_check()[checks[k]])
+          if (fresh(v)) on.push_back(v);
+        if (on.empty()) continue;
+        p.pos.push_back(on[rng() % on.size()]);
+        p.mag.push_back(weak(rng));
+      }
+    }
+    for (int k = 0; k < extra; ++k) {
+      int v = kK + static_cast<int>(rng() % (kN - kK));
+      while (!fresh(v)) v = kK + static_cast<int>(rng() % (kN - kK));
+      p.pos.push_back(v);
+      p.mag.push_back(weak(rng));
+    }
+    if (shared == 0) return;
+    bool exact = true;
+    for (int v : base.pos) exact &= checks_in_u(p, v) == 4 - shared;
+    if (exact) return;
+  }
+  azr::fail("no parity bits with the requested shared checks");
+}
+
 std::vector<int> word_llr(const Background &b, const Pattern &p) {
   std::vector<int> llr(kN);
   for (int v = 0; v < kN; ++v) llr[v] = b.cw[v] ? -b.mag[v] : b.mag[v];
@@ -351,32 +443,39 @@ std::vector<int> cand_positions(const OuterResult &r, int index) {
 
 struct Sweep {
   const char *name;
+  bool measured = false;                  // printed without a target, misses not listed
   int total = 0;
   int corrected = 0;                      // at the default bias
   int bias_ok[sizeof(kBiasSweep) / sizeof(int)] = {};
   int bch_only[sizeof(kBiasSweep) / sizeof(int)] = {};
 };
 
-// Least unsatisfied count of a false candidate ranked ahead of the right
-// one, over every pattern of weight three or less
-int g_false_ahead = 1 << 30;
+// Least unsatisfied count of an unsupported false candidate ranked ahead of
+// the right one, over every pattern of weight three or less, and the number
+// of supported false candidates so ranked
+int  g_false_ahead     = 1 << 30;
+long g_supported_ahead = 0;
 
 void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cmp, int &trial_agree,
                  bool trials_bm) {
   const std::vector<int> llr = word_llr(b, p);
   OuterResult r;
   azr::outer_decode(llr.data(), g_bias, g_limit, r);
-  std::vector<int> truth = p.pos;
+  std::vector<int> truth;
+  for (int v : p.pos)
+    if (v < kK) truth.push_back(v);
   std::sort(truth.begin(), truth.end());
   for (size_t i = 0; i < r.ranked.size(); ++i) {
     if (cand_positions(r, static_cast<int>(i)) == truth) break;
-    g_false_ahead = std::min(g_false_ahead, r.ranked[i].unsatisfied);
+    if (!r.ranked[i].syndromes_zero) continue;
+    if (r.ranked[i].supported) ++g_supported_ahead;
+    else g_false_ahead = std::min(g_false_ahead, r.ranked[i].unsatisfied);
   }
   const bool ok = r.bch == (truth.empty() ? 1 : 2) && applied(r) == truth;
   ++sw.total;
   sw.corrected += ok;
   g_ranked += ok;
-  if (!ok) {
+  if (!ok && !sw.measured) {
     std::printf("miss  %s:", sw.name);
     for (size_t i = 0; i < p.pos.size(); ++i) std::printf(" %d(|LLR| %d)", p.pos[i], std::max(1, p.mag[i]));
     std::printf(" -> BCH %d, %zu candidates, %d dropped, applied", r.bch, r.ranked.size(), r.dropped);
@@ -395,18 +494,22 @@ void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cm
   if (trials_bm) test_trials_bm(r, trial_cmp, trial_agree);
 }
 
-void report(const Sweep &sw, double target_pct) {
+void report(const Sweep &sw, double target_pct = 0.0) {
   const double pct = sw.total ? 100.0 * sw.corrected / sw.total : 0.0;
-  std::printf("%-34s %5d of %5d corrected (%.2f %%), target %.0f %%%s\n", sw.name, sw.corrected, sw.total, pct,
-              target_pct, pct + 1e-9 >= target_pct ? "" : "  TARGET MISSED");
+  if (!sw.measured)
+    std::printf("%-48s %5d of %5d corrected (%.2f %%), target %.0f %%%s\n", sw.name, sw.corrected, sw.total, pct,
+                target_pct, pct + 1e-9 >= target_pct ? "" : "  TARGET MISSED");
+  else
+    std::printf("%-48s %5d of %5d corrected (%.2f %%), measured only\n", sw.name, sw.corrected, sw.total, pct);
   std::printf("  bias             ");
   for (int bias : kBiasSweep) std::printf(" %6d", bias);
-  std::printf("\n  with confirmation");
+  std::printf("\n  with acceptance  ");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) std::printf(" %6d", sw.bias_ok[k]);
   std::printf("\n  first rank only  ");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) std::printf(" %6d", sw.bch_only[k]);
   std::printf("\n");
-  char what[96];
+  if (sw.measured) return;
+  char what[128];
   std::snprintf(what, sizeof(what), "%s reaches %.0f %%", sw.name, target_pct);
   check(pct + 1e-9 >= target_pct, what);
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) {
@@ -479,55 +582,159 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
     run_pattern(w3w, b, p, trial_cmp, trial_agree, false);
   }
 
-  std::printf("pattern sweeps (BCH_BIAS %d, columns count the patterns corrected at each bias): %.2f s\n",
-              g_bias, seconds_since(t0));
+  // Wrong LDPC parity bits as unconverged sectors deliver them: 1 to 6 at
+  // random positions, or one or two on checks of every wrong information bit
+  // (adjacent) with up to two more at random. Two shared checks leave a wrong
+  // information bit with two checks in U, which the support test does not
+  // accept, so that sweep is measured only.
+  Sweep r0{"weight 0, 1 to 6 parity bits"};
+  Sweep r1{"weight 1, 1 to 6 parity bits"};
+  Sweep r2{"weight 2, 1 to 6 parity bits"};
+  Sweep r3{"weight 3, one in the list, 1 to 6 parity bits"};
+  Sweep a1{"weight 1, one shared check"};
+  Sweep a2{"weight 2, one shared check"};
+  Sweep a3{"weight 3, one in the list, one shared check"};
+  Sweep d1{"weight 1, two shared checks", true};
+  Sweep d2{"weight 2, two shared checks", true};
+  Sweep d3{"weight 3, one in the list, two shared checks", true};
+  Sweep *random_sweeps[] = {&r0, &r1, &r2, &r3};
+  Sweep *one_shared[]    = {&a1, &a2, &a3};
+  Sweep *two_shared[]    = {&d1, &d2, &d3};
+  for (int n = 0; n < kParityPatterns; ++n) {
+    const Background &b = bgs[n % bgs.size()];
+    const std::vector<int> list = background_list(b);
+    for (int weight = 0; weight <= 3; ++weight) {
+      Pattern p = weight == 3 ? list_triple(rng, b, list) : info_pattern(rng, b, weight);
+      add_parity(rng, p, 0, 1 + n % 6);
+      run_pattern(*random_sweeps[weight], b, p, trial_cmp, trial_agree, false);
+    }
+    for (int weight = 1; weight <= 3; ++weight) {
+      Pattern p = weight == 3 ? list_triple(rng, b, list) : info_pattern(rng, b, weight);
+      Pattern q = p;
+      add_parity(rng, p, 1, n % 3);
+      add_parity(rng, q, 2, n % 3);
+      run_pattern(*one_shared[weight - 1], b, p, trial_cmp, trial_agree, false);
+      run_pattern(*two_shared[weight - 1], b, q, trial_cmp, trial_agree, false);
+    }
+  }
+
+  std::printf("pattern sweeps (BCH_BIAS %d, CHECK_LIMIT %d, columns count the patterns corrected at each bias): %.2f s\n",
+              g_bias, g_limit, seconds_since(t0));
   report(w0, 100.0);
   report(w1, 100.0);
   report(w2, 100.0);
   report(w2s, 100.0);
   report(w3, 95.0);
   report(w3w, 95.0);
+  report(r0, 100.0);
+  report(r1, 100.0);
+  report(r2, 100.0);
+  report(r3, 95.0);
+  report(a1, 100.0);
+  report(a2, 100.0);
+  report(a3, 95.0);
+  report(d1);
+  report(d2);
+  report(d3);
   std::printf("candidates ranked ahead of the applied one, mean by bias:");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k)
     std::printf(" %d:%.3f", kBiasSweep[k], static_cast<double>(g_ahead[k]) / std::max(1L, g_ranked));
   std::printf("\n");
   std::printf("trials' double-error solutions equal BM on %d of %d syndromes\n", trial_agree, trial_cmp);
   check(trial_cmp > 0 && trial_agree == trial_cmp, "trials' closed forms equal BM");
-  std::printf("least unsatisfied count of a false candidate ranked ahead of the right one: %d, so none of them "
-              "is admitted with CHECK_LIMIT up to %d\n",
+  std::printf("least unsatisfied count of an unsupported false candidate ranked ahead of the right one: %d, so "
+              "none of them is admitted with CHECK_LIMIT up to %d\n",
               g_false_ahead, g_false_ahead - 1);
+  std::printf("supported false candidates ranked ahead of the right one: %ld\n", g_supported_ahead);
+  check(g_supported_ahead == 0, "no supported false candidate ranked ahead of the right one");
 }
 
 // ============================================================================
 // Hopeless sectors
 // ============================================================================
 
-void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
-  auto t0 = std::chrono::steady_clock::now();
-  for (int info_only = 0; info_only < 2; ++info_only) {
-    const int sectors = 200;
-    int delivered = 0;
-    int bch_only  = 0;
-    for (int n = 0; n < sectors; ++n) {
+struct HopelessKind {
+  const char *where;
+  int  least;       // wrong bits, drawn evenly from least to most
+  int  most;
+  bool info_only;
+  int  sectors;
+  bool known;       // a listed known issue, printed and not failed
+};
+
+// Heavier sectors leave so many checks in U that random positions are often
+// supported, and the support test then admits false corrections
+constexpr HopelessKind kHopeless[] = {
+    {"all positions",         30,   70, false, 2000, false},
+    {"information positions", 30,   70, true,  2000, false},
+    {"all positions",         300, 3000, false, 1000, true},
+};
+constexpr int kHopelessKinds = sizeof(kHopeless) / sizeof(kHopeless[0]);
+
+struct HopelessTally {
+  int delivered = 0;
+  int bch_only  = 0;
+  std::vector<std::pair<int, int>> missed;   // sector and |U| of each delivered as corrected
+};
+
+// Every second sector of every kind, from the worker's own seeds
+void hopeless_worker(const std::vector<Background> &bgs, int worker, uint32_t seed, HopelessTally *tally) {
+  for (int k = 0; k < kHopelessKinds; ++k) {
+    const HopelessKind &kind = kHopeless[k];
+    std::mt19937 rng(seed + 7919u * static_cast<uint32_t>(k));
+    for (int n = worker; n < kind.sectors; n += 2) {
       const Background &b = bgs[n % bgs.size()];
       Pattern p;
       std::set<int> pos;
-      const int wrong = 30 + static_cast<int>(rng() % 41);
-      while (static_cast<int>(pos.size()) < wrong) pos.insert(static_cast<int>(rng() % (info_only ? kK : kN)));
+      const int wrong = kind.least + static_cast<int>(rng() % (kind.most - kind.least + 1));
+      while (static_cast<int>(pos.size()) < wrong) pos.insert(static_cast<int>(rng() % (kind.info_only ? kK : kN)));
       p.pos.assign(pos.begin(), pos.end());
       for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 30));
       const std::vector<int> llr = word_llr(b, p);
       OuterResult r;
       azr::outer_decode(llr.data(), g_bias, g_limit, r);
-      delivered += r.bch == 1 || r.bch == 2;
-      bch_only += !r.ranked.empty();
-      if (r.bch == 1 || r.bch == 2) std::printf("miss  hopeless sector %d delivered as corrected\n", n);
+      tally[k].bch_only += !r.ranked.empty();
+      if (r.bch == 1 || r.bch == 2) {
+        ++tally[k].delivered;
+        tally[k].missed.push_back({n, r.unsatisfied});
+      }
     }
-    std::printf("hopeless sectors (DR-10), 30 to 70 wrong bits in %s: %d of %d delivered as corrected "
+  }
+}
+
+void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
+  auto t0 = std::chrono::steady_clock::now();
+  HopelessTally tally[2][kHopelessKinds];
+  std::vector<std::thread> pool;
+  for (int w = 0; w < 2; ++w)
+    pool.emplace_back(hopeless_worker, std::cref(bgs), w, static_cast<uint32_t>(rng()), tally[w]);
+  for (auto &th : pool) th.join();
+
+  for (int k = 0; k < kHopelessKinds; ++k) {
+    const HopelessKind &kind = kHopeless[k];
+    HopelessTally t;
+    for (int w = 0; w < 2; ++w) {
+      t.delivered += tally[w][k].delivered;
+      t.bch_only += tally[w][k].bch_only;
+      t.missed.insert(t.missed.end(), tally[w][k].missed.begin(), tally[w][k].missed.end());
+    }
+    std::sort(t.missed.begin(), t.missed.end());
+    if (!kind.known)
+      for (const auto &m : t.missed)
+        std::printf("miss  hopeless sector %d (|U| %d) delivered as corrected\n", m.first, m.second);
+    std::printf("%shopeless sectors (DR-10), %d to %d wrong bits in %s: %d of %d delivered as corrected "
                 "(%.2f %%), %d of %d (%.1f %%) would be by the BCH syndromes alone\n",
-                info_only ? "information positions" : "all positions", delivered, sectors,
-                100.0 * delivered / sectors, bch_only, sectors, 100.0 * bch_only / sectors);
-    check(delivered == 0, "no hopeless sector delivered as corrected");
+                kind.known ? "KNOWN ISSUE  " : "", kind.least, kind.most, kind.where, t.delivered, kind.sectors,
+                100.0 * t.delivered / kind.sectors, t.bch_only, kind.sectors, 100.0 * t.bch_only / kind.sectors);
+    if (kind.known) {
+      if (!t.missed.empty()) {
+        std::printf("  |U| of those delivered:");
+        for (const auto &m : t.missed) std::printf(" %d", m.second);
+        std::printf("\n");
+      }
+      continue;
+    }
+    check(t.delivered == 0, "no hopeless sector delivered as corrected");
   }
   std::printf("hopeless sectors: %.2f s\n", seconds_since(t0));
 }
@@ -694,9 +901,52 @@ void test_corners(std::mt19937 &rng) {
     check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 4 && r.bch == 1 && r.count == 0,
           "LDPC parity error within the check limit leaves with BCH 1");
     azr::outer_decode(llr.data(), g_bias, 3, r);
-    check(r.unsatisfied == 4 && r.bch == 3 && r.count == 0, "LDPC parity error above the check limit is uncorrectable");
-    azr::outer_decode(llr.data(), g_bias, 4, r);
-    check(r.bch == 1, "check limit is inclusive");
+    check(r.unsatisfied == 4 && r.bch == 1 && r.count == 0, "LDPC parity error above the check limit leaves with BCH 1");
+    Pattern six;
+    std::mt19937 draw(11);
+    add_parity(draw, six, 0, 6);
+    azr::outer_decode(word_llr(b, six).data(), g_bias, 0, r);
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > 4 && r.bch == 1 && r.count == 0,
+          "zero syndromes leave with BCH 1 whatever the unsatisfied count");
+  }
+
+  // Support: a wrong information bit with wrong parity bits on its checks
+  {
+    const Background b = coset_background(100);
+    const int wrong = 4321;
+    std::mt19937 draw(13);
+    Pattern one{{wrong}, {4}};
+    Pattern two = one;
+    add_parity(draw, one, 1, 0);
+    add_parity(draw, two, 2, 0);
+    std::vector<int> llr = word_llr(b, one);
+    azr::outer_decode(llr.data(), g_bias, 0, r);
+    check(r.unsatisfied == 6 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
+              r.ranked[0].supported && r.ranked[0].unsatisfied == 4,
+          "position with three checks in U is supported, corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (supported)");
+    llr = word_llr(b, two);
+    azr::outer_decode(llr.data(), g_bias, 7, r);
+    check(r.unsatisfied == 8 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && !r.ranked[0].supported &&
+              r.ranked[0].unsatisfied == 8,
+          "position with two checks in U needs the count");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (unsupported)");
+    azr::outer_decode(llr.data(), g_bias, 8, r);
+    check(r.bch == 2 && applied(r) == std::vector<int>{wrong}, "check limit is inclusive");
+  }
+
+  // Two wrong information bits and two wrong parity bits on other checks:
+  // 16 checks unsatisfied, 8 once the right pair is flipped
+  {
+    const Background b = coset_background(100);
+    std::mt19937 draw(17);
+    Pattern p{{1000, 20000}, {5, 9}};
+    add_parity(draw, p, 0, 2);
+    const std::vector<int> llr = word_llr(b, p);
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
+    check(r.unsatisfied == 16 && r.bch == 2 && applied(r) == std::vector<int>({1000, 20000}),
+          "two information and two parity bits wrong corrected above the check limit");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (two and two)");
   }
 
   // s1 = 0 with s3 nonzero, three errors
@@ -768,15 +1018,17 @@ void test_corners(std::mt19937 &rng) {
     check(found == 5, "pairs out of range found");
   }
 
-  // Acceptance against a full recount on random patterns of weight 2 to 6
+  // Acceptance against a full recount on random patterns of weight 1 to 6,
+  // with 0 to 3 wrong parity bits
   {
     int same = 0;
-    const int words = 20;
+    const int words = 24;
     for (int n = 0; n < words; ++n) {
       const Background b = coset_background(60);
       Pattern p;
-      p.pos = random_positions(rng, 2 + n % 5);
+      p.pos = random_positions(rng, 1 + n % 6);
       for (size_t i = 0; i < p.pos.size(); ++i) p.mag.push_back(1 + static_cast<int>(rng() % 80));
+      add_parity(rng, p, n % 4 == 3 ? 1 : 0, n % 4);
       const std::vector<int> llr = word_llr(b, p);
       azr::outer_decode(llr.data(), g_bias, g_limit, r);
       same += acceptance_matches(llr, r);
@@ -810,12 +1062,28 @@ constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
 // was admitted
 constexpr int kLimitMargin = 4;
 
+// Acceptance rules measured: the specified one (count within the limit or
+// every position supported) and each of its two tests alone
+enum Rule { kSpecified, kCountAlone, kSupportAlone, kRules };
+
+struct LimitCandidate {
+  int  unsatisfied = 0;
+  bool supported   = false;
+  bool right       = false;
+};
+
+bool accepts(const LimitCandidate &c, int rule, int limit) {
+  if (rule == kCountAlone) return c.unsatisfied <= limit;
+  if (rule == kSupportAlone) return c.supported;
+  return c.unsatisfied <= limit || c.supported;
+}
+
 // One unconverged state of a sector, as the outer decoder sees it
 struct LimitSample {
   int info_errors   = 0;
   int parity_errors = 0;
   int correct       = -1;   // index in cands of the right correction
-  std::vector<std::pair<int, bool>> cands;   // unsatisfied checks and rightness, rank order
+  std::vector<LimitCandidate> cands;   // candidates zeroing both syndromes, rank order
 };
 
 struct LimitTally {
@@ -824,10 +1092,11 @@ struct LimitTally {
   long states      = 0;   // unconverged states, every global iteration
   long correctable = 0;   // states whose right correction is a candidate
   long by_gi[azr::kGiMax][2] = {};   // states and correctable states per global iteration
-  long rejected[kLimitMax + 1] = {};
-  long admitted[kLimitMax + 1] = {};
-  long right[kLimitMax + 1]    = {};
-  std::vector<int> false_least;   // least unsatisfied count of a false candidate per state
+  long rejected[kRules][kLimitMax + 1] = {};
+  long admitted[kRules][kLimitMax + 1] = {};
+  long right[kRules][kLimitMax + 1]    = {};
+  long false_supported = 0;       // states with a supported false candidate
+  std::vector<int> false_least;   // least unsatisfied count of an unsupported false candidate per state
 };
 
 uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
@@ -846,16 +1115,17 @@ void program(azr::Config &cfg, const azr_eq_design &d, uint32_t ldpc) {
 }
 
 void tally(LimitTally &t, const LimitSample &sample, int g) {
-  const auto shown = [&](const char *what, int unsatisfied) {
-    std::printf("miss  check limit, global iteration %d: %s with %d unsatisfied checks, %d information and %d "
+  const auto shown = [&](const char *what, const LimitCandidate &c) {
+    std::printf("miss  check limit, global iteration %d: %s with %d unsatisfied checks%s, %d information and %d "
                 "parity bits wrong\n",
-                g + 1, what, unsatisfied, sample.info_errors, sample.parity_errors);
+                g + 1, what, c.unsatisfied, c.supported ? ", supported" : ", unsupported", sample.info_errors,
+                sample.parity_errors);
   };
-  if (sample.correct >= 0 && sample.cands[sample.correct].first > g_limit)
-    shown("right correction rejected", sample.cands[sample.correct].first);
+  if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], kSpecified, g_limit))
+    shown("right correction rejected", sample.cands[sample.correct]);
   for (const auto &c : sample.cands) {
-    if (c.first > g_limit) continue;
-    if (!c.second) shown("false correction admitted", c.first);
+    if (!accepts(c, kSpecified, g_limit)) continue;
+    if (!c.right) shown("false correction admitted", c);
     break;
   }
 
@@ -863,16 +1133,23 @@ void tally(LimitTally &t, const LimitSample &sample, int g) {
   ++t.by_gi[g][0];
   if (sample.correct >= 0) ++t.correctable;
   if (sample.correct >= 0) ++t.by_gi[g][1];
-  int least = 1 << 30;
-  for (const auto &c : sample.cands)
-    if (!c.second) least = std::min(least, c.first);
+  int  least     = 1 << 30;
+  bool supported = false;
+  for (const auto &c : sample.cands) {
+    if (c.right) continue;
+    if (c.supported) supported = true;
+    else least = std::min(least, c.unsatisfied);
+  }
   t.false_least.push_back(least);
-  for (int limit = 0; limit <= kLimitMax; ++limit) {
-    if (sample.correct >= 0 && sample.cands[sample.correct].first > limit) ++t.rejected[limit];
-    for (const auto &c : sample.cands) {
-      if (c.first > limit) continue;
-      ++(c.second ? t.right : t.admitted)[limit];
-      break;
+  t.false_supported += supported;
+  for (int rule = 0; rule < kRules; ++rule) {
+    for (int limit = 0; limit <= kLimitMax; ++limit) {
+      if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], rule, limit)) ++t.rejected[rule][limit];
+      for (const auto &c : sample.cands) {
+        if (!accepts(c, rule, limit)) continue;
+        ++(c.right ? t.right : t.admitted)[rule][limit];
+        break;
+      }
     }
   }
 }
@@ -941,14 +1218,14 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
         }
         sample.info_errors = static_cast<int>(errors.size());
         OuterResult r;
-        azr::outer_decode(llr.data(), cfg.bch_bias, 1 << 30, r);
+        azr::outer_decode(llr.data(), cfg.bch_bias, cfg.check_limit, r);
         for (const auto &c : r.ranked) {
-          if (!c.accepted) continue;
+          if (!c.syndromes_zero) continue;
           std::vector<int> pos(c.pos, c.pos + c.count);
           std::sort(pos.begin(), pos.end());
           const bool right = pos == errors;
           if (right) sample.correct = static_cast<int>(sample.cands.size());
-          sample.cands.push_back({c.unsatisfied, right});
+          sample.cands.push_back({c.unsatisfied, c.supported, right});
         }
         tally(t, sample, g);
       }
@@ -974,17 +1251,20 @@ void test_check_limit(const OperatingPoint &op) {
     t.correctable += p.correctable;
     for (int g = 0; g < azr::kGiMax; ++g)
       for (int k = 0; k < 2; ++k) t.by_gi[g][k] += p.by_gi[g][k];
-    for (int l = 0; l <= kLimitMax; ++l) {
-      t.rejected[l] += p.rejected[l];
-      t.admitted[l] += p.admitted[l];
-      t.right[l] += p.right[l];
+    for (int rule = 0; rule < kRules; ++rule) {
+      for (int l = 0; l <= kLimitMax; ++l) {
+        t.rejected[rule][l] += p.rejected[rule][l];
+        t.admitted[rule][l] += p.admitted[rule][l];
+        t.right[rule][l] += p.right[rule][l];
+      }
     }
+    t.false_supported += p.false_supported;
     t.false_least.insert(t.false_least.end(), p.false_least.begin(), p.false_least.end());
   }
 
-  // Largest limit at and below which no false correction is admitted
+  // Largest limit at and below which the specified rule admits no false correction
   int safe = -1;
-  while (safe < kLimitMax && t.admitted[safe + 1] == 0) ++safe;
+  while (safe < kLimitMax && t.admitted[kSpecified][safe + 1] == 0) ++safe;
   const int least_false = t.false_least.empty() ? -1 : *std::min_element(t.false_least.begin(), t.false_least.end());
 
   std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %sstates of global iterations 1 "
@@ -996,19 +1276,28 @@ void test_check_limit(const OperatingPoint &op) {
   for (int g = 0; g < azr::kGiMax; ++g)
     if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
   std::printf("\n");
-  std::printf("  limit   right corrections applied   right corrections rejected by the count   false corrections admitted\n");
+  std::printf("  by CHECK_LIMIT, specified rule (count within the limit or every position supported), then the count alone\n");
+  std::printf("  limit   right applied   right rejected   false admitted   |   right applied   right rejected   false admitted\n");
   for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
-    std::printf("  %5d   %25ld   %39ld   %26ld\n", l, t.right[l], t.rejected[l], t.admitted[l]);
-  std::printf("  largest limit admitting no false correction: %d (least count of a false candidate %d)\n", safe,
-              least_false);
-  std::printf("  at CHECK_LIMIT %d: %ld right corrections rejected by the count, %ld false corrections admitted\n",
-              g_limit, t.rejected[g_limit], t.admitted[g_limit]);
+    std::printf("  %5d   %13ld   %14ld   %14ld   |   %13ld   %14ld   %14ld\n", l, t.right[kSpecified][l],
+                t.rejected[kSpecified][l], t.admitted[kSpecified][l], t.right[kCountAlone][l], t.rejected[kCountAlone][l],
+                t.admitted[kCountAlone][l]);
+  std::printf("  support alone: %ld right corrections applied, %ld rejected, %ld false corrections admitted; %ld states "
+              "with a supported false candidate\n",
+              t.right[kSupportAlone][0], t.rejected[kSupportAlone][0], t.admitted[kSupportAlone][0], t.false_supported);
+  std::printf("  largest limit at which the specified rule admits no false correction: %d (least count of an "
+              "unsupported false candidate %d)\n",
+              safe, least_false);
+  std::printf("  at CHECK_LIMIT %d: specified rule %ld right corrections rejected, %ld false corrections admitted; "
+              "count alone %ld rejected, %ld admitted\n",
+              g_limit, t.rejected[kSpecified][g_limit], t.admitted[kSpecified][g_limit], t.rejected[kCountAlone][g_limit],
+              t.admitted[kCountAlone][g_limit]);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
   const int bound = std::min(safe + 1, g_false_ahead);
   std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors%s, margin %d\n",
               g_limit, bound, g_false_ahead < (1 << 30) ? " and the pattern sweeps" : "", kLimitMargin);
   check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
-  check(t.admitted[g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
+  check(t.admitted[kSpecified][g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
   check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
 }
 
