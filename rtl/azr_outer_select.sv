@@ -43,6 +43,7 @@ module azr_outer_select
   localparam int SLOTS = 3;
   localparam int CIRCS = 4;
   localparam int CAND_CHECKS = SLOTS * CIRCS;
+  localparam int SUPPORT_CHECKS = 3;
   localparam int DELTA_W = $clog2(CAND_CHECKS + 1);
   localparam int LANE_W = $clog2(WORD_POS);
   localparam int ROOT_REQS = 2 * CANDS;
@@ -270,6 +271,7 @@ module azr_outer_select
   logic                   k2_live_q;
   logic                   k2_syn_ok_q;
   logic                   k2_empty_q;
+  logic                   k2_supported_q;
   logic [      KEY_W-1:0] k2_key_q;
   logic [      SLOTS-1:0] k2_present_q;
   pos_t [      SLOTS-1:0] k2_pos_q;
@@ -309,11 +311,24 @@ module azr_outer_select
     k2_pos_q     <= k1_pos_q;
   end
 
-  // Unsatisfied count of the corrected word against the limit
+  // Every present position with three of its four checks in U
+  always_ff @(posedge clk) begin
+    logic supported;
+    supported = 1'b1;
+    for (int q = 0; q < SLOTS; q++) begin
+      if (k1_present_q[q] && ($countones(k1_member_q[CIRCS*q+:CIRCS]) < SUPPORT_CHECKS)) begin
+        supported = 1'b0;
+      end
+    end
+    k2_supported_q <= supported;
+  end
+
+  // Unsatisfied count against the limit, or support of every position
   logic               k3_valid_q;
   logic               k3_live_q;
   logic               k3_syn_ok_q;
   logic               k3_empty_q;
+  logic               k3_supported_q;
   logic [  KEY_W-1:0] k3_key_q;
   logic [  SLOTS-1:0] k3_present_q;
   pos_t [  SLOTS-1:0] k3_pos_q;
@@ -321,6 +336,7 @@ module azr_outer_select
   logic [DELTA_W-1:0] k3_removed_q;
   logic [U_COUNT_W:0] k3_count;
   logic [U_COUNT_W:0] k3_allowed;
+  logic               k3_in_limit;
   logic               k3_confirmed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -332,20 +348,22 @@ module azr_outer_select
   end
 
   always_ff @(posedge clk) begin
-    k3_added_q   <= DELTA_W'($countones(k2_added_q));
-    k3_removed_q <= DELTA_W'($countones(k2_removed_q));
-    k3_live_q    <= k2_live_q;
-    k3_syn_ok_q  <= k2_syn_ok_q;
-    k3_empty_q   <= k2_empty_q;
-    k3_key_q     <= k2_key_q;
-    k3_present_q <= k2_present_q;
-    k3_pos_q     <= k2_pos_q;
+    k3_added_q     <= DELTA_W'($countones(k2_added_q));
+    k3_removed_q   <= DELTA_W'($countones(k2_removed_q));
+    k3_live_q      <= k2_live_q;
+    k3_syn_ok_q    <= k2_syn_ok_q;
+    k3_empty_q     <= k2_empty_q;
+    k3_supported_q <= k2_supported_q;
+    k3_key_q       <= k2_key_q;
+    k3_present_q   <= k2_present_q;
+    k3_pos_q       <= k2_pos_q;
   end
 
   // Removed checks are members of U, so the count never goes below zero
   assign k3_count     = (U_COUNT_W + 1)'(u_count) + (U_COUNT_W + 1)'(k3_added_q);
   assign k3_allowed   = (U_COUNT_W + 1)'(check_limit) + (U_COUNT_W + 1)'(k3_removed_q);
-  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_count <= k3_allowed);
+  assign k3_in_limit  = k3_count <= k3_allowed;
+  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_supported_q);
 
   // Least key among the confirmed candidates
   logic              best_found_q;
@@ -558,6 +576,12 @@ module azr_outer_select
   assert property (@(posedge clk) disable iff (!rst_n)
       cand_valid |-> (state_q == SEL_COLLECT) && (cand.index == collected_q))
   else $error("azr_outer_select: candidate record out of order");
+
+  // The empty candidate has no position, so it is supported and accepted
+  a_empty_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      k3_valid_q && k3_live_q && k3_empty_q |-> (k3_present_q == '0) && k3_confirmed)
+  else $error("azr_outer_select: empty candidate not accepted");
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
