@@ -641,8 +641,9 @@ Solve              azr_outer_solve,       The closed form and 16 trials: element
                    azr_gf_log             discrete logarithms
 Select             azr_outer_select       Reads of \|r\| at the roots, look-up of each
                                           position's four checks in U, score, count of
-                                          unsatisfied checks after the flips, syndromes of
-                                          the flipped positions, least (score, entry)
+                                          unsatisfied checks after the flips, support of
+                                          each position, syndromes of the flipped
+                                          positions, least (score, entry)
 ================== ====================== ===================================================
 
 Every word of column c adds to U, for each circulant (r, s) of the column,
@@ -651,10 +652,14 @@ until the next sector. While the root reads run, the select unit looks up the
 four checks of each candidate position in U, one position per clock through
 four 4,096-to-1 multiplexers, and keeps the membership bits per candidate.
 The confirmation pipeline then cancels checks that occur an even number of
-times among the candidate's 12, counts the remaining checks outside U (a)
-and inside U (b), and accepts the candidate when \|U\| + a <= CHECK_LIMIT + b
-and the sums of its elements and their cubes equal s1 and s3. Every
-candidate goes through the confirmation, and the confirmed one of least
+times among the candidate's 12 and counts the remaining checks outside U (a)
+and inside U (b). Alongside the cancellation, it marks the candidate
+supported when every position it holds has at least three of its four
+membership bits set. The candidate is accepted when the sums of its
+elements and their cubes equal s1 and s3 and either
+\|U\| + a <= CHECK_LIMIT + b or the candidate is supported. The empty
+candidate holds no position, so it is always supported and accepted. Every
+candidate goes through the confirmation, and the accepted one of least
 (score, entry) is the one that the ranked search of the specification
 applies, so no sort is needed. The entry is 0 for the closed form and 1 + t
 for trial t.
