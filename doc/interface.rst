@@ -98,9 +98,11 @@ sample on lane 0 of that beat is sample 0 of a new sector. A sector is
 the end of a sector and before the next marker belong to no sector and are
 not stored.
 
-A marker is accepted only while ``CTRL.ENABLE`` is set. A marker that is
-not accepted has no effect. A sector being received continues to its end,
-and when none is, the samples after the marker belong to no sector.
+A marker is accepted only while ``CTRL.ENABLE`` is set. ENABLE is judged in
+the clock of the marker's beat, with its value before any write that
+completes in that clock. A marker that is not accepted has no effect. A
+sector being received continues to its end, and when none is, the samples
+after the marker belong to no sector.
 
 3.2 Truncation
 --------------
@@ -116,7 +118,9 @@ sector leaves as a status-only frame with reason truncated (Section 6).
 ----------
 
 Every accepted sector produces exactly one sector frame on TDEST 0, unless
-a reset discards it. Sector frames leave in sequence order without gaps.
+a reset discards it or it is lost from a full status queue (Section 6.3).
+Sector frames leave in sequence order, and only the number of a lost
+sector is skipped.
 A sector frame is one of the following.
 
 * A full frame of 260 beats. Beat 0 is the status beat (TUSER 1) of
@@ -203,8 +207,8 @@ Bits        Name     Meaning
 [95:64]     RUN0CLK  Clock at which the sector's first LDPC run ended
                      (``run_done``), 0 when it had no run
 [127:96]    RETCLK   Clock at which the sector was retired (Section 6.3),
-                     the marker clock for a sector retired by a marker
-                     that took the last free result set (Section 6.6)
+                     the marker clock for a sector retired by the
+                     buffer rules of a marker (Section 6.6)
 =========== ======== ========================================================
 
 SEGMASK is 0xFFFFFFFF unless the last pass was cut (Section 6). The clock
@@ -487,10 +491,12 @@ sample n is flagged when
 * ``DROPOUT_THRESHOLD`` is nonzero and a_n < 4 ``DROPOUT_THRESHOLD``
   (drop-out).
 
-Sample n is erased when any sample from n - ``GUARD_AFTER`` to
-n + ``GUARD_BEFORE`` is flagged. The erasure flag travels with the sample into
-the sample array. ERASED in the status beat counts the erased positions of
-the sector. The detector treats an erased position as Section 5.2 states.
+Sample n is erased when any sample from n - ``GUARD_AFTER`` to n +
+``GUARD_BEFORE`` is flagged. Samples are flagged as they arrive, so the
+erasure flags of the first 16 + 2 x 255 samples after a write to ``ERASURE``
+are not defined. The erasure flag travels with the sample into the sample
+array. ERASED in the status beat counts the erased positions of the sector.
+The detector treats an erased position as Section 5.2 states.
 
 A sample is stored once the ``GUARD_BEFORE`` samples that follow it have
 arrived, so the last samples of a sector wait for that many further samples
@@ -579,7 +585,7 @@ The following table lists every error event and its outcome.
 Event                                          Outcome
 ============================================== =================================================
 Marker before 37,120 samples of the current    That sector leaves as status only, RSN 5, with
-sector                                         the iterations done so far
+sector                                         GI 0, ITERS 0, BCH 0 and every CORR 0xFFFF
 Marker while every sample array is taken       Oldest holder of a sample array retired, RSN 4,
                                                after its run in progress (Section 6.6)
 Marker that takes the last free result set     Oldest sector still decoding retired, RSN 4,
@@ -590,8 +596,8 @@ Stop time of a younger sector reached          Started jobs finish, the run in p
                                                after its current iteration with its end pass,
                                                and the sector is retired, RSN 3
 LDPC converged, BCH syndrome nonzero           OUT 2, RSN 7, no correction
-Status queue full when a status-only frame     Sector counted in ``CNT_LOST``, ``ERROR.LOST``
-is due                                         set, interrupt source LOST raised
+Status queue full when a victim's status is    Sector counted in ``CNT_LOST``, ``ERROR.LOST``
+due                                            set, interrupt source LOST raised, no frame
 APB write to a locked, read-only or unmapped   PSLVERR, nothing changes
 address
 ============================================== =================================================
@@ -604,8 +610,8 @@ while older frames still wait on the stream.
 defined at the ports. Let m be the clock of the beat that carries the
 marker. A sector's status beat is presented once ``m_axis_tvalid`` has been
 high with that beat on the bus in some clock. The victim is the oldest
-sector holding a result set whose status beat was not presented in any
-clock up to and including m + PRESENT_LAG (Section 6.4). With B =
+sector holding a result set whose status beat was not presented in any clock
+up to and including m + PRESENT_LAG (Section 6.4). With B =
 ceil(``GUARD_BEFORE`` / P), PRESENT_LAG is 6 + B when a sample beat arrives
 in each of the B clocks after m, which is the delay from the marker's beat
 to the clock in which the block takes the marker. Every clock without a
@@ -613,18 +619,20 @@ sample beat before the Bth beat after the marker's beat adds one clock to
 PRESENT_LAG. The block takes the marker, and applies every rule of this
 section that a marker triggers, in clock m + PRESENT_LAG. The victim leaves
 as a status-only frame with RSN 6 in its place in sequence order, and its
-result set goes to the new sector. If the outer decoder or the output had
-taken the victim, it abandons it and reads no word of the set later than
-ABANDON_CLOCKS clocks after m + PRESENT_LAG. If the victim's LDPC run or end pass is still in
-progress, the run ends after its current iteration, and the new sector's
-first-pass jobs wait until its end pass has completed, while the new
-sector's samples are stored in its own sample array. Its first-pass jobs
-are then late by that wait, and no two sectors write one set. When every
-sector holding a result set has had its status beat presented by that
-clock, the new sector itself is the victim. It leaves as a status-only
-frame with RSN 6 and GI 0, and its samples are not stored. The status beat
-of a victim carries the GI and ITERS of the passes and runs that it
-completed before the marker, BCH 0 and every CORR position 0xFFFF.
+result set goes to the new sector. A truncated sector holds its result set
+until its hand-off and can be the victim, and it then keeps RSN 5. If the
+outer decoder or the output had taken the victim, it abandons it and reads
+no word of the set later than ABANDON_CLOCKS clocks after m + PRESENT_LAG.
+If the victim's LDPC run or end pass is still in progress, the run ends
+after its current iteration, and the new sector's first-pass jobs wait until
+its end pass has completed, while the new sector's samples are stored in its
+own sample array. Its first-pass jobs are then late by that wait, and no two
+sectors write one set. When every sector holding a result set has had its
+status beat presented by that clock, the new sector itself is the victim. It
+leaves as a status-only frame with RSN 6 and GI 0, and its samples are not
+stored. The status beat of a victim carries the GI and ITERS of the passes
+and runs that it completed before the marker, BCH 0 and every CORR position
+0xFFFF.
 
 With a ready sink, a marker finds no free result set only when markers
 come closer together than frames can leave, because the rule of Section
@@ -689,8 +697,10 @@ LLRs are Le_det alone. A retired sector's jobs are never cut part way,
 except those of a truncated sector and of an overrun victim, both of which
 leave as status only.
 
-The status of a status-only frame (RSN 5 and 6) waits in a queue of 16
-entries. When the queue is full, the sector is lost as described in Section
+The status of an overrun victim that has not been handed off waits in a
+queue of 16 entries. A truncated sector keeps its result set until its
+hand-off, so its status does not use the queue, and it can become a victim
+itself. When the queue is full, the victim is lost as described in Section
 6.2. The input never stalls.
 
 6.4 Credit pool and global iteration limit
@@ -706,7 +716,7 @@ Constant         Large   Small   Meaning
 ================ ======= ======= =========================================================
 WORD_CLOCKS      8       16      One word of 64 samples at line rate
 SECTOR_BEATS     4,640   9,280   Beats of one sector on ``adc_data``
-ITER_CLOCKS      290     580     One LDPC iteration
+ITER_CLOCKS      290     580     Budget value of one LDPC iteration
 RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
 RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
 YIELD_ITERS      2       2       Iterations a later run completes before it yields
@@ -731,7 +741,8 @@ DECODER_CREDIT   4,640   9,280   16 * ITER_CLOCKS
 PASS_COST        42,000  42,000  Engine clocks of one pass with job overheads
 ================ ======= ======= =========================================================
 
-RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the time of a run at cap c.
+RUN(c) = c * ITER_CLOCKS + RUN_OVERHEAD is the budget value of a run at
+cap c.
 
 **Rule 1, limit.** GI after the run is below ``GI_LIMIT``.
 
@@ -779,16 +790,21 @@ S_O back.
 
 O is stopped in a clock s (STOPCLK) only when some clock t from s -
 STOP_LAT to s had t >= S_O(t), and it is stopped no later than STOP_LAT
-clocks after the first clock t at which O is decoding and t >= S_O(t). A
-sector that is retired for another reason first is not stopped, and the
-stop is final.
+clocks after the first clock t at which O is decoding and t >= S_O(t). This
+bound holds while Y's beats arrive in consecutive clocks. Each clock without
+a beat of Y after the stop time delays the stop by one clock, and Y's
+deadline moves by the same clock. A sector that is retired for another
+reason first is not stopped, and the stop is final. A stop time whose
+candidate leaves the candidates within STOP_LAT clocks after it is reached
+may be dropped.
 
 **Later-pass jobs.** A job of a later pass of O is offered (``job_valid``)
 only in a clock t at which S_O(t) is none or t + JOB_CLOCKS <= S_O(t). A
 job that starts therefore ends before O's stop time, and a stop never waits
 for a detector job.
 
-At the stop, the following happens to O, and it is then retired with RSN 3.
+At the stop, the following happens to O, and it is then retired with RSN 3
+unless the sample-array rule of Section 6.6 retires it first.
 
 * Jobs of O that have not started are dropped, and started jobs run to
   their ``job_done``. If O's current pass has begun and not completed,
@@ -840,11 +856,13 @@ cuts a pass. A sector held back waits, and it is retired by the next marker
 (RSN 4) unless an array is freed first or it is stopped.
 
 A marker that finds every sample array taken retires the oldest holder with
-RSN 4 and gives its array to the new sector in the same clock. No job of
-that sector is then in flight. Its run, if started, ends after its current
-iteration with its end pass and is reported. A run that is ready but not
-yet offered is dropped, and an offered run is stopped once taken. When that run converges, the sector is retired with
-RSN 0.
+RSN 4 and gives its array to the new sector in the same clock, which is its
+RETCLK. No job of that sector is then in flight. A sector that was stopped
+and still holds its array, because its run has not ended, is retired by this
+rule as well, with RSN 4, and keeps its STOPCLK. Its run, if started, ends
+after its current iteration with its end pass and is reported. A run that is
+ready but not yet offered is dropped, and an offered run is stopped once
+taken. When that run converges, the sector is retired with RSN 0.
 
 Result sets follow a similar rule. A marker that takes the last free
 result set, leaving none free, retires the oldest sector other than the new
@@ -904,8 +922,8 @@ addresses. Reset values apply to both builds unless two are given.
 Offset  Name           Access Reset         Fields
 ======= ============== ====== ============= ===============================================
 0x000   CTRL           RW     0x00000002    [0] ENABLE, [2:1] LLR_MODE (0 none, 1 failed,
-                                            2 all)
-0x004   STATUS         RO     0x00000001    [0] IDLE, [1] RECEIVING, [5:2] sectors held
+                                            2 all, 3 acts as 0)
+0x004   STATUS         RO     0x00000001    [0] IDLE, [1] RECEIVING, [5:2] result sets held
 0x008   IRQ_STATUS     W1C    0             [0] FAILED, [1] LOST, [2] OVERRUN,
                                             [3] TRUNCATED, [4] FRAME
 0x00C   IRQ_ENABLE     RW     0             Same bits as IRQ_STATUS, always writable
@@ -939,11 +957,18 @@ Offset  Name           Access Reset         Fields
 ======= ============== ====== ============= ===============================================
 
 Unlisted bits read as zero and ignore writes. Counters are 32 bits and wrap.
-A counter counts a frame when its status beat is taken. IRQ_STATUS bit
-FAILED and FRAME are set by the same event, TRUNCATED and OVERRUN when the
-status beat of such a frame is taken, and LOST with ``CNT_LOST``. ``irq`` is
-high while any bit of IRQ_STATUS AND IRQ_ENABLE is set. STATUS.IDLE is set
-when no sector is held and no frame is being sent.
+A counter counts a frame when its status beat is taken, ``CNT_IN`` a marker
+when it is taken and ``CNT_LOST`` a sector when it is lost, and the count
+changes in the clock after that event. The IRQ_STATUS bits are set in the
+same clock as the counters. FRAME is set by the status beat of every sector
+frame, status-only frames included, and FAILED by that of a frame with
+OUT 2. TRUNCATED and OVERRUN are set by the status beat of such a frame,
+and LOST with ``CNT_LOST``. An event that sets a bit in the clock of a
+W1C write to that bit leaves the bit set. ``irq`` is high while any bit of
+IRQ_STATUS AND IRQ_ENABLE is set. STATUS.IDLE is set when no sector is
+held and no frame is being sent, two clocks after the clock in which the
+last beat of the last frame is taken, so a configuration write in the
+third clock after that beat is accepted.
 
 The register header ``sw/azr_regs.h`` gives the same map.
 

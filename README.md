@@ -141,7 +141,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 54 of 59 large (124 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
 | 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
 | 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
-| Full load, early stop off, detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
+| Full load, early stop off, `BUDGET` 0xFFFF000F (`LATENCY_ALLOW` 0xFFFF, `POOL_SECTORS` 15), detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 97.8 % and 96.8 %, 16 of 18 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
@@ -189,8 +189,8 @@ undecided, as listed below.
   0.3 dB comparison and the check limit were not measured again.
 * Full-load throughput of the LDPC decoder is 13.00 iterations per sector
   time in the large build and 14.12 in the small build against 16, with
-  2.00 detector passes (`make test-throughput`, sectors 8 to 39 of 48),
-  after two attempts. Later runs yield to first runs, and at full load the
+  2.00 detector passes, with `BUDGET` 0xFFFF000F (`make test-throughput`,
+  sectors 8 to 39 of 48), after two attempts. Later runs yield to first runs, and at full load the
   detector is saturated, so a yielded later run's sector gets no further
   pass before it is retired, and the decoder idles until the next later
   pass ends. Before the yield the large build gave 14.41. Reaching 16 would
@@ -225,11 +225,6 @@ undecided, as listed below.
   top-level cases that bind it. Run ownership of the scheduler is bounded
   at 8 clocks, because the run of an overrun victim goes on without an
   owner.
-* A stop takes effect at most 15 clocks (large) or 23 clocks (small) after
-  its stop time while samples arrive at line rate, within STOP_LAT (24).
-  The scheduler sees a sector's progress in whole words, so a pause in the
-  sample stream right after a stop time delays the stop by the length of
-  the pause, beyond STOP_LAT.
 * A marker that takes the last free result set retires the oldest decoding
   sector only once that sector's first run has ended (Interface
   Specification, Section 6.6), so a first pass is never cut by it and the
