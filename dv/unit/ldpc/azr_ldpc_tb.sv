@@ -523,6 +523,8 @@ module azr_ldpc_tb;
   int   iter_clock;
   int   iter_sum;
   int   iter_count;
+  int   iter_min;
+  int   iter_max;
   int   stray_reads;
   int   drain_overlap;
   int   decoder_merges;
@@ -581,6 +583,8 @@ module azr_ldpc_tb;
         if (iter_clock >= 0 && u_dut.u_ctrl.candidate_iter != 5'd1 && measuring) begin
           iter_sum   <= iter_sum + clock_count - iter_clock;
           iter_count <= iter_count + 1;
+          if (clock_count - iter_clock < iter_min) iter_min <= clock_count - iter_clock;
+          if (clock_count - iter_clock > iter_max) iter_max <= clock_count - iter_clock;
         end
         iter_clock <= clock_count;
       end
@@ -698,6 +702,8 @@ module azr_ldpc_tb;
     gap_max             = 0;
     iter_sum            = 0;
     iter_count          = 0;
+    iter_min            = 1 << 30;
+    iter_max            = 0;
     cfg                 = '0;
     run_valid           = 1'b0;
     run                 = '0;
@@ -906,8 +912,8 @@ module azr_ldpc_tb;
       errors++;
     end
     if (iter_count > 0) begin
-      $display("azr_ldpc_tb: %0d clocks per iteration (mean of %0d)", iter_sum / iter_count,
-               iter_count);
+      $display("azr_ldpc_tb: %0.2f clocks per iteration (mean of %0d, %0d to %0d)",
+               real'(iter_sum) / real'(iter_count), iter_count, iter_min, iter_max);
     end else begin
       $error("azr_ldpc_tb: no iteration measured");
       errors++;

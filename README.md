@@ -127,7 +127,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Top level, both builds, both simulators | status, SEGMASK, data and LLR beats of every sector equal to the model in every case; stop times, overrun victims and the last-set rule checked at the ports from the clock stamps | bit-exact | `make test-top` |
 | Detector, LDPC and posterior-memory units, both builds, both simulators | every output equal to the model | bit-exact | `make test-det`, `make test-ldpc` |
 | Outer decoder and output units, both simulators | every output equal to the model or to the frame rules | bit-exact | `make test-outer-unit`, `make test-output-unit` |
-| LDPC clocks per iteration | 291 large, 581 small | about 290 | `make test-ldpc` |
+| LDPC clocks from one iteration start to the next within a run | 290 to 292 large (mean 291.29), 580 to 582 small (mean 581.04) | about 290 | `make test-ldpc` |
 | LDPC clocks from one run's last read to the next run's first | 4 | | `make test-ldpc` |
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
 | BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
