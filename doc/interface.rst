@@ -467,16 +467,19 @@ plus a term for every check that an odd number of the candidate's positions
 touch, which is +1 when the check is not in U and -1 when it is. A position
 is supported when at least three of its four checks are in U. A candidate
 is accepted when it zeroes both BCH syndromes and either its unsatisfied
-count is at most ``CHECK_LIMIT`` or every one of its positions is
-supported. Wrong LDPC parity bits keep their checks unsatisfied whatever
-candidate is applied, so the second test looks only at the candidate's own
-positions. In rank order, the first accepted candidate is applied. The
-sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty candidate),
-and its corrected positions in CORR in ascending order. When no candidate
-is accepted, it leaves as failed with OUT 2 and BCH 3, uncorrected. The
-empty candidate has no position, so it is always accepted, and an
-unconverged sector whose syndromes are zero leaves with OUT 1 and BCH 1
-whatever its unsatisfied count.
+count is at most ``CHECK_LIMIT``, or every one of its positions is
+supported and its unsatisfied count is at most SUPPORT_LIMIT (24, the
+checks of six wrong LDPC parity bits). Wrong parity bits keep their checks
+unsatisfied whatever candidate is applied, so the second test looks at the
+candidate's own positions, and its limit keeps it from sectors with many
+wrong bits, in which many correct positions are supported. In rank order,
+the first accepted candidate is applied. The sector then leaves with OUT 1
+and BCH 2 (BCH 1 for the empty candidate), and its corrected positions in
+CORR in ascending order. When no candidate is accepted, it leaves as
+failed with OUT 2 and BCH 3, uncorrected. The empty candidate has no
+position, so an unconverged sector whose syndromes are zero leaves with
+OUT 1 and BCH 1 when at most SUPPORT_LIMIT checks are unsatisfied, or at
+most ``CHECK_LIMIT`` when that is larger.
 
 5.8 Erasure detection
 ---------------------
