@@ -225,7 +225,8 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
     std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
     c.unsatisfied = static_cast<int>(left.size());
     c.syndromes_zero = c1 == 0 && c3 == 0;
-    c.accepted = c.syndromes_zero && (c.unsatisfied <= check_limit || c.supported);
+    c.accepted = c.syndromes_zero &&
+                 (c.unsatisfied <= check_limit || (c.supported && c.unsatisfied <= kSupportLimit));
   }
   out.ranked = cands;
 

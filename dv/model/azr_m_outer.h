@@ -12,6 +12,7 @@ namespace azr {
 constexpr int kListSize  = 16;
 constexpr int kNoPos     = -1;
 constexpr int kPairTrial = -1;   // source of the pair, empty and single candidates
+constexpr int kSupportLimit = 24;   // unsatisfied checks up to which support admits a candidate
 
 // ============================================================================
 // GF(2^16) beyond gf_mul
@@ -42,7 +43,7 @@ struct OuterCandidate {
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
   bool supported      = false;    // every position has three or four checks in U
-  bool accepted       = false;    // syndromes zero, count within the limit or supported
+  bool accepted       = false;    // syndromes zero, within the limit or supported within kSupportLimit
 };
 
 struct OuterResult {
@@ -59,7 +60,8 @@ struct OuterResult {
 
 // Decodes an unconverged sector from its kN reported LLRs. The first ranked
 // candidate that zeroes both syndromes and either leaves at most check_limit
-// unsatisfied checks or has all its positions supported is applied.
+// unsatisfied checks, or has all its positions supported and leaves at most
+// kSupportLimit, is applied.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices
