@@ -657,8 +657,9 @@ and inside U (b). Alongside the cancellation, it marks the candidate
 supported when every position it holds has at least three of its four
 membership bits set. The candidate is accepted when the sums of its
 elements and their cubes equal s1 and s3 and either
-\|U\| + a <= CHECK_LIMIT + b or the candidate is supported. The empty
-candidate holds no position, so it is always supported and accepted. Every
+\|U\| + a <= CHECK_LIMIT + b, or the candidate is supported and
+\|U\| + a <= 24 + b (SUPPORT_LIMIT). The empty candidate holds no position,
+so it is always supported. Every
 candidate goes through the confirmation, and the accepted one of least
 (score, entry) is the one that the ranked search of the specification
 applies, so no sort is needed. The entry is 0 for the closed form and 1 + t

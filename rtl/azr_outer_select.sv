@@ -44,6 +44,7 @@ module azr_outer_select
   localparam int CIRCS = 4;
   localparam int CAND_CHECKS = SLOTS * CIRCS;
   localparam int SUPPORT_CHECKS = 3;
+  localparam int SUPPORT_LIMIT = 24;
   localparam int DELTA_W = $clog2(CAND_CHECKS + 1);
   localparam int LANE_W = $clog2(WORD_POS);
   localparam int ROOT_REQS = 2 * CANDS;
@@ -336,7 +337,9 @@ module azr_outer_select
   logic [DELTA_W-1:0] k3_removed_q;
   logic [U_COUNT_W:0] k3_count;
   logic [U_COUNT_W:0] k3_allowed;
+  logic [U_COUNT_W:0] k3_support_allowed;
   logic               k3_in_limit;
+  logic               k3_in_support;
   logic               k3_confirmed;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -362,8 +365,10 @@ module azr_outer_select
   // Removed checks are members of U, so the count never goes below zero
   assign k3_count     = (U_COUNT_W + 1)'(u_count) + (U_COUNT_W + 1)'(k3_added_q);
   assign k3_allowed   = (U_COUNT_W + 1)'(check_limit) + (U_COUNT_W + 1)'(k3_removed_q);
-  assign k3_in_limit  = k3_count <= k3_allowed;
-  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_supported_q);
+  assign k3_support_allowed = (U_COUNT_W + 1)'(SUPPORT_LIMIT) + (U_COUNT_W + 1)'(k3_removed_q);
+  assign k3_in_limit        = k3_count <= k3_allowed;
+  assign k3_in_support      = k3_supported_q && (k3_count <= k3_support_allowed);
+  assign k3_confirmed       = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
 
   // Least key among the confirmed candidates
   logic              best_found_q;
@@ -577,11 +582,11 @@ module azr_outer_select
       cand_valid |-> (state_q == SEL_COLLECT) && (cand.index == collected_q))
   else $error("azr_outer_select: candidate record out of order");
 
-  // The empty candidate has no position, so it is supported and accepted
-  a_empty_accepted :
+  // The empty candidate has no position, so it is always supported
+  a_empty_supported :
   assert property (@(posedge clk) disable iff (!rst_n)
-      k3_valid_q && k3_live_q && k3_empty_q |-> (k3_present_q == '0) && k3_confirmed)
-  else $error("azr_outer_select: empty candidate not accepted");
+      k3_valid_q && k3_live_q && k3_empty_q |-> (k3_present_q == '0) && k3_supported_q)
+  else $error("azr_outer_select: empty candidate not supported");
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
