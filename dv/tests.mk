@@ -103,8 +103,10 @@ test-outer: $(BUILD)/model/azr_outer_test
 
 # Every global iteration up to GI_LIMIT, outside CI for its run time, at the
 # operating SNR and just above it, and sectors read with the equalizer and NP
-# registers of another channel
+# registers of another channel. Then more sectors of which only the Le_det
+# and one-iteration states are taken.
 OUTER_LIMIT_SNR ?= $(OUTER_SNR) 14.85
+OUTER_EARLY     ?= 4000
 
 test-outer-limit: $(BUILD)/model/azr_outer_test
 	status=0; \
@@ -112,6 +114,7 @@ test-outer-limit: $(BUILD)/model/azr_outer_test
 	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 || status=1; \
 	  $< --limit-only $(OUTER_POINT) --snr $$snr --gi 8 --foreign 1 --sectors $(OUTER_FOREIGN) || status=1; \
 	done; \
+	$< --limit-only --early-only $(OUTER_POINT) --sectors $(OUTER_EARLY) --seed 2 || status=1; \
 	exit $$status
 
 # The galois package comes from the virtual environment that .ci/run sets up

@@ -659,15 +659,12 @@ struct HopelessKind {
   int  most;
   bool info_only;
   int  sectors;
-  bool known;       // a listed known issue, printed and not failed
 };
 
-// Heavier sectors leave so many checks in U that random positions are often
-// supported, and the support test then admits false corrections
 constexpr HopelessKind kHopeless[] = {
-    {"all positions",         30,   70, false, 2000, false},
-    {"information positions", 30,   70, true,  2000, false},
-    {"all positions",         300, 3000, false, 1000, true},
+    {"all positions",         30,   70, false, 2000},
+    {"information positions", 30,   70, true,  2000},
+    {"all positions",         300, 3000, false, 1000},
 };
 constexpr int kHopelessKinds = sizeof(kHopeless) / sizeof(kHopeless[0]);
 
@@ -719,21 +716,12 @@ void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
       t.missed.insert(t.missed.end(), tally[w][k].missed.begin(), tally[w][k].missed.end());
     }
     std::sort(t.missed.begin(), t.missed.end());
-    if (!kind.known)
-      for (const auto &m : t.missed)
-        std::printf("miss  hopeless sector %d (|U| %d) delivered as corrected\n", m.first, m.second);
-    std::printf("%shopeless sectors (DR-10), %d to %d wrong bits in %s: %d of %d delivered as corrected "
-                "(%.2f %%), %d of %d (%.1f %%) would be by the BCH syndromes alone\n",
-                kind.known ? "KNOWN ISSUE  " : "", kind.least, kind.most, kind.where, t.delivered, kind.sectors,
-                100.0 * t.delivered / kind.sectors, t.bch_only, kind.sectors, 100.0 * t.bch_only / kind.sectors);
-    if (kind.known) {
-      if (!t.missed.empty()) {
-        std::printf("  |U| of those delivered:");
-        for (const auto &m : t.missed) std::printf(" %d", m.second);
-        std::printf("\n");
-      }
-      continue;
-    }
+    for (const auto &m : t.missed)
+      std::printf("miss  hopeless sector %d (|U| %d) delivered as corrected\n", m.first, m.second);
+    std::printf("hopeless sectors (DR-10), %d to %d wrong bits in %s: %d of %d delivered as corrected (%.2f %%), "
+                "%d of %d (%.1f %%) would be by the BCH syndromes alone\n",
+                kind.least, kind.most, kind.where, t.delivered, kind.sectors, 100.0 * t.delivered / kind.sectors,
+                t.bch_only, kind.sectors, 100.0 * t.bch_only / kind.sectors);
     check(t.delivered == 0, "no hopeless sector delivered as corrected");
   }
   std::printf("hopeless sectors: %.2f s\n", seconds_since(t0));
@@ -804,7 +792,7 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
     int s3 = 0;
     azr::bch_syndromes(hd.data(), s1, s3);
     const int  left = azr::ldpc_unsatisfied(w.data());
-    const bool ok   = s1 == 0 && s3 == 0 && (left <= g_limit || supported);
+    const bool ok   = s1 == 0 && s3 == 0 && (left <= g_limit || (supported && left <= azr::kSupportLimit));
     if (ok != c.accepted || supported != c.supported || left != c.unsatisfied) return false;
   }
   return true;
@@ -879,6 +867,112 @@ void test_wrong_codeword() {
   check(data, "wrong codeword delivered as decoded");
 }
 
+// A false weight-3 trial of three correct bits at |LLR| 1 ranks ahead of the
+// right strong pair, and nine wrong parity bits, one on each of nine checks of
+// the triple, give both of them support. Both counts exceed SUPPORT_LIMIT.
+void test_weak_triple(std::mt19937 &rng) {
+  const int bias = 192;
+  const std::vector<int> pair = {1000, 20000};
+  int s1 = 0;
+  int s3 = 0;
+  syndromes_of(pair, s1, s3);
+
+  // Triple whose syndromes equal the pair's, with no check shared
+  std::vector<int> triple;
+  std::set<int> used;
+  const auto add_checks = [&](int v) {
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    for (int c : checks)
+      if (!used.insert(c).second) return false;
+    return true;
+  };
+  for (int tries = 0; triple.empty() && tries < 10000; ++tries) {
+    used.clear();
+    add_checks(pair[0]);
+    add_checks(pair[1]);
+    const int x = static_cast<int>(rng() % kK);
+    int roots[2];
+    if (azr::outer_solve(s1 ^ element(x), s3 ^ azr::gf_cube(element(x)), roots) != 2 || !roots[0] || !roots[1])
+      continue;
+    std::vector<int> t = {x, azr::outer_position(roots[0]), azr::outer_position(roots[1])};
+    bool ok = t[1] != kNoPos && t[2] != kNoPos;
+    for (int v : t) ok = ok && v != pair[0] && v != pair[1] && add_checks(v);
+    if (ok && t[0] != t[1] && t[0] != t[2]) triple = t;
+  }
+  check(!triple.empty(), "weak triple with the syndromes of the pair found");
+  if (triple.empty()) return;
+
+  // Nine weak wrong parity bits, one on each of three checks of every triple position
+  Background b = coset_background(100);
+  for (int v : triple) b.mag[v] = 1;
+  Pattern p{pair, {127, 127}};
+  for (int v : triple) {
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    for (int k = 0; k < 3; ++k) {
+      for (int q : parity_on_check()[checks[k]]) {
+        int theirs[4];
+        azr::ldpc_position_checks(q, theirs);
+        bool alone = true;
+        for (int c : theirs) alone = alone && (c == checks[k] || !used.count(c));
+        if (!alone) continue;
+        for (int c : theirs)
+          if (c != checks[k]) used.insert(c);
+        p.pos.push_back(q);
+        p.mag.push_back(3);
+        break;
+      }
+    }
+  }
+  const std::vector<int> llr = word_llr(b, p);
+  OuterResult r;
+  azr::outer_decode(llr.data(), bias, g_limit, r);
+  std::vector<int> sorted = triple;
+  std::sort(sorted.begin(), sorted.end());
+  const int lead  = r.ranked.empty() ? -1 : 0;
+  int       right = -1;
+  for (size_t i = 0; i < r.ranked.size(); ++i)
+    if (cand_positions(r, static_cast<int>(i)) == pair) right = static_cast<int>(i);
+  std::printf("weak triple %d %d %d ahead of the pair %d %d with %zu wrong parity bits: |U| %d, triple score %d count "
+              "%d, pair score %d count %d, BCH %d\n",
+              sorted[0], sorted[1], sorted[2], pair[0], pair[1], p.pos.size() - 2, r.unsatisfied,
+              lead >= 0 ? r.ranked[lead].score : -1, lead >= 0 ? r.ranked[lead].unsatisfied : -1,
+              right >= 0 ? r.ranked[right].score : -1, right >= 0 ? r.ranked[right].unsatisfied : -1, r.bch);
+  check(p.pos.size() == 11 && r.unsatisfied == 44, "weak triple: nine parity bits, 44 checks unsatisfied");
+  check(lead >= 0 && cand_positions(r, lead) == sorted && r.ranked[lead].score == 3 + bias &&
+            r.ranked[lead].supported && r.ranked[lead].unsatisfied == 38,
+        "weak triple ranked first, supported, 38 checks left");
+  check(right >= 0 && r.ranked[right].supported && r.ranked[right].unsatisfied == 36,
+        "strong pair supported, 36 checks left");
+  check(r.bch == 3 && r.count == 0, "weak triple and strong pair both above SUPPORT_LIMIT, BCH 3");
+  check(acceptance_matches(llr, r), "acceptance equals a full recount (weak triple)");
+}
+
+// Five wrong information bits that form a BCH codeword zero both syndromes
+// and leave 20 checks in U. The rule accepts the empty candidate, so the
+// sector leaves with OUT 1 and five wrong bits, as a converged wrong codeword
+// would. The check is that the model follows the rule.
+void test_weight5_codeword() {
+  const std::vector<int> e = {8032, 8459, 9722, 14629, 25736};
+  int s1 = 0;
+  int s3 = 0;
+  syndromes_of(e, s1, s3);
+  check(s1 == 0 && s3 == 0, "weight-5 pattern is a BCH codeword");
+  const Background b = coset_background(100);
+  const std::vector<int> llr = word_llr(b, Pattern{e, {6, 9, 12, 15, 18}});
+  OuterResult r;
+  azr::outer_decode(llr.data(), g_bias, g_limit, r);
+  const int out = r.bch == 1 || r.bch == 2 ? 1 : 2;
+  int wrong = static_cast<int>(e.size());
+  for (int v : applied(r)) wrong += std::find(e.begin(), e.end(), v) == e.end() ? 1 : -1;
+  std::printf("LIMIT OF THE RULE  weight-5 BCH codeword in the information bits, |LLR| 6 to 18: s1 %d s3 %d, |U| %d, "
+              "OUT %d BCH %d, %d corrected, leaves with %d wrong bits\n",
+              r.s1, r.s3, r.unsatisfied, out, r.bch, r.count, wrong);
+  check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 20 && r.bch == 1 && r.count == 0,
+        "weight-5 BCH codeword: empty candidate accepted within SUPPORT_LIMIT, OUT 1, BCH 1");
+}
+
 void test_corners(std::mt19937 &rng) {
   auto t0 = std::chrono::steady_clock::now();
   OuterResult r;
@@ -906,8 +1000,18 @@ void test_corners(std::mt19937 &rng) {
     std::mt19937 draw(11);
     add_parity(draw, six, 0, 6);
     azr::outer_decode(word_llr(b, six).data(), g_bias, 0, r);
-    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > 4 && r.bch == 1 && r.count == 0,
-          "zero syndromes leave with BCH 1 whatever the unsatisfied count");
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > 4 && r.unsatisfied <= azr::kSupportLimit && r.bch == 1 &&
+              r.count == 0,
+          "zero syndromes leave with BCH 1 up to SUPPORT_LIMIT at CHECK_LIMIT 0");
+    Pattern seven;
+    add_parity(draw, seven, 0, 7);
+    const std::vector<int> many = word_llr(b, seven);
+    azr::outer_decode(many.data(), g_bias, g_limit, r);
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > azr::kSupportLimit && r.bch == 3 && r.count == 0,
+          "zero syndromes above SUPPORT_LIMIT and CHECK_LIMIT leave with BCH 3");
+    check(acceptance_matches(many, r), "acceptance equals a full recount (seven parity bits)");
+    azr::outer_decode(many.data(), g_bias, r.unsatisfied, r);
+    check(r.bch == 1 && r.count == 0, "zero syndromes within a CHECK_LIMIT above SUPPORT_LIMIT leave with BCH 1");
   }
 
   // Support: a wrong information bit with wrong parity bits on its checks
@@ -1036,6 +1140,8 @@ void test_corners(std::mt19937 &rng) {
     check(same == words, "acceptance by U equals a full recount");
   }
 
+  test_weak_triple(rng);
+  test_weight5_codeword();
   test_wrong_codeword();
   std::printf("corner cases: %.2f s\n", seconds_since(t0));
 }
@@ -1045,15 +1151,16 @@ void test_corners(std::mt19937 &rng) {
 // ============================================================================
 
 struct OperatingPoint {
-  double   snr       = 14.79;
-  double   density   = 1.75;
-  double   llr_units = 4.0;
-  uint32_t ldpc      = 0x8986;
-  int      sectors   = 1000;   // unconverged after the first global iteration, at least
-  int      gi        = 2;      // global iterations whose unconverged states are measured
-  int      threads   = 2;
-  uint64_t seed      = 1;
-  bool     foreign   = false;  // registers of another channel's front end
+  double   snr        = 14.79;
+  double   density    = 1.75;
+  double   llr_units  = 4.0;
+  uint32_t ldpc       = 0x8986;
+  int      sectors    = 1000;    // unconverged after the first global iteration, at least
+  int      gi         = 2;       // global iterations whose unconverged states are measured
+  int      threads    = 2;
+  uint64_t seed       = 1;
+  bool     foreign    = false;   // registers of another channel's front end
+  bool     early_only = false;   // only the Le_det and one-iteration states, of `sectors` sectors
 };
 
 constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
@@ -1066,6 +1173,12 @@ constexpr int kLimitMargin = 4;
 // every position supported) and each of its two tests alone
 enum Rule { kSpecified, kCountAlone, kSupportAlone, kRules };
 
+// States a sector can hand to the outer decoder: the end of a global
+// iteration, Le_det alone (retired before its first end pass) and the end of
+// a first run cut after one iteration
+enum StateKind { kGlobal, kDetOnly, kOneIteration, kKinds };
+const char *const kKindName[kKinds] = {"global iteration", "Le_det alone", "first run cut after one iteration"};
+
 struct LimitCandidate {
   int  unsatisfied = 0;
   bool supported   = false;
@@ -1073,15 +1186,17 @@ struct LimitCandidate {
 };
 
 bool accepts(const LimitCandidate &c, int rule, int limit) {
+  const bool by_support = c.supported && c.unsatisfied <= azr::kSupportLimit;
   if (rule == kCountAlone) return c.unsatisfied <= limit;
-  if (rule == kSupportAlone) return c.supported;
-  return c.unsatisfied <= limit || c.supported;
+  if (rule == kSupportAlone) return by_support;
+  return c.unsatisfied <= limit || by_support;
 }
 
 // One unconverged state of a sector, as the outer decoder sees it
 struct LimitSample {
   int info_errors   = 0;
   int parity_errors = 0;
+  int unsatisfied   = 0;    // |U|
   int correct       = -1;   // index in cands of the right correction
   std::vector<LimitCandidate> cands;   // candidates zeroing both syndromes, rank order
 };
@@ -1089,14 +1204,36 @@ struct LimitSample {
 struct LimitTally {
   long sectors     = 0;   // sectors decoded
   long unconverged = 0;   // unconverged after the first global iteration
-  long states      = 0;   // unconverged states, every global iteration
+  long states      = 0;   // unconverged states
   long correctable = 0;   // states whose right correction is a candidate
+  long with_cands  = 0;   // states with a candidate zeroing both syndromes
+  double u_sum     = 0;   // sum of |U| over the states
   long by_gi[azr::kGiMax][2] = {};   // states and correctable states per global iteration
   long rejected[kRules][kLimitMax + 1] = {};
   long admitted[kRules][kLimitMax + 1] = {};
   long right[kRules][kLimitMax + 1]    = {};
   long false_supported = 0;       // states with a supported false candidate
   std::vector<int> false_least;   // least unsatisfied count of an unsupported false candidate per state
+
+  void add(const LimitTally &p) {
+    sectors += p.sectors;
+    unconverged += p.unconverged;
+    states += p.states;
+    correctable += p.correctable;
+    with_cands += p.with_cands;
+    u_sum += p.u_sum;
+    for (int g = 0; g < azr::kGiMax; ++g)
+      for (int k = 0; k < 2; ++k) by_gi[g][k] += p.by_gi[g][k];
+    for (int rule = 0; rule < kRules; ++rule) {
+      for (int l = 0; l <= kLimitMax; ++l) {
+        rejected[rule][l] += p.rejected[rule][l];
+        admitted[rule][l] += p.admitted[rule][l];
+        right[rule][l] += p.right[rule][l];
+      }
+    }
+    false_supported += p.false_supported;
+    false_least.insert(false_least.end(), p.false_least.begin(), p.false_least.end());
+  }
 };
 
 uint32_t reg_byte(int v, int lane) { return (static_cast<uint32_t>(v) & 0xFFu) << (8 * lane); }
@@ -1114,11 +1251,12 @@ void program(azr::Config &cfg, const azr_eq_design &d, uint32_t ldpc) {
   azr::config_write(cfg, 0x060, ldpc);
 }
 
-void tally(LimitTally &t, const LimitSample &sample, int g) {
+void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
   const auto shown = [&](const char *what, const LimitCandidate &c) {
-    std::printf("miss  check limit, global iteration %d: %s with %d unsatisfied checks%s, %d information and %d "
-                "parity bits wrong\n",
-                g + 1, what, c.unsatisfied, c.supported ? ", supported" : ", unsupported", sample.info_errors,
+    std::printf("miss  check limit, %s", kKindName[kind]);
+    if (kind == kGlobal) std::printf(" %d", g + 1);
+    std::printf(": %s with %d unsatisfied checks%s, |U| %d, %d information and %d parity bits wrong\n", what,
+                c.unsatisfied, c.supported ? ", supported" : ", unsupported", sample.unsatisfied, sample.info_errors,
                 sample.parity_errors);
   };
   if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], kSpecified, g_limit))
@@ -1131,6 +1269,8 @@ void tally(LimitTally &t, const LimitSample &sample, int g) {
 
   ++t.states;
   ++t.by_gi[g][0];
+  t.u_sum += sample.unsatisfied;
+  t.with_cands += !sample.cands.empty();
   if (sample.correct >= 0) ++t.correctable;
   if (sample.correct >= 0) ++t.by_gi[g][1];
   int  least     = 1 << 30;
@@ -1154,9 +1294,34 @@ void tally(LimitTally &t, const LimitSample &sample, int g) {
   }
 }
 
+// Outer decoding of one state, its candidates sorted out against the codeword
+void measure(LimitTally &t, const int *llr, const std::vector<uint8_t> &cw, const azr::Config &cfg, int kind, int g) {
+  LimitSample sample;
+  std::vector<int> errors;
+  for (int v = 0; v < kN; ++v) {
+    if (azr::hard(llr[v]) == cw[v]) continue;
+    if (v < kK) errors.push_back(v);
+    else ++sample.parity_errors;
+  }
+  sample.info_errors = static_cast<int>(errors.size());
+  OuterResult r;
+  azr::outer_decode(llr, cfg.bch_bias, cfg.check_limit, r);
+  sample.unsatisfied = r.unsatisfied;
+  for (const auto &c : r.ranked) {
+    if (!c.syndromes_zero) continue;
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    const bool right = pos == errors;
+    if (right) sample.correct = static_cast<int>(sample.cands.size());
+    sample.cands.push_back({c.unsatisfied, c.supported, right});
+  }
+  tally(t, sample, kind, g);
+}
+
 // Sectors through the channel and the schedule at the register caps, each
-// unconverged run giving one state
-void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t) {
+// unconverged run giving one state. Every sector also gives its Le_det and
+// one-iteration states, and with early_only those are all it gives.
+void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally *t) {
   azr_channel_cfg ch_cfg;
   ch_cfg.snr_db       = op.snr;
   ch_cfg.user_density = op.density;
@@ -1170,15 +1335,17 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
   std::vector<int> le_det(kN);
   std::vector<int> llr(kN);
   azr::LdpcResult run;
+  LimitTally &global = t[kGlobal];
   // Bounded, so an operating point where nearly every sector converges at
   // once ends with too few sectors rather than running on
-  const long most = 10L * share + block;
-  while (t.unconverged < share && t.sectors < most) {
+  const long most = op.early_only ? share : 10L * share + block;
+  const auto more = [&] { return (op.early_only ? global.sectors : global.unconverged) < share && global.sectors < most; };
+  while (more()) {
     azr_channel part(ch_cfg);
     ch_cfg.seed += static_cast<uint64_t>(op.threads);
     // A foreign front end keeps the registers of the worker's first channel,
     // so its sectors are read with a mismatched equalizer and NP filters
-    if (!op.foreign || t.sectors == 0) program(cfg, part.design(), op.ldpc);
+    if (!op.foreign || global.sectors == 0) program(cfg, part.design(), op.ldpc);
     std::vector<long> first(block);
     part.append_random(768);
     for (int s = 0; s < block; ++s) {
@@ -1194,110 +1361,115 @@ void limit_worker(const OperatingPoint &op, int worker, int share, LimitTally &t
     std::vector<int> y(adc.size());
     for (size_t k = 0; k < adc.size(); ++k) y[k] = eq.step(cfg, adc[k]);
 
-    for (int s = 0; s < block && t.unconverged < share && t.sectors < most; ++s) {
-      ++t.sectors;
+    for (int s = 0; s < block && more(); ++s) {
+      ++global.sectors;
       const azr::DetectorInput in = {y.data() + first[s], erased.data(), la.data()};
       std::fill(la.begin(), la.end(), 0);
+      azr::detect_pass(cfg, in, le_det.data());
+
+      // Retired before any end pass, then after a one-iteration first run
+      for (int v = 0; v < kN; ++v) llr[v] = azr::sat(le_det[v], azr::kLlrMax);
+      measure(t[kDetOnly], llr.data(), cws[s], cfg, kDetOnly, 0);
+      azr::ldpc_decode(le_det.data(), 1, cfg.norm, run, cfg.ldpc_no_early_stop == 0);
+      if (!run.converged) {
+        for (int v = 0; v < kN; ++v) llr[v] = azr::sat(le_det[v] + run.le_ldpc[v], azr::kLlrMax);
+        measure(t[kOneIteration], llr.data(), cws[s], cfg, kOneIteration, 0);
+      }
+      if (op.early_only) continue;
+
       const int passes = std::max(1, std::min({cfg.gi_limit, op.gi, azr::kGiMax}));
       for (int g = 0; g < passes; ++g) {
-        azr::detect_pass(cfg, in, le_det.data());
+        if (g > 0) azr::detect_pass(cfg, in, le_det.data());
         azr::ldpc_decode(le_det.data(), std::max(1, g == 0 ? cfg.cap_first : cfg.cap_later), cfg.norm, run,
                          cfg.ldpc_no_early_stop == 0);
         if (run.converged) break;
-        if (g == 0) ++t.unconverged;
+        if (g == 0) ++global.unconverged;
         std::copy(run.le_ldpc.begin(), run.le_ldpc.end(), la.begin());
-
-        // The state a stop at this point hands to the outer decoder
-        LimitSample sample;
-        std::vector<int> errors;
-        for (int v = 0; v < kN; ++v) {
-          llr[v] = azr::sat(le_det[v] + run.le_ldpc[v], azr::kLlrMax);
-          if (azr::hard(llr[v]) == cws[s][v]) continue;
-          if (v < kK) errors.push_back(v);
-          else ++sample.parity_errors;
-        }
-        sample.info_errors = static_cast<int>(errors.size());
-        OuterResult r;
-        azr::outer_decode(llr.data(), cfg.bch_bias, cfg.check_limit, r);
-        for (const auto &c : r.ranked) {
-          if (!c.syndromes_zero) continue;
-          std::vector<int> pos(c.pos, c.pos + c.count);
-          std::sort(pos.begin(), pos.end());
-          const bool right = pos == errors;
-          if (right) sample.correct = static_cast<int>(sample.cands.size());
-          sample.cands.push_back({c.unsatisfied, c.supported, right});
-        }
-        tally(t, sample, g);
+        for (int v = 0; v < kN; ++v) llr[v] = azr::sat(le_det[v] + run.le_ldpc[v], azr::kLlrMax);
+        measure(global, llr.data(), cws[s], cfg, kGlobal, g);
       }
     }
   }
 }
 
+// Figures of one kind of state at the CHECK_LIMIT reset value
+void print_kind(const LimitTally &t, int kind) {
+  std::printf("  %s: %ld states, mean |U| %.0f, %ld with a candidate zeroing both syndromes, %ld with the right "
+              "correction among them\n",
+              kKindName[kind], t.states, t.states ? t.u_sum / t.states : 0.0, t.with_cands, t.correctable);
+  std::printf("    at CHECK_LIMIT %d: specified rule %ld right corrections applied, %ld rejected, %ld false corrections "
+              "admitted; count alone %ld admitted; support alone %ld admitted\n",
+              g_limit, t.right[kSpecified][g_limit], t.rejected[kSpecified][g_limit], t.admitted[kSpecified][g_limit],
+              t.admitted[kCountAlone][g_limit], t.admitted[kSupportAlone][g_limit]);
+  std::printf("    states with a supported false candidate, whatever its count: %ld\n", t.false_supported);
+}
+
 void test_check_limit(const OperatingPoint &op) {
   auto t0 = std::chrono::steady_clock::now();
-  std::vector<LimitTally> parts(op.threads);
+  std::vector<LimitTally> parts(op.threads * kKinds);
   std::vector<std::thread> pool;
   for (int w = 0; w < op.threads; ++w) {
     const int share = op.sectors / op.threads + (w < op.sectors % op.threads ? 1 : 0);
-    pool.emplace_back(limit_worker, std::cref(op), w, share, std::ref(parts[w]));
+    pool.emplace_back(limit_worker, std::cref(op), w, share, &parts[w * kKinds]);
   }
   for (auto &th : pool) th.join();
 
-  LimitTally t;
-  for (const auto &p : parts) {
-    t.sectors += p.sectors;
-    t.unconverged += p.unconverged;
-    t.states += p.states;
-    t.correctable += p.correctable;
-    for (int g = 0; g < azr::kGiMax; ++g)
-      for (int k = 0; k < 2; ++k) t.by_gi[g][k] += p.by_gi[g][k];
-    for (int rule = 0; rule < kRules; ++rule) {
-      for (int l = 0; l <= kLimitMax; ++l) {
-        t.rejected[rule][l] += p.rejected[rule][l];
-        t.admitted[rule][l] += p.admitted[rule][l];
-        t.right[rule][l] += p.right[rule][l];
-      }
+  LimitTally kinds[kKinds];
+  LimitTally all;
+  for (int w = 0; w < op.threads; ++w) {
+    for (int k = 0; k < kKinds; ++k) {
+      kinds[k].add(parts[w * kKinds + k]);
+      all.add(parts[w * kKinds + k]);
     }
-    t.false_supported += p.false_supported;
-    t.false_least.insert(t.false_least.end(), p.false_least.begin(), p.false_least.end());
   }
+  const LimitTally &t = kinds[kGlobal];
 
-  // Largest limit at and below which the specified rule admits no false correction
+  // Largest limit at and below which the specified rule admits no false
+  // correction in any kind of state
   int safe = -1;
-  while (safe < kLimitMax && t.admitted[kSpecified][safe + 1] == 0) ++safe;
-  const int least_false = t.false_least.empty() ? -1 : *std::min_element(t.false_least.begin(), t.false_least.end());
+  while (safe < kLimitMax && all.admitted[kSpecified][safe + 1] == 0) ++safe;
+  const int least_false = all.false_least.empty() ? -1 : *std::min_element(all.false_least.begin(), all.false_least.end());
 
-  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %sstates of global iterations 1 "
-              "to %d: %ld sectors, %ld unconverged after the first global iteration, %ld unconverged states, %ld with the "
-              "right correction among the candidates\n",
-              op.snr, op.density, op.llr_units, op.ldpc, op.foreign ? "front end of another channel, " : "", op.gi,
-              t.sectors, t.unconverged, t.states, t.correctable);
-  std::printf("  unconverged states and right corrections among the candidates by global iteration:");
-  for (int g = 0; g < azr::kGiMax; ++g)
-    if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
-  std::printf("\n");
-  std::printf("  by CHECK_LIMIT, specified rule (count within the limit or every position supported), then the count alone\n");
-  std::printf("  limit   right applied   right rejected   false admitted   |   right applied   right rejected   false admitted\n");
-  for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
-    std::printf("  %5d   %13ld   %14ld   %14ld   |   %13ld   %14ld   %14ld\n", l, t.right[kSpecified][l],
-                t.rejected[kSpecified][l], t.admitted[kSpecified][l], t.right[kCountAlone][l], t.rejected[kCountAlone][l],
-                t.admitted[kCountAlone][l]);
-  std::printf("  support alone: %ld right corrections applied, %ld rejected, %ld false corrections admitted; %ld states "
-              "with a supported false candidate\n",
-              t.right[kSupportAlone][0], t.rejected[kSupportAlone][0], t.admitted[kSupportAlone][0], t.false_supported);
+  std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %s%ld sectors", op.snr, op.density,
+              op.llr_units, op.ldpc, op.foreign ? "front end of another channel, " : "", t.sectors);
+  if (op.early_only) std::printf(", Le_det and one-iteration states only\n");
+  else std::printf(", global iterations 1 to %d, %ld unconverged after the first\n", op.gi, t.unconverged);
+  if (!op.early_only) {
+    std::printf("  global iteration states: %ld, %ld with the right correction among the candidates; by global "
+                "iteration:",
+                t.states, t.correctable);
+    for (int g = 0; g < azr::kGiMax; ++g)
+      if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
+    std::printf("\n");
+    std::printf("  by CHECK_LIMIT over global iteration states, specified rule (count within the limit, or every "
+                "position supported and at most %d), then the count alone\n",
+                azr::kSupportLimit);
+    std::printf("  limit   right applied   right rejected   false admitted   |   right applied   right rejected   false admitted\n");
+    for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
+      std::printf("  %5d   %13ld   %14ld   %14ld   |   %13ld   %14ld   %14ld\n", l, t.right[kSpecified][l],
+                  t.rejected[kSpecified][l], t.admitted[kSpecified][l], t.right[kCountAlone][l],
+                  t.rejected[kCountAlone][l], t.admitted[kCountAlone][l]);
+    print_kind(t, kGlobal);
+  }
+  print_kind(kinds[kDetOnly], kDetOnly);
+  print_kind(kinds[kOneIteration], kOneIteration);
   std::printf("  largest limit at which the specified rule admits no false correction: %d (least count of an "
               "unsupported false candidate %d)\n",
               safe, least_false);
-  std::printf("  at CHECK_LIMIT %d: specified rule %ld right corrections rejected, %ld false corrections admitted; "
-              "count alone %ld rejected, %ld admitted\n",
-              g_limit, t.rejected[kSpecified][g_limit], t.admitted[kSpecified][g_limit], t.rejected[kCountAlone][g_limit],
-              t.admitted[kCountAlone][g_limit]);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
   const int bound = std::min(safe + 1, g_false_ahead);
   std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors%s, margin %d\n",
               g_limit, bound, g_false_ahead < (1 << 30) ? " and the pattern sweeps" : "", kLimitMargin);
-  check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
-  check(t.admitted[kSpecified][g_limit] == 0, "no false correction admitted at the CHECK_LIMIT reset value");
+  if (!op.early_only) check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
+  else check(t.sectors >= op.sectors, "enough sectors for the Le_det and one-iteration states");
+  for (int k = 0; k < kKinds; ++k) {
+    if (op.early_only && k == kGlobal) continue;
+    char what[160];
+    std::snprintf(what, sizeof(what), "%s: states measured", kKindName[k]);
+    check(kinds[k].states > 0, what);
+    std::snprintf(what, sizeof(what), "%s: no false correction admitted at the CHECK_LIMIT reset value", kKindName[k]);
+    check(kinds[k].admitted[kSpecified][g_limit] == 0, what);
+  }
   check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
 }
 
@@ -1388,6 +1560,10 @@ int main(int argc, char **argv) {
     const char *value = i + 1 < argc ? argv[i + 1] : "";
     if (arg == "--limit-only") {
       limit_only = true;
+      continue;
+    }
+    if (arg == "--early-only") {
+      op.early_only = true;
       continue;
     }
     if (arg == "--snr") op.snr = std::atof(value);
