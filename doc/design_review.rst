@@ -203,3 +203,44 @@ findings are given in the following table.
      - An access table that gives the output narrow reads of the data area makes a sector frame take about 517 clocks instead of the 259 that every latency term assumes.
      - The output reads the data area wide, one 128-bit beat per clock, as the access table of the microarchitecture states.
      - ``make test-long`` measures the latency of every sector that converges in its first global iteration; ``make test-output-unit`` checks full-rate frames
+
+The acceptance rule of outer decoding was changed so that wrong LDPC parity
+bits no longer veto a right correction, by a support test on the
+candidate's own positions beside the count test (Interface Specification,
+Section 5.7). The rule was reviewed in the same way before its RTL was
+final. The findings are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 32 32 23
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test
+   * - DR-26
+     - high
+     - A sector retired before any end pass reports Le_det alone, with about 600 wrong information bits and 1,600 unsatisfied checks. Many correct positions then have three of their four checks unsatisfied, and a pair candidate of two such positions that zeroes both syndromes is accepted by support, so the sector leaves with OUT 1 and 659 wrong bits (2.3 % of such states at 14.79 dB).
+     - The support test admits a candidate only while its unsatisfied count is at most SUPPORT_LIMIT (24, the checks of six wrong parity bits). Every false acceptance seen had at least 860 checks left.
+     - ``make test-outer`` and ``make test-outer-limit`` (states of Le_det alone and after a one-iteration run, false corrections counted under the full rule); hopeless sectors of 30 to 70 and of 300 to 3,000 wrong bits, none delivered
+   * - DR-27
+     - high
+     - A first run cut after one iteration leaves about 570 wrong information bits and 830 unsatisfied checks, and a trial of three supported positions is accepted (about 7 in 10,000 such states).
+     - As DR-26.
+     - As DR-26
+   * - DR-28
+     - low
+     - Three correct bits at \|LLR\| 1 form a trial ranked ahead of the right strong pair at \|LLR\| 127, and nine wrong parity bits, one on a check of each trial position, make the trial supported with 38 checks left, so it is applied.
+     - As DR-26. With 38 and 36 checks left, the trial and the pair are both rejected, and the sector fails with BCH 3.
+     - ``make test-outer``, directed case
+   * - DR-29
+     - low
+     - Five wrong information bits that form a word of the BCH code give zero syndromes and 20 unsatisfied checks, so the empty candidate is accepted and the sector leaves with OUT 1 and five wrong bits.
+     - None. Zero syndromes by chance occur in about 2^-32 of such sectors, the floor that a converged wrong codeword has as well (README, known issues).
+     - ``make test-outer``, directed case, outcome printed
+   * - DR-30
+     - low
+     - A wrong information bit that shares two of its checks with wrong parity bits has only two checks unsatisfied, so its right correction is accepted only by the count and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left.
+     - None in the rule. Relaxing support to two checks admits false corrections in sectors with many wrong bits. The miss is measured and listed (README, known issues).
+     - ``make test-outer``, sweep with two parity bits on checks of each wrong bit, measured only
