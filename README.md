@@ -67,9 +67,10 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   unsatisfied LDPC checks and an exact rank-based 16-least-reliable list,
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
   logarithm, the BCH word stored as a fixed coset, the first ranked candidate
-  that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks applied in the
-  sector frame, and an abandon that turns an overrun victim into its
-  status-only frame.
+  that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks, or at most 24
+  when each of its positions has three of its four checks unsatisfied,
+  applied in the sector frame, and an abandon that turns an overrun victim
+  into its status-only frame.
 * Output framer with sector frames (status, schedule and data beats) on
   TDEST 0 and LLR frames on TDEST 1, each in sequence order, interleaved
   beat by beat with sector-frame beats first, under backpressure, and a
@@ -130,10 +131,14 @@ beside the figure. The operating point is a user density of 1.75 with
 | LDPC clocks from one iteration start to the next within a run | 290 to 292 large (mean 291.29), 580 to 582 small (mean 581.04) | about 290 | `make test-ldpc` |
 | LDPC clocks from one run's last read to the next run's first | 4 | | `make test-ldpc` |
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
-| BCH, weight 2 or less | 910 of 910 corrected | all | `make test-outer` |
-| BCH, weight 3 with a position among the 16 least reliable | 600 of 600 corrected | 95 % | `make test-outer` |
-| BCH, hopeless sectors delivered as corrected | 0 of 400 | | `make test-outer` |
-| Check limit 4, 1,000 unconverged sectors at 14.79 dB | 0 correct corrections rejected, 0 false corrections admitted | 0 false | `make test-outer` |
+| BCH, weight 2 or less, LDPC parity bits right | 910 of 910 corrected | all | `make test-outer` |
+| BCH, weight 2 or less, with 1 to 6 wrong LDPC parity bits at random or one on a check of each wrong bit | 1,500 of 1,500 corrected | all | `make test-outer` |
+| BCH, weight 1 to 3, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 900 corrected (known issue) | all (weights 1 and 2) | `make test-outer` |
+| BCH, weight 3 with a position among the 16 least reliable, LDPC parity bits right | 600 of 600 corrected | 95 % | `make test-outer` |
+| BCH, weight 3 with a position among the 16 least reliable, with wrong LDPC parity bits | 600 of 600 corrected | 95 % | `make test-outer` |
+| BCH, hopeless sectors delivered as corrected | 0 of 4,000 with 30 to 70 wrong bits, 0 of 1,000 with 300 to 3,000 | | `make test-outer` |
+| Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 rejected, 0 false admitted; 1,033 states of Le_det alone and 1,033 after a one-iteration run, 0 false admitted | 0 false | `make test-outer` |
+| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 0 right corrections rejected, 0 false admitted (6,597 states); 14.85 dB: 2 of 256 right corrections rejected, 0 false admitted (6,244 states); Le_det-alone and one-iteration states of every run: 0 of 16,602 false admitted | 0 false | `make test-outer-limit` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
@@ -171,8 +176,9 @@ Section 2).
 The block is not declared release 1.0. Four parts of the LDPC decoder are
 not laid out, the units changed by the scheduling rework were not
 synthesized, laid out or checked at gate level again, the full-load LDPC
-throughput and the 200-sector budget target are missed, and one proof ends
-undecided, as listed below.
+throughput and the 200-sector budget target are missed, weight-two
+correction is missed where a wrong bit shares two checks with other wrong
+bits, and one proof ends undecided, as listed below.
 
 * No setting of the operating-point sweep meets the premise of the
   scheduling targets, that the mean demand at the 1e-2 crossing fits two
@@ -293,10 +299,24 @@ undecided, as listed below.
   six (`dv/tests/README.rst`, Section 9). Verilator builds take about half
   of the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
-  wait about 770 clocks behind an unconverged one. A correct correction that
-  leaves more than `CHECK_LIMIT` unsatisfied checks, for example one with
-  two wrong parity bits, is rejected, so such a sector fails with every
-  information bit right (5 of 1,155 at 14.85 dB in `make test-outer-limit`).
+  wait about 770 clocks behind an unconverged one.
+* The requirement to correct every pattern of weight two or less is missed
+  where a wrong information bit shares two of its four checks with other
+  wrong bits. Such a position has only two checks unsatisfied, so it is not
+  supported, and its right correction is accepted only when at most
+  `CHECK_LIMIT` checks are left. The sweep with two wrong parity bits on
+  checks of each wrong bit corrects 0 of 900 patterns of weight 1 to 3, and
+  at 14.85 dB one right correction in each front end's run is rejected this
+  way (`make test-outer`, `make test-outer-limit`). Accepting a position
+  with two checks unsatisfied would admit false corrections in sectors with
+  many wrong bits.
+* An unconverged sector whose information errors form a word of the BCH
+  code has zero syndromes and leaves with OUT 1 and BCH 1 when at most 24
+  checks are unsatisfied, with the wrong bits in its data. Five wrong bits
+  with 20 unsatisfied checks do this in a directed case of
+  `make test-outer`. Zero syndromes occur by chance in about 2^-32 of
+  sectors with wrong information bits, the floor that a converged wrong
+  codeword has as well.
 * The discarded late read response of a cancelled detector job (cover
   point `c_stale_response` of the window engine) is reached in the detector
   unit test, where a sample read waits at a held port across a flush of
