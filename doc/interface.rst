@@ -590,7 +590,8 @@ Event                                          Outcome
 Marker before 37,120 samples of the current    That sector leaves as status only, RSN 5, with
 sector                                         GI 0, ITERS 0, BCH 0 and every CORR 0xFFFF
 Marker while every sample array is taken       Oldest holder of a sample array retired, RSN 4,
-                                               after its run in progress (Section 6.6)
+                                               in the marker clock, its run in progress ending
+                                               after its current iteration (Section 6.6)
 Marker that takes the last free result set     Oldest sector still decoding retired, RSN 4,
                                                as at a stop (Section 6.6)
 Marker while no result set is free             Oldest sector whose status beat has not been
