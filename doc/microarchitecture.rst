@@ -429,8 +429,10 @@ RETCLK      The clock in which the entry is marked retired. With RSN 0 it is
             started job has reported, the clock of the stopped run's
             ``run_done``, or the clock after the stop when no job or run was
             left. A sector that a last-set marker retires keeps the marker
-            clock while it winds down. A buffer-full victim is retired in the
-            marker clock or at its run's ``run_done``.
+            clock while it winds down. A buffer-full victim is stamped with
+            the marker clock, also when its run goes on and is reported
+            later (with RSN 0 when that run converges), unless an earlier
+            last-set marker has stamped it.
 =========== ==================================================================
 
 4.5 Counters

@@ -320,8 +320,10 @@ module azr_sched_table
     result.state         = SECT_RETIRED;
     result.reason        = reason;
     result.has_smp       = 1'b0;
-    // A last-set marker stamps the retirement when it takes the set
-    result.stamps.retire = current.overflow ? current.stamps.retire : clock;
+    // A marker that retires the sector by the last-set or the sample-array
+    // rule stamps the retirement in its own clock, which the sector keeps
+    // while it winds down.
+    result.stamps.retire = (current.overflow || current.buf_full) ? current.stamps.retire : clock;
     return result;
   endfunction
 
@@ -448,14 +450,19 @@ module azr_sched_table
         sect_d[i].truncated = 1'b1;
       end
 
-      // Buffer-full victim. A started run ends after its current iteration.
-      // A victim that retires for another reason in this clock keeps that
-      // reason, so a pass cut by a stop keeps RSN 3 with its mask. One whose
-      // run has just ended goes no further, because its array is gone.
+      // Buffer-full victim, retired in the marker clock, unless an earlier
+      // last-set marker has already stamped it. A started run ends after its
+      // current iteration and keeps that stamp. A victim that retires for
+      // another reason in this clock keeps that reason, so a pass cut by a
+      // stop keeps RSN 3 with its mask. One whose run has just ended goes no
+      // further, because its array is gone.
       if (buf_full_oh[i]) begin
         sect_d[i].has_smp = 1'b0;
         if (sect_d[i].state != SECT_RETIRED) begin
           sect_d[i].buf_full = 1'b1;
+          if (!sect_d[i].overflow) begin
+            sect_d[i].stamps.retire = now_q;
+          end
           if ((sect_q[i].state != SECT_RUN) || run_done_oh[i]) begin
             sect_d[i] = retire(sect_d[i], RSN_BUF_FULL, now_q);
           end
@@ -610,6 +617,34 @@ module azr_sched_table
     assert property (@(posedge clk) disable iff (!rst_n)
         (sect_q[i].state != SECT_FREE) && (sect_q[i].stamps.stop != '0) |-> sect_q[i].stopped)
     else $error("azr_sched_table: sector %0d has a stop clock without a stop", i);
+
+    // A buffer-full victim is retired in its marker clock, unless a last-set
+    // marker retired it earlier, and keeps that stamp until the set is
+    // taken again.
+    a_buffer_full_stamp :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        buf_full_oh[i] && !sect_q[i].overflow
+        |=> !sect_q[i].buf_full || (sect_q[i].stamps.retire == $past(now_q)))
+    else $error("azr_sched_table: buffer-full victim %0d not stamped with its marker clock", i);
+
+    // The stamp of the clock before, held in a register of its own
+    logic [STAMP_W-1:0] retire_stamp_q;
+    logic               stamp_kept_q;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        retire_stamp_q <= '0;
+        stamp_kept_q   <= 1'b0;
+      end else begin
+        retire_stamp_q <= sect_q[i].stamps.retire;
+        stamp_kept_q   <= sect_q[i].buf_full && !(marker && !untracked && new_oh[i]);
+      end
+    end
+
+    a_buffer_full_stamp_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        stamp_kept_q |-> sect_q[i].stamps.retire == retire_stamp_q)
+    else $error("azr_sched_table: retirement clock of buffer-full victim %0d moved", i);
 
     a_retire_stamp :
     assert property (@(posedge clk) disable iff (!rst_n)
