@@ -434,7 +434,8 @@ module azr_sched_table
         end
       end
 
-      // Erased samples of the sector being received
+      // Erased samples of the sector being received. The count of a new
+      // sector's marker beat is loaded with the entry below.
       if (rx_valid && (rx_tag == TAG_W'(i)) && !marker) begin
         sect_d[i].erased = evt.erased;
       end
@@ -498,6 +499,7 @@ module azr_sched_table
         sect_d[i].smp        = SMP_SEL_W'(new_array);
         sect_d[i].seg_mask   = '1;
         sect_d[i].reason     = RSN_NONE;
+        sect_d[i].erased     = evt.erased;
         sect_d[i].lms_valid  = lms_valid;
         sect_d[i].lms_source = lms_source;
       end
@@ -645,6 +647,13 @@ module azr_sched_table
     assert property (@(posedge clk) disable iff (!rst_n)
         stamp_kept_q |-> sect_q[i].stamps.retire == retire_stamp_q)
     else $error("azr_sched_table: retirement clock of buffer-full victim %0d moved", i);
+
+    // A new entry starts with the erased samples of its marker beat, so a
+    // sector truncated after one beat reports them.
+    a_new_entry_erased :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        marker && !untracked && new_oh[i] |=> sect_q[i].erased == $past(evt.erased))
+    else $error("azr_sched_table: new entry %0d without the erased samples of its marker beat", i);
 
     a_retire_stamp :
     assert property (@(posedge clk) disable iff (!rst_n)
