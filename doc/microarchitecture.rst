@@ -102,7 +102,13 @@ switches the working taps (``taps``). ``mark_pending`` is set while an
 accepted marker is still in the delay line, and STATUS.IDLE waits for it.
 The scheduler reports each new sector's tag (``alloc_valid``, ``alloc_tag``)
 so that ``azr_lms`` can follow its first-pass jobs, and copies ``lms_valid``
-and ``lms_source`` into the sector's entry at its marker.
+and ``lms_source`` into the sector's entry at its marker. ``alloc_cancel``
+is set with ``alloc_valid`` when the set's previous occupant gets a
+``cancel`` after the marker clock: an overrun victim in any detector pass,
+first or later, begun or not, and a truncated or stopped occupant whose
+cancel has not been sent yet. ``azr_lms`` then takes the next ``cancel``
+of that tag for the previous occupant and not as the end of the new
+sector's first pass.
 
 The scheduler takes a marker in the clock of ``evt.start``, and every
 decision of the marker (truncation, result set, sample array, the victims
@@ -563,6 +569,9 @@ held                      out   logic [3:0]
 events                    out   azr_events_t, sector_in and lost only
 output_busy               in    logic
 alloc_valid, alloc_tag    out   new sector's tag, to azr_lms
+alloc_cancel              out   logic, with alloc_valid: a cancel of
+                                the set's previous occupant follows,
+                                to azr_lms
 lms_valid, lms_source     in    from azr_lms
 ========================= ===== ==================================
 

@@ -21,6 +21,8 @@ module azr_lms
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                       alloc_valid,
     input  logic            [SET_SEL_W-1:0]            alloc_tag,
+    // The set's previous occupant is cancelled after the marker clock
+    input  logic                                       alloc_cancel,
     // First-pass results
     input  logic                                       job_done_valid,
     input  azr_job_done_t                              job_done,
@@ -424,9 +426,10 @@ module azr_lms
           grad_q[alloc_tag]       <= '0;
           head_valid_q[alloc_tag] <= '0;
           tail_valid_q[alloc_tag] <= '0;
-          if (active_q[alloc_tag]) begin
-            pend_cancel_q[alloc_tag] <= 1'b1;
-          end
+          // The scheduler's next cancel of the set is its previous
+          // occupant's, whatever pass that occupant was in, and the new
+          // sector's first pass ignores it.
+          pend_cancel_q[alloc_tag] <= alloc_cancel;
         end
       end
     end

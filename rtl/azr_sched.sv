@@ -67,6 +67,7 @@ module azr_sched
     input  logic                      output_busy,
     output logic                      alloc_valid,
     output logic        [  TAG_W-1:0] alloc_tag,
+    output logic                      alloc_cancel,
     input  logic                      lms_valid,
     input  logic        [  SEQ_W-1:0] lms_source
 );
@@ -463,8 +464,13 @@ module azr_sched
   // Outputs
   // ==========================================================================
 
-  assign alloc_valid = marker && !untracked;
-  assign alloc_tag   = new_tag;
+  // A set whose previous occupant has a cancel still to be sent, or gets
+  // one at this marker, sees that cancel after the marker clock. azr_lms
+  // takes it for the previous occupant and not for the new sector.
+  assign alloc_valid  = marker && !untracked;
+  assign alloc_tag    = new_tag;
+  assign alloc_cancel = alloc_valid && |(new_oh & (cancel_pending | new_cancel));
+
   assign smp_sel     = smp_sel_q;
   assign idle        = idle_q;
   assign receiving   = receiving_q;
@@ -542,6 +548,46 @@ module azr_sched
   a_no_excess_handoff :
   assert property (@(posedge clk) disable iff (!rst_n) handed_count + lost_count <= accepted_count)
   else $error("azr_sched: more sectors left than arrived");
+
+  // alloc_cancel tells azr_lms exactly whether a cancel of the set's
+  // previous occupant follows the marker: one owed is sent before any
+  // other use of the tag, and a set taken without one sees no cancel until
+  // its new sector is cancelled itself.
+  set_mask_t cancel_owed_q;
+  set_mask_t cancel_none_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cancel_owed_q <= '0;
+      cancel_none_q <= '0;
+    end else begin
+      for (int i = 0; i < SETS; i++) begin
+        if (alloc_valid && (alloc_tag == TAG_W'(i))) begin
+          cancel_owed_q[i] <= alloc_cancel;
+          cancel_none_q[i] <= !alloc_cancel;
+        end else begin
+          if (cancel_valid && (cancel_tag == TAG_W'(i))) begin
+            cancel_owed_q[i] <= 1'b0;
+          end
+          if (new_cancel[i]) begin
+            cancel_none_q[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  for (genvar i = 0; i < SETS; i++) begin : g_alloc_cancel_checks
+    a_alloc_cancel_sent :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel_owed_q[i] |-> cancel_pending[i] || (cancel_valid && (cancel_tag == TAG_W'(i))))
+    else $error("azr_sched: cancel owed to the previous occupant of set %0d not sent", i);
+
+    a_alloc_no_cancel :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        cancel_none_q[i] |-> !(cancel_valid && (cancel_tag == TAG_W'(i))))
+    else $error("azr_sched: cancel of set %0d after a marker that announced none", i);
+  end
 
   a_alloc_free_tag :
   assert property (@(posedge clk) disable iff (!rst_n)

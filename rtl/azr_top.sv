@@ -43,6 +43,7 @@ module azr_top
   logic signed        [  FIR_TAPS-1:0][TAP_W-1:0] taps;
   logic                                           alloc_valid;
   logic               [ SET_SEL_W-1:0]            alloc_tag;
+  logic                                           alloc_cancel;
   logic                                           lms_valid;
   logic               [     SEQ_W-1:0]            lms_source;
   logic               [ SMP_SEL_W-1:0]            smp_sel;
@@ -218,6 +219,7 @@ module azr_top
       .evt           (evt),
       .alloc_valid   (alloc_valid),
       .alloc_tag     (alloc_tag),
+      .alloc_cancel  (alloc_cancel),
       .job_done_valid(job_done_valid),
       .job_done      (job_done),
       .cancel_valid  (cancel_valid),
@@ -406,6 +408,7 @@ module azr_top
       .output_busy   (output_busy),
       .alloc_valid   (alloc_valid),
       .alloc_tag     (alloc_tag),
+      .alloc_cancel  (alloc_cancel),
       .lms_valid     (lms_valid),
       .lms_source    (lms_source)
   );
