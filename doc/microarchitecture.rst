@@ -108,7 +108,9 @@ is set with ``alloc_valid`` when the set's previous occupant gets a
 first or later, begun or not, and a truncated or stopped occupant whose
 cancel has not been sent yet. ``azr_lms`` then takes the next ``cancel``
 of that tag for the previous occupant and not as the end of the new
-sector's first pass.
+sector's first pass. Without ``alloc_cancel`` the previous occupant's first
+pass has completed, and when its last ``job_done`` is still being summed,
+that occupant keeps the set's sums for one more clock and gives its update.
 
 The scheduler takes a marker in the clock of ``evt.start``, and every
 decision of the marker (truncation, result set, sample array, the victims

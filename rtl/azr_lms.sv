@@ -133,6 +133,7 @@ module azr_lms
     logic [AGE_W-1:0]     age;    // beats after the marker beat
     logic                 bound;
     logic [SET_SEL_W-1:0] tag;
+    logic                 held;   // set's previous occupant still ending its first pass
     logic                 dead;   // no update will come
     logic                 done;   // gradient complete
     sgn_t [FIR_TAPS-1:0]  sgn;
@@ -194,6 +195,7 @@ module azr_lms
 
   logic           [     TAGS-1:0] active_q;
   logic           [     TAGS-1:0] pend_cancel_q;
+  logic           [     TAGS-1:0] handover_q;
   logic           [   JOBS_W-1:0] jobs_q            [TAGS];
   grad_t          [ FIR_TAPS-1:0] grad_q            [TAGS];
   logic           [ SEGMENTS-1:0] head_valid_q      [TAGS];
@@ -215,6 +217,7 @@ module azr_lms
 
   logic                           jd_take;
   logic                           jd_live;
+  logic                           handover;
   logic           [    SEG_W-1:0] jd_seg;
   logic           [SET_SEL_W-1:0] jd_tag;
   logic                           lo_hit;
@@ -236,6 +239,12 @@ module azr_lms
   assign hi_hit = (jd_seg != SEG_W'(SEGMENTS - 1)) && head_valid_q[jd_tag][jd_seg+1'b1];
   assign lo_delta = head_terms(jd_q.head, tail_mem_q[jd_tag][jd_seg-1'b1]);
   assign hi_delta = head_terms(head_mem_q[jd_tag][jd_seg+1'b1], jd_q.tail_d);
+
+  // A marker can give a set to a new sector while the last job of the
+  // previous occupant's completed first pass is still being summed here.
+  // That occupant keeps the set's sums until its gradient is complete in the
+  // next clock, and the new sector's sums start then.
+  assign handover = alloc_valid && !alloc_cancel && jd_live && (jd_tag == alloc_tag);
 
   // Record bound to a result set whose first pass is still open
   /* verilator lint_off UNUSEDSIGNAL */
@@ -287,9 +296,13 @@ module azr_lms
           if (rec_q[r].valid && (rec_q[r].seq == eq_seq_q)) begin
             rec_q[r].bound <= alloc_valid;
             rec_q[r].tag   <= alloc_tag;
+            rec_q[r].held  <= handover;
             rec_q[r].dead  <= !alloc_valid;
           end
-          if (alloc_valid && active_q[alloc_tag] && open_rec(rec_q[r], alloc_tag)) begin
+          // Only a previous occupant that the scheduler cancels has its first
+          // pass cut. One whose pass has completed ends it here within two
+          // clocks and gives its update.
+          if (alloc_cancel && open_rec(rec_q[r], alloc_tag)) begin
             rec_q[r].dead <= 1'b1;
           end
         end
@@ -304,10 +317,14 @@ module azr_lms
         end
       end
 
-      // Gradient complete
+      // Gradient complete, for the record of the set's previous occupant
+      // when the set has been handed over
       if (fin_valid_q) begin
         for (int r = 0; r < RECS; r++) begin
-          if (open_rec(rec_q[r], fin_tag_q)) begin
+          if (rec_q[r].held && (rec_q[r].tag == fin_tag_q)) begin
+            rec_q[r].held <= 1'b0;
+          end
+          if (open_rec(rec_q[r], fin_tag_q) && !rec_q[r].held) begin
             rec_q[r].done <= 1'b1;
             for (int i = 0; i < FIR_TAPS; i++) begin
               rec_q[r].sgn[i].neg     <= grad_q[fin_tag_q][i][GRAD_W-1];
@@ -356,6 +373,7 @@ module azr_lms
     if (!rst_n) begin
       active_q          <= '0;
       pend_cancel_q     <= '0;
+      handover_q        <= '0;
       last_tag_q        <= '0;
       last_tracked_q    <= 1'b0;
       cancel_late_q     <= 1'b0;
@@ -398,8 +416,18 @@ module azr_lms
           fin_tag_q   <= jd_tag;
         end
       end
+      // A handed-over set starts the new sector's sums once the previous
+      // occupant's gradient is complete.
       if (fin_valid_q) begin
-        active_q[fin_tag_q] <= 1'b0;
+        if (handover_q[fin_tag_q]) begin
+          handover_q[fin_tag_q]   <= 1'b0;
+          jobs_q[fin_tag_q]       <= '0;
+          grad_q[fin_tag_q]       <= '0;
+          head_valid_q[fin_tag_q] <= '0;
+          tail_valid_q[fin_tag_q] <= '0;
+        end else begin
+          active_q[fin_tag_q] <= 1'b0;
+        end
       end
 
       // Cancels
@@ -420,12 +448,16 @@ module azr_lms
         end
         last_tracked_q <= alloc_valid;
         if (alloc_valid) begin
-          last_tag_q              <= alloc_tag;
-          active_q[alloc_tag]     <= 1'b1;
-          jobs_q[alloc_tag]       <= '0;
-          grad_q[alloc_tag]       <= '0;
-          head_valid_q[alloc_tag] <= '0;
-          tail_valid_q[alloc_tag] <= '0;
+          last_tag_q          <= alloc_tag;
+          active_q[alloc_tag] <= 1'b1;
+          if (handover) begin
+            handover_q[alloc_tag] <= 1'b1;
+          end else begin
+            jobs_q[alloc_tag]       <= '0;
+            grad_q[alloc_tag]       <= '0;
+            head_valid_q[alloc_tag] <= '0;
+            tail_valid_q[alloc_tag] <= '0;
+          end
           // The scheduler's next cancel of the set is its previous
           // occupant's, whatever pass that occupant was in, and the new
           // sector's first pass ignores it.
@@ -533,6 +565,31 @@ module azr_lms
       && (!fin_valid_q || (int'(fin_tag_q) < TAGS))
       && (!last_tracked_q || (int'(last_tag_q) < TAGS)))
   else $error("azr_lms: result-set state indexed past its end");
+
+  // A set taken without a cancel of its previous occupant is either done
+  // with that occupant's first pass or ends it within two clocks.
+  a_alloc_without_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && !alloc_cancel && active_q[alloc_tag] && !pend_cancel_q[alloc_tag]
+      |-> handover || (fin_valid_q && (fin_tag_q == alloc_tag)))
+  else $error("azr_lms: set %0d taken while its previous occupant's first pass is open", alloc_tag);
+
+  // A pending cancel of a set's previous occupant is one the scheduler
+  // still owes, and a cut first pass has no last job left to sum.
+  a_alloc_pending_cancel :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid && pend_cancel_q[alloc_tag] |-> alloc_cancel
+      || (cancel_valid && (cancel_tag == alloc_tag)))
+  else $error("azr_lms: set %0d taken with a pending cancel the scheduler does not owe", alloc_tag);
+
+  a_alloc_cancel_no_last_job :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_cancel && jd_live && (jd_tag == alloc_tag) |-> jobs_q[jd_tag] != JOBS_LAST)
+  else $error("azr_lms: first pass of set %0d cut in the clock of its last job", alloc_tag);
+
+  a_handover_last_job :
+  assert property (@(posedge clk) disable iff (!rst_n) handover |-> jobs_q[jd_tag] == JOBS_LAST)
+  else $error("azr_lms: set handed over before its previous occupant's last job");
 
   a_jobs_range :
   assert property (@(posedge clk) disable iff (!rst_n) jd_live |-> jobs_q[jd_tag] <= JOBS_LAST)
