@@ -102,7 +102,15 @@ switches the working taps (``taps``). ``mark_pending`` is set while an
 accepted marker is still in the delay line, and STATUS.IDLE waits for it.
 The scheduler reports each new sector's tag (``alloc_valid``, ``alloc_tag``)
 so that ``azr_lms`` can follow its first-pass jobs, and copies ``lms_valid``
-and ``lms_source`` into the sector's entry at its marker.
+and ``lms_source`` into the sector's entry at its marker. ``alloc_cancel``
+is set with ``alloc_valid`` when the set's previous occupant gets a
+``cancel`` after the marker clock: an overrun victim in any detector pass,
+first or later, begun or not, and a truncated or stopped occupant whose
+cancel has not been sent yet. ``azr_lms`` then takes the next ``cancel``
+of that tag for the previous occupant and not as the end of the new
+sector's first pass. Without ``alloc_cancel`` the previous occupant's first
+pass has completed, and when its last ``job_done`` is still being summed,
+that occupant keeps the set's sums for one more clock and gives its update.
 
 The scheduler takes a marker in the clock of ``evt.start``, and every
 decision of the marker (truncation, result set, sample array, the victims
@@ -429,8 +437,10 @@ RETCLK      The clock in which the entry is marked retired. With RSN 0 it is
             started job has reported, the clock of the stopped run's
             ``run_done``, or the clock after the stop when no job or run was
             left. A sector that a last-set marker retires keeps the marker
-            clock while it winds down. A buffer-full victim is retired in the
-            marker clock or at its run's ``run_done``.
+            clock while it winds down. A buffer-full victim is stamped with
+            the marker clock, also when its run goes on and is reported
+            later (with RSN 0 when that run converges), unless an earlier
+            last-set marker has stamped it.
 =========== ==================================================================
 
 4.5 Counters
@@ -561,6 +571,9 @@ held                      out   logic [3:0]
 events                    out   azr_events_t, sector_in and lost only
 output_busy               in    logic
 alloc_valid, alloc_tag    out   new sector's tag, to azr_lms
+alloc_cancel              out   logic, with alloc_valid: a cancel of
+                                the set's previous occupant follows,
+                                to azr_lms
 lms_valid, lms_source     in    from azr_lms
 ========================= ===== ==================================
 
