@@ -50,6 +50,7 @@ const std::map<std::string, double> kDefaults = {
     {"trunc_sector", -1},    // sector cut short by the next marker
     {"trunc_beat", 0},
     {"trunc_count", 1},      // sectors cut short from trunc_sector on
+    {"trunc_step", 0},       // beats added for each further sector cut short
     {"reset_sector", -1},    // sector during which reset is asserted
     {"reset_beat", 0},
     {"reset_clocks", 8},
@@ -283,7 +284,7 @@ int azr_tb_stream_build(int lanes) {
     long first = static_cast<long>(ch.bits());
     stream.sector_first.push_back(first);
     bool cut   = trunc_sector >= 0 && s >= trunc_sector && s < trunc_sector + setting("trunc_count");
-    long beats = cut ? setting("trunc_beat") : sector_beats;
+    long beats = cut ? setting("trunc_beat") + (s - trunc_sector) * setting("trunc_step") : sector_beats;
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
     // Placed impairments, then random ones, which may start before the
