@@ -108,6 +108,7 @@ const std::map<std::string, double> kDefaults = {
     {"expect_converged", 0},    // least number of converged victims
     {"expect_run_pending", 0},  // least number of victims with no run after their last pass
     {"expect_set_retired", 0},  // least number of sectors retired by a marker taking the last free set
+    {"expect_arrays_full", 0},  // least number of markers that found every sample array taken
     {"expect_second_gi", 0},    // least number of sectors converging in their second global iteration
     {"expect_interleaved", 0},  // least number of sector frames begun inside an LLR frame
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge

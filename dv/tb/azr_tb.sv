@@ -113,6 +113,12 @@ module azr_tb;
   // Clocks from the Bth sample beat after a marker's beat, B =
   // ceil(GUARD_BEFORE / P), to the clock at which presentation is judged
   localparam int PRESENT_BASE = 6;
+  // Longest segment job, after which a sector retired for the last free
+  // result set gives back its sample array
+  localparam int JOB_CLOCKS = 1700;
+  localparam int HELD_NO = 0;
+  localparam int HELD_YES = 1;
+  localparam int HELD_OPEN = 2;
   localparam int STATE_NO_PASS = 1;
   localparam int STATE_CONVERGED = 2;
   localparam int STATE_NO_RUN = 3;
@@ -347,6 +353,8 @@ module azr_tb;
   int             set_unseen;
   int             set_undecided;
   int             set_idle;
+  int             array_full;
+  int             array_undecided;
   int             second_gi_frames;
   int             interleaved_frames;
   longint         sector_bubbles;
@@ -930,14 +938,12 @@ module azr_tb;
   function automatic void last_set_check(input int n);
     logic   [127:0] status;
     longint         judged;
-    longint         next_judged;
     longint         stopped;
     longint         run0;
     int             rsn;
 
     set_markers++;
     judged      = present_judged(n);
-    next_judged = n + 1 < markers ? present_judged(n + 1) : 64'h0FFF_FFFF_FFFF_FFFF;
     for (int s = 0; s < n; s++) begin
       if (!status_of.exists(s)) begin
         set_unseen++;
@@ -964,12 +970,9 @@ module azr_tb;
       if (run0 < 0 || run0 >= judged) continue;
 
       rsn = int'(status[16:14]);
-      // RSN 4 with STOPCLK 0. The last-set rule stamps the marker clock as
-      // RETCLK. The sample-array rule, when it picks the same sector, retires
-      // it alone, in the marker clock or at the end of its run before the
-      // next marker.
+      // RSN 4 with STOPCLK 0, stamped with the marker clock by either rule
       if (stopped < 0 && rsn == int'(RSN_BUF_FULL)) begin
-        if (retire_cycle[s] != judged && retire_cycle[s] >= next_judged)
+        if (retire_cycle[s] != judged)
           clock_mismatch(s, $sformatf(
                          "RETCLK of the sector retired by the marker of sector %0d, which took the last free result set",
                          n), port_clock(judged), port_clock(retire_cycle[s]));
@@ -1110,11 +1113,14 @@ module azr_tb;
         rule_mismatch(seq, "overrun of a sector that no marker made a victim", '0, 128'(1));
       end
     buffer_full_checks();
+    sample_array_checks(epoch_end);
   endfunction
 
-  // A sector retired for buffer full is retired at a younger sector's marker
+  // A sector retired for buffer full carries the clock at which a younger
+  // sector's marker was taken, whichever rule retired it
   function automatic void buffer_full_checks();
     logic   [127:0] status;
+    longint         judged;
     longint         nearest;
     bit             matched;
 
@@ -1122,15 +1128,90 @@ module azr_tb;
       status = status_of[seq];
       if (!full_frame_of[seq] || status[16:14] != RSN_BUF_FULL || !retire_cycle.exists(seq)) continue;
       matched = 1'b0;
-      nearest = 0;
+      nearest = clock_base;
       for (int n = seq + 1; n < markers; n++) begin
-        if (marker_cycle[n] > retire_cycle[seq]) break;
-        nearest = marker_seen(n);
-        if (retire_cycle[seq] <= nearest) matched = 1'b1;
+        judged = present_judged(n);
+        if (judged > retire_cycle[seq]) break;
+        nearest = judged;
+        if (judged == retire_cycle[seq]) matched = 1'b1;
       end
       if (!matched)
-        clock_mismatch(seq, "RETCLK of a sector retired for buffer full, at no marker",
+        clock_mismatch(seq, "RETCLK of a sector retired for buffer full, a younger marker's clock",
                        port_clock(nearest), port_clock(retire_cycle[seq]));
+    end
+  endfunction
+
+  // Whether sector s holds a sample array in clock judged of marker n. A
+  // sector holds one from its marker to its RETCLK, and a holder retired
+  // in that clock still counts. A sector retired for the last free result
+  // set gives its array back once its started jobs end, an overrun victim
+  // at the marker that chose it, and a truncated sector before its status
+  // beat.
+  function automatic int array_held(input int s, input int n, input longint judged);
+    logic   [127:0] status;
+    longint         retired;
+    int             chooser;
+
+    if (!status_of.exists(s)) return HELD_OPEN;
+    status = status_of[s];
+    if (!full_frame_of[s]) begin
+      if (status[16:14] == RSN_TRUNCATED)
+        return status_cycle_of.exists(s) && status_cycle_of[s] < judged ? HELD_NO : HELD_OPEN;
+      if (!victim_marker_of.exists(s)) return HELD_OPEN;
+      chooser = victim_marker_of[s];
+      if (chooser == s) return HELD_NO;
+      if (n <= chooser) return HELD_OPEN;
+      return present_judged(chooser) + longint'(PORT_DELAY) < judged ? HELD_NO : HELD_OPEN;
+    end
+    retired = retire_cycle[s];
+    if (retired >= judged) return HELD_YES;
+    if (status[16:14] == RSN_BUF_FULL && retired + longint'(JOB_CLOCKS) + longint'(PORT_DELAY) >= judged)
+      return HELD_OPEN;
+    return HELD_NO;
+  endfunction
+
+  // A marker at which every sample array is surely held retires the oldest
+  // holder in its own clock, so that sector's RETCLK is the marker clock
+  function automatic void sample_array_checks(input longint epoch_end);
+    int     holders[$];
+    int     open;
+    int     oldest;
+    longint judged;
+
+    for (int n = 0; n < markers; n++) begin
+      judged = present_judged(n);
+      if (judged + longint'(PORT_DELAY) >= epoch_end) break;
+      if (victim_marker_of.exists(n) && victim_marker_of[n] == n) continue;
+      holders.delete();
+      open = 0;
+      for (int s = 0; s < n; s++) begin
+        case (array_held(s, n, judged))
+          HELD_YES: holders.push_back(s);
+          HELD_OPEN: open++;
+          default: ;
+        endcase
+      end
+      if (holders.size() + open < SAMPLE_ARRAYS) continue;
+      if (holders.size() < SAMPLE_ARRAYS) begin
+        array_undecided++;
+        $display("sample arrays: marker of sector %0d, whether it found every array taken is open", n);
+        continue;
+      end
+      array_full++;
+      if (holders.size() > SAMPLE_ARRAYS) begin
+        fail($sformatf("%0d sectors hold a sample array at the marker of sector %0d, sectors %0d to %0d",
+                       holders.size(), n, holders[0], holders[$]));
+        continue;
+      end
+      oldest = holders[0];
+      $display(
+          "sample arrays: marker of sector %0d at clock %0d found every array taken, oldest holder %0d retired at clock %0d with RSN %0d",
+          n, port_clock(judged), oldest, port_clock(retire_cycle[oldest]),
+          status_of[oldest][16:14]);
+      if (retire_cycle[oldest] != judged)
+        clock_mismatch(oldest, $sformatf(
+                       "RETCLK of the oldest holder of a sample array at the marker of sector %0d, which found every array taken",
+                       n), port_clock(judged), port_clock(retire_cycle[oldest]));
     end
   endfunction
 
@@ -2174,6 +2255,8 @@ module azr_tb;
     $display(
         "summary: %0d markers took the last free result set, %0d retired a decoding sector, %0d with none decoding, %0d not seen, %0d undecided",
         set_markers, set_retired, set_idle, set_unseen, set_undecided);
+    $display("summary: %0d markers found every sample array taken, %0d undecided", array_full,
+             array_undecided);
     $display(
         "summary: %0d sector frames begun inside an LLR frame, %0d clocks with TREADY high and no beat inside a sector frame, %0d sectors converged in their second global iteration",
         interleaved_frames, sector_bubbles, second_gi_frames);
@@ -2186,6 +2269,8 @@ module azr_tb;
                     victim_state[STATE_NO_RUN]);
     expect_at_least("expect_set_retired", "sectors retired by a marker taking the last free set",
                     set_retired);
+    expect_at_least("expect_arrays_full", "markers that found every sample array taken",
+                    array_full);
     expect_at_least("expect_second_gi", "sectors converged in their second global iteration",
                     second_gi_frames);
     expect_at_least("expect_interleaved", "sector frames begun inside an LLR frame",
@@ -2324,6 +2409,8 @@ module azr_tb;
     set_unseen         = 0;
     set_undecided      = 0;
     set_idle           = 0;
+    array_full         = 0;
+    array_undecided    = 0;
     second_gi_frames   = 0;
     interleaved_frames = 0;
     sector_bubbles     = 0;
