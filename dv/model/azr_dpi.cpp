@@ -106,6 +106,7 @@ const std::map<std::string, double> kDefaults = {
     {"expect_first_pass", 0},   // least number of older victims with no pass completed
     {"expect_waiting", 0},   // least number of victims older than the new sector
     {"expect_converged", 0},    // least number of converged victims
+    {"expect_later_victim", 0}, // least number of full frames whose marker overran a sector in a later global iteration
     {"expect_run_pending", 0},  // least number of victims with no run after their last pass
     {"expect_set_retired", 0},  // least number of sectors retired by a marker taking the last free set
     {"expect_arrays_full", 0},  // least number of markers that found every sample array taken

@@ -79,6 +79,11 @@ module azr_tb;
       "LMSSRC"
   };
 
+  // SEQ, ERASED, LMSV and LMSSRC follow from the input alone, so they are
+  // compared first and a wrong tap state is named before the decoding it
+  // spoils
+  localparam int FIELD_ORDER[FIELDS] = '{0, 7, 8, 9, 1, 2, 3, 4, 5, 6};
+
   localparam int PRINT_LIMIT = 4;
   localparam int LATENCY_TARGET = SECTOR_CLOCKS * 3 / 2;
   localparam int PASS_TARGET = 2;
@@ -348,6 +353,7 @@ module azr_tb;
   int             victim_first_pass;
   int             victim_older;
   int             victim_close;
+  int             victim_later;
   int             set_markers;
   int             set_retired;
   int             set_unseen;
@@ -932,6 +938,20 @@ module azr_tb;
       rule_mismatch(victim, {"GI and ITERS of a new sector as ", at}, '0, 128'(status[54:19]));
   endfunction
 
+  // Marker n overran an older sector whose last run ended unconverged below
+  // the limit, so that sector was in a later global iteration, and sector
+  // n's own first pass ran to its end
+  function automatic bit later_victim(input int n, input int victim);
+    logic [3:0] gi;
+
+    if (!overrun_state_of.exists(victim) || !status_of.exists(n) || !full_frame_of[n]) return 1'b0;
+    if (overrun_state_of[victim] != STATE_RUN_CUT && overrun_state_of[victim] != STATE_FULL_RUN)
+      return 1'b0;
+    if (int'(status_of[victim][22:19]) >= gi_allowed()) return 1'b0;
+    gi = status_of[n][22:19];
+    return gi >= 4'd2 || (gi == 4'd1 && segmask_of[n] == ALL_SEGMENTS);
+  endfunction
+
   // Marker n takes the last free result set. The oldest other sector still
   // decoding, told by its RETCLK, is retired by it with RSN 4, or RSN 0 or
   // 7 when its run converged.
@@ -1098,6 +1118,7 @@ module azr_tb;
                port_clock(marker_cycle[n]), victim, victim == n ? ", the new sector" :
                (overrun_state_of.exists(victim) ? {", ", STATE_NAME[overrun_state_of[victim]]} : ""));
       victim_frame(n, victim);
+      if (victim != n && later_victim(n, victim)) victim_later++;
       if (place >= 0) begin
         holders.delete(place);
         holders.push_back(n);
@@ -1511,10 +1532,11 @@ module azr_tb;
     segmask_of[seq] = segmask;
     replay(seq, frame_status_in, full_frame, schedule);
     expected = replayed_status;
-    for (int f = 0; f < FIELDS; f++) begin
-      field_expected = field_of(expected, FIELD_LO[f], FIELD_W[f]);
-      field_got      = field_of(frame_status_in, FIELD_LO[f], FIELD_W[f]);
-      if (field_got !== field_expected) mismatch(seq, FIELD_NAME[f], field_expected, field_got);
+    foreach (FIELD_ORDER[i]) begin
+      field_expected = field_of(expected, FIELD_LO[FIELD_ORDER[i]], FIELD_W[FIELD_ORDER[i]]);
+      field_got      = field_of(frame_status_in, FIELD_LO[FIELD_ORDER[i]], FIELD_W[FIELD_ORDER[i]]);
+      if (field_got !== field_expected)
+        mismatch(seq, FIELD_NAME[FIELD_ORDER[i]], field_expected, field_got);
     end
     // SEGMASK, clock stamps, expected beats of both frames
     if (full_frame) begin
@@ -2253,6 +2275,9 @@ module azr_tb;
         victim_state[STATE_RUN_CUT],
         victim_state[STATE_FULL_RUN]);
     $display(
+        "summary: %0d full frames whose marker overran an older sector in a later global iteration",
+        victim_later);
+    $display(
         "summary: %0d markers took the last free result set, %0d retired a decoding sector, %0d with none decoding, %0d not seen, %0d undecided",
         set_markers, set_retired, set_idle, set_unseen, set_undecided);
     $display("summary: %0d markers found every sample array taken, %0d undecided", array_full,
@@ -2265,6 +2290,9 @@ module azr_tb;
     expect_at_least("expect_first_pass", "older victims with no pass completed", victim_first_pass);
     expect_at_least("expect_waiting", "victims older than the new sector", victim_older);
     expect_at_least("expect_converged", "converged victims", victim_state[STATE_CONVERGED]);
+    expect_at_least("expect_later_victim",
+                    "full frames whose marker overran an older sector in a later global iteration",
+                    victim_later);
     expect_at_least("expect_run_pending", "victims with no run after their last pass",
                     victim_state[STATE_NO_RUN]);
     expect_at_least("expect_set_retired", "sectors retired by a marker taking the last free set",
@@ -2404,6 +2432,7 @@ module azr_tb;
     victim_first_pass  = 0;
     victim_older       = 0;
     victim_close       = 0;
+    victim_later       = 0;
     set_markers        = 0;
     set_retired        = 0;
     set_unseen         = 0;
