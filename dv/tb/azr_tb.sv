@@ -849,18 +849,6 @@ module azr_tb;
     return 64'h0FFF_FFFF_FFFF_FFFF;
   endfunction
 
-  // Last clock by which the block has seen marker n, from the beat that
-  // carries the sample GUARD_BEFORE after it and the port allowance
-  function automatic longint marker_seen(input int n);
-    int guard;
-    int beat;
-
-    guard = int'(shadow[REG_ERASURE][23:16]);
-    beat  = marker_beat[n] + guard / P;
-    if (beat < beat_cycle.size()) return beat_cycle[beat] + longint'(PORT_DELAY);
-    return marker_cycle[n] + longint'(guard / P) + longint'(PORT_DELAY);
-  endfunction
-
   function automatic bit truncated_of(input int seq);
     logic [127:0] status;
 
@@ -1186,7 +1174,8 @@ module azr_tb;
     end
     retired = retire_cycle[s];
     if (retired >= judged) return HELD_YES;
-    if (status[16:14] == RSN_BUF_FULL && retired + longint'(JOB_CLOCKS) + longint'(PORT_DELAY) >= judged)
+    if (status[16:14] == RSN_BUF_FULL &&
+        retired + longint'(JOB_CLOCKS) + longint'(PORT_DELAY) >= judged)
       return HELD_OPEN;
     return HELD_NO;
   endfunction
