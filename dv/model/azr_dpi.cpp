@@ -50,6 +50,7 @@ const std::map<std::string, double> kDefaults = {
     {"trunc_sector", -1},    // sector cut short by the next marker
     {"trunc_beat", 0},
     {"trunc_count", 1},      // sectors cut short from trunc_sector on
+    {"trunc_step", 0},       // beats added for each further sector cut short
     {"reset_sector", -1},    // sector during which reset is asserted
     {"reset_beat", 0},
     {"reset_clocks", 8},
@@ -105,8 +106,10 @@ const std::map<std::string, double> kDefaults = {
     {"expect_first_pass", 0},   // least number of older victims with no pass completed
     {"expect_waiting", 0},   // least number of victims older than the new sector
     {"expect_converged", 0},    // least number of converged victims
+    {"expect_later_victim", 0}, // least number of full frames whose marker overran a sector in a later global iteration
     {"expect_run_pending", 0},  // least number of victims with no run after their last pass
     {"expect_set_retired", 0},  // least number of sectors retired by a marker taking the last free set
+    {"expect_arrays_full", 0},  // least number of markers that found every sample array taken
     {"expect_second_gi", 0},    // least number of sectors converging in their second global iteration
     {"expect_interleaved", 0},  // least number of sector frames begun inside an LLR frame
     {"hard_check", 0},       // hard sectors get a second global iteration at CAP_LATER or converge
@@ -283,7 +286,7 @@ int azr_tb_stream_build(int lanes) {
     long first = static_cast<long>(ch.bits());
     stream.sector_first.push_back(first);
     bool cut   = trunc_sector >= 0 && s >= trunc_sector && s < trunc_sector + setting("trunc_count");
-    long beats = cut ? setting("trunc_beat") : sector_beats;
+    long beats = cut ? setting("trunc_beat") + (s - trunc_sector) * setting("trunc_step") : sector_beats;
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
     // Placed impairments, then random ones, which may start before the
