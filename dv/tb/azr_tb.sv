@@ -777,7 +777,9 @@ module azr_tb;
       if (stopped_rsn && stop_clock_of[seq] == NEVER)
         mismatch(seq, "STOPCLK of a sector retired with RSN 3", 128'(1), '0);
       if (stop_clock_of[seq] != NEVER) begin
-        if (!stopped_rsn && reason != RSN_NONE && reason != RSN_WRONG_CW)
+        // A stopped holder that a marker's sample-array rule takes before
+        // its run ends leaves with RSN 4 and keeps its STOPCLK.
+        if (!stopped_rsn && reason != RSN_NONE && reason != RSN_WRONG_CW && reason != RSN_BUF_FULL)
           mismatch(seq, "RSN of a stopped sector", wide(int'(RSN_LATENCY)), 128'(reason));
         if (stop_clock_of[seq] <= marker || stop_clock_of[seq] > retire_clock_of[seq])
           deferred_mismatch(seq, "STOPCLK between the marker and RETCLK",
