@@ -253,7 +253,7 @@ Section 1.3.
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        219,460 0      27,129.3 +736.3   +55.2    +1247.8  +7.9     0   0        Pass   41.0
+``azr_outer``        220,891 0      27,377.0 +724.6   +56.1    +1247.2  +5.8     0   0        Pass   8.5
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
@@ -272,20 +272,19 @@ is zero wherever the worst slack is positive. Area is the area of the
 logic cells, without the macros. The window engine and the outer decoder
 ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
-the run times are long. Recovery and removal from ``rst_n`` have positive
-slack in every unit that was routed. The worst removal slack is +70.2 ps
-in the window engine, +72.9 ps in the outer decoder, +55.6 ps in the LDPC
-control and +70.7 ps in the check nodes. The flow log of the check nodes
-counts over 100,000 hold buffers inserted over its repairs, against 89,832
-cells after synthesis.
+the run times are long and vary from run to run. Recovery and removal from
+``rst_n`` have positive slack in every unit that was routed. The worst
+removal slack is +70.2 ps in the window engine, +70.3 ps in the outer
+decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
+flow log of the check nodes counts over 100,000 hold buffers inserted over
+its repairs, against 89,832 cells after synthesis.
 
-The window engine and the outer decoder were laid out a second time from
-the present RTL (``make pnr-azr_det_engine NUM_CORES=2`` and
-``make pnr-azr_outer NUM_CORES=2``, both at once), because no routed
-netlist of the first runs was kept. Both passed the report check again
-with the same cells, areas and slacks as before, and their rows give the
-run times of the second runs (58.3 and 77.2 minutes in the first). Their
-further figures from the same summary lines are given in the following
+The outer decoder was laid out on the present RTL, with its acceptance of
+a candidate by the support of every position, by
+``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
+out before the scheduling rework, and those whose RTL has changed since
+are listed in Section 3. The further figures of the window engine and the
+outer decoder, from the same summary lines, are given in the following
 table.
 
 ==================== ========== ===== ========= ========
@@ -293,14 +292,16 @@ Top module           Core area  Util. Recovery  Removal
                      (um^2)     (%)   (ps)      (ps)
 ==================== ========== ===== ========= ========
 ``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        45,762.2   59.3  +990.2    +72.9
+``azr_outer``        46,005.1   59.5  +1107.7   +70.3
 ==================== ========== ===== ========= ========
 
-The outer decoder's synthesis netlist has negative slack before repair
-(-328 ps), and synthesis then adds a note line to its results. That line
-failed the report check of the first run as unparsed. The unit synthesis
-script now writes such notes as comments, and the second layout passed
-the report check with them.
+The outer decoder's own synthesis gives 172,291 cells and 19,201
+registers, with a worst slack of -249.6 ps before repair. The flow log
+counts 35,125 hold buffers inserted (28,918 in clock tree synthesis and
+6,207 in global routing), and the hook of Section 1.4 added no reset delay
+buffer. Where synthesis has negative slack it adds a note to its results,
+which the unit synthesis script writes as a comment line, so the report
+check reads the results without an unparsed line.
 
 The end pass, the run queue, the preload and the syndrome unit were laid
 out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
@@ -579,12 +580,18 @@ passed at their second layout, with a wider hold margin (Section 2.4). The parts
 of the larger units are given in Section 2.2. ``make pnr`` was not run as
 one call.
 
-The scheduler was laid out again in both builds on the present RTL, after
-its fix of the overrun victim, with the present hooks, and its rows below
-are from those runs (``make pnr-azr_sched NUM_CORES=2``, with
-``PNR_BUILD=small`` for the small build). ``make equiv-routed-azr_sched``
-proved the large build's routed netlist equivalent in 16 s, and
-``make gls-reset-routed-azr_sched`` found its control outputs known.
+The scheduler was laid out in both builds on the present RTL, with the
+RETCLK stamp and ERASED count of its sector table and its ``alloc_cancel``
+output, by ``make pnr-azr_sched NUM_CORES=2`` and
+``make pnr-azr_sched PNR_BUILD=small NUM_CORES=2``, and its rows below are
+from those runs. The outer decoder was laid out on the present RTL as well
+(Section 2.2). The other units were laid out on earlier RTL. The window
+engine, the detector dispatch, the LDPC control, the LDPC run queue, the
+output and the registers have changed in the scheduling rework since their
+layouts and were not laid out again, so their figures describe the RTL
+before that rework. The RTL of the intake, of the four array units of the
+sector buffer and of the other LDPC parts has not changed since their
+layouts, apart from the shared packages.
 
 Size, routing and run time are given in the following table. Synthesis
 cells are those of the unit's own synthesis, and cells after layout include
@@ -603,7 +610,7 @@ Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0  
 Le_det arrays       20,288     64,498   60       104,698    252,286    41.5  0     0        430
 Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
 Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
-Scheduler           14,229     20,547   0        2,854      4,607      61.9  0     0        87
+Scheduler           14,967     22,243   0        3,124      4,989      62.6  0     0        86
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
@@ -623,7 +630,7 @@ Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
 Le_det arrays       +43.7     +23.2     +919.0    +25.5     +1202.4   +183.4
 Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
 Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
-Scheduler           +826.9    +75.0     +1088.0   +9.8      +1475.4   +41.0
+Scheduler           +494.5    +73.5     +925.6    +8.7      +1577.6   +35.9
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
@@ -643,7 +650,7 @@ Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      
 Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
 Le_ldpc arrays      19,096     94,845   +211.9    +16.8     +852.0    +6.1      +761.0    +103.3    726
 Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6    86
-Scheduler           13,830     20,460   +851.9    +74.7     +1098.4   +9.6      +1579.9   +32.4     101
+Scheduler           14,980     22,482   +485.9    +73.4     +920.9    +9.4      +1573.8   +33.1     94
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
 The Le_det arrays were laid out in the large build only. No RTL change
@@ -652,10 +659,10 @@ described in Section 2.4. Most of the cells that layout added are hold
 buffers. The flow log of each ``make pnr-<unit>`` run
 counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
 in the registers, 54,098 in the sector buffer slice, 38,400 in the Le_det
-arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,013 in
-the scheduler, summed over the repairs of clock tree synthesis, the hook of
-Section 1.4 and global routing. They sit on the paths from the unit's inputs and from
-``rst_n`` (Section 1.4), and they are the main weakness of these results
+arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,132 in
+the scheduler (6,309 in the small build), summed over the repairs of clock
+tree synthesis, the hook of Section 1.4 and global routing. They sit on the
+paths from the unit's inputs and from ``rst_n`` (Section 1.4), and they are the main weakness of these results
 (Section 5).
 
 4. Adding a unit
@@ -717,6 +724,13 @@ Units not laid out                              The detector and the LDPC decode
                                                 buffer were not laid out in the small build, and
                                                 the whole sector buffer was taken to global
                                                 routing only (Section 2.4).
+Units laid out on earlier RTL                   The window engine, the detector dispatch, the
+                                                LDPC control, the LDPC run queue, the output and
+                                                the registers changed in the scheduling rework
+                                                and were not laid out again, so their layout
+                                                figures are those of the RTL before it. Only
+                                                the outer decoder and the scheduler were laid
+                                                out on the present RTL (Section 3).
 LDPC variable nodes fail hold                   Stopped after clock tree synthesis with 7,148
                                                 ends missing hold on a die sized for 21,531
                                                 pins (Section 2.5).
@@ -747,14 +761,12 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 other array units give 145 ps in the data
                                                 areas, 245 ps in the Le_det arrays and 358 ps
                                                 in the Le_ldpc arrays.
-Equivalence and gate-level simulation           The routed netlists of the intake, output,
-                                                registers, sector buffer arrays, scheduler,
-                                                LDPC control, check nodes, end pass, run
-                                                queue, preload, syndrome unit, window engine
-                                                and outer decoder are proved equal to their
-                                                RTL (Gate-Level Sign-Off, Sections 2.5 and
-                                                2.6), and those of the detector dispatch in
-                                                both builds (Section 2.8).
+Equivalence and gate-level simulation           The routed netlists of the outer decoder and
+                                                the scheduler are proved equal to the present
+                                                RTL. Those of the other units that pass their
+                                                report check were proved equal to the RTL that
+                                                they were laid out from (Azumaya-RDC Gate-Level
+                                                Sign-Off, Section 2.2).
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.
