@@ -71,25 +71,24 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,382,220      1,997,151
-Registers (bits)                    522,913        342,001
-Area (um^2)                         1,622,715      1,121,731
+Cells, macros included              3,379,295      2,007,168
+Registers (bits)                    526,875        345,309
+Area (um^2)                         1,624,615      1,123,389
 Macros                              540            392
-Estimated worst slack (ps)          +8.8           +23.9
-Netlist worst slack (ps)            -2858          -2334
-Netlist total negative slack (ns)   -3,459         -2,716
-CPU time                            23.2 min       12.5 min
-Peak memory                         11,160 MB      7,494 MB
+Estimated worst slack (ps)          +2.8           +27.4
+Netlist worst slack (ps)            -2341          -2719
+Netlist total negative slack (ns)   -3,562         -2,434
+CPU time                            12.1 min       6.5 min
+Peak memory                         10,414 MB      5,620 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
-unit had to be synthesized alone. The forward-metric stores sit on the
-register-file macros, and the LDPC decoder's second posterior memory adds
-80 fakeram7_256x256 macros to the large build. The detector of the large
-build has about 57,000 more cells than in the previous run, in which the
-window engines did not yet register their pattern filters, ideal values and
-targets at their inputs.
+unit had to be synthesized alone. The two builds ran one after the other
+with two threads each (``JOBS=2``) and took 14.7 minutes of wall clock
+together. The forward-metric stores sit on the register-file macros, and
+the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
+to the large build.
 
 The macros of each build are counted by type in the following table
 (``make synth``).
@@ -116,15 +115,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,758     0        -122       18,272     0        -333
-Sector buffer     60,065     168      -1086      60,036     168      -1488
-Detector          1,896,409  64       -781       928,741    32       -769
-LDPC decoder      1,168,189  308      -2858      760,552    192      -2334
-Scheduler         13,797     0        -225       13,521     0        -132
-Outer decoder     177,549    0        -1038      175,386    0        -707
-Output            18,889     0        -176       18,767     0        +143
-Registers         3,045      0        -636       3,072      0        -509
-Whole design      3,382,220  540      -2858      1,997,151  392      -2334
+Intake            25,777     0        -384       18,210     0        -245
+Sector buffer     60,261     168      -1439      60,604     168      -1652
+Detector          1,891,546  64       -1038      933,316    32       -702
+LDPC decoder      1,174,725  308      -2341      764,484    192      -2719
+Scheduler         14,506     0        -193       14,372     0        -501
+Outer decoder     171,162    0        -881       174,722    0        -831
+Output            19,632     0        +235       19,683     0        -489
+Registers         3,127      0        +43        3,114      0        -460
+Whole design      3,379,295  540      -2341      2,007,168  392      -2719
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -134,8 +133,8 @@ picoseconds.
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 8.8 ps to spare and that of the small build
-23.9 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 2.8 ps to spare and that of the small build
+27.4 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -147,20 +146,22 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Candidate column into the address of a bank    LDPC decoder     +8.8
-              macro of posterior memory 0
-              (``u_ctrl.candidate_col`` to ``u_pmem``)
-Large         Candidate column into the write data of a      LDPC decoder     +10.4
-              bank macro of posterior memory 1
-Large         End-pass stage into the bypass data of         LDPC decoder     +13.3
-              posterior memory 1 (``u_endpass`` to
-              ``u_pmem.bypass_data_q``)
-Small         ``paddr`` to ``prdata``                        Registers        +23.9
-Small         Write-back stage into the posterior update     LDPC decoder     +21.2
-              (``u_writeback.write_stage`` to
-              ``change_update``)
-Small         Candidate column into the write data of a      LDPC decoder     +30.1
-              posterior bank macro
+Large         Slot clock of a window engine into the read    Detector         +2.8
+              position of its window buffer
+              (``u_slot.slot_clk`` to ``u_winbuf.rd_pos``)
+Large         Write-back stage into the change flag of the   LDPC decoder     +6.8
+              variable nodes (``u_writeback.write_stage``
+              to ``u_vnu.update_change``)
+Large         Backward recursion start into the backward     Detector         +23.2
+              metrics of a window engine (``init_b_q`` to
+              ``u_bwd.metric``)
+Small         Write-back stage into the change flag of the   LDPC decoder     +27.4
+              variable nodes (``u_writeback.write_stage``
+              to ``u_vnu.update_change``)
+Small         ``paddr`` to ``prdata``                        Registers        +33.5
+Small         Forward recursion start into the forward       Detector         +43.5
+              metrics of a window engine (``init_f_q`` to
+              ``u_fwd.metric``)
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -171,42 +172,42 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -122       |
+| Intake        | Large | ``u_intake/flag_q``                | ``u_intake/near_q``                | -384       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -333       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -245       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_ldpc/u_endpass.count``         | Address of an Le_det bank macro    | -1086      |
-|               |       |                                    | (``u_led``)                        |            |
-+---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_intake/wr_valid_q``            | Address of a sample bank macro     | -1488      |
+| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1439      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_slot.f_id`` of engine 7        | ``u_slot.par`` of engine 7         | -781       |
+| Sector buffer | Small | ``u_ldpc/u_endpass.v1``            | Row register of an Le_det bank     | -1652      |
+|               |       |                                    | macro (``u_led``)                  |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 4       | -769       |
-|               |       | 4                                  |                                    |            |
+| Detector      | Large | ``u_slot.f_id`` of engine 14       | ``u_slot.f_entry`` of engine 14    | -1038      |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2858      |
-|               |       |                                    | macro (``u_cmem``)                 |            |
+| Detector      | Small | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 0       | -702       |
+|               |       | 0                                  |                                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2334      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2341      |
 |               |       |                                    | (``u_cmem``)                       |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_arrival.rx_valid_q``   | ``u_sched/u_table.sect_q``         | -225       |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2719      |
+|               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -132       |
+| Scheduler     | Large | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -193       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -1038      |
+| Scheduler     | Small | ``u_intake/word_q``                | ``u_sched/u_stop.left_q``          | -501       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -707       |
+| Outer decoder | Large | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -881       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.tag_q``         | ``u_output/lel_word_q``            | -176       |
+| Outer decoder | Small | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -831       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.q_head``        | ``u_output/dat_used_q``            | +143       |
+| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_used_q``      | +235       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | Port ``paddr``                     | ``u_regs/cfg_q``                   | -636       |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_word_q``      | -489       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``u_regs/counter_q``               | ``u_regs/counter_q``               | -509       |
+| Registers     | Large | Port ``paddr``                     | ``u_regs/cfg_q``                   | +43        |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Registers     | Small | ``u_sched/events_q``               | ``u_regs/counter_q``               | -460       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
@@ -228,26 +229,33 @@ Issue                                           Reason or status
 Netlist slack negative in both builds           No buffers on wide nets before layout. The
                                                 estimate meets the clock. The units laid out so
                                                 far meet it at both corners after routing
-                                                (Azumaya-RDC Layout Results, Section 3). The
-                                                detector, LDPC decoder and outer decoder have not
-                                                been laid out there, so their final slack is not
-                                                known.
+                                                (Azumaya-RDC Layout Results, Sections 2.2 and
+                                                3), several of them on the RTL before the
+                                                scheduling rework. The detector and the LDPC
+                                                decoder have been laid out only by their parts,
+                                                and four LDPC parts fail, so their final slack
+                                                is not known.
 Layout (``make pnr``) unit by unit              The design is laid out unit by unit, and the
                                                 sector buffer as one slice (Azumaya-RDC Layout
                                                 Results, Section 2).
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 8.8 ps to spare in the large
-                                                build and 23.9 ps in the small one by the
-                                                estimate (Section 3). The window engine and the
-                                                outer decoder meet the clock after layout, but
-                                                the LDPC posterior memories, which hold the
-                                                latest paths, have not been laid out.
-Reads that can pass the end of an array         Synthesis still warns of 34 such reads in each
-                                                build. Every array is listed in Section 4.1 with
-                                                the assertion that holds its index in range.
-                                                These assertions run in simulation only.
+Small margin of the estimate                    The latest path has 2.8 ps to spare in the large
+                                                build and 27.4 ps in the small one by the
+                                                estimate (Section 3). It runs inside a window
+                                                engine in the large build and from the LDPC
+                                                write-back stage into the variable nodes in the
+                                                small one. The window engine was laid out on the
+                                                RTL before the scheduling rework, and the
+                                                variable nodes fail their layout
+                                                (Azumaya-RDC Layout Results, Section 2.5).
+Reads that can pass the end of an array         Synthesis warns of 37 such reads in each build
+                                                (``make synth``). Section 4.1 lists the arrays
+                                                of an earlier listing of 34 with the assertion
+                                                that holds each index in range, and the reads
+                                                added since were not listed. These assertions
+                                                run in simulation only.
 =============================================== ==================================================
 
 4.1 Index ranges
@@ -256,11 +264,13 @@ Reads that can pass the end of an array         Synthesis still warns of 34 such
 Synthesis warns of every array whose depth is no power of two and whose
 index has enough bits to pass its end. In the netlist such a read returns
 any value, so each index must be held in range by the design. The log of
-``make synth`` shows the first 20 of these warnings. All of them (34 in
-each build, the same arrays in both) were listed by running the
-elaboration check of ``make elab`` on each unit alone, with the macro
-define of synthesis and empty stand-ins for the macros. That listing is
-not a make target.
+``make synth`` shows the first 20 of these warnings and counts the rest,
+37 in each build. An earlier listing found 34, the same arrays in both
+builds, by running the elaboration check of ``make elab`` on each unit
+alone, with the macro define of synthesis and empty stand-ins for the
+macros. That listing is not a make target, and it was not run on the
+present RTL, so the table below may lack the arrays of the three further
+warnings.
 
 The outcome for each warned array is given in the following table. Every
 index is held by an assertion in the module that reads the array. An
