@@ -57,10 +57,9 @@ states. The one clock is ``clk``. Macros are compared at their pins. A proof
 passes only when the checker exits with 0, and it has a wall-clock budget of
 1,800 s (``EQ_WALL``). A proof that ends without an answer fails.
 
-The references of every unit but ``azr_regs`` and ``azr_intake`` leave some
-values open, because a few arrays are
-indexed by values wider than their depth needs, and a read past the end has
-no defined value. Every such read is listed with its index in Azumaya-RDC
+The references of most units leave some values open (Section 2.1), mostly
+because a few arrays are indexed by values wider than their depth needs,
+and a read past the end has no defined value. Every such read is listed with its index in Azumaya-RDC
 Synthesis Results, Section 4.1, where each index is held in range by an
 assertion or by construction. For these units the proof lets an open value
 of the reference take whatever value serves, so the proof says nothing
@@ -86,10 +85,10 @@ table with the reason.
 Unit            Budget  Reason
                 (s)
 =============== ======= ==================================================
-``azr_outer``   3,600   The synthesized netlist took 1,169 s of 1,800 s
-                        (Section 2.6) and 1,415 s in an earlier run
-                        (Section 2.1) on the loaded machine, which leaves
-                        too little margin for a slower run.
+``azr_outer``   3,600   The synthesized netlist has taken up to 1,415 s
+                        of 1,800 s (``make equiv-azr_outer``) on a loaded
+                        machine, which leaves too little margin for a
+                        slower run.
 =============== ======= ==================================================
 
 1.2 Reset from unknown state
@@ -163,311 +162,245 @@ clock in eight.
 2. Results
 ==========
 
-All figures below were measured on the large build, on the shared 8-core
-machine while other layouts and simulations ran on it (load average about
-25), so the times are wall-clock times of a loaded machine.
+All figures below were measured on the shared 8-core machine while other
+layouts, simulations and synthesis runs shared it, so the times are
+wall-clock times of a loaded machine. They are of the large build unless a
+row names the small one.
 
 2.1 Synthesized netlists
 ------------------------
 
-The proofs of the synthesized netlists are given in the following table
-(``make equiv``). Cells and registers are those that synthesis reports for
-the unit alone, and the open values are those of Section 1.1.
+The proofs of the synthesized netlists on the present RTL are given in the
+following table (``make equiv``, which runs ``make equiv-<unit>`` for every
+unit of ``EQ_UNITS``). Cells and registers are those that synthesis reports
+for the unit alone, and the open values are those of Section 1.1.
 
 ===================== ========= ========== ========= ====== ============ ==========
 Unit                  Cells     Registers  Synthesis Open   Result       Proof
                                            time (s)  values              time (s)
 ===================== ========= ========== ========= ====== ============ ==========
-``azr_regs``          3,042     719        11        0      Equivalent   15
-``azr_intake``        24,429    5,450      40        0      Equivalent   163
-``azr_output``        19,063    6,002      31        2      Equivalent   51
-``azr_sched``         13,467    3,442      38        2      Equivalent   66
-``azr_buf_samples``   7,935     674        15        17     Equivalent   45
-``azr_buf_led``       24,718    2,774      11        21     Equivalent   37
-``azr_buf_lel``       23,578    1,622      9         21     Equivalent   37
-``azr_buf_data``      3,672     298        5         21     Equivalent   17
-``azr_lms``           17,853    5,387      41        2      Equivalent   110
-``azr_sector_buffer`` 59,946    5,368      76        77     Equivalent   290
-``azr_outer``         169,381   19,092     368       4      Equivalent   1,415
-``azr_det_engine``    113,096   19,097     227       3      Equivalent   450
+``azr_regs``          3,087     727        0         0      Equivalent   2
+``azr_intake``        24,440    5,450      5         0      Equivalent   28
+``azr_output``        19,304    6,301      3         2      Equivalent   9
+``azr_sched``         14,491    3,810      6         2      Equivalent   14
+``azr_buf_samples``   7,935     674        2         17     Equivalent   8
+``azr_buf_led``       24,718    2,774      4         21     Equivalent   16
+``azr_buf_lel``       23,578    1,622      3         21     Equivalent   12
+``azr_buf_data``      3,672     298        1         21     Equivalent   1
+``azr_lms``           17,816    5,387      4         2      Equivalent   21
+``azr_sector_buffer`` 59,943    5,368      13        77     Equivalent   43
+``azr_outer``         172,406   19,201     61        4      Equivalent   230
+``azr_det_engine``    116,340   19,920     27        3      Equivalent   117
+``azr_det_dispatch``  12,071    1,464      4         0      Equivalent   39
+``azr_ldpc_ctrl``     5,757     820        2         1      Equivalent   7
+``azr_ldpc_cnu``      81,707    13,573     14        0      Equivalent   51
+``azr_ldpc_endpass``  34,216    9,297      6         1      Equivalent   17
+``azr_ldpc_runs``     632       152        0         1      Equivalent   1
+``azr_ldpc_preload``  2,684     40         0         0      Equivalent   0
+``azr_ldpc_bch``      3,121     552        0         0      Equivalent   2
+``azr_ldpc_vnu``      98,554    19,721     19        0      Equivalent   72
+``azr_ldpc_cmem``     49,742    13,073     7         13     Equivalent   38
+``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   13
+``azr_ldpc_pmem``     391,240   46,288     88        9      Equivalent   226
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
 fakeram7_256x256 and 16 fakeram_256x128), those of ``azr_buf_led`` its 60
 macros (20 each of fakeram7_256x256, fakeram_256x128 and fakeram_256x64),
 those of ``azr_buf_lel`` its 40 fakeram7_256x256 and those of
-``azr_buf_data`` its 20 fakeram_256x64, and those of
-``azr_sector_buffer`` its 168 macros, and those of ``azr_det_engine`` (one
-window engine) its four forward-metric macros (fakeregfile_64x64). The proof
-compares every macro at its pins. The proof of ``azr_outer`` used 1,415 s of its 1,800 s budget on the
-loaded machine, so a slower run can end without an answer and fail.
+``azr_buf_data`` its 20 fakeram_256x64. Those of ``azr_sector_buffer``
+include its 168 macros, those of ``azr_det_engine`` (one window engine) its
+four forward-metric macros (fakeregfile_64x64), and those of the check
+memory, the Q store and the posterior memory their 76, 72 and 80
+fakeram7_256x256. The proof compares every macro at its pins.
+
+The open value of the end pass is the read of its three-entry write queue
+by a two-bit pointer (Azumaya-RDC Synthesis Results, Section 4.1). The open
+values of the LDPC control and the run queue are each a constant, not an
+index, and where they arise in the RTL was not traced. The open values of
+the check memory, the Q store and the posterior memory are the read data
+of each RAM instance and one index in the unit's own code, which was not
+traced, so these proofs say nothing about the values that the reference
+leaves open.
 
 2.2 Routed netlists
 -------------------
 
 The proofs of the routed netlists are given in the following table
-(``make equiv-routed``, after ``make pnr`` of the unit in the same build
+(``make equiv-routed-<unit>``, after ``make pnr-<unit>`` in the same build
 folder). The routed netlist is the flow's final Verilog, which holds the
 clock tree, the reset and port buffers and the cells resized by timing
-repair.
+repair, and the proof takes its hints from the synthesis that was laid out
+(Section 1.1). Cells are those of the routed unit as the layout reports
+them (Azumaya-RDC Layout Results, Sections 2.2 and 3).
 
-=================== ======== ============ ==========
-Unit                Cells    Result       Proof
-                                          time (s)
-=================== ======== ============ ==========
-``azr_regs``        4,334    Equivalent   14
-``azr_intake``      39,106   Equivalent   93
-``azr_output``      36,453   Equivalent   44
-``azr_sched``       20,850   Equivalent   32
-``azr_buf_samples`` 38,650   Equivalent   24
-=================== ======== ============ ==========
+The outer decoder and the scheduler were laid out on the present RTL, and
+their routed netlists were proved against it. Every other routed netlist
+was proved against the RTL that it was laid out from. Of these units, the
+window engine, the detector dispatch, the LDPC control, the LDPC run
+queue, the output and the registers have changed in the scheduling rework
+since, and their routed netlists were not proved against the present RTL.
 
-The cells are those of the routed unit as the layout reports them, with the
-48 macros of ``azr_buf_samples`` among them. These layouts were made before
-the hold repair after clock tree synthesis was added to the flow, and their
-report checks of ``azr_output`` and ``azr_buf_samples`` failed on hold slack
-at both corners. The layouts of Azumaya-RDC Layout Results, which pass, and
-the parts that it adds were proved later (Section 2.5).
+===================== ===== ============ ======== ============ ==========
+Unit                  Build Laid out on  Cells    Result       Proof
+                                                               time (s)
+===================== ===== ============ ======== ============ ==========
+``azr_outer``         Large Present RTL  220,891  Equivalent   218
+``azr_sched``         Large Present RTL  22,243   Equivalent   21
+``azr_sched``         Small Present RTL  22,482   Equivalent   14
+``azr_intake``        Large Earlier RTL  39,062   Equivalent   59
+``azr_output``        Large Earlier RTL  47,487   Equivalent   24
+``azr_regs``          Large Earlier RTL  4,327    Equivalent   10
+``azr_buf_samples``   Large Earlier RTL  55,676   Equivalent   15
+``azr_buf_led``       Large Earlier RTL  64,498   Equivalent   16
+``azr_buf_lel``       Large Earlier RTL  94,845   Equivalent   47
+``azr_buf_data``      Large Earlier RTL  12,828   Equivalent   20
+``azr_det_engine``    Large Earlier RTL  167,755  Equivalent   301
+``azr_det_dispatch``  Large Earlier RTL  48,096   Equivalent   340
+``azr_det_dispatch``  Small Earlier RTL  26,541   Equivalent   238
+``azr_ldpc_ctrl``     Large Earlier RTL  7,276    Equivalent   27
+``azr_ldpc_cnu``      Large Earlier RTL  202,928  Equivalent   163
+``azr_ldpc_endpass``  Large Earlier RTL  85,310   Equivalent   138
+``azr_ldpc_runs``     Large Earlier RTL  929      Equivalent   16
+``azr_ldpc_preload``  Large Earlier RTL  220      Equivalent   7
+``azr_ldpc_bch``      Large Earlier RTL  4,328    Equivalent   29
+===================== ===== ============ ======== ============ ==========
+
+The small build's scheduler was proved with ``PNR_BUILD=small``. The open
+values of each routed proof are those of the unit's synthesized proof. The
+layouts of the variable nodes, the check memory, the Q store and the
+posterior memory were stopped before routing (Azumaya-RDC Layout Results,
+Section 2.5), so these units have no routed netlist.
 
 2.3 Reset from unknown state
 ----------------------------
 
-Every unit netlist leaves reset with its control outputs known, as the
-following table shows (``make gls-reset`` for the synthesized netlists,
-``make gls-reset-routed`` for the routed ones). The other outputs that stay
-unknown are payloads and addresses whose valid is low: ``smp_wr`` of the
-intake, the read data of every array of the sector buffer, the read
-addresses and write data of the outer decoder, the write word ``wr`` of the
-window engine, and ``m_axis_tdata``,
-``m_axis_tlast``, ``m_axis_tuser``, ``m_axis_tdest`` and ``set_free_tag``
-of the output unit.
+The reset runs are given in the following table (``make gls-reset`` for the
+synthesized netlists of the present RTL, ``make gls-reset-routed-<unit>``
+for the routed ones). ``make gls-reset`` fails, because the variable nodes,
+the check memory, the Q store and the posterior memory have no output that
+the bench checks as control, so ``dv/gls/azr_gls_gen.py`` stops without a
+bench for them. The other 19 units pass. The routed runs of the outer
+decoder and the scheduler are of the present RTL, and the others of the RTL
+of their layouts (Section 2.2).
 
-===================== ============ =================== ======================
-Unit                  Control bits Synthesized netlist Routed netlist
-===================== ============ =================== ======================
-``azr_regs``          455          Known               Known
-``azr_intake``        29           Known               Known
-``azr_output``        15           Known               Known
-``azr_sched``         31           Known               Known
-``azr_buf_samples``   2            Known               Known
-``azr_buf_led``       7            Known               Known
-``azr_buf_lel``       7            Known               Known
-``azr_buf_data``      4            Known               Known
-``azr_lms``           81           Known               No layout
-``azr_sector_buffer`` 20           Known               No layout
-``azr_outer``         5            Known               Known
-``azr_det_engine``    6            Known               Known
-``azr_ldpc_ctrl``     16           Known               Not run
-``azr_ldpc_cnu``      2            Known               Not run
-``azr_ldpc_endpass``  7            Known               Known
-``azr_ldpc_runs``     9            Known               Known
-``azr_ldpc_preload``  3            Known               Known
-``azr_ldpc_bch``      1            Known               Known
-===================== ============ =================== ======================
+===================== ============ ==================== =======================
+Unit                  Control bits Synthesized netlist  Routed netlist
+===================== ============ ==================== =======================
+``azr_regs``          463          Known                Known, earlier RTL
+``azr_intake``        29           Known                Known, earlier RTL
+``azr_output``        16           Known                Known, earlier RTL
+``azr_sched``         33           Known                Known, both builds
+``azr_buf_samples``   2            Known                Known, earlier RTL
+``azr_buf_led``       7            Known                Known, earlier RTL
+``azr_buf_lel``       7            Known                Known, earlier RTL
+``azr_buf_data``      4            Known                Known, earlier RTL
+``azr_lms``           81           Known                No layout
+``azr_sector_buffer`` 20           Known                No layout
+``azr_outer``         5            Known                Known
+``azr_det_engine``    6            Known                Known, earlier RTL
+``azr_det_dispatch``  101          Known                Known, earlier RTL
+``azr_ldpc_ctrl``     16           Known                Not run
+``azr_ldpc_cnu``      2            Known                Not run
+``azr_ldpc_endpass``  7            Known                Known, earlier RTL
+``azr_ldpc_runs``     9            Known                Known, earlier RTL
+``azr_ldpc_preload``  3            Known                Known, earlier RTL
+``azr_ldpc_bch``      1            Known                Known, earlier RTL
+``azr_ldpc_vnu``      None         Fails, no bench      No layout
+``azr_ldpc_cmem``     None         Fails, no bench      No layout
+``azr_ldpc_qstore``   None         Fails, no bench      No layout
+``azr_ldpc_pmem``     None         Fails, no bench      No layout
+===================== ============ ==================== =======================
 
-Each run takes a few seconds. The LDPC rows were run on the present RTL with
-the netlists of Section 2.4. The control outputs of the check nodes are
-``layer_done`` and ``layer_unsatisfied``, and that of the syndrome unit is
-``done``. The records of the check nodes and the words ``lel_wr``,
-``dat_wr`` and ``decision_bits`` of the end pass stay unknown while their
-valid is low. The check and Q stores have data outputs only and the lane
-shifter has no reset, so the check does not apply to them and was not run.
+Each run takes a few seconds. The control bits are those of the
+synthesized netlist. The scheduler's include ``alloc_cancel``. The other
+outputs that stay unknown are payloads and addresses whose valid is low:
+``smp_wr`` of the intake, the read data of every array of the sector
+buffer, the read addresses and write data of the outer decoder, the write
+word ``wr`` of the window engine, the records of the check nodes, the
+words ``lel_wr``, ``dat_wr`` and ``decision_bits`` of the end pass (2,576
+bits), ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tuser``,
+``m_axis_tdest`` and ``set_free_tag`` of the output unit, and the three
+buffer port payloads, ``job_done``, the ring references of the responses
+and the ideal values of the detector dispatch, which take 64 clocks to fill
+while jobs are held off.
 
 2.4 Top-level case
 ------------------
 
 The ``random`` case (seed 7, eight sectors at 19.4 dB with backpressure on
-the output stream) passed on the present RTL with the netlists of the
-following table in place of their RTL (``make gls-top``, default units).
-Every data beat and status beat of the eight sectors was equal to the
-model. The cells are those that synthesis reports for one instance of the
-unit, with the macros among them. All instances of a unit run on one
-netlist, so 3.35 million cells stood in for RTL. Every unit of the
-detector and of the LDPC decoder is a netlist, and ``azr_detector`` and
-``azr_ldpc`` keep only their instances and wiring, with the Le_det port and
-the port selection of the posterior memories in ``azr_ldpc``.
+the output stream) passed on the present RTL with the synthesized netlists
+of the following table in place of their RTL (``make gls-top``, default
+units). Every data beat and status beat of the eight sectors was equal to
+the model. The cells are those that synthesis reports for one instance of
+the unit, with the macros among them, and the synthesis times are those of
+``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
+so 3.35 million cells stood in for RTL. Every unit of the detector and of
+the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
+only their instances and wiring, with the Le_det port and the port
+selection of the posterior memories in ``azr_ldpc``.
 
 ===================== =========== ============ ============
 Unit                  Instances   Cells        Synthesis
                                                time (s)
 ===================== =========== ============ ============
-``azr_regs``          1           3,042        1
-``azr_intake``        1           24,429       6
-``azr_output``        1           19,063       7
-``azr_sched``         1           13,467       5
-``azr_lms``           1           17,853       6
-``azr_sector_buffer`` 1           59,946       17
-``azr_outer``         1           169,381      92
-``azr_det_engine``    16          116,788      43
-``azr_det_dispatch``  1           12,016       5
-``azr_ldpc_ctrl``     1           5,710        2
-``azr_ldpc_cnu``      1           81,707       23
-``azr_ldpc_endpass``  1           34,216       8
-``azr_ldpc_runs``     1           613          1
+``azr_regs``          1           3,087        0
+``azr_intake``        1           24,440       5
+``azr_output``        1           19,304       3
+``azr_sched``         1           14,491       6
+``azr_lms``           1           17,816       4
+``azr_sector_buffer`` 1           59,943       13
+``azr_outer``         1           172,406      61
+``azr_det_engine``    16          116,340      27
+``azr_det_dispatch``  1           12,071       4
+``azr_ldpc_ctrl``     1           5,757        2
+``azr_ldpc_cnu``      1           81,707       14
+``azr_ldpc_endpass``  1           34,216       6
+``azr_ldpc_runs``     1           632          0
 ``azr_ldpc_preload``  1           2,684        0
-``azr_ldpc_bch``      1           3,121        1
-``azr_ldpc_vnu``      2           98,554       28
-``azr_ldpc_cmem``     1           49,742       13
-``azr_ldpc_qstore``   1           6,379        4
-``azr_ldpc_pmem``     2           391,240      249
+``azr_ldpc_bch``      1           3,121        0
+``azr_ldpc_vnu``      2           98,554       19
+``azr_ldpc_cmem``     1           49,742       7
+``azr_ldpc_qstore``   1           6,379        2
+``azr_ldpc_pmem``     2           391,240      88
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
 compiles and runs the case in one step, so the target first times the
 elaboration alone on the same files. Wall time and peak memory are those of
-one process. The synthesis times are those of ``make equiv`` for each unit,
-on a machine with a load average of about 5.
+one process.
 
 ================================== ==========================================
 Figure                             ``make gls-top``
 ================================== ==========================================
-Result                             Pass, 41,266 clocks
-Elaboration alone                  7 s wall, 2.4 GB
-Compile and run, wall time         905 s
-Compile and run, CPU time          850 s
-Compile and run, peak memory       4.6 GB
+Result                             Pass, 41,269 clocks
+Elaboration alone                  7 s wall, 2.2 GB
+Compile and run, wall time         629 s
+Compile and run, CPU time          737 s
+Compile and run, peak memory       4.3 GB
 ================================== ==========================================
 
 The ``random`` case is the one that signs off, because the ``smoke`` case
 (three sectors) missed two single-cell changes of the window engine's
 netlist, the first NOR2 cell made an OR2 and the cell on bit 0 of the
 extrinsic write word complemented, and ``random`` found the second (the
-first was not run with it). Before the detector dispatch, the variable nodes
-and the posterior memory were netlists, ``smoke`` passed with the other 17
-units (289 s wall, 264 s CPU time, 3.1 GB at peak) and ``random`` with the
-same 17 (497 s wall, 464 s CPU time, 3.1 GB), and ``make gls-top`` had
-passed ``smoke`` with six and with seven netlists before that. Each run
-stayed within 30 minutes and 6 GB, so the four-state simulator runs the
-case.
+first was not run with it). The run stays well within 30 minutes and 6 GB,
+so the four-state simulator runs the case.
 
-2.5 Proofs on the present RTL
------------------------------
 
-The runs of Sections 2.1 to 2.3 were made before the last changes to the
-scheduler and the window engine. On the present RTL, ``make equiv-azr_sched``,
-``make equiv-azr_det_engine`` and ``make equiv-azr_ldpc_ctrl`` proved these
-units equivalent (24 s, 369 s and 15 s, with 2, 3 and 0 open values), ``make
-gls-reset`` of the same three units found every control output known, and
-``make gls-top`` passed again with the seven netlists of the second run
-(16,422 clocks, 146 s). The assertions added later to
-``azr_sched_dispatch`` and ``azr_det_alpha_mem`` are not read by
-synthesis. The routed netlists of the layouts in Azumaya-RDC Layout Results, which
-pass their report checks, were proved equivalent to the present RTL by
-``make equiv-routed-<unit>`` with the final Verilog of each layout copied
-into the build folder: ``azr_regs`` (8 s), ``azr_intake`` (59 s),
-``azr_output`` (24 s), ``azr_buf_samples`` (15 s) and ``azr_ldpc_ctrl``
-(27 s). The RTL of these units is the one they were laid out from. The
-scheduler was laid out again from the present RTL and its routed netlist
-proved equivalent (73 s). ``make equiv-azr_ldpc_cnu`` proved the
-synthesized check nodes equivalent (148 s) and
-``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The proof
-of the window engine's routed netlist (``make equiv-routed-azr_det_engine``)
-ended without an answer when its budget ran out after 1,794 s, which counts
-as a failure, and the outer decoder's routed netlist was not tried.
-
-The four LDPC parts laid out last (Azumaya-RDC Layout Results, Section
-2.2) were proved on the present RTL, both as synthesized
-(``make equiv-<unit>``) and as routed (``make equiv-routed-<unit>``), and
-each netlist passed ``make gls-reset-<unit>`` and
-``make gls-reset-routed-<unit>``. The results are given in the following
-table, with the proof times in seconds.
-
-===================== ============ ============ ====== ============ ============
-Unit                  Synthesized  Routed       Open   Control bits Reset
-                      proof (s)    proof (s)    values known        from X
-===================== ============ ============ ====== ============ ============
-``azr_ldpc_endpass``  143          138          1      7            Pass, both
-``azr_ldpc_runs``     29           16           1      9            Pass, both
-``azr_ldpc_preload``  12           7            0      3            Pass, both
-``azr_ldpc_bch``      20           29           0      1            Pass, both
-===================== ============ ============ ====== ============ ============
-
-The open value of the end pass is the read of its three-entry write queue
-by a two-bit pointer (Azumaya-RDC Synthesis Results, Section 4.1). The open
-value of the run queue is a constant, not an index, and where it arises in
-the RTL was not traced. The 2,576 output bits of the end pass that stay
-unknown after reset are the write words, addresses and hard decisions,
-whose valid outputs are low. The synthesized proof of the end pass ran
-before its queue index assertion was added, which synthesis does not read.
-
-``make equiv-routed-azr_ldpc_cnu`` their routed netlist (163 s). The
-window engine and the outer decoder are given in Section 2.6.
-
-2.6 Window engine and outer decoder
------------------------------------
-
-The window engine and the outer decoder were laid out again from the
-present RTL (Azumaya-RDC Layout Results, Section 2.2). Their synthesized
-netlists (``make equiv-<unit>``) and routed netlists
-(``make equiv-routed-<unit>``) were proved as given in the following
-table. Cells are those that synthesis reports and those of the routed unit
-as the layout reports them. The load average of the machine was about 40
-during these runs.
-
-==================== =========== ======== ============ =========== ========
-Unit                 Netlist     Cells    Result       Proof time  Budget
-                                                       (s)         (s)
-==================== =========== ======== ============ =========== ========
-``azr_det_engine``   Synthesized 116,788  Equivalent   242         1,800
-``azr_det_engine``   Routed      167,755  Equivalent   301         1,800
-``azr_outer``        Synthesized 169,381  Equivalent   1,169       1,800
-``azr_outer``        Routed      219,460  Equivalent   630         3,600
-==================== =========== ======== ============ =========== ========
-
-The synthesized netlists took 81 s (window engine) and 197 s (outer
-decoder) to synthesize, and the references leave 3 and 4 values open. The
-routed proofs took their hints from the synthesis that was laid out
-(Section 1.1). The layouts were started before the unit synthesis kept its
-stages, so ``make equiv-layout-stages-<unit>`` ran that synthesis again,
-and both runs wrote the laid-out netlist byte for byte. An earlier proof of
-the window engine's routed netlist, with the stages of ``make equiv`` as
-hints, ended without an answer when its budget ran out after 1,794 s.
-``make gls-reset-routed-azr_det_engine`` and
-``make gls-reset-routed-azr_outer`` found every control output of both
-routed netlists known (Section 2.3).
-
-The registers were laid out once more after the unit synthesis began to
-keep its stages (``make pnr-azr_regs NUM_CORES=2``). The layout passed its
-report check with the figures of Azumaya-RDC Layout Results, Section 3, and
-``make equiv-routed-azr_regs`` proved its routed netlist equivalent in
-10 s with the stages that the layout kept.
-
-The Le_det, Le_ldpc and data arrays of the sector buffer were laid out from
-the present RTL (Azumaya-RDC Layout Results, Section 2.4), and their
-routed netlists were proved equivalent in the same build folder by
-``make equiv-routed-azr_buf_led`` (38 s), ``make
-equiv-routed-azr_buf_lel`` (47 s) and ``make equiv-routed-azr_buf_data``
-(20 s), each with 21 open values. ``make gls-reset-routed-<unit>`` found
-every control output of the three known. The Le_det arrays were laid out
-again with a wider hold margin (Azumaya-RDC Layout Results, Section 2.4),
-and the routed netlist of that passing layout was proved equivalent by
-``make equiv-routed-azr_buf_led`` (16 s, 21 open values), with every
-control output known after reset (``make gls-reset-routed-azr_buf_led``).
-
-``make equiv-azr_ldpc_vnu`` proved the synthesized variable nodes of one
-circulant slot equivalent to their RTL (738 s, no open values). The
-layouts of the variable nodes, the check memory and the Q store were
-stopped before routing (Azumaya-RDC Layout Results, Section 2.5), so no
-routed netlist of these units exists, and neither a routed proof nor a
-reset run from unknown state (``make gls-reset-<unit>``) was made for
-them. ``make equiv-azr_ldpc_cmem`` and ``make equiv-azr_ldpc_qstore``
-proved the synthesized check memory and Q store equivalent (56 s and
-23 s), and ``make equiv-azr_ldpc_pmem`` the synthesized posterior memory
-(310 s). Their open values, 13, 7 and 9, are the read data of each RAM
-instance and one index in the unit's own code, which was not traced, so
-these proofs say nothing about the values that the reference leaves open.
-
-2.7 Probes of the checks
+2.5 Probes of the checks
 ------------------------
 
-Three probe targets, with four runs, show that the checks can fail. ``make
+Three probe targets, with four runs, show that the checks can fail. They
+were run on netlists of the RTL before the scheduling rework and were not
+run again on the present RTL. ``make
 equiv-probe`` changes the first NOR2 cell of the ``azr_regs`` netlist into
 an OR2 in a copy and passes
 only if the checker then exits with 1 (not equivalent). It did after 30 s,
 and named the changed cell as the suspect. ``make gls-reset-probe`` runs
 the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
 passes only if control outputs are then unknown. 453 of the 455 control
-bits were unknown at every check. The two known bits are ``pready``, which
+bits of that netlist were unknown at every check. The two known bits are ``pready``, which
 follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
 ``make gls-top-probe`` runs the case of ``make gls-top`` (``random``, seed
 7) twice, each time with one changed netlist in place of its unit's RTL and
@@ -493,35 +426,6 @@ and ``GLS_PROBE_NET_azr_det_engine=wr[0]``), where the testbench reported a
 wrong data beat in sector 4 after 184 s. Section 3 lists this limit. No
 probe touches the design or the netlists that the other targets check.
 
-2.8 Detector dispatch
----------------------
-
-The detector dispatch (``azr_det_dispatch``) holds all the logic of the
-detector beside its window engines. It was checked on the present RTL in
-both builds by ``make equiv-azr_det_dispatch``,
-``make equiv-routed-azr_det_dispatch``, ``make gls-reset-azr_det_dispatch``
-and ``make gls-reset-routed-azr_det_dispatch``, with ``PNR_BUILD=small``
-added for the small build. The routed netlists are those of the layouts in
-Azumaya-RDC Layout Results, Section 2.2. The results are given in the
-following table, with the proof times in seconds.
-
-===== ======= ========== ========= ====== ============ ============ ======= ==============
-Build Cells   Registers  Synthesis Open   Synthesized  Routed       Control Reset, both
-                         time (s)  values proof        proof        bits    netlists
-===== ======= ========== ========= ====== ============ ============ ======= ==============
-Large 12,016  1,456      39        0      Equivalent,  Equivalent,  101     Known
-                                          768          340
-Small 7,936   1,447      22        0      Equivalent,  Equivalent,  53      Known
-                                          239          238
-===== ======= ========== ========= ====== ============ ============ ======= ==============
-
-The control bits are the valid and ready outputs and the acceptance and
-grant outputs to the engines (``dv/gls/gls.mk``). The outputs that stay
-unknown through the 16 clocks after reset are data whose valid is low: the
-three buffer port payloads, ``job_done``, the ring references of the
-responses, and the ideal values, which take 64 clocks to fill while jobs
-are held off.
-
 3. Not run and known issues
 ===========================
 
@@ -539,16 +443,28 @@ Detector and LDPC decoder                   Neither is synthesized whole here. T
                                             is the wiring of ``azr_detector`` and the
                                             instances, Le_det port and posterior memory port
                                             selection of ``azr_ldpc``.
-Routed netlists                             Only the layouts of Sections 2.2, 2.5, 2.6 and
-                                            2.8 were proved. ``azr_lms`` and
+Routed netlists                             Only the outer decoder and the scheduler were
+                                            proved on the present RTL (Section 2.2). The
+                                            routed netlists of the window engine, the
+                                            detector dispatch, the LDPC control, the run
+                                            queue, the output and the registers were proved
+                                            against the RTL before the scheduling rework and
+                                            not against the present RTL, because these units
+                                            were not laid out again. ``azr_lms`` and
                                             ``azr_sector_buffer`` have no layout of their own
                                             (the sector buffer is laid out and proved by
                                             its four array units).
-Small build                                 Run for the detector dispatch alone (Section
-                                            2.8). Every other check above is of the large
-                                            build, which ``make pnr`` lays out. The targets
-                                            take ``EQ_BUILD=small``, which has not been run
-                                            for any other unit.
+Reset of four LDPC parts                    ``make gls-reset`` fails on the variable nodes,
+                                            the check memory, the Q store and the posterior
+                                            memory, whose netlists have no output that the
+                                            bench checks as control (Section 2.3). Their
+                                            reset from unknown state is not checked.
+Small build                                 Run for the scheduler's routed netlist on the
+                                            present RTL and for the detector dispatch on
+                                            earlier RTL (Section 2.2). Every other check
+                                            above is of the large build, which ``make pnr``
+                                            lays out. The targets take ``EQ_BUILD=small``,
+                                            which has not been run for any other unit.
 Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
                                             its stages and every cell of the libraries,
                                             where ``make pnr`` keeps some cells out
@@ -565,7 +481,9 @@ Open values of the reference                Where the RTL reads past the end of 
                                             Results, Section 4.1.
 Verilator at gate level                     ``make gls-top-vlt GLS_CASE=smoke`` ran with the
                                             netlists of ``azr_regs`` and ``azr_ldpc_ctrl``
-                                            only (``GLS_VLT_UNITS``). It passed, 16,422
+                                            only (``GLS_VLT_UNITS``), on the RTL before the
+                                            scheduling rework, and was not run again. It
+                                            passed, 16,422
                                             clocks in 12 s and 22 MB after a build of
                                             157 s verilation and 739 s C++ compile (wall
                                             times). A verilation with every netlist of
@@ -589,7 +507,7 @@ Inputs of the reset bench                   The inputs are held at known idle va
                                             an unknown data input is not checked.
 One top-level case                          ``make gls-top`` runs ``random`` with seed 7.
                                             Two single-cell changes of the window engine's
-                                            netlist passed ``smoke`` (Section 2.6), one on
+                                            netlist passed ``smoke`` (Section 2.5), one on
                                             the least significant bit of its extrinsic
                                             output, which ``random`` found. No other case
                                             was run with every netlist.
