@@ -392,27 +392,29 @@ so the four-state simulator runs the case.
 ------------------------
 
 Three probe targets, with four runs, show that the checks can fail. They
-were run on netlists of the RTL before the scheduling rework and were not
-run again on the present RTL. ``make
-equiv-probe`` changes the first NOR2 cell of the ``azr_regs`` netlist into
-an OR2 in a copy and passes
-only if the checker then exits with 1 (not equivalent). It did after 30 s,
-and named the changed cell as the suspect. ``make gls-reset-probe`` runs
-the reset bench of ``azr_regs`` with ``rst_n`` held high from time 0 and
-passes only if control outputs are then unknown. 453 of the 455 control
-bits of that netlist were unknown at every check. The two known bits are ``pready``, which
-follows ``rst_n``, and ``pslverr``, which is low while ``psel`` is low.
-``make gls-top-probe`` runs the case of ``make gls-top`` (``random``, seed
-7) twice, each time with one changed netlist in place of its unit's RTL and
-the rest of the design RTL. It ends each run at the first error and passes
-only if the testbench reports a mismatch. The first run takes the changed
-``azr_regs`` netlist of ``make equiv-probe``. The testbench reported a
-wrong register read in clock 42, and the run took 3 s. The second takes a
-copy of the window engine's netlist, in which the cell that drives bit 0 of
-the sample read address (``smp_addr``) is made its complement (an INVxp33
-made a BUFx2), and which stands in for all 16 engines. The testbench
-reported sector 0 as failed where the model had it clean, and the run took
-28 s. With ``GLS_CASE=smoke`` both probes were caught as well (5 s and 89 s).
+were run on the netlists of the present RTL. ``make equiv-probe`` changes
+the first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and
+passes only if the checker then exits with 1 (not equivalent). It did
+after 6 s, and named the changed cell as the suspect. ``make
+gls-reset-probe`` runs the reset bench of ``azr_regs`` with ``rst_n`` held
+high from time 0 and passes only if control outputs are then unknown. 461
+of the 463 control bits were unknown at each of the 17 checks. The two
+known bits are ``pready``, which follows ``rst_n``, and ``pslverr``, which
+is low while ``psel`` is low. ``make gls-top-probe`` runs the case of
+``make gls-top`` (``random``, seed 7) twice, each time with one changed
+netlist in place of its unit's RTL and the rest of the design RTL. It ends
+each run at the first error and passes only if the testbench reports a
+mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
+equiv-probe``. The testbench reported a wrong ``PSLVERR`` on a register
+write in clock 5, and the run took 2 s. The second takes a copy of the
+window engine's netlist, in which the cell that drives bit 0 of the sample
+read address (``smp_addr``) is made its complement, and which stands in
+for all 16 engines. The testbench reported sector 0 as failed where the
+model had it clean, and the run took 19 s.
+
+The runs below were made on the netlists of the RTL before the scheduling
+rework and were not repeated. With ``GLS_CASE=smoke`` both probes of
+``make gls-top-probe`` were caught as well (5 s and 89 s).
 
 Two other single-cell changes of the engine's netlist were not caught by
 ``smoke``: the first NOR2 cell made an OR2, and the cell that drives bit 0
