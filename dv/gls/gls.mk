@@ -28,7 +28,11 @@ GLS_CONTROL_azr_ldpc_endpass := done
 GLS_CONTROL_azr_ldpc_bch := done
 GLS_CONTROL_azr_ldpc_cnu   := layer_done layer_unsatisfied
 
-GLS_UNITS      ?= $(EQ_UNITS)
+# The LDPC variable nodes and stores have no output that the reset bench
+# takes as control, only data that stays unknown until its first write, so
+# they are left out of the bench.
+GLS_NO_CONTROL := azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
+GLS_UNITS      ?= $(filter-out $(GLS_NO_CONTROL),$(EQ_UNITS))
 
 # Folder, netlist, top module, label
 define gls_reset
