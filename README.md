@@ -174,11 +174,11 @@ Section 2).
 ## Known issues
 
 The block is not declared release 1.0. Four parts of the LDPC decoder are
-not laid out, the units changed by the scheduling rework were not
-synthesized, laid out or checked at gate level again, the full-load LDPC
-throughput and the 200-sector budget target are missed, weight-two
-correction is missed where a wrong bit shares two checks with other wrong
-bits, and one proof ends undecided, as listed below.
+not laid out, six units changed by the scheduling rework were not laid out
+again, the full-load LDPC throughput and the 200-sector budget target are
+missed, weight-two correction is missed where a wrong bit shares two checks
+with other wrong bits, a new sector that is its own overrun victim reports
+no erased samples, and one proof ends undecided, as listed below.
 
 * No setting of the operating-point sweep meets the premise of the
   scheduling targets, that the mean demand at the 1e-2 crossing fits two
@@ -278,11 +278,14 @@ bits, and one proof ends undecided, as listed below.
   pass. Most cells that layout adds are hold buffers on unit inputs, for
   the same reason as the failures above. Paths between units are timed
   against port budgets only.
-* The scheduler, output, outer decoder, detector, LDPC control and
-  registers changed in the scheduling rework and with the extrinsic scales,
-  and their synthesis, layout, equivalence to their netlists and gate-level
-  runs were not repeated, so the sign-off figures above describe the RTL
-  before these changes.
+* The window engine, the detector dispatch, the LDPC control, the LDPC run
+  queue, the output and the registers changed in the scheduling rework and
+  with the extrinsic scales, and were not laid out again. Their layout
+  figures and the proofs and reset runs of their routed netlists therefore
+  describe the RTL before these changes (`doc/layout.rst`, Section 3).
+  Synthesis, the equivalence and reset runs of every synthesized netlist and
+  `make gls-top` were repeated on the present RTL, and the scheduler and the
+  outer decoder were laid out again.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
@@ -291,7 +294,8 @@ bits, and one proof ends undecided, as listed below.
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
   and M08 is waived. Every other row is killed. M18, M48 and M49 left the
   table because the rework removed their lines, and no draw was made over
-  the lines that the rework added.
+  the lines that the rework added, nor over the lines of the support test
+  of outer decoding and the cancel notice of the LMS unit.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
   gives about 55 minutes for all six targets on two cores, against the
@@ -300,6 +304,11 @@ bits, and one proof ends undecided, as listed below.
   of the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one.
+* A new sector that is its own overrun victim leaves with ERASED 0, because
+  its status is formed at its marker before any of its samples arrive,
+  while Interface Specification, Section 4.2, counts the erased samples
+  that the sector receives. The top-level case `overrun_erased` shows it and
+  is listed in `TOP_KNOWN`.
 * The requirement to correct every pattern of weight two or less is missed
   where a wrong information bit shares two of its four checks with other
   wrong bits. Such a position has only two checks unsatisfied, so it is not
