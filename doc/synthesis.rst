@@ -71,21 +71,21 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,379,295      2,007,168
-Registers (bits)                    526,875        345,309
-Area (um^2)                         1,624,615      1,123,389
+Cells, macros included              3,411,036      1,998,329
+Registers (bits)                    526,884        345,318
+Area (um^2)                         1,626,076      1,123,024
 Macros                              540            392
-Estimated worst slack (ps)          +2.8           +27.4
-Netlist worst slack (ps)            -2341          -2719
-Netlist total negative slack (ns)   -3,562         -2,434
-CPU time                            12.1 min       6.5 min
-Peak memory                         10,414 MB      5,620 MB
+Estimated worst slack (ps)          +24.3          +4.8
+Netlist worst slack (ps)            -2696          -2781
+Netlist total negative slack (ns)   -3,399         -2,474
+CPU time                            11.8 min       6.6 min
+Peak memory                         10,346 MB      5,799 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
-with two threads each (``JOBS=2``) and took 14.7 minutes of wall clock
+with two threads each (``JOBS=2``) and took 14.6 minutes of wall clock
 together. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
@@ -115,26 +115,27 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,777     0        -384       18,210     0        -245
-Sector buffer     60,261     168      -1439      60,604     168      -1652
-Detector          1,891,546  64       -1038      933,316    32       -702
-LDPC decoder      1,174,725  308      -2341      764,484    192      -2719
-Scheduler         14,506     0        -193       14,372     0        -501
-Outer decoder     171,162    0        -881       174,722    0        -831
-Output            19,632     0        +235       19,683     0        -489
-Registers         3,127      0        +43        3,114      0        -460
-Whole design      3,379,295  540      -2341      2,007,168  392      -2719
+Intake            25,706     0        -128       18,216     0        -187
+Sector buffer     60,235     168      -1122      60,661     168      -1302
+Detector          1,913,793  64       -624       927,960    32       -686
+LDPC decoder      1,183,996  308      -2696      765,090    192      -2781
+Scheduler         14,496     0        -263       14,309     0        -541
+Outer decoder     171,121    0        -549       170,650    0        -795
+Output            19,536     0        -161       19,900     0        -29
+Registers         3,114      0        +21        3,073      0        -553
+Whole design      3,411,036  540      -2696      1,998,329  392      -2781
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
-picoseconds.
+picoseconds. The LMS unit ``azr_lms`` is not kept as a module, so its cells
+count in the whole design only.
 
 3. Critical paths
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 2.8 ps to spare and that of the small build
-27.4 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 24.3 ps to spare and that of the small build
+4.8 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -146,22 +147,26 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Slot clock of a window engine into the read    Detector         +2.8
-              position of its window buffer
-              (``u_slot.slot_clk`` to ``u_winbuf.rd_pos``)
-Large         Write-back stage into the change flag of the   LDPC decoder     +6.8
-              variable nodes (``u_writeback.write_stage``
-              to ``u_vnu.update_change``)
-Large         Backward recursion start into the backward     Detector         +23.2
-              metrics of a window engine (``init_b_q`` to
-              ``u_bwd.metric``)
-Small         Write-back stage into the change flag of the   LDPC decoder     +27.4
-              variable nodes (``u_writeback.write_stage``
-              to ``u_vnu.update_change``)
-Small         ``paddr`` to ``prdata``                        Registers        +33.5
-Small         Forward recursion start into the forward       Detector         +43.5
+Large         State of the candidate selection into its      Outer decoder    +24.3
+              check register (``u_select.state_q`` to
+              ``u_select.l1_check_q``)
+Large         Cancel of the scheduler's dispatch into the    Detector         +25.7
+              window buffer of a window engine
+              (``u_dispatch.cancel_valid_q`` to
+              ``u_winbuf.la_mem``)
+Large         Forward recursion start into the forward       Detector         +31.1
               metrics of a window engine (``init_f_q`` to
               ``u_fwd.metric``)
+Small         Pipeline tag of a window engine's datapath     Detector         +4.8
+              into its acquisition backward metrics
+              (``u_datapath.tag_q`` to ``u_acq_bwd.metric``)
+Small         Candidate index of the candidate selection     Outer decoder    +8.0
+              into its check register
+              (``u_select.conf_index_q`` to
+              ``u_select.k1_check_q``)
+Small         Write-back stage into the change flag of the   LDPC decoder     +9.7
+              variable nodes (``u_writeback.write_stage``
+              to ``u_vnu.update_change``)
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -172,49 +177,48 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_intake/flag_q``                | ``u_intake/near_q``                | -384       |
+| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -128       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -245       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -187       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1439      |
-|               |       |                                    | (``u_samples``)                    |            |
-+---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_ldpc/u_endpass.v1``            | Row register of an Le_det bank     | -1652      |
+| Sector buffer | Large | ``u_ldpc/u_endpass.v1``            | Row register of an Le_det bank     | -1122      |
 |               |       |                                    | macro (``u_led``)                  |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_slot.f_id`` of engine 14       | ``u_slot.f_entry`` of engine 14    | -1038      |
+| Sector buffer | Small | ``u_intake/wr_addr_q``             | Row register of a sample bank      | -1302      |
+|               |       |                                    | macro (``u_samples``)              |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_datapath.init_b_q`` of engine  | ``u_bwd.metric`` of engine 0       | -702       |
-|               |       | 0                                  |                                    |            |
+| Detector      | Large | ``u_slot.f_id`` of engine 1        | ``lel_ptr`` of engine 1            | -624       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2341      |
-|               |       |                                    | (``u_cmem``)                       |            |
+| Detector      | Small | ``u_slot.f_id`` of engine 2        | ``lel_ptr`` of engine 2            | -686       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2719      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2696      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_credit.job_charge_q``  | ``u_sched/u_credit.engine_q``      | -193       |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2781      |
+|               |       |                                    | (``u_cmem``)                       |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_intake/word_q``                | ``u_sched/u_stop.left_q``          | -501       |
+| Scheduler     | Large | ``u_sched/u_table.sect_q``         | ``u_sched/u_table.sect_q``         | -263       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -881       |
+| Scheduler     | Small | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -541       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -831       |
+| Outer decoder | Large | ``u_outer/u_select.state_q``       | ``u_outer/u_select.l1_check_q``    | -549       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_used_q``      | +235       |
+| Outer decoder | Small | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -795       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_word_q``      | -489       |
+| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_used_q``      | -161       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | Port ``paddr``                     | ``u_regs/cfg_q``                   | +43        |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -29        |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``u_sched/events_q``               | ``u_regs/counter_q``               | -460       |
+| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | +21        |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Registers     | Small | ``u_regs/counter_q``               | ``u_regs/counter_q``               | -553       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
 buffers yet. The worst of them in both builds starts at the layer-done
 flag of the LDPC check-node unit, which drives the address and row
 registers of every check-store macro, and the sector buffer's worst paths
-drive the address pins of tens of sample or Le_det macros. Their logic
+drive the row registers of tens of sample or Le_det macros. Their logic
 depth is short, and the buffer trees that layout inserts on them are part
 of the estimate.
 
@@ -241,21 +245,22 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 2.8 ps to spare in the large
-                                                build and 27.4 ps in the small one by the
-                                                estimate (Section 3). It runs inside a window
-                                                engine in the large build and from the LDPC
-                                                write-back stage into the variable nodes in the
-                                                small one. The window engine was laid out on the
-                                                RTL before the scheduling rework, and the
-                                                variable nodes fail their layout
-                                                (Azumaya-RDC Layout Results, Section 2.5).
-Reads that can pass the end of an array         Synthesis warns of 37 such reads in each build
+Small margin of the estimate                    The latest path has 24.3 ps to spare in the large
+                                                build and 4.8 ps in the small one by the
+                                                estimate (Section 3). It runs inside the outer
+                                                decoder's candidate selection in the large build
+                                                and inside a window engine in the small one. The
+                                                outer decoder's layout meets the clock
+                                                (Azumaya-RDC Layout Results, Section 2.2). The
+                                                window engine is laid out in the large build
+                                                only, on the RTL before the scheduling rework.
+Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
                                                 (``make synth``). Section 4.1 lists the arrays
                                                 of an earlier listing of 34 with the assertion
-                                                that holds each index in range, and the reads
-                                                added since were not listed. These assertions
-                                                run in simulation only.
+                                                that holds each index in range, and names the
+                                                assertion of one read added since. The other
+                                                three were not listed. These assertions run in
+                                                simulation only.
 =============================================== ==================================================
 
 4.1 Index ranges
@@ -265,12 +270,15 @@ Synthesis warns of every array whose depth is no power of two and whose
 index has enough bits to pass its end. In the netlist such a read returns
 any value, so each index must be held in range by the design. The log of
 ``make synth`` shows the first 20 of these warnings and counts the rest,
-37 in each build. An earlier listing found 34, the same arrays in both
+38 in each build. An earlier listing found 34, the same arrays in both
 builds, by running the elaboration check of ``make elab`` on each unit
 alone, with the macro define of synthesis and empty stand-ins for the
 macros. That listing is not a make target, and it was not run on the
-present RTL, so the table below may lack the arrays of the three further
-warnings.
+present RTL, so the table below may lack the arrays of four further
+warnings. One of them is the read of ``handover_q`` in ``azr_lms``, which
+is indexed by ``fin_tag_q``. ``a_tags_in_range`` of ``azr_lms`` asserts
+that tag below 5 whenever ``fin_valid_q`` is set, and no test was run for
+this read for this document.
 
 The outcome for each warned array is given in the following table. Every
 index is held by an assertion in the module that reads the array. An
