@@ -106,7 +106,11 @@ by unit in ``dv/gls/gls.mk`` (the configuration of ``azr_regs``, the event
 and status outputs of the intake, output and scheduler, the taps of
 ``azr_lms``, and the request, idle and acceptance outputs of the window
 engine). Unknown bits of the other outputs are counted and named, but
-do not fail the check.
+do not fail the check. The units are those of ``make equiv`` less the
+variable nodes, the check memory, the Q store and the posterior memory of
+the LDPC decoder (``GLS_NO_CONTROL`` in ``dv/gls/gls.mk``). These four have
+no control output, only data that stays unknown until its first write, so
+they are left out of the bench.
 
 1.3 Top-level case with unit netlists
 -------------------------------------
@@ -182,12 +186,12 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_regs``          3,087     727        0         0      Equivalent   2
 ``azr_intake``        24,440    5,450      5         0      Equivalent   28
 ``azr_output``        19,304    6,301      3         2      Equivalent   9
-``azr_sched``         14,491    3,810      6         2      Equivalent   14
+``azr_sched``         14,491    3,810      6         2      Equivalent   13
 ``azr_buf_samples``   7,935     674        2         17     Equivalent   8
 ``azr_buf_led``       24,718    2,774      4         21     Equivalent   16
 ``azr_buf_lel``       23,578    1,622      3         21     Equivalent   12
 ``azr_buf_data``      3,672     298        1         21     Equivalent   1
-``azr_lms``           17,816    5,387      4         2      Equivalent   21
+``azr_lms``           17,892    5,396      4         2      Equivalent   21
 ``azr_sector_buffer`` 59,943    5,368      13        77     Equivalent   43
 ``azr_outer``         172,406   19,201     61        4      Equivalent   230
 ``azr_det_engine``    116,340   19,920     27        3      Equivalent   117
@@ -277,10 +281,10 @@ Section 2.5), so these units have no routed netlist.
 
 The reset runs are given in the following table (``make gls-reset`` for the
 synthesized netlists of the present RTL, ``make gls-reset-routed-<unit>``
-for the routed ones). ``make gls-reset`` fails, because the variable nodes,
-the check memory, the Q store and the posterior memory have no output that
-the bench checks as control, so ``dv/gls/azr_gls_gen.py`` stops without a
-bench for them. The other 19 units pass. The routed runs of the outer
+for the routed ones). ``make gls-reset`` passes. Every one of its 19 units
+leaves reset with every control output known. The variable nodes, the check
+memory, the Q store and the posterior memory have no control output and are
+left out of the bench (Section 1.2). The routed runs of the outer
 decoder and the scheduler are of the present RTL, and the others of the RTL
 of their layouts (Section 2.2).
 
@@ -306,13 +310,14 @@ Unit                  Control bits Synthesized netlist  Routed netlist
 ``azr_ldpc_runs``     9            Known                Known, earlier RTL
 ``azr_ldpc_preload``  3            Known                Known, earlier RTL
 ``azr_ldpc_bch``      1            Known                Known, earlier RTL
-``azr_ldpc_vnu``      None         Fails, no bench      No layout
-``azr_ldpc_cmem``     None         Fails, no bench      No layout
-``azr_ldpc_qstore``   None         Fails, no bench      No layout
-``azr_ldpc_pmem``     None         Fails, no bench      No layout
+``azr_ldpc_vnu``      None         Left out             No layout
+``azr_ldpc_cmem``     None         Left out             No layout
+``azr_ldpc_qstore``   None         Left out             No layout
+``azr_ldpc_pmem``     None         Left out             No layout
 ===================== ============ ==================== =======================
 
-Each run takes a few seconds. The control bits are those of the
+Each run takes a few seconds, and the 19 runs took 7 s of wall clock
+together with two at a time. The control bits are those of the
 synthesized netlist. The scheduler's include ``alloc_cancel``. The other
 outputs that stay unknown are payloads and addresses whose valid is low:
 ``smp_wr`` of the intake, the read data of every array of the sector
@@ -348,7 +353,7 @@ Unit                  Instances   Cells        Synthesis
 ``azr_intake``        1           24,440       5
 ``azr_output``        1           19,304       3
 ``azr_sched``         1           14,491       6
-``azr_lms``           1           17,816       4
+``azr_lms``           1           17,892       4
 ``azr_sector_buffer`` 1           59,943       13
 ``azr_outer``         1           172,406      61
 ``azr_det_engine``    16          116,340      27
@@ -374,10 +379,10 @@ one process.
 Figure                             ``make gls-top``
 ================================== ==========================================
 Result                             Pass, 41,269 clocks
-Elaboration alone                  7 s wall, 2.2 GB
-Compile and run, wall time         629 s
-Compile and run, CPU time          737 s
-Compile and run, peak memory       4.3 GB
+Elaboration alone                  6 s wall, 2.4 GB
+Compile and run, wall time         599 s
+Compile and run, CPU time          686 s
+Compile and run, peak memory       4.4 GB
 ================================== ==========================================
 
 The ``random`` case is the one that signs off, because the ``smoke`` case
@@ -456,11 +461,11 @@ Routed netlists                             Only the outer decoder and the sched
                                             ``azr_sector_buffer`` have no layout of their own
                                             (the sector buffer is laid out and proved by
                                             its four array units).
-Reset of four LDPC parts                    ``make gls-reset`` fails on the variable nodes,
-                                            the check memory, the Q store and the posterior
-                                            memory, whose netlists have no output that the
-                                            bench checks as control (Section 2.3). Their
-                                            reset from unknown state is not checked.
+Reset of four LDPC parts                    The variable nodes, the check memory, the Q store
+                                            and the posterior memory have no control output
+                                            and are left out of ``make gls-reset``
+                                            (``GLS_NO_CONTROL``, Section 1.2). Their reset
+                                            from unknown state is not checked.
 Small build                                 Run for the scheduler's routed netlist on the
                                             present RTL and for the detector dispatch on
                                             earlier RTL (Section 2.2). Every other check
