@@ -150,20 +150,23 @@ beside the figure. The operating point is a user density of 1.75 with
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 97.8 % and 96.8 %, 16 of 18 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,382,220 cells, 540 macros, +8.8 ps estimated, -2,858 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 1,997,151 cells, 392 macros, +23.9 ps estimated, -2,334 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, large build, slow corner, 360 MHz | 3,411,036 cells, 540 macros, +24.3 ps estimated, -2,696 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 1,998,329 cells, 392 macros, +4.8 ps estimated, -2,781 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of one window engine, the outer decoder, the Le_det arrays of the sector buffer and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, worst hold +4.2 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of the LDPC variable nodes, check memory, Q store and posterior memory, large build | stopped before routing with negative setup and hold slack (worst -614 ps and -1,094 ps) | no negative slack | `make pnr-<unit>` |
-| Equivalence of unit netlists to their RTL, large build | synthesized: every unit of the layout, the LMS and the whole sector buffer proved equal; routed: every layout that passed proved equal, the detector dispatch also in the small build | equal | `make equiv`, `make equiv-routed` |
-| Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, synthesized and routed netlists | all known | `make gls-reset`, `make gls-reset-routed` |
-| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 unit netlists in `azr_top`, every unit of the detector and the LDPC decoder among them (3.35 million cells) | bit-exact | `make gls-top` |
+| Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder and the scheduler (also in the small build) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
+| Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
+| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.35 million cells) | bit-exact | `make gls-top` |
 | Mutants | 40 killed, 1 proved equivalent, 1 surviving, 1 waived, 7 removed (`dv/mutants/README.rst`) | | `make mutants` |
 
-The synthesis, layout, equivalence and gate-level rows were measured on the
-RTL before the scheduling rework and the extrinsic scales. The scheduler,
-output, outer decoder, detector, LDPC control and registers have changed
-since and were not synthesized, laid out or checked at gate level again.
+The synthesis rows, the proofs and reset runs of the synthesized netlists
+and the top-level case with unit netlists were measured on the present RTL.
+Of the layouts, those of the scheduler and the outer decoder are of the
+present RTL. The window engine, the detector dispatch, the LDPC control,
+the LDPC run queue, the output and the registers changed in the scheduling
+rework and with the extrinsic scales and were not laid out again, so their
+layout figures and routed proofs describe the RTL before these changes.
 `doc/synthesis.rst` gives the synthesis figures per unit,
 `doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
 coverage per file. The design is too large to lay out whole, so layout runs
@@ -289,7 +292,9 @@ no erased samples, and one proof ends undecided, as listed below.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
-  check-store macros (`doc/synthesis.rst`).
+  check-store macros (`doc/synthesis.rst`). The estimate leaves 24.3 ps in
+  the large build, on a path in the outer decoder's candidate selection,
+  and 4.8 ps in the small build, in a window engine.
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
   and M08 is waived. Every other row is killed. M18, M48 and M49 left the
