@@ -363,12 +363,12 @@ module azr_outer_select
   end
 
   // Removed checks are members of U, so the count never goes below zero
-  assign k3_count     = (U_COUNT_W + 1)'(u_count) + (U_COUNT_W + 1)'(k3_added_q);
-  assign k3_allowed   = (U_COUNT_W + 1)'(check_limit) + (U_COUNT_W + 1)'(k3_removed_q);
+  assign k3_count = (U_COUNT_W + 1)'(u_count) + (U_COUNT_W + 1)'(k3_added_q);
+  assign k3_allowed = (U_COUNT_W + 1)'(check_limit) + (U_COUNT_W + 1)'(k3_removed_q);
   assign k3_support_allowed = (U_COUNT_W + 1)'(SUPPORT_LIMIT) + (U_COUNT_W + 1)'(k3_removed_q);
-  assign k3_in_limit        = k3_count <= k3_allowed;
-  assign k3_in_support      = k3_supported_q && (k3_count <= k3_support_allowed);
-  assign k3_confirmed       = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
+  assign k3_in_limit = k3_count <= k3_allowed;
+  assign k3_in_support = k3_supported_q && (k3_count <= k3_support_allowed);
+  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
 
   // Least key among the confirmed candidates
   logic              best_found_q;

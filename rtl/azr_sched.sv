@@ -471,11 +471,11 @@ module azr_sched
   assign alloc_tag    = new_tag;
   assign alloc_cancel = alloc_valid && |(new_oh & (cancel_pending | new_cancel));
 
-  assign smp_sel     = smp_sel_q;
-  assign idle        = idle_q;
-  assign receiving   = receiving_q;
-  assign held        = held_q;
-  assign events      = events_q;
+  assign smp_sel      = smp_sel_q;
+  assign idle         = idle_q;
+  assign receiving    = receiving_q;
+  assign held         = held_q;
+  assign events       = events_q;
 
   // ==========================================================================
   // Assertions

@@ -563,6 +563,20 @@ module azr_sched_table
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
+  // Clock and erased count of the clock before
+  logic [STAMP_W-1:0] marker_now_q;
+  logic [$bits(evt.erased)-1:0] marker_erased_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      marker_now_q    <= '0;
+      marker_erased_q <= '0;
+    end else begin
+      marker_now_q    <= now_q;
+      marker_erased_q <= evt.erased;
+    end
+  end
+
   for (genvar i = 0; i < SETS; i++) begin : g_entry_checks
     a_jobs_bounded :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -626,7 +640,7 @@ module azr_sched_table
     a_buffer_full_stamp :
     assert property (@(posedge clk) disable iff (!rst_n)
         buf_full_oh[i] && !sect_q[i].overflow
-        |=> !sect_q[i].buf_full || (sect_q[i].stamps.retire == $past(now_q)))
+        |=> !sect_q[i].buf_full || (sect_q[i].stamps.retire == marker_now_q))
     else $error("azr_sched_table: buffer-full victim %0d not stamped with its marker clock", i);
 
     // The stamp of the clock before, held in a register of its own
@@ -652,7 +666,7 @@ module azr_sched_table
     // sector truncated after one beat reports them.
     a_new_entry_erased :
     assert property (@(posedge clk) disable iff (!rst_n)
-        marker && !untracked && new_oh[i] |=> sect_q[i].erased == $past(evt.erased))
+        marker && !untracked && new_oh[i] |=> sect_q[i].erased == marker_erased_q)
     else $error("azr_sched_table: new entry %0d without the erased samples of its marker beat", i);
 
     a_retire_stamp :
