@@ -195,16 +195,17 @@ no erased samples, and one proof ends undecided, as listed below.
   `doc/performance.rst`, Section 7). The differences between the best
   settings lie within the spread of the samples, so the reset values
   (density 1.75, `LDPC` 0x00008986, `SCALE` 0x00000808) were kept, and the
-  0.3 dB comparison and the check limit were not measured again.
+  0.3 dB comparison was measured at these values only.
 * Full-load throughput of the LDPC decoder is 13.00 iterations per sector
-  time in the large build and 14.12 in the small build against 16, with
-  2.00 detector passes, with `BUDGET` 0xFFFF000F (`make test-throughput`,
-  sectors 8 to 39 of 48), after two attempts. Later runs yield to first runs, and at full load the
-  detector is saturated, so a yielded later run's sector gets no further
-  pass before it is retired, and the decoder idles until the next later
-  pass ends. Before the yield the large build gave 14.41. Reaching 16 would
-  need a longer first-run wait than YIELD_WAIT or later-pass jobs ahead of
-  first-pass jobs that have slack, both changes of the specification.
+  time in the large build and 14.12 in the small build against 16, with 2.00
+  detector passes, with `BUDGET` 0xFFFF000F (`make test-throughput`, sectors
+  8 to 39 of 48), after two attempts. Later runs yield to first runs, and at
+  full load the detector is saturated, so a yielded later run's sector gets
+  no further pass before it is retired, and the decoder idles until the next
+  later pass ends. Before the yield the large build gave 14.41. Reaching 16
+  would need a longer first-run wait than YIELD_WAIT or later-pass jobs
+  ahead of first-pass jobs that have slack, both changes of the
+  specification.
 * The 200-sector budget target is missed in both builds. At 14.79 dB
   with asperities in 10 % of the sectors, 59 sectors are retired for budget
   (RSN 2 or 3), of which the model decodes 54 with the full budget, and 124
