@@ -67,9 +67,9 @@ script fails when the cover points never hit differ from that list.
 ==========
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
-``.ci/run`` after the scheduling rework, from every Verilator run of ``make
-test``. The totals are 97.8 % of the line points (1,955 of 2,000), 96.8 % of
-the branch points (2,800 of 2,892) and 16 of 18 cover points, the two never
+``.ci/run`` on the present RTL, from every Verilator run of ``make
+test``. The totals are 97.9 % of the line points (1,961 of 2,004), 96.7 % of
+the branch points (2,809 of 2,904) and 16 of 18 cover points, the two never
 hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
 engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 
@@ -161,13 +161,13 @@ azr_ldpc_shift                           28 / 28       100.0   16 / 16       100
 azr_ldpc_vnu                             60 / 60       100.0   40 / 40       100.0
 azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
 azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
-azr_lms                                  21 / 21       100.0   95 / 96       99.0
+azr_lms                                  20 / 21       95.2    93 / 100      93.0
 azr_outer                                41 / 48       85.4    61 / 64       95.3
 azr_outer_fetch__Tz1                     2 / 2         100.0   10 / 10       100.0
 azr_outer_fetch__Tz2                     1 / 2         50.0    9 / 10        90.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         50 / 52       96.2    52 / 52       100.0
-azr_outer_select\_                       87 / 90       96.7    125 / 128     97.7
+azr_outer_select\_                       91 / 94       96.8    129 / 132     97.7
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
 azr_output                               42 / 42       100.0   84 / 84       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0
@@ -189,13 +189,13 @@ azr_sched\_                              1 / 1         100.0   2 / 2         100
 azr_sched_arrival__pi1                   15 / 15       100.0   24 / 24       100.0
 azr_sched_credit__S1220                  4 / 4         100.0   12 / 12       100.0
 azr_sched_credit__S2440                  4 / 4         100.0   12 / 12       100.0
-azr_sched_dispatch__A4_S5                15 / 16       93.8    18 / 18       100.0
+azr_sched_dispatch__A4_S5                16 / 16       100.0   18 / 18       100.0
 azr_sched_handoff__S5                    8 / 9         88.9    14 / 16       87.5
 azr_sched_run__S5                        10 / 10       100.0   22 / 22       100.0
 azr_sched_stop__S5_SB1220                24 / 24       100.0   19 / 20       95.0
 azr_sched_stop__S5_SB2440                24 / 24       100.0   19 / 20       95.0
-azr_sched_table__A4_S5_SB1220            34 / 37       91.9    70 / 72       97.2
-azr_sched_table__A4_S5_SB2440            32 / 37       86.5    63 / 72       87.5
+azr_sched_table__A4_S5_SB1220            36 / 37       97.3    72 / 74       97.3
+azr_sched_table__A4_S5_SB2440            32 / 37       86.5    68 / 74       91.9
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
@@ -227,5 +227,5 @@ azr_ldpc_runs\_                          100.0   89.8
 azr_outer                                85.4    95.3
 azr_outer_fetch__Tz2                     50.0    90.0
 azr_sched_handoff__S5                    88.9    87.5
-azr_sched_table__A4_S5_SB2440            86.5    87.5
+azr_sched_table__A4_S5_SB2440            86.5    91.9
 ======================================== ======= =======
