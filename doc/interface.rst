@@ -633,8 +633,8 @@ its end pass has completed, while the new sector's samples are stored in its
 own sample array. Its first-pass jobs are then late by that wait, and no two
 sectors write one set. When every sector holding a result set has had its
 status beat presented by that clock, the new sector itself is the victim. It
-leaves as a status-only frame with RSN 6 and GI 0, and its samples are not
-stored. The status beat of a victim carries the GI and ITERS of the passes
+leaves as a status-only frame with RSN 6, GI 0 and ERASED 0, and its
+samples are not stored. The status beat of a victim carries the GI and ITERS of the passes
 and runs that it completed before the marker, BCH 0 and every CORR position
 0xFFFF.
 

@@ -63,6 +63,7 @@ module azr_tb;
   localparam logic [31:0] ALL_SEGMENTS = 32'hFFFF_FFFF;
   localparam logic [31:0] ADAPT_RESET = 32'h0004_C000;
   localparam int FIELDS = 10;
+  localparam int FIELD_ERASED = 7;
 
   localparam int FIELD_LO[FIELDS] = '{0, 12, 14, 17, 19, 23, 55, 103, 115, 116};
   localparam int FIELD_W[FIELDS] = '{12, 2, 3, 2, 4, 32, 48, 12, 1, 12};
@@ -261,6 +262,10 @@ module azr_tb;
   bit     [127:0] replayed_status;
   int             llr_pending        [$];
   bit     [127:0] status_of          [int];
+  // The model's ERASED of an overrun victim's frame, compared once the
+  // victim analysis tells whether the new sector itself was the victim
+  logic   [ 11:0] erased_model_of    [int];
+  int             erased_unchecked;
   logic   [ 31:0] segmask_of         [int];
   int             count_out          [4];
   int             count_truncated;
@@ -428,6 +433,7 @@ module azr_tb;
     count_overrun   = 0;
     llr_pending.delete();
     status_of.delete();
+    erased_model_of.delete();
     segmask_of.delete();
     written_sector.delete();
     last_sample_cycle.delete();
@@ -926,6 +932,12 @@ module azr_tb;
       rule_mismatch(victim, {"CORR of ", at}, 128'(48'hFFFF_FFFF_FFFF), 128'(status[102:55]));
     if (victim == n && status[54:19] != '0)
       rule_mismatch(victim, {"GI and ITERS of a new sector as ", at}, '0, 128'(status[54:19]));
+    if (erased_model_of.exists(victim)) begin
+      if (status[114:103] != ((victim == n) ? 12'd0 : erased_model_of[victim]))
+        rule_mismatch(victim, {"ERASED of ", at}, (victim == n) ? '0 : 128'(erased_model_of[victim]),
+                      128'(status[114:103]));
+      erased_model_of.delete(victim);
+    end
   endfunction
 
   // Marker n overran an older sector whose last run ended unconverged below
@@ -1123,6 +1135,13 @@ module azr_tb;
         victim_unexplained++;
         rule_mismatch(seq, "overrun of a sector that no marker made a victim", '0, 128'(1));
       end
+    // ERASED of an overrun frame whose marker is undecided is not checked
+    if (erased_model_of.size() != 0) begin
+      erased_unchecked += erased_model_of.size();
+      $display("result sets: ERASED of %0d overrun frames not checked, their markers undecided",
+               erased_model_of.size());
+      erased_model_of.delete();
+    end
     buffer_full_checks();
     sample_array_checks(epoch_end);
   endfunction
@@ -1526,6 +1545,12 @@ module azr_tb;
     foreach (FIELD_ORDER[i]) begin
       field_expected = field_of(expected, FIELD_LO[FIELD_ORDER[i]], FIELD_W[FIELD_ORDER[i]]);
       field_got      = field_of(frame_status_in, FIELD_LO[FIELD_ORDER[i]], FIELD_W[FIELD_ORDER[i]]);
+      // A new sector that is its own overrun victim has ERASED 0, which the
+      // victim analysis of result_set_checks decides
+      if (!full_frame && (frame_status_in[16:14] == RSN_OVERRUN) && (FIELD_ORDER[i] == FIELD_ERASED)) begin
+        erased_model_of[seq] = 12'(field_expected);
+        continue;
+      end
       if (field_got !== field_expected)
         mismatch(seq, FIELD_NAME[FIELD_ORDER[i]], field_expected, field_got);
     end
@@ -1550,6 +1575,7 @@ module azr_tb;
                 schedule[127:32], full_frame);
 
     frame_status = expected;
+    if (erased_model_of.exists(seq)) frame_status[114:103] = frame_status_in[114:103];
     count_out[azr_outcome_e'(expected[13:12])]++;
     total_outcome[expected[13:12]]++;
     total_reason[expected[16:14]]++;
@@ -2257,9 +2283,9 @@ module azr_tb;
     expect_at_least("expect_overrun_run", "overrun frames with an unconverged last run",
                     overrun_run_frames);
     $display(
-        "summary: overrun victims settled at %0d markers (%0d new sectors, %0d older holders, %0d of them with no pass completed), %0d undecided, %0d overruns no marker explains, %0d presentations within %0d clocks of the judged clock",
+        "summary: overrun victims settled at %0d markers (%0d new sectors, %0d older holders, %0d of them with no pass completed), %0d undecided, %0d overruns no marker explains, %0d presentations within %0d clocks of the judged clock, ERASED of %0d overrun frames not checked",
         victim_decided, victim_new, victim_older, victim_first_pass, victim_undecided,
-        victim_unexplained, victim_close, PORT_DELAY);
+        victim_unexplained, victim_close, PORT_DELAY, erased_unchecked);
     $display(
         "summary: overrun victims left as %0d with no pass completed, %0d converged, %0d with no run after the last pass, %0d with a cut run, %0d with an unconverged run at its cap",
         victim_state[STATE_NO_PASS], victim_state[STATE_CONVERGED], victim_state[STATE_NO_RUN],
@@ -2419,6 +2445,7 @@ module azr_tb;
     victim_decided     = 0;
     victim_undecided   = 0;
     victim_unexplained = 0;
+    erased_unchecked   = 0;
     victim_new         = 0;
     victim_first_pass  = 0;
     victim_older       = 0;

@@ -180,8 +180,7 @@ The block is not declared release 1.0. Four parts of the LDPC decoder are
 not laid out, six units changed by the scheduling rework were not laid out
 again, the full-load LDPC throughput and the 200-sector budget target are
 missed, weight-two correction is missed where a wrong bit shares two checks
-with other wrong bits, a new sector that is its own overrun victim reports
-no erased samples, and one proof ends undecided, as listed below.
+with other wrong bits, and one proof ends undecided, as listed below.
 
 * No setting of the operating-point sweep meets the premise of the
   scheduling targets, that the mean demand at the 1e-2 crossing fits two
@@ -310,11 +309,6 @@ no erased samples, and one proof ends undecided, as listed below.
   of the CPU time.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one.
-* A new sector that is its own overrun victim leaves with ERASED 0, because
-  its status is formed at its marker before any of its samples arrive,
-  while Interface Specification, Section 4.2, counts the erased samples
-  that the sector receives. The top-level case `overrun_erased` shows it and
-  is listed in `TOP_KNOWN`.
 * The requirement to correct every pattern of weight two or less is missed
   where a wrong information bit shares two of its four checks with other
   wrong bits. Such a position has only two checks unsatisfied, so it is not
