@@ -240,7 +240,7 @@ final. The findings are given in the following table.
      - None. Zero syndromes by chance occur in about 2^-32 of such sectors, the floor that a converged wrong codeword has as well (README, known issues).
      - ``make test-outer``, directed case, outcome printed
    * - DR-30
-     - low
-     - A wrong information bit that shares two of its checks with wrong parity bits has only two checks unsatisfied, so its right correction is accepted only by the count and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left.
-     - None in the rule. Relaxing support to two checks admits false corrections in sectors with many wrong bits. The miss is measured and listed (README, known issues).
-     - ``make test-outer``, sweep with two parity bits on checks of each wrong bit, measured only
+     - high
+     - A wrong information bit that shares two of its checks with wrong parity bits has only two checks unsatisfied, so its right correction is not supported and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left (8 checks at weight one, 16 at weight two).
+     - Positions of the pair and single candidates, which the syndromes alone determine, are supported with two checks in U. A trial's positions still need three, and a wrong bit with three or four checks shared stays unsupported (README, known issues).
+     - ``make test-outer`` (sweeps with two parity bits on checks of each wrong bit, and directed sectors), ``make test-outer-unit`` (directed sectors)

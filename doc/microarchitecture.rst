@@ -668,7 +668,7 @@ The confirmation pipeline then cancels checks that occur an even number of
 times among the candidate's 12 and counts the remaining checks outside U (a)
 and inside U (b). Alongside the cancellation, it marks the candidate
 supported when every position it holds has at least three of its four
-membership bits set. The candidate is accepted when the sums of its
+membership bits set, or two for the closed form (entry 0). The candidate is accepted when the sums of its
 elements and their cubes equal s1 and s3 and either
 \|U\| + a <= CHECK_LIMIT + b, or the candidate is supported and
 \|U\| + a <= 24 + b (SUPPORT_LIMIT). The empty candidate holds no position,

@@ -43,7 +43,8 @@ module azr_outer_select
   localparam int SLOTS = 3;
   localparam int CIRCS = 4;
   localparam int CAND_CHECKS = SLOTS * CIRCS;
-  localparam int SUPPORT_CHECKS = 3;
+  localparam int SUPPORT_TRIAL = 3;
+  localparam int SUPPORT_CLOSED = 2;
   localparam int SUPPORT_LIMIT = 24;
   localparam int DELTA_W = $clog2(CAND_CHECKS + 1);
   localparam int LANE_W = $clog2(WORD_POS);
@@ -312,12 +313,16 @@ module azr_outer_select
     k2_pos_q     <= k1_pos_q;
   end
 
-  // Every present position with three of its four checks in U
+  // Every present position with enough of its four checks in U. A check
+  // shared with a wrong parity bit is satisfied, so the pair and single
+  // candidates, fixed by the syndromes alone, need only two.
   always_ff @(posedge clk) begin
     logic supported;
+    int   needed;
     supported = 1'b1;
+    needed    = k1_present_q[0] ? SUPPORT_TRIAL : SUPPORT_CLOSED;
     for (int q = 0; q < SLOTS; q++) begin
-      if (k1_present_q[q] && ($countones(k1_member_q[CIRCS*q+:CIRCS]) < SUPPORT_CHECKS)) begin
+      if (k1_present_q[q] && ($countones(k1_member_q[CIRCS*q+:CIRCS]) < needed)) begin
         supported = 1'b0;
       end
     end

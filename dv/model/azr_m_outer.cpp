@@ -211,7 +211,7 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
       flipped.insert(flipped.end(), checks, checks + 4);
       int in_u = 0;
       for (int k = 0; k < 4; ++k) in_u += std::binary_search(u.begin(), u.end(), checks[k]);
-      if (in_u < 3) c.supported = false;
+      if (in_u < (c.trial == kPairTrial ? kSupportClosed : kSupportTrial)) c.supported = false;
     }
     std::sort(flipped.begin(), flipped.end());
     std::vector<int> odd;

@@ -355,8 +355,9 @@ int checks_in_u(const Pattern &p, int v) {
 // information bit shares exactly that one check with it. With `shared` above
 // zero the draw is repeated until every wrong information bit has exactly
 // 4 - shared checks unsatisfied, because a parity bit drawn for one
-// information bit can land on a check of another.
-void add_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
+// information bit can land on a check of another. It returns false when no
+// draw gives that, which can happen on a check with a single parity bit.
+bool try_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
   std::uniform_int_distribution<int> weak(1, 24);
   const Pattern base = p;
   for (int tries = 0; tries < 1000; ++tries) {
@@ -381,12 +382,28 @@ void add_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
       p.pos.push_back(v);
       p.mag.push_back(weak(rng));
     }
-    if (shared == 0) return;
+    if (shared == 0) return true;
     bool exact = true;
     for (int v : base.pos) exact &= checks_in_u(p, v) == 4 - shared;
-    if (exact) return;
+    if (exact) return true;
   }
-  azr::fail("no parity bits with the requested shared checks");
+  p = base;
+  return false;
+}
+
+void add_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
+  if (!try_parity(rng, p, shared, extra)) azr::fail("no parity bits with the requested shared checks");
+}
+
+// Information bits of the given weight with `shared` checks of each on a
+// wrong parity bit, drawn again until such parity bits exist
+Pattern shared_pattern(std::mt19937 &rng, const Background &b, int weight, int shared) {
+  for (int tries = 0; tries < 100; ++tries) {
+    Pattern p = info_pattern(rng, b, weight);
+    if (try_parity(rng, p, shared, 0)) return p;
+  }
+  azr::fail("no information bits with the requested shared checks");
+  return Pattern{};
 }
 
 std::vector<int> word_llr(const Background &b, const Pattern &p) {
@@ -585,8 +602,10 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   // Wrong LDPC parity bits as unconverged sectors deliver them: 1 to 6 at
   // random positions, or one or two on checks of every wrong information bit
   // (adjacent) with up to two more at random. Two shared checks leave a wrong
-  // information bit with two checks in U, which the support test does not
-  // accept, so that sweep is measured only.
+  // information bit with two checks in U, which supports the pair and single
+  // candidates but not a trial's, so the weight-3 sweep with two shared
+  // checks is measured only. Three or four shared checks leave a wrong bit
+  // unsupported, and those sweeps are measured only.
   Sweep r0{"weight 0, 1 to 6 parity bits"};
   Sweep r1{"weight 1, 1 to 6 parity bits"};
   Sweep r2{"weight 2, 1 to 6 parity bits"};
@@ -594,12 +613,19 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   Sweep a1{"weight 1, one shared check"};
   Sweep a2{"weight 2, one shared check"};
   Sweep a3{"weight 3, one in the list, one shared check"};
-  Sweep d1{"weight 1, two shared checks", true};
-  Sweep d2{"weight 2, two shared checks", true};
+  Sweep d1{"weight 1, two shared checks"};
+  Sweep d2{"weight 2, two shared checks"};
   Sweep d3{"weight 3, one in the list, two shared checks", true};
   Sweep *random_sweeps[] = {&r0, &r1, &r2, &r3};
   Sweep *one_shared[]    = {&a1, &a2, &a3};
   Sweep *two_shared[]    = {&d1, &d2, &d3};
+  Sweep t1{"weight 1, three shared checks", true};
+  Sweep t2{"weight 2, three shared checks", true};
+  Sweep f1{"weight 1, four shared checks", true};
+  Sweep f2{"weight 2, four shared checks", true};
+  Sweep *three_shared[]  = {&t1, &t2};
+  Sweep *four_shared[]   = {&f1, &f2};
+  std::mt19937 heavy(29);
   for (int n = 0; n < kParityPatterns; ++n) {
     const Background &b = bgs[n % bgs.size()];
     const std::vector<int> list = background_list(b);
@@ -615,6 +641,9 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
       add_parity(rng, q, 2, n % 3);
       run_pattern(*one_shared[weight - 1], b, p, trial_cmp, trial_agree, false);
       run_pattern(*two_shared[weight - 1], b, q, trial_cmp, trial_agree, false);
+      if (weight == 3) continue;
+      run_pattern(*three_shared[weight - 1], b, shared_pattern(heavy, b, weight, 3), trial_cmp, trial_agree, false);
+      run_pattern(*four_shared[weight - 1], b, shared_pattern(heavy, b, weight, 4), trial_cmp, trial_agree, false);
     }
   }
 
@@ -633,9 +662,13 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   report(a1, 100.0);
   report(a2, 100.0);
   report(a3, 95.0);
-  report(d1);
-  report(d2);
+  report(d1, 100.0);
+  report(d2, 100.0);
   report(d3);
+  report(t1);
+  report(t2);
+  report(f1);
+  report(f2);
   std::printf("candidates ranked ahead of the applied one, mean by bias:");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k)
     std::printf(" %d:%.3f", kBiasSweep[k], static_cast<double>(g_ahead[k]) / std::max(1L, g_ranked));
@@ -772,7 +805,8 @@ Background coset_background(int magnitude) {
 
 // Candidates' acceptance against full recounts of the word. A position has
 // k of its four checks in U exactly when flipping it alone changes the count
-// by 4 - 2k, so support is found without the position's check list.
+// by 4 - 2k, so support is found without the position's check list. The pair
+// and single candidates need two such checks, a trial's candidate three.
 bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
   std::vector<uint8_t> word(kN);
   for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
@@ -785,7 +819,7 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
       std::vector<uint8_t> single = word;
       single[c.pos[i]] ^= 1;
       const int in_u = (4 - (azr::ldpc_unsatisfied(single.data()) - before)) / 2;
-      supported &= in_u >= 3;
+      supported &= in_u >= (c.trial == azr::kPairTrial ? 2 : 3);
     }
     std::vector<int> hd(w.begin(), w.end());
     int s1 = 0;
@@ -1020,9 +1054,11 @@ void test_corners(std::mt19937 &rng) {
     const int wrong = 4321;
     std::mt19937 draw(13);
     Pattern one{{wrong}, {4}};
-    Pattern two = one;
+    Pattern two   = one;
+    Pattern three = one;
     add_parity(draw, one, 1, 0);
     add_parity(draw, two, 2, 0);
+    add_parity(draw, three, 3, 0);
     std::vector<int> llr = word_llr(b, one);
     azr::outer_decode(llr.data(), g_bias, 0, r);
     check(r.unsatisfied == 6 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
@@ -1030,13 +1066,39 @@ void test_corners(std::mt19937 &rng) {
           "position with three checks in U is supported, corrected at CHECK_LIMIT 0");
     check(acceptance_matches(llr, r), "acceptance equals a full recount (supported)");
     llr = word_llr(b, two);
-    azr::outer_decode(llr.data(), g_bias, 7, r);
-    check(r.unsatisfied == 8 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && !r.ranked[0].supported &&
-              r.ranked[0].unsatisfied == 8,
-          "position with two checks in U needs the count");
+    azr::outer_decode(llr.data(), g_bias, 0, r);
+    check(r.unsatisfied == 8 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
+              r.ranked[0].supported && r.ranked[0].unsatisfied == 8,
+          "single candidate with two checks in U is supported, corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (two checks)");
+    llr = word_llr(b, three);
+    azr::outer_decode(llr.data(), g_bias, 11, r);
+    check(r.unsatisfied == 10 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && !r.ranked[0].supported &&
+              r.ranked[0].unsatisfied == 12,
+          "position with one check in U needs the count");
     check(acceptance_matches(llr, r), "acceptance equals a full recount (unsupported)");
-    azr::outer_decode(llr.data(), g_bias, 8, r);
+    azr::outer_decode(llr.data(), g_bias, 12, r);
     check(r.bch == 2 && applied(r) == std::vector<int>{wrong}, "check limit is inclusive");
+  }
+
+  // Wrong information bits with two of their checks on wrong parity bits
+  // whose other three checks touch no other wrong bit
+  {
+    const Background b = coset_background(100);
+    const Pattern single{{29748, 33108, 36265}, {4, 4, 4}};
+    const Pattern pair{{3838, 23453, 33315, 35631, 35263, 36629}, {4, 4, 4, 4, 4, 4}};
+    check(checks_in_u(single, 29748) == 2 && checks_in_u(pair, 3838) == 2 && checks_in_u(pair, 23453) == 2,
+          "two checks of each wrong information bit shared");
+    std::vector<int> llr = word_llr(b, single);
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
+    check(r.unsatisfied == 8 && r.bch == 2 && applied(r) == std::vector<int>{29748},
+          "weight one with two shared checks, 8 checks in U, corrected");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (weight one, two shared)");
+    llr = word_llr(b, pair);
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
+    check(r.unsatisfied == 16 && r.bch == 2 && applied(r) == std::vector<int>({3838, 23453}),
+          "weight two with two shared checks, 16 checks in U, corrected");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (weight two, two shared)");
   }
 
   // Two wrong information bits and two wrong parity bits on other checks:

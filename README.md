@@ -68,7 +68,8 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
   logarithm, the BCH word stored as a fixed coset, the first ranked candidate
   that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks, or at most 24
-  when each of its positions has three of its four checks unsatisfied,
+  when each of its positions has three of its four checks unsatisfied (two
+  for the pair and single candidates),
   applied in the sector frame, and an abandon that turns an overrun victim
   into its status-only frame.
 * Output framer with sector frames (status, schedule and data beats) on
