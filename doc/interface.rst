@@ -464,10 +464,13 @@ single candidate) ahead of trials, then trials in list order.
 The unsatisfied count of a candidate is the number of LDPC checks that d
 with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
 plus a term for every check that an odd number of the candidate's positions
-touch, which is +1 when the check is not in U and -1 when it is. A
-position of a trial's candidate is supported when at least three of its
-four checks are in U, and a position of the pair or single candidate when
-at least two are. A candidate is accepted when it zeroes both BCH syndromes
+touch, which is +1 when the check is not in U and -1 when it is.
+
+A check of a candidate's position is explained when it is in U. For the
+pair and single candidates, a check outside U is explained as well when one
+of the LDPC parity positions on it has at least two of its other three
+checks in U. A position is supported when at least three of its four checks
+are explained. A candidate is accepted when it zeroes both BCH syndromes
 and either its unsatisfied count is at most ``CHECK_LIMIT``, or every one
 of its positions is supported and its unsatisfied count is at most
 SUPPORT_LIMIT (24, the checks of six wrong LDPC parity bits). Wrong parity
@@ -475,10 +478,9 @@ bits keep their checks unsatisfied whatever candidate is applied, so the
 second test looks at the candidate's own positions, and its limit keeps it
 from sectors with many wrong bits, in which many correct positions are
 supported. A check that a wrong information bit shares with a wrong parity
-bit is satisfied, so the pair and single candidates, which the syndromes
-alone determine, are supported with two checks of each position in U. A
-wrong information bit with three or four of its checks shared in this way
-is not supported. In rank order,
+bit is satisfied, while the parity bit's other checks are unsatisfied, so
+the parity positions explain such a check. They do so for the pair and
+single candidates only, which the syndromes alone determine. In rank order,
 the first accepted candidate is applied. The sector then leaves with OUT 1
 and BCH 2 (BCH 1 for the empty candidate), and its corrected positions in
 CORR in ascending order. When no candidate is accepted, it leaves as

@@ -117,6 +117,34 @@ void ldpc_position_checks(int v, int checks[4]) {
 
 namespace {
 
+// Parity positions on each LDPC check
+const std::vector<std::vector<int>> &parity_on_check() {
+  static const std::vector<std::vector<int>> table = [] {
+    std::vector<std::vector<int>> on(kZ * AZR_LDPC_NUM_LAYERS);
+    for (int v = kK; v < kN; ++v) {
+      int checks[4];
+      ldpc_position_checks(v, checks);
+      for (int c : checks) on[c].push_back(v);
+    }
+    return on;
+  }();
+  return table;
+}
+
+// A check outside U on which a parity position has at least kExplainChecks
+// of its other three checks in U
+bool parity_explained(const std::vector<int> &u, int check) {
+  for (int q : parity_on_check()[check]) {
+    int theirs[4];
+    ldpc_position_checks(q, theirs);
+    int in_u = 0;
+    for (int c : theirs)
+      if (c != check) in_u += std::binary_search(u.begin(), u.end(), c);
+    if (in_u >= kExplainChecks) return true;
+  }
+  return false;
+}
+
 // Keeps a candidate that passes the drop rules
 void offer(std::vector<OuterCandidate> &list, int &dropped, int trial, int count, const int *elements) {
   OuterCandidate cand;
@@ -209,9 +237,12 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
       int checks[4];
       ldpc_position_checks(c.pos[i], checks);
       flipped.insert(flipped.end(), checks, checks + 4);
-      int in_u = 0;
-      for (int k = 0; k < 4; ++k) in_u += std::binary_search(u.begin(), u.end(), checks[k]);
-      if (in_u < (c.trial == kPairTrial ? kSupportClosed : kSupportTrial)) c.supported = false;
+      int explained = 0;
+      for (int k = 0; k < 4; ++k) {
+        const bool in_u = std::binary_search(u.begin(), u.end(), checks[k]);
+        explained += in_u || (c.trial == kPairTrial && parity_explained(u, checks[k]));
+      }
+      if (explained < kSupportChecks) c.supported = false;
     }
     std::sort(flipped.begin(), flipped.end());
     std::vector<int> odd;

@@ -13,8 +13,8 @@ constexpr int kListSize      = 16;
 constexpr int kNoPos         = -1;
 constexpr int kPairTrial     = -1;   // source of the pair, empty and single candidates
 constexpr int kSupportLimit  = 24;   // unsatisfied checks up to which support admits a candidate
-constexpr int kSupportTrial  = 3;    // checks in U that support a position of a trial's candidate
-constexpr int kSupportClosed = 2;    // the same for the pair and single candidates
+constexpr int kSupportChecks = 3;    // explained checks that support a position
+constexpr int kExplainChecks = 2;    // checks in U of a parity bit that explain its check
 
 // ============================================================================
 // GF(2^16) beyond gf_mul
@@ -44,7 +44,7 @@ struct OuterCandidate {
   int  trial          = kPairTrial;   // list index of the trial, or kPairTrial
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
-  bool supported      = false;    // every position has kSupportTrial or kSupportClosed checks in U
+  bool supported      = false;    // every position has kSupportChecks explained checks
   bool accepted       = false;    // syndromes zero, within the limit or supported within kSupportLimit
 };
 

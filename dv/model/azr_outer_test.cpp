@@ -601,11 +601,12 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
 
   // Wrong LDPC parity bits as unconverged sectors deliver them: 1 to 6 at
   // random positions, or one or two on checks of every wrong information bit
-  // (adjacent) with up to two more at random. Two shared checks leave a wrong
-  // information bit with two checks in U, which supports the pair and single
-  // candidates but not a trial's, so the weight-3 sweep with two shared
-  // checks is measured only. Three or four shared checks leave a wrong bit
-  // unsupported, and those sweeps are measured only.
+  // (adjacent) with up to two more at random, or two to four on checks of
+  // every wrong information bit. A shared check is satisfied, and only the
+  // pair and single candidates count it as explained by its parity bit, so
+  // the weight-3 sweep with two shared checks is measured only. Weight two
+  // with four shared checks has eight wrong parity bits, 32 checks left
+  // after the right correction, above SUPPORT_LIMIT, and is measured only.
   Sweep r0{"weight 0, 1 to 6 parity bits"};
   Sweep r1{"weight 1, 1 to 6 parity bits"};
   Sweep r2{"weight 2, 1 to 6 parity bits"};
@@ -619,9 +620,9 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   Sweep *random_sweeps[] = {&r0, &r1, &r2, &r3};
   Sweep *one_shared[]    = {&a1, &a2, &a3};
   Sweep *two_shared[]    = {&d1, &d2, &d3};
-  Sweep t1{"weight 1, three shared checks", true};
-  Sweep t2{"weight 2, three shared checks", true};
-  Sweep f1{"weight 1, four shared checks", true};
+  Sweep t1{"weight 1, three shared checks"};
+  Sweep t2{"weight 2, three shared checks"};
+  Sweep f1{"weight 1, four shared checks"};
   Sweep f2{"weight 2, four shared checks", true};
   Sweep *three_shared[]  = {&t1, &t2};
   Sweep *four_shared[]   = {&f1, &f2};
@@ -665,9 +666,9 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   report(d1, 100.0);
   report(d2, 100.0);
   report(d3);
-  report(t1);
-  report(t2);
-  report(f1);
+  report(t1, 100.0);
+  report(t2, 100.0);
+  report(f1, 100.0);
   report(f2);
   std::printf("candidates ranked ahead of the applied one, mean by bias:");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k)
@@ -805,21 +806,36 @@ Background coset_background(int magnitude) {
 
 // Candidates' acceptance against full recounts of the word. A position has
 // k of its four checks in U exactly when flipping it alone changes the count
-// by 4 - 2k, so support is found without the position's check list. The pair
-// and single candidates need two such checks, a trial's candidate three.
+// by 4 - 2k. A check outside U is explained for the pair and single
+// candidates when flipping one of the parity bits on it alone does not add
+// to the count, so that parity bit has two of its other three checks in U.
 bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
   std::vector<uint8_t> word(kN);
   for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
   const int before = azr::ldpc_unsatisfied(word.data());
+  std::vector<int> hard(word.begin(), word.end());
+  std::vector<int> u;
+  azr::ldpc_unsatisfied_set(hard.data(), u);
+  auto flip_change = [&](int v) {
+    std::vector<uint8_t> single = word;
+    single[v] ^= 1;
+    return azr::ldpc_unsatisfied(single.data()) - before;
+  };
   for (const auto &c : r.ranked) {
     std::vector<uint8_t> w = word;
     bool supported = true;
     for (int i = 0; i < c.count; ++i) {
       w[c.pos[i]] ^= 1;
-      std::vector<uint8_t> single = word;
-      single[c.pos[i]] ^= 1;
-      const int in_u = (4 - (azr::ldpc_unsatisfied(single.data()) - before)) / 2;
-      supported &= in_u >= (c.trial == azr::kPairTrial ? 2 : 3);
+      int explained = (4 - flip_change(c.pos[i])) / 2;
+      int checks[4];
+      azr::ldpc_position_checks(c.pos[i], checks);
+      for (int k = 0; c.trial == azr::kPairTrial && k < 4; ++k) {
+        if (std::binary_search(u.begin(), u.end(), checks[k])) continue;
+        bool found = false;
+        for (int q : parity_on_check()[checks[k]]) found = found || flip_change(q) <= 0;
+        explained += found;
+      }
+      supported &= explained >= 3;
     }
     std::vector<int> hd(w.begin(), w.end());
     int s1 = 0;
@@ -1072,13 +1088,32 @@ void test_corners(std::mt19937 &rng) {
           "single candidate with two checks in U is supported, corrected at CHECK_LIMIT 0");
     check(acceptance_matches(llr, r), "acceptance equals a full recount (two checks)");
     llr = word_llr(b, three);
-    azr::outer_decode(llr.data(), g_bias, 11, r);
-    check(r.unsatisfied == 10 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && !r.ranked[0].supported &&
-              r.ranked[0].unsatisfied == 12,
-          "position with one check in U needs the count");
-    check(acceptance_matches(llr, r), "acceptance equals a full recount (unsupported)");
-    azr::outer_decode(llr.data(), g_bias, 12, r);
-    check(r.bch == 2 && applied(r) == std::vector<int>{wrong}, "check limit is inclusive");
+    azr::outer_decode(llr.data(), g_bias, 0, r);
+    check(r.unsatisfied == 10 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
+              r.ranked[0].supported && r.ranked[0].unsatisfied == 12,
+          "single candidate with one check in U and three explained is supported");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (three explained)");
+  }
+
+  // Two wrong information bits with all their checks shared: eight wrong
+  // parity bits leave 32 checks after the right correction, above
+  // SUPPORT_LIMIT, so only the count admits it
+  {
+    const Background b = coset_background(100);
+    std::mt19937 draw(19);
+    const Pattern four = shared_pattern(draw, b, 2, 4);
+    std::vector<int> info;
+    for (int v : four.pos)
+      if (v < kK) info.push_back(v);
+    std::sort(info.begin(), info.end());
+    const std::vector<int> llr = word_llr(b, four);
+    azr::outer_decode(llr.data(), g_bias, 31, r);
+    check(r.unsatisfied == 24 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && r.ranked[0].supported &&
+              r.ranked[0].unsatisfied == 32,
+          "supported pair above SUPPORT_LIMIT needs the count");
+    check(acceptance_matches(llr, r), "acceptance equals a full recount (above SUPPORT_LIMIT)");
+    azr::outer_decode(llr.data(), g_bias, 32, r);
+    check(r.bch == 2 && applied(r) == info, "check limit is inclusive");
   }
 
   // Wrong information bits with two of their checks on wrong parity bits
