@@ -21,6 +21,7 @@
 namespace {
 
 constexpr int      kSectorSamples = 37120;
+constexpr int      kInfoBits      = 33024;
 constexpr uint32_t kAdaptReset    = 0x0004C000u;
 
 // ============================================================================
@@ -94,6 +95,7 @@ const std::map<std::string, double> kDefaults = {
     {"coset_free_sector", -1},  // sectors written with the coset removed from their BCH parity
     {"coset_free_count", 1},
     {"expect_wrong_cw", 0},  // zero and coset-free sectors must leave as OUT 2 RSN 7
+    {"expect_inverted", 0},  // sectors with inverted positions must leave corrected
     {"expect_corrected", 0}, // least number of OUT 1 frames
     {"expect_cut_pass", 0},  // least number of RSN 3 frames with a partial SEGMASK
     {"expect_cut_run", 0},   // least number of RSN 3 frames with a run cut below its cap
@@ -121,6 +123,50 @@ const std::map<std::string, double> kDefaults = {
 
 std::map<std::string, double> settings = kDefaults;
 
+// Codeword positions written inverted, from "invert FIRST COUNT POSITION..."
+// lines, each naming a range of sectors
+struct inverted_group {
+  long             first;
+  long             count;
+  std::vector<int> positions;
+};
+
+std::vector<inverted_group> inverted_groups;
+
+// Reads one invert line, returns false when it is malformed or inverts a
+// position of a sector twice
+bool invert_line(std::istringstream &words) {
+  inverted_group group;
+  std::string    word;
+  if (!(words >> group.first >> group.count) || group.first < 0 || group.count < 1) return false;
+  while (words >> word) {
+    char *end      = nullptr;
+    long  position = std::strtol(word.c_str(), &end, 10);
+    if (*end != '\0' || position < 0 || position >= kSectorSamples) return false;
+    group.positions.push_back(static_cast<int>(position));
+  }
+  if (group.positions.empty()) return false;
+  std::sort(group.positions.begin(), group.positions.end());
+  if (std::adjacent_find(group.positions.begin(), group.positions.end()) != group.positions.end()) return false;
+  for (const inverted_group &other : inverted_groups) {
+    if (other.first >= group.first + group.count || group.first >= other.first + other.count) continue;
+    for (int position : group.positions)
+      if (std::binary_search(other.positions.begin(), other.positions.end(), position)) return false;
+  }
+  inverted_groups.push_back(group);
+  return true;
+}
+
+// Inverted positions of a sector, ascending
+std::vector<int> inverted_of(long sector) {
+  std::vector<int> positions;
+  for (const inverted_group &group : inverted_groups)
+    if (sector >= group.first && sector < group.first + group.count)
+      positions.insert(positions.end(), group.positions.begin(), group.positions.end());
+  std::sort(positions.begin(), positions.end());
+  return positions;
+}
+
 // ============================================================================
 // Stream
 // ============================================================================
@@ -146,6 +192,7 @@ struct stream_state {
   std::vector<clock_entry>     clocks;
   std::vector<long>            sector_first;
   std::vector<uint8_t>         special;
+  std::vector<std::vector<int>> inverted;
   size_t                       next  = 0;
   int                          lanes = 8;
   std::mt19937_64              ready_rng;
@@ -219,6 +266,13 @@ int azr_tb_case_load(const char *path) {
     std::string        key;
     std::string        value;
     if (!(words >> key)) continue;
+    if (key == "invert") {
+      if (!invert_line(words)) {
+        std::printf("azr_tb: bad case line in %s: %s\n", path, line.c_str());
+        status = -1;
+      }
+      continue;
+    }
     if (!(words >> value) || kDefaults.count(key) == 0) {
       std::printf("azr_tb: bad case line in %s: %s\n", path, line.c_str());
       status = -1;
@@ -317,6 +371,8 @@ int azr_tb_stream_build(int lanes) {
       stream.special.back() = 1;
     }
     if (in_range(s, "zero_sector", "zero_count")) stream.special.back() = 2;
+    stream.inverted.push_back(inverted_of(s));
+    for (int position : stream.inverted.back()) codeword[position] ^= 1;
     for (long b = 0; b < beats; ++b) {
       int flags = b == 0 ? kStart : 0;
       if (s == reset_sector && b == setting("reset_beat")) flags |= kReset;
@@ -371,12 +427,41 @@ int azr_tb_clock_sector(void) {
   return stream.next == 0 ? -1 : stream.clocks[stream.next - 1].sector;
 }
 
-// Information bits 128 b to 128 b + 127 as written for a sector
+// Information bits 128 b to 128 b + 127 of a sector's codeword, before any
+// position was written inverted
 void azr_tb_written_beat(int sector, int b, uint32_t *beat) {
   for (int w = 0; w < 4; ++w) beat[w] = 0;
   long first = stream.sector_first.at(sector);
   for (int i = 0; i < 128; ++i)
     if (stream.channel->bit(first + 128L * b + i)) beat[i / 32] |= 1u << (i % 32);
+  for (int position : stream.inverted.at(sector))
+    if (position / 128 == b) beat[position % 128 / 32] ^= 1u << (position % 32);
+}
+
+// Positions written inverted in a sector
+int azr_tb_inverted_count(int sector) {
+  return sector >= 0 && sector < static_cast<int>(stream.inverted.size())
+             ? static_cast<int>(stream.inverted[sector].size())
+             : 0;
+}
+
+// Inverted information position of a sector by ascending index, -1 past the
+// last
+int azr_tb_inverted_info(int sector, int index) {
+  if (sector < 0 || sector >= static_cast<int>(stream.inverted.size()) || index < 0) return -1;
+  int found = 0;
+  for (int position : stream.inverted[sector])
+    if (position < kInfoBits && found++ == index) return position;
+  return -1;
+}
+
+// Sectors that the invert lines name, sent or not
+int azr_tb_inverted_sectors(void) {
+  std::vector<long> named;
+  for (const inverted_group &group : inverted_groups)
+    for (long s = group.first; s < group.first + group.count; ++s) named.push_back(s);
+  std::sort(named.begin(), named.end());
+  return static_cast<int>(std::unique(named.begin(), named.end()) - named.begin());
 }
 
 // 1 for a sector written without its coset, 2 for one of zero samples
@@ -435,6 +520,11 @@ void azr_tb_report(void) {
   if (setting("hold_sector") >= 0)
     std::printf("azr_tb: %ld idle clocks before the marker of sector %ld\n", setting("hold_clocks"),
                 setting("hold_sector"));
+  for (const inverted_group &group : inverted_groups) {
+    std::printf("azr_tb: sectors %ld to %ld written with positions", group.first, group.first + group.count - 1);
+    for (int position : group.positions) std::printf(" %d", position);
+    std::printf(" inverted\n");
+  }
   std::printf("azr_tb: target %d %d %d, FIR", d.target[0], d.target[1], d.target[2]);
   for (int i = 0; i < 10; ++i) std::printf(" %d", d.fir[i]);
   std::printf("\n");

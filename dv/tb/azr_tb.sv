@@ -368,6 +368,7 @@ module azr_tb;
   int             array_undecided;
   int             second_gi_frames;
   int             interleaved_frames;
+  int             inverted_frames;
   longint         sector_bubbles;
   int             victim_state       [STATES];
   bit             upper_active;
@@ -1408,6 +1409,10 @@ module azr_tb;
         mismatch(seq, "CORR of a wrong codeword", {80'h0, {3{NO_POSITION}}}, 128'(status[102:55]));
     end
 
+    // Sectors written with inverted positions, corrected with expect_inverted 1
+    if (azr_tb_case_get("expect_inverted") != 0.0 && sector >= 0 && azr_tb_inverted_count(sector) != 0)
+      inverted_check(seq, sector, status[13:12], status[18:17], status[102:55]);
+
     // Throughput and latency, the latency taken at the frame's last beat
     if (outcome != OUT_STATUS_ONLY) begin
       decoded_frames++;
@@ -1437,6 +1442,36 @@ module azr_tb;
       end
     end
     if (reason == RSN_BUF_FULL) buffer_retired++;
+  endfunction
+
+  // OUT 1, BCH 2 (1 with no information position inverted) and the inverted
+  // information positions in CORR, ascending, taken from the stimulus alone
+  function automatic void inverted_check(input int seq, input int sector, input logic [1:0] outcome,
+                                         input logic [1:0] bch, input logic [47:0] corr);
+    logic [47:0] corr_expected;
+    azr_bch_e    bch_expected;
+    int          count;
+    int          position;
+
+    corr_expected = {3{NO_POSITION}};
+    count         = 0;
+    for (position = azr_tb_inverted_info(sector, 0); position >= 0;
+         position = azr_tb_inverted_info(sector, count)) begin
+      if (count < 3) corr_expected[16*count+:16] = 16'(position);
+      count++;
+    end
+    bch_expected = count == 0 ? BCH_ZERO : BCH_CORRECTED;
+    inverted_frames++;
+    if (count > 3)
+      fail($sformatf("sector %0d has %0d inverted information positions, CORR holds three", seq,
+                     count));
+    if (outcome != OUT_CORRECTED)
+      mismatch(seq, "OUT of a sector with inverted positions", wide(int'(OUT_CORRECTED)),
+               128'(outcome));
+    if (bch != bch_expected)
+      mismatch(seq, "BCH of a sector with inverted positions", 128'(bch_expected), 128'(bch));
+    if (corr !== corr_expected)
+      mismatch(seq, "CORR of a sector with inverted positions", 128'(corr_expected), 128'(corr));
   endfunction
 
   // Clocks from the last sample to the last beat of the sector frame, and
@@ -2302,6 +2337,14 @@ module azr_tb;
     $display(
         "summary: %0d sector frames begun inside an LLR frame, %0d clocks with TREADY high and no beat inside a sector frame, %0d sectors converged in their second global iteration",
         interleaved_frames, sector_bubbles, second_gi_frames);
+    if (azr_tb_case_get("expect_inverted") != 0.0) begin
+      $display("summary: %0d of %0d sectors with inverted positions checked", inverted_frames,
+               azr_tb_inverted_sectors());
+      if (azr_tb_inverted_sectors() == 0) fail("expect_inverted set but no sector has inverted positions");
+      else if (inverted_frames != azr_tb_inverted_sectors())
+        fail($sformatf("%0d sectors with inverted positions checked, the case inverts positions in %0d",
+                       inverted_frames, azr_tb_inverted_sectors()));
+    end
     expect_at_least("expect_victims", "markers with a settled overrun victim", victim_decided);
     expect_at_least("expect_new_victim", "new sectors as their own victim", victim_new);
     expect_at_least("expect_first_pass", "older victims with no pass completed", victim_first_pass);
@@ -2460,6 +2503,7 @@ module azr_tb;
     array_undecided    = 0;
     second_gi_frames   = 0;
     interleaved_frames = 0;
+    inverted_frames    = 0;
     sector_bubbles     = 0;
     clock_base         = 0;
     victim_marker_of.delete();

@@ -56,6 +56,12 @@ package azr_tb_dpi_pkg;
     output bit [127:0] beat
   );
   import "DPI-C" function int azr_tb_special(input int sector);
+  import "DPI-C" function int azr_tb_inverted_count(input int sector);
+  import "DPI-C" function int azr_tb_inverted_info(
+    input int sector,
+    input int index
+  );
+  import "DPI-C" function int azr_tb_inverted_sectors();
   import "DPI-C" function int azr_tb_replay(
     input int seq,
     input bit [127:0] status_in,
