@@ -23,6 +23,31 @@ int sector_kind = 0;
 
 int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
+std::vector<int> placed;
+std::vector<int> unsatisfied_checks;
+
+// Parity positions on each LDPC check
+const std::vector<std::vector<int>> &parity_on_check() {
+  static const std::vector<std::vector<int>> table = [] {
+    std::vector<std::vector<int>> t(azr::kChecks);
+    for (int v = kInfo; v < kPositions; ++v) {
+      int checks[4];
+      azr::ldpc_position_checks(v, checks);
+      for (int c : checks) t[c].push_back(v);
+    }
+    return t;
+  }();
+  return table;
+}
+
+int checks_in_u(int v) {
+  int checks[4];
+  azr::ldpc_position_checks(v, checks);
+  int in_u = 0;
+  for (int c : checks) in_u += std::binary_search(unsatisfied_checks.begin(), unsatisfied_checks.end(), c);
+  return in_u;
+}
+
 // Splits the reported LLRs into detector and LDPC parts, as the sector
 // buffer holds them, and runs the model
 void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, int check_limit, int no_ldpc) {
@@ -58,6 +83,9 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 //  8  directed, two information and two parity bits wrong
 //  9  directed, one information and two parity bits wrong
 // 10  directed, two parity bits wrong
+// 11  placed, wrong bits at given positions
+// 12  one information bit wrong with three checks shared
+// 13  three information bits wrong with two checks of each shared
 
 extern "C" {
 
@@ -173,6 +201,103 @@ int azr_outer_directed(int seed, int info_errors, int parity_errors, int bias, i
                         result.bch == (info_errors == 0 ? 1 : 2) && result.count == info_errors &&
                         std::equal(wrong_info.begin(), wrong_info.end(), result.pos);
   return intended ? 1 : 0;
+}
+
+// Placed sector: a valid codeword with the wrong bits added by
+// azr_outer_place inverted at weak magnitudes. Returns the size of U.
+void azr_outer_place_clear() { placed.clear(); }
+void azr_outer_place(int position) { placed.push_back(position); }
+
+int azr_outer_placed(int seed, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+  sector_kind = 11;
+
+  std::vector<int> r(kPositions);
+  for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
+  const int decoys = pick(32);
+  for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+  for (int v : placed) r[v] = -1 - pick(14);
+
+  std::vector<int> hd(kPositions);
+  for (int v = 0; v < kPositions; ++v) {
+    if (codeword[v]) r[v] = -r[v];
+    hd[v] = azr::hard(r[v]);
+  }
+  azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
+  split_and_decode(r, rng, bias, check_limit, 0);
+  return static_cast<int>(unsatisfied_checks.size());
+}
+
+// Checks of a position in U of the last sector built
+int azr_outer_in_u(int position) { return checks_in_u(position); }
+
+// Shared sector: weight wrong information bits, and for each of them one
+// wrong LDPC parity bit on each of `shared` of its checks whose other three
+// checks touch no other wrong bit. The first wrong bit is at |LLR| 1, so it
+// is among the 16 least reliable. Returns 1 when every wrong information
+// bit has exactly 4 - shared checks in U, U has the checks of every wrong
+// bit apart from the shared ones, and the model ranks a candidate holding
+// exactly the wrong information bits (a trial's at weight three) with both
+// syndromes zero.
+int azr_outer_shared(int seed, int weight, int shared, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+  sector_kind = shared == 3 ? 12 : 13;
+
+  std::vector<int> r;
+  std::vector<int> wrong_info;
+  std::vector<int> hd(kPositions);
+  bool built = false;
+  for (int tries = 0; tries < 64 && !built; ++tries) {
+    r.assign(kPositions, 0);
+    for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
+    const int decoys = pick(32);
+    for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+
+    std::set<int> wrong;
+    wrong_info.clear();
+    while (static_cast<int>(wrong_info.size()) < weight) {
+      const int v = pick(kInfo);
+      if (wrong.insert(v).second) wrong_info.push_back(v);
+    }
+    for (int v : wrong_info) {
+      int checks[4];
+      azr::ldpc_position_checks(v, checks);
+      std::shuffle(checks, checks + 4, rng);
+      for (int k = 0; k < shared; ++k) {
+        const std::vector<int> &on = parity_on_check()[checks[k]];
+        wrong.insert(on[pick(static_cast<int>(on.size()))]);
+      }
+    }
+    for (int v : wrong) r[v] = -1 - pick(14);
+    r[wrong_info[0]] = -1;
+
+    for (int v = 0; v < kPositions; ++v) {
+      if (codeword[v]) r[v] = -r[v];
+      hd[v] = azr::hard(r[v]);
+    }
+    azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
+    built = static_cast<int>(wrong.size()) == weight * (1 + shared) &&
+            static_cast<int>(unsatisfied_checks.size()) == weight * (4 + 2 * shared);
+    for (int v : wrong_info) built = built && checks_in_u(v) == 4 - shared;
+  }
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  std::sort(wrong_info.begin(), wrong_info.end());
+  bool ranked = false;
+  for (const auto &c : result.ranked) {
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    ranked = ranked || (pos == wrong_info && c.syndromes_zero && (weight < 3 || c.trial != azr::kPairTrial));
+  }
+  return built && ranked ? 1 : 0;
 }
 
 int azr_outer_led(int v) { return led_of[v]; }

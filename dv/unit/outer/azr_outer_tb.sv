@@ -18,6 +18,21 @@ module azr_outer_tb;
     input int bias,
     input int check_limit
   );
+  import "DPI-C" function void azr_outer_place_clear();
+  import "DPI-C" function void azr_outer_place(input int position);
+  import "DPI-C" function int azr_outer_placed(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
+  import "DPI-C" function int azr_outer_in_u(input int position);
+  import "DPI-C" function int azr_outer_shared(
+    input int seed,
+    input int weight,
+    input int shared,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
   import "DPI-C" function int azr_outer_hard(input int v);
@@ -30,7 +45,11 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
-  localparam int KINDS = 11;
+  localparam int KINDS = 14;
+
+  // Reset values of BCH_BIAS and CHECK_LIMIT (ADAPT, 0x0004C000)
+  localparam int BIAS_RESET = 192;
+  localparam int LIMIT_RESET = 4;
 
   // ==========================================================================
   // Unit under test
@@ -282,6 +301,16 @@ module azr_outer_tb;
     $error("seed %0d: %s", seed, message);
   endtask
 
+  // Outcome of a directed sector from its own wrong bits, checked beside
+  // the model's
+  logic own_expect;
+  int   own_bch;
+  int   own_pos [3];
+
+  // Wrong bits of a placed sector, information bits first and ascending
+  int   placed [8];
+  int   placed_count;
+
   // A directed sector has info_errors of 0 to 2 and its own check limit, a
   // random one has info_errors -1
   task automatic run_sector(int index, int info_errors = -1, int parity_errors = 0, int directed_limit = 0);
@@ -289,16 +318,8 @@ module azr_outer_tb;
     int check_limit;
     int no_ldpc;
     int kind;
-    int expect_bch;
-    int start;
-    int bad_seen;
-    logic expect_llr;
-    azr_frame_req_t got;
-    logic [WORD_POS-1:0] expect_word;
-    string where;
 
     bias    = (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
-    bad_seen = bad_writes;
     if (info_errors < 0) begin
       no_ldpc = int'(index % 7 == 6);
       case (next_random() % 4)
@@ -316,6 +337,64 @@ module azr_outer_tb;
       end
       kind = 8 + (2 - info_errors);
     end
+    drive_sector(index, kind, bias, check_limit, no_ldpc, info_errors >= 0);
+  endtask
+
+  // Wrong bits at the positions in placed, at the reset values. The right
+  // correction is expected, with U and the checks of each wrong information
+  // bit in U as given.
+  task automatic run_placed(int index, int expect_u, int expect_in_u);
+    int u;
+    int info_count;
+
+    azr_outer_place_clear();
+    for (int i = 0; i < placed_count; i++) azr_outer_place(placed[i]);
+    u = azr_outer_placed(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET);
+    if (u != expect_u) fail($sformatf("sector %0d: placed sector has %0d checks in U, not %0d", index, u, expect_u));
+
+    info_count = 0;
+    for (int i = 0; i < 3; i++) own_pos[i] = int'(NO_POSITION);
+    for (int i = 0; i < placed_count; i++) begin
+      if (placed[i] < K_BITS) begin
+        if (azr_outer_in_u(placed[i]) != expect_in_u) begin
+          fail($sformatf("sector %0d: position %0d has %0d checks in U, not %0d", index, placed[i],
+                         azr_outer_in_u(placed[i]), expect_in_u));
+        end
+        own_pos[info_count] = placed[i];
+        info_count++;
+      end
+    end
+    own_bch    = (info_count == 0) ? 1 : 2;
+    own_expect = 1'b1;
+    drive_sector(index, 11, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  // Wrong information bits with `shared` checks each on wrong parity bits,
+  // at the reset values. A single or pair candidate needs two checks in U
+  // and a trial's candidate three, so each sector must leave uncorrected.
+  task automatic run_shared(int index, int weight, int shared);
+    if (azr_outer_shared(int'(seed) * 100003 + index, weight, shared, BIAS_RESET, LIMIT_RESET) == 0) begin
+      fail($sformatf("sector %0d: shared sector not built as intended", index));
+    end
+    for (int i = 0; i < 3; i++) own_pos[i] = int'(NO_POSITION);
+    own_bch    = 3;
+    own_expect = 1'b1;
+    drive_sector(index, (shared == 3) ? 12 : 13, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  task automatic drive_sector(int index, int kind, int bias, int check_limit, int no_ldpc, logic directed);
+    int expect_bch;
+    int start;
+    int bad_seen;
+    logic expect_llr;
+    azr_frame_req_t got;
+    logic [WORD_POS-1:0] expect_word;
+    string where;
+    logic own;
+
+    own        = own_expect;
+    own_expect = 1'b0;
+    bad_seen   = bad_writes;
     count_kind[kind]++;
     for (int v = 0; v < N_BITS; v++) begin
       led_mem[v] = LE_DET_W'(azr_outer_led(v));
@@ -333,7 +412,7 @@ module azr_outer_tb;
     abandon_expect = 1'b0;
     plan_done      = 1'b0;
     plan           = ((abandon_random() % 3) == 0) ? plan_e'(1 + abandon_random() % (PLANS - 1)) : PLAN_NONE;
-    if (info_errors >= 0) plan = PLAN_NONE;
+    if (directed) plan = PLAN_NONE;
     plan_delay     = (plan == PLAN_READ) ? int'(abandon_random() % 600) : int'(abandon_random() % 40);
     @(negedge clk);
     @(negedge clk);
@@ -409,6 +488,18 @@ module azr_outer_tb;
              "%s: CORR[%0d] %h, model %h", where, i, got.status.corr_pos[i], azr_outer_pos(i)));
       end
     end
+    if (own) begin
+      if ((int'(got.status.bch) != own_bch)
+          || (got.status.outcome != ((own_bch == 3) ? OUT_FAILED : OUT_CORRECTED))) begin
+        fail($sformatf("%s: OUT %0d BCH %0d, expected BCH %0d from the wrong bits", where, got.status.outcome,
+                       got.status.bch, own_bch));
+      end
+      for (int i = 0; i < 3; i++) begin
+        if (int'(got.status.corr_pos[i]) != own_pos[i]) begin
+          fail($sformatf("%s: CORR[%0d] %h, expected %h", where, i, got.status.corr_pos[i], own_pos[i]));
+        end
+      end
+    end
     if ((got.tag != tag_now) || got.status_only || (got.status.seq != SEQ_W'(index))) begin
       fail($sformatf(
            "%s: tag %0d seq %0d status-only %0b",
@@ -456,6 +547,7 @@ module azr_outer_tb;
     plan_done     = 1'b1;
     abandon_expect = 1'b0;
     abandon_cycle = 0;
+    own_expect    = 1'b0;
     abandon_valid = 1'b0;
     abandon_tag   = '0;
     take_cycle    = 0;
@@ -485,6 +577,19 @@ module azr_outer_tb;
     run_sector(sectors + 4, 1, 2, 4);
     run_sector(sectors + 5, 0, 2, 4);
 
+    // Wrong information bits with two of their checks on wrong parity bits
+    // whose other three checks touch no other wrong bit
+    placed       = '{29748, 33108, 36265, 0, 0, 0, 0, 0};
+    placed_count = 3;
+    run_placed(sectors + 6, 8, 2);
+    placed       = '{3838, 23453, 33315, 35631, 35263, 36629, 0, 0};
+    placed_count = 6;
+    run_placed(sectors + 7, 16, 2);
+
+    // Supported neither with three checks shared, nor as a trial with two
+    run_shared(sectors + 8, 1, 3);
+    run_shared(sectors + 9, 3, 2);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
@@ -500,9 +605,10 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d", count_kind[0],
-             count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5], count_kind[6],
-             count_kind[7], count_kind[8], count_kind[9], count_kind[10]);
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d",
+             count_kind[0], count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5],
+             count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
+             count_kind[12], count_kind[13]);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
