@@ -25,6 +25,7 @@ int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
 std::vector<int> placed;
 std::vector<int> unsatisfied_checks;
+std::vector<int> shared_info;
 
 // Parity positions on each LDPC check
 const std::vector<std::vector<int>> &parity_on_check() {
@@ -40,12 +41,91 @@ const std::vector<std::vector<int>> &parity_on_check() {
   return table;
 }
 
+bool in_u(int check) { return std::binary_search(unsatisfied_checks.begin(), unsatisfied_checks.end(), check); }
+
 int checks_in_u(int v) {
   int checks[4];
   azr::ldpc_position_checks(v, checks);
-  int in_u = 0;
-  for (int c : checks) in_u += std::binary_search(unsatisfied_checks.begin(), unsatisfied_checks.end(), c);
-  return in_u;
+  int count = 0;
+  for (int c : checks) count += in_u(c);
+  return count;
+}
+
+// Checks of a position in U, or outside U with a parity position on them
+// that has at least `threshold` of its other three checks in U
+int explained_checks(int v, int threshold) {
+  int checks[4];
+  azr::ldpc_position_checks(v, checks);
+  int count = 0;
+  for (int c : checks) {
+    bool explained = in_u(c);
+    for (int q : parity_on_check()[c]) {
+      int theirs[4];
+      azr::ldpc_position_checks(q, theirs);
+      int others = 0;
+      for (int t : theirs) others += t != c && in_u(t);
+      explained = explained || others >= threshold;
+    }
+    count += explained;
+  }
+  return count;
+}
+
+// Parity positions for two wrong information bits v and w, three on checks
+// of each. Two parity positions of v each share exactly one further check
+// with one of w, on two different checks, and none of these is a check of v
+// or w.
+bool linked_parity(int v, int w, std::mt19937 &rng, std::vector<int> &parity, std::vector<int> &links) {
+  struct Link {
+    int x, p, y, q, check;
+  };
+  int cv[4], cw[4];
+  azr::ldpc_position_checks(v, cv);
+  azr::ldpc_position_checks(w, cw);
+  auto on_either = [&](int c) { return std::find(cv, cv + 4, c) != cv + 4 || std::find(cw, cw + 4, c) != cw + 4; };
+
+  std::vector<Link> found;
+  for (int x = 0; x < 4; ++x) {
+    for (int p : parity_on_check()[cv[x]]) {
+      for (int y = 0; y < 4; ++y) {
+        for (int q : parity_on_check()[cw[y]]) {
+          int pc[4], qc[4];
+          azr::ldpc_position_checks(p, pc);
+          azr::ldpc_position_checks(q, qc);
+          int common = 0, check = -1;
+          for (int a : pc) {
+            for (int b : qc) {
+              if (a == b) {
+                common++;
+                check = a;
+              }
+            }
+          }
+          if (p != q && common == 1 && !on_either(check)) found.push_back({x, p, y, q, check});
+        }
+      }
+    }
+  }
+  std::shuffle(found.begin(), found.end(), rng);
+
+  for (size_t i = 0; i < found.size(); ++i) {
+    for (size_t k = i + 1; k < found.size(); ++k) {
+      const Link &a = found[i];
+      const Link &b = found[k];
+      if (a.x == b.x || a.y == b.y || a.p == b.p || a.q == b.q || a.check == b.check) continue;
+      int rest_v[2], rest_w[2], nv = 0, nw = 0;
+      for (int t = 0; t < 4; ++t) {
+        if (t != a.x && t != b.x) rest_v[nv++] = cv[t];
+        if (t != a.y && t != b.y) rest_w[nw++] = cw[t];
+      }
+      const std::vector<int> &on_v = parity_on_check()[rest_v[rng() % 2u]];
+      const std::vector<int> &on_w = parity_on_check()[rest_w[rng() % 2u]];
+      parity = {a.p, b.p, on_v[rng() % on_v.size()], a.q, b.q, on_w[rng() % on_w.size()]};
+      links = {a.p, b.p, a.q, b.q};
+      return true;
+    }
+  }
+  return false;
 }
 
 // Splits the reported LLRs into detector and LDPC parts, as the sector
@@ -86,6 +166,10 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 // 11  placed, wrong bits at given positions
 // 12  one information bit wrong with three checks shared
 // 13  three information bits wrong with two checks of each shared
+// 14  two information bits wrong with three checks of each shared
+// 15  two information bits wrong with four checks of each shared
+// 16  as 14, with two parity bits of each wrong bit linked to the other's
+// 17  three information bits wrong with one check of each shared
 
 extern "C" {
 
@@ -237,25 +321,28 @@ int azr_outer_in_u(int position) { return checks_in_u(position); }
 
 // Shared sector: weight wrong information bits, and for each of them one
 // wrong LDPC parity bit on each of `shared` of its checks whose other three
-// checks touch no other wrong bit. The first wrong bit is at |LLR| 1, so it
-// is among the 16 least reliable. Returns 1 when every wrong information
-// bit has exactly 4 - shared checks in U, U has the checks of every wrong
-// bit apart from the shared ones, and the model ranks a candidate holding
-// exactly the wrong information bits (a trial's at weight three) with both
-// syndromes zero.
-int azr_outer_shared(int seed, int weight, int shared, int bias, int check_limit) {
+// checks touch no other wrong bit. With linked set (weight two, three
+// shared), two parity bits of each wrong bit share one further check with
+// one of the other's instead, so those four have two of their other three
+// checks in U. The first wrong bit is at |LLR| 1, so it is among the 16
+// least reliable. Returns 1 when every wrong information bit has exactly
+// 4 - shared checks in U, U has the checks of every wrong bit apart from
+// the shared and the linked ones, the explained checks are as placed, and
+// the model ranks a candidate holding exactly the wrong information bits (a
+// trial's at weight three) with both syndromes zero.
+int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
   for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
   azr::encode_sector(info.data(), codeword.data());
-  sector_kind = shared == 3 ? 12 : 13;
 
   std::vector<int> r;
   std::vector<int> wrong_info;
   std::vector<int> hd(kPositions);
+  std::vector<int> links;
   bool built = false;
-  for (int tries = 0; tries < 64 && !built; ++tries) {
+  for (int tries = 0; tries < 256 && !built; ++tries) {
     r.assign(kPositions, 0);
     for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
     const int decoys = pick(32);
@@ -267,13 +354,19 @@ int azr_outer_shared(int seed, int weight, int shared, int bias, int check_limit
       const int v = pick(kInfo);
       if (wrong.insert(v).second) wrong_info.push_back(v);
     }
-    for (int v : wrong_info) {
-      int checks[4];
-      azr::ldpc_position_checks(v, checks);
-      std::shuffle(checks, checks + 4, rng);
-      for (int k = 0; k < shared; ++k) {
-        const std::vector<int> &on = parity_on_check()[checks[k]];
-        wrong.insert(on[pick(static_cast<int>(on.size()))]);
+    if (linked) {
+      std::vector<int> parity;
+      if (!linked_parity(wrong_info[0], wrong_info[1], rng, parity, links)) continue;
+      wrong.insert(parity.begin(), parity.end());
+    } else {
+      for (int v : wrong_info) {
+        int checks[4];
+        azr::ldpc_position_checks(v, checks);
+        std::shuffle(checks, checks + 4, rng);
+        for (int k = 0; k < shared; ++k) {
+          const std::vector<int> &on = parity_on_check()[checks[k]];
+          wrong.insert(on[pick(static_cast<int>(on.size()))]);
+        }
       }
     }
     for (int v : wrong) r[v] = -1 - pick(14);
@@ -285,12 +378,18 @@ int azr_outer_shared(int seed, int weight, int shared, int bias, int check_limit
     }
     azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
     built = static_cast<int>(wrong.size()) == weight * (1 + shared) &&
-            static_cast<int>(unsatisfied_checks.size()) == weight * (4 + 2 * shared);
-    for (int v : wrong_info) built = built && checks_in_u(v) == 4 - shared;
+            static_cast<int>(unsatisfied_checks.size()) == weight * (4 + 2 * shared) - (linked ? 4 : 0);
+    for (int v : wrong_info) {
+      built = built && checks_in_u(v) == 4 - shared;
+      if (weight < 3) built = built && explained_checks(v, 2) == 4;
+      if (linked) built = built && explained_checks(v, 3) == 2;
+    }
+    for (int q : links) built = built && checks_in_u(q) == 2;
   }
 
   split_and_decode(r, rng, bias, check_limit, 0);
   std::sort(wrong_info.begin(), wrong_info.end());
+  shared_info = wrong_info;
   bool ranked = false;
   for (const auto &c : result.ranked) {
     std::vector<int> pos(c.pos, c.pos + c.count);
@@ -299,6 +398,9 @@ int azr_outer_shared(int seed, int weight, int shared, int bias, int check_limit
   }
   return built && ranked ? 1 : 0;
 }
+
+// Wrong information bits of the last shared sector, ascending, or -1
+int azr_outer_shared_info(int i) { return i < static_cast<int>(shared_info.size()) ? shared_info[i] : -1; }
 
 int azr_outer_led(int v) { return led_of[v]; }
 int azr_outer_lel(int v) { return lel_of[v]; }

@@ -30,9 +30,11 @@ module azr_outer_tb;
     input int seed,
     input int weight,
     input int shared,
+    input int linked,
     input int bias,
     input int check_limit
   );
+  import "DPI-C" function int azr_outer_shared_info(input int i);
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
   import "DPI-C" function int azr_outer_hard(input int v);
@@ -45,7 +47,7 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
-  localparam int KINDS = 14;
+  localparam int KINDS = 18;
 
   // Reset values of BCH_BIAS and CHECK_LIMIT (ADAPT, 0x0004C000)
   localparam int BIAS_RESET = 192;
@@ -370,16 +372,18 @@ module azr_outer_tb;
   endtask
 
   // Wrong information bits with `shared` checks each on wrong parity bits,
-  // at the reset values. A single or pair candidate needs two checks in U
-  // and a trial's candidate three, so each sector must leave uncorrected.
-  task automatic run_shared(int index, int weight, int shared);
-    if (azr_outer_shared(int'(seed) * 100003 + index, weight, shared, BIAS_RESET, LIMIT_RESET) == 0) begin
+  // at the reset values. Either the wrong information bits are corrected
+  // or the sector leaves uncorrected, as the caller gives.
+  task automatic run_shared(int index, int kind, int weight, int shared, int linked, logic corrected);
+    if (azr_outer_shared(int'(seed) * 100003 + index, weight, shared, linked, BIAS_RESET, LIMIT_RESET) == 0) begin
       fail($sformatf("sector %0d: shared sector not built as intended", index));
     end
-    for (int i = 0; i < 3; i++) own_pos[i] = int'(NO_POSITION);
-    own_bch    = 3;
+    for (int i = 0; i < 3; i++) begin
+      own_pos[i] = (corrected && (azr_outer_shared_info(i) >= 0)) ? azr_outer_shared_info(i) : int'(NO_POSITION);
+    end
+    own_bch    = corrected ? 2 : 3;
     own_expect = 1'b1;
-    drive_sector(index, (shared == 3) ? 12 : 13, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+    drive_sector(index, kind, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
   endtask
 
   task automatic drive_sector(int index, int kind, int bias, int check_limit, int no_ldpc, logic directed);
@@ -586,9 +590,17 @@ module azr_outer_tb;
     placed_count = 6;
     run_placed(sectors + 7, 16, 2);
 
-    // Supported neither with three checks shared, nor as a trial with two
-    run_shared(sectors + 8, 1, 3);
-    run_shared(sectors + 9, 3, 2);
+    // Wrong information bits with one to four of their checks on wrong
+    // parity bits. A check of a pair or single candidate outside U counts
+    // when a parity bit on it has two of its other three checks in U, and
+    // every position needs three. A trial's position counts only checks in
+    // U. SUPPORT_LIMIT is 24 checks left after the flip.
+    run_shared(sectors + 8, 12, 1, 3, 0, 1'b1);
+    run_shared(sectors + 9, 13, 3, 2, 0, 1'b0);
+    run_shared(sectors + 10, 14, 2, 3, 0, 1'b1);
+    run_shared(sectors + 11, 15, 2, 4, 0, 1'b0);
+    run_shared(sectors + 12, 16, 2, 3, 1, 1'b1);
+    run_shared(sectors + 13, 17, 3, 1, 0, 1'b1);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
@@ -605,10 +617,10 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d",
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              count_kind[0], count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5],
              count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
-             count_kind[12], count_kind[13]);
+             count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17]);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],

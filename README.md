@@ -296,16 +296,12 @@ with other wrong bits, and one proof ends undecided, as listed below.
   check-store macros (`doc/synthesis.rst`). The estimate leaves 24.3 ps in
   the large build, on a path in the outer decoder's candidate selection,
   and 4.8 ps in the small build, in a window engine.
-* Mutants M34 and M54 survive their tests and are not proved equivalent
-  (`dv/mutants/README.rst`, Section 8). M54 raises the support threshold of
-  a trial's positions from three to four, which no directed sector of the
-  outer decoder unit test detects. M35 is proved equivalent with eqy and
-  M08 is waived. Every other row is killed, M51 to M53 and M55 in runs of
-  their own rather than of the whole table. M18, M48 and M49 left the table
-  because the rework removed their lines, and no draw was made over the
-  lines that the rework added, nor over the cancel notice of the LMS unit.
-  The support test of outer decoding carries the hand-written rows M51 to
-  M55 instead of drawn ones.
+* Mutant M34 survives its test and is not proved equivalent
+  (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
+  and M08 is waived. Every other row is killed. M18, M48 and M49 left the
+  table because the rework removed their lines, and no draw was made over
+  the lines that the rework added, nor over the lines of the support test
+  of outer decoding and the cancel notice of the LMS unit.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
   gives about 55 minutes for all six targets on two cores, against the
