@@ -241,6 +241,6 @@ final. The findings are given in the following table.
      - ``make test-outer``, directed case, outcome printed
    * - DR-30
      - high
-     - A wrong information bit that shares two of its checks with wrong parity bits has only two checks unsatisfied, so its right correction is not supported and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left (8 checks at weight one, 16 at weight two).
-     - Positions of the pair and single candidates, which the syndromes alone determine, are supported with two checks in U. A trial's positions still need three, and a wrong bit with three or four checks shared stays unsupported (README, known issues).
-     - ``make test-outer`` (sweeps with two parity bits on checks of each wrong bit, and directed sectors), ``make test-outer-unit`` (directed sectors)
+     - A wrong information bit that shares two or more of its checks with wrong parity bits has those checks satisfied, so its right correction is not supported and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left (8 checks at weight one, 16 at weight two, with two shared checks of each wrong bit).
+     - A check outside U of a pair or single candidate's position is explained when a parity bit on it has two of its other three checks in U, and a position is supported with three explained checks. A trial's positions are not explained this way, and more than six wrong parity bits exceed SUPPORT_LIMIT (README, known issues).
+     - ``make test-outer`` (sweeps with two to four shared checks, directed sectors {29748} and {3838, 23453}), ``make test-outer-unit`` (directed sectors)

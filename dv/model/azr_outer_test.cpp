@@ -1408,8 +1408,10 @@ void measure(LimitTally &t, const int *llr, const std::vector<uint8_t> &cw, cons
     if (!c.syndromes_zero) continue;
     std::vector<int> pos(c.pos, c.pos + c.count);
     std::sort(pos.begin(), pos.end());
+    // A pair found by a trial as well is taken first as the pair, which
+    // ranks ahead of the trial at an equal score
     const bool right = pos == errors;
-    if (right) sample.correct = static_cast<int>(sample.cands.size());
+    if (right && sample.correct < 0) sample.correct = static_cast<int>(sample.cands.size());
     sample.cands.push_back({c.unsatisfied, c.supported, right});
   }
   tally(t, sample, kind, g);

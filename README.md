@@ -68,8 +68,8 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   closed forms and 16 trials, pipelined GF(2^16) inverse and discrete
   logarithm, the BCH word stored as a fixed coset, the first ranked candidate
   that leaves at most `CHECK_LIMIT` unsatisfied LDPC checks, or at most 24
-  when each of its positions has three of its four checks unsatisfied (two
-  for the pair and single candidates),
+  when each of its positions has three of its four checks unsatisfied or,
+  for the pair and single candidates, explained by a wrong parity bit,
   applied in the sector frame, and an abandon that turns an overrun victim
   into its status-only frame.
 * Output framer with sector frames (status, schedule and data beats) on
@@ -134,7 +134,9 @@ beside the figure. The operating point is a user density of 1.75 with
 | LDPC code | girth 8, rank 4,095 | girth 8 | `make gen` |
 | BCH, weight 2 or less, LDPC parity bits right | 910 of 910 corrected | all | `make test-outer` |
 | BCH, weight 2 or less, with 1 to 6 wrong LDPC parity bits at random or one on a check of each wrong bit | 1,500 of 1,500 corrected | all | `make test-outer` |
-| BCH, weight 1 to 3, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 900 corrected (known issue) | all (weights 1 and 2) | `make test-outer` |
+| BCH, weight 1 and 2, two or three checks of each wrong bit shared with wrong LDPC parity bits, or all four at weight 1 | 1,500 of 1,500 corrected | all | `make test-outer` |
+| BCH, weight 2, all four checks of each wrong bit shared with wrong LDPC parity bits (eight of them) | 0 of 300 corrected (known issue) | all | `make test-outer` |
+| BCH, weight 3 with a position among the 16 least reliable, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 300 corrected (known issue) | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, LDPC parity bits right | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, with wrong LDPC parity bits | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, hopeless sectors delivered as corrected | 0 of 4,000 with 30 to 70 wrong bits, 0 of 1,000 with 300 to 3,000 | | `make test-outer` |
@@ -180,8 +182,10 @@ Section 2).
 The block is not declared release 1.0. Four parts of the LDPC decoder are
 not laid out, six units changed by the scheduling rework were not laid out
 again, the full-load LDPC throughput and the 200-sector budget target are
-missed, weight-two correction is missed where a wrong bit shares two checks
-with other wrong bits, and one proof ends undecided, as listed below.
+missed, weight-two correction is missed where more than six wrong parity
+bits lie on the checks of the wrong information bits, weight-three
+correction where they share two checks of each wrong bit, and one proof
+ends undecided, as listed below.
 
 * No setting of the operating-point sweep meets the premise of the
   scheduling targets, that the mean demand at the 1e-2 crossing fits two
@@ -311,15 +315,19 @@ with other wrong bits, and one proof ends undecided, as listed below.
 * The outer decoder handles one sector at a time, so a converged sector can
   wait about 770 clocks behind an unconverged one.
 * The requirement to correct every pattern of weight two or less is missed
-  where a wrong information bit shares two of its four checks with other
-  wrong bits. Such a position has only two checks unsatisfied, so it is not
-  supported, and its right correction is accepted only when at most
-  `CHECK_LIMIT` checks are left. The sweep with two wrong parity bits on
-  checks of each wrong bit corrects 0 of 900 patterns of weight 1 to 3, and
-  at 14.85 dB one right correction in each front end's run is rejected this
-  way (`make test-outer`, `make test-outer-limit`). Accepting a position
-  with two checks unsatisfied would admit false corrections in sectors with
-  many wrong bits.
+  where more than six wrong LDPC parity bits lie on the checks of the wrong
+  information bits. Weight two with all four checks of each wrong bit
+  shared has eight, which leave 32 checks after the right correction, above
+  SUPPORT_LIMIT (24), so it is accepted only within `CHECK_LIMIT` (0 of 300
+  corrected, `make test-outer`). With up to six, every pattern of the
+  sweeps is corrected, shared checks included.
+* Weight three with two checks of each wrong bit shared with wrong parity
+  bits is corrected only within `CHECK_LIMIT` (0 of 300, `make test-outer`),
+  and one such sector at 14.85 dB is rejected (`make test-outer-limit`).
+  Only the pair and single candidates have their checks explained by parity
+  bits, because the walk over the links of their two roots takes up to 56
+  clocks, and the same walk over the 48 positions of the trials would not
+  fit the outer decoder's time.
 * An unconverged sector whose information errors form a word of the BCH
   code has zero syndromes and leaves with OUT 1 and BCH 1 when at most 24
   checks are unsatisfied, with the wrong bits in its data. Five wrong bits
