@@ -51,23 +51,26 @@ int checks_in_u(int v) {
   return count;
 }
 
-// Checks of a position in U, or outside U with a parity position on them
-// that has at least `threshold` of its other three checks in U
+// A check with a parity position on it that has at least `threshold` of its
+// other three checks in U
+bool parity_explains(int check, int threshold) {
+  bool explained = false;
+  for (int q : parity_on_check()[check]) {
+    int theirs[4];
+    azr::ldpc_position_checks(q, theirs);
+    int others = 0;
+    for (int t : theirs) others += t != check && in_u(t);
+    explained = explained || others >= threshold;
+  }
+  return explained;
+}
+
+// Checks of a position in U, or outside U and explained by a parity position
 int explained_checks(int v, int threshold) {
   int checks[4];
   azr::ldpc_position_checks(v, checks);
   int count = 0;
-  for (int c : checks) {
-    bool explained = in_u(c);
-    for (int q : parity_on_check()[c]) {
-      int theirs[4];
-      azr::ldpc_position_checks(q, theirs);
-      int others = 0;
-      for (int t : theirs) others += t != c && in_u(t);
-      explained = explained || others >= threshold;
-    }
-    count += explained;
-  }
+  for (int c : checks) count += in_u(c) || parity_explains(c, threshold);
   return count;
 }
 
@@ -128,6 +131,31 @@ bool linked_parity(int v, int w, std::mt19937 &rng, std::vector<int> &parity, st
   return false;
 }
 
+// Strong channel values with up to 31 weak decoys among the information
+// positions, before the wrong bits are set
+void strong_values(std::mt19937 &rng, std::vector<int> &r) {
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+  r.assign(kPositions, 0);
+  for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
+  const int decoys = pick(32);
+  for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+}
+
+// Signs of the stored word, then the hard decisions and U
+void apply_codeword(std::vector<int> &r, std::vector<int> &hd) {
+  for (int v = 0; v < kPositions; ++v) {
+    if (codeword[v]) r[v] = -r[v];
+    hd[v] = azr::hard(r[v]);
+  }
+  azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
+}
+
+// A parity position on the check, drawn
+int parity_on(int check, std::mt19937 &rng) {
+  const std::vector<int> &on = parity_on_check()[check];
+  return on[rng() % static_cast<unsigned>(on.size())];
+}
+
 // Splits the reported LLRs into detector and LDPC parts, as the sector
 // buffer holds them, and runs the model
 void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, int check_limit, int no_ldpc) {
@@ -170,6 +198,10 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 // 15  two information bits wrong with four checks of each shared
 // 16  as 14, with two parity bits of each wrong bit linked to the other's
 // 17  three information bits wrong with one check of each shared
+// 18  one information bit wrong with two checks shared, those parity bits'
+//     other checks cancelled in pairs by further wrong parity bits
+// 19  three information bits wrong whose syndromes give a pair in range, the
+//     pair's checks of circulant 0 explained by wrong parity bits
 
 extern "C" {
 
@@ -343,10 +375,7 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
   std::vector<int> links;
   bool built = false;
   for (int tries = 0; tries < 256 && !built; ++tries) {
-    r.assign(kPositions, 0);
-    for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
-    const int decoys = pick(32);
-    for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+    strong_values(rng, r);
 
     std::set<int> wrong;
     wrong_info.clear();
@@ -372,11 +401,7 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
     for (int v : wrong) r[v] = -1 - pick(14);
     r[wrong_info[0]] = -1;
 
-    for (int v = 0; v < kPositions; ++v) {
-      if (codeword[v]) r[v] = -r[v];
-      hd[v] = azr::hard(r[v]);
-    }
-    azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
+    apply_codeword(r, hd);
     built = static_cast<int>(wrong.size()) == weight * (1 + shared) &&
             static_cast<int>(unsatisfied_checks.size()) == weight * (4 + 2 * shared) - (linked ? 4 : 0);
     for (int v : wrong_info) {
@@ -399,7 +424,163 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
   return built && ranked ? 1 : 0;
 }
 
-// Wrong information bits of the last shared sector, ascending, or -1
+// Cancelled sector: one wrong information bit at |LLR| 1 with two of its
+// checks on wrong parity bits, each of which has two of its other three
+// checks on further wrong parity bits. A parity bit on a shared check then
+// has one of its other three checks in U, one short of explaining it.
+// Returns 1 when U has 16 checks, the wrong information bit has two checks
+// in U, the parity bits on its checks one each and the further parity bits
+// three each, the wrong information bit has two explained checks and would
+// have four if one check in U explained, and the model ranks the single
+// candidate of the wrong bit with both syndromes zero, 16 checks left and
+// no support.
+int azr_outer_cancelled(int seed, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  std::vector<int> first, second;
+  int v = 0;
+  bool built = false;
+  for (int tries = 0; tries < 256 && !built; ++tries) {
+    strong_values(rng, r);
+    v = pick(kInfo);
+    std::set<int> wrong = {v};
+    first.clear();
+    second.clear();
+
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    std::shuffle(checks, checks + 4, rng);
+    for (int k = 0; k < 2; ++k) {
+      const int p = parity_on(checks[k], rng);
+      first.push_back(p);
+      wrong.insert(p);
+      int theirs[4], others[3], n = 0;
+      azr::ldpc_position_checks(p, theirs);
+      for (int c : theirs)
+        if (c != checks[k]) others[n++] = c;
+      std::shuffle(others, others + 3, rng);
+      for (int j = 0; j < 2; ++j) {
+        const int q = parity_on(others[j], rng);
+        second.push_back(q);
+        wrong.insert(q);
+      }
+    }
+    for (int w : wrong) r[w] = -1 - pick(14);
+    r[v] = -1;
+
+    apply_codeword(r, hd);
+    built = wrong.size() == 7 && unsatisfied_checks.size() == 16 && checks_in_u(v) == 2 &&
+            explained_checks(v, 2) == 2 && explained_checks(v, 1) == 4;
+    for (int p : first) built = built && checks_in_u(p) == 1;
+    for (int q : second) built = built && checks_in_u(q) == 3;
+  }
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  shared_info = {v};
+  bool ranked = false;
+  for (const auto &c : result.ranked) {
+    ranked = ranked || (c.trial == azr::kPairTrial && c.count == 1 && c.pos[0] == v && c.syndromes_zero &&
+                        c.unsatisfied == 16 && !c.supported);
+  }
+  return built && ranked ? 1 : 0;
+}
+
+// Marked sector: three wrong information bits whose syndromes also give a
+// pair of positions in range, the closed form. A wrong parity bit on the
+// check of circulant 0 of each of the pair explains that check. The first
+// wrong bit is at |LLR| 1 and shares no check, and each of the others
+// shares its check of circulant 0 and one other with wrong parity bits.
+// Circulant t of a position is its t-th check, as in the code tables.
+// Returns 1 when U has 28 checks, the wrong information bits have 4, 2 and
+// 2 checks in U with the second's and third's checks of circulant 0 outside
+// U, the pair shares no check and has only its check of circulant 0 in U,
+// explained, and the model ranks the pair with 32 checks left and a
+// trial's candidate holding exactly the wrong information bits with both
+// syndromes zero, 24 checks left and no support.
+int azr_outer_marked(int seed, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  std::vector<int> wrong_info;
+  std::vector<int> pair;
+  bool built = false;
+  for (int tries = 0; tries < 1024 && !built; ++tries) {
+    strong_values(rng, r);
+    std::set<int> wrong;
+    wrong_info.clear();
+    while (wrong_info.size() < 3) {
+      const int w = pick(kInfo);
+      if (wrong.insert(w).second) wrong_info.push_back(w);
+    }
+
+    // The pair with the same syndromes, by a search over the positions
+    int s1 = 0, s3 = 0;
+    for (int w : wrong_info) {
+      s1 ^= element(w);
+      s3 ^= azr::gf_cube(element(w));
+    }
+    pair.clear();
+    for (int x = 0; x < kInfo && pair.empty(); ++x) {
+      const int y = azr::outer_position(s1 ^ element(x));
+      if (y != azr::kNoPos && y > x && (azr::gf_cube(element(x)) ^ azr::gf_cube(element(y))) == s3) pair = {x, y};
+    }
+    if (pair.empty()) continue;
+
+    int checks[4];
+    for (int x : pair) {
+      azr::ldpc_position_checks(x, checks);
+      wrong.insert(parity_on(checks[0], rng));
+    }
+    for (int i = 1; i < 3; ++i) {
+      azr::ldpc_position_checks(wrong_info[i], checks);
+      wrong.insert(parity_on(checks[0], rng));
+      wrong.insert(parity_on(checks[1 + pick(3)], rng));
+    }
+    for (int w : wrong) r[w] = -1 - pick(14);
+    r[wrong_info[0]] = -1;
+
+    apply_codeword(r, hd);
+    built = wrong.size() == 9 && unsatisfied_checks.size() == 28 && checks_in_u(wrong_info[0]) == 4;
+    for (int i = 1; i < 3; ++i) {
+      azr::ldpc_position_checks(wrong_info[i], checks);
+      built = built && checks_in_u(wrong_info[i]) == 2 && !in_u(checks[0]);
+    }
+    std::set<int> pair_checks;
+    for (int x : pair) {
+      azr::ldpc_position_checks(x, checks);
+      pair_checks.insert(checks, checks + 4);
+      built = built && checks_in_u(x) == 1 && in_u(checks[0]) && parity_explains(checks[0], 2);
+    }
+    built = built && pair_checks.size() == 8;
+  }
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  std::sort(wrong_info.begin(), wrong_info.end());
+  shared_info = wrong_info;
+  bool ranked_pair = false;
+  bool ranked_trial = false;
+  for (const auto &c : result.ranked) {
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    ranked_pair = ranked_pair || (c.trial == azr::kPairTrial && pos == pair && c.unsatisfied == 32);
+    ranked_trial = ranked_trial || (c.trial != azr::kPairTrial && pos == wrong_info && c.syndromes_zero &&
+                                    c.unsatisfied == 24 && !c.supported);
+  }
+  return built && ranked_pair && ranked_trial ? 1 : 0;
+}
+
+// Wrong information bits of the last drawn sector, ascending, or -1
 int azr_outer_shared_info(int i) { return i < static_cast<int>(shared_info.size()) ? shared_info[i] : -1; }
 
 int azr_outer_led(int v) { return led_of[v]; }

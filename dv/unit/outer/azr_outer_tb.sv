@@ -34,6 +34,16 @@ module azr_outer_tb;
     input int bias,
     input int check_limit
   );
+  import "DPI-C" function int azr_outer_cancelled(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
+  import "DPI-C" function int azr_outer_marked(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_shared_info(input int i);
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -47,7 +57,7 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
-  localparam int KINDS = 18;
+  localparam int KINDS = 20;
 
   // Reset values of BCH_BIAS and CHECK_LIMIT (ADAPT, 0x0004C000)
   localparam int BIAS_RESET = 192;
@@ -375,9 +385,14 @@ module azr_outer_tb;
   // at the reset values. Either the wrong information bits are corrected
   // or the sector leaves uncorrected, as the caller gives.
   task automatic run_shared(int index, int kind, int weight, int shared, int linked, logic corrected);
-    if (azr_outer_shared(int'(seed) * 100003 + index, weight, shared, linked, BIAS_RESET, LIMIT_RESET) == 0) begin
-      fail($sformatf("sector %0d: shared sector not built as intended", index));
-    end
+    run_drawn(index, kind,
+              azr_outer_shared(int'(seed) * 100003 + index, weight, shared, linked, BIAS_RESET, LIMIT_RESET),
+              corrected);
+  endtask
+
+  // A drawn sector at the reset values, with its build check
+  task automatic run_drawn(int index, int kind, int built, logic corrected);
+    if (built == 0) fail($sformatf("sector %0d: drawn sector not built as intended", index));
     for (int i = 0; i < 3; i++) begin
       own_pos[i] = (corrected && (azr_outer_shared_info(i) >= 0)) ? azr_outer_shared_info(i) : int'(NO_POSITION);
     end
@@ -602,6 +617,16 @@ module azr_outer_tb;
     run_shared(sectors + 12, 16, 2, 3, 1, 1'b1);
     run_shared(sectors + 13, 17, 3, 1, 0, 1'b1);
 
+    // One wrong bit whose shared checks lie on parity bits with one other
+    // check in U each, one short of explaining them
+    run_drawn(sectors + 14, 18, azr_outer_cancelled(int'(seed) * 100003 + sectors + 14, BIAS_RESET, LIMIT_RESET),
+              1'b0);
+
+    // Weight three with the closed form's pair in range and explained on
+    // circulant 0, which the right trial's positions must not count
+    run_drawn(sectors + 15, 19, azr_outer_marked(int'(seed) * 100003 + sectors + 15, BIAS_RESET, LIMIT_RESET),
+              1'b0);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
@@ -617,10 +642,11 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              count_kind[0], count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5],
              count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
-             count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17]);
+             count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17],
+             count_kind[18], count_kind[19]);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
