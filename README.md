@@ -141,7 +141,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | BCH, weight 3 with a position among the 16 least reliable, with wrong LDPC parity bits | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, hopeless sectors delivered as corrected | 0 of 4,000 with 30 to 70 wrong bits, 0 of 1,000 with 300 to 3,000 | | `make test-outer` |
 | Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 rejected, 0 false admitted; 1,033 states of Le_det alone and 1,033 after a one-iteration run, 0 false admitted | 0 false | `make test-outer` |
-| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 0 right corrections rejected, 0 false admitted (6,597 states); 14.85 dB: 2 of 256 right corrections rejected, 0 false admitted (6,244 states); Le_det-alone and one-iteration states of every run: 0 of 16,602 false admitted | 0 false | `make test-outer-limit` |
+| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 0 right corrections rejected, 0 false admitted (6,597 states); 14.85 dB: 1 of 256 right corrections rejected (weight three, two shared checks), 0 false admitted (6,244 states); Le_det-alone and one-iteration states of every run: 0 of 16,602 false admitted | 0 false | `make test-outer-limit` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
@@ -161,7 +161,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder and the scheduler (also in the small build) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.35 million cells) | bit-exact | `make gls-top` |
-| Mutants | 40 killed, 1 proved equivalent, 1 surviving, 1 waived, 7 removed (`dv/mutants/README.rst`) | | `make mutants` |
+| Mutants | 47 killed, 1 proved equivalent, 1 surviving, 1 waived, 10 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
@@ -302,10 +302,12 @@ ends undecided, as listed below.
   and 4.8 ps in the small build, in a window engine.
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
-  and M08 is waived. Every other row is killed. M18, M48 and M49 left the
-  table because the rework removed their lines, and no draw was made over
-  the lines that the rework added, nor over the lines of the support test
-  of outer decoding and the cancel notice of the LMS unit.
+  and M08 is waived. Every other row is killed. M18, M48, M49, M51, M52
+  and M55 left the table because later changes removed their lines. No
+  draw was made over the lines that the scheduling rework added or over
+  the cancel notice of the LMS unit. The support test and the parity walk
+  of outer decoding have hand-written rows (M53, M54, M56 to M60), run by
+  their own targets and not yet in a whole-table run.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
   gives about 55 minutes for all six targets on two cores, against the
