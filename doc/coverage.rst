@@ -68,8 +68,8 @@ script fails when the cover points never hit differ from that list.
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
 ``.ci/run`` on the present RTL, from every Verilator run of ``make
-test``. The totals are 97.9 % of the line points (1,961 of 2,004), 96.7 % of
-the branch points (2,809 of 2,904) and 16 of 18 cover points, the two never
+test``. The totals are 97.9 % of the line points (1,986 of 2,028), 96.8 % of
+the branch points (2,829 of 2,924) and 18 of 20 cover points, the two never
 hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
 engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 
@@ -167,7 +167,7 @@ azr_outer_fetch__Tz1                     2 / 2         100.0   10 / 10       100
 azr_outer_fetch__Tz2                     1 / 2         50.0    9 / 10        90.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         50 / 52       96.2    52 / 52       100.0
-azr_outer_select\_                       91 / 94       96.8    129 / 132     97.7
+azr_outer_select\_                       115 / 118     97.5    149 / 152     98.0
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
 azr_output                               42 / 42       100.0   84 / 84       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0
@@ -195,7 +195,7 @@ azr_sched_run__S5                        10 / 10       100.0   22 / 22       100
 azr_sched_stop__S5_SB1220                24 / 24       100.0   19 / 20       95.0
 azr_sched_stop__S5_SB2440                24 / 24       100.0   19 / 20       95.0
 azr_sched_table__A4_S5_SB1220            36 / 37       97.3    72 / 74       97.3
-azr_sched_table__A4_S5_SB2440            32 / 37       86.5    68 / 74       91.9
+azr_sched_table__A4_S5_SB2440            33 / 37       89.2    68 / 74       91.9
 ======================================== ============= ======= ============= =======
 
 4. Least covered modules
@@ -227,5 +227,5 @@ azr_ldpc_runs\_                          100.0   89.8
 azr_outer                                85.4    95.3
 azr_outer_fetch__Tz2                     50.0    90.0
 azr_sched_handoff__S5                    88.9    87.5
-azr_sched_table__A4_S5_SB2440            86.5    91.9
+azr_sched_table__A4_S5_SB2440            89.2    91.9
 ======================================== ======= =======
