@@ -103,9 +103,24 @@ proc first_slack {report} {
   return none
 }
 
+# Least slack of every path in a report, or none. The estimate lists its
+# paths by group, so its first path need not be the latest.
+proc least_slack {report} {
+  set handle [open $report r]
+  set text [read $handle]
+  close $handle
+  set least none
+  foreach {match slack} [regexp -all -inline {slack (-?[0-9.]+)} $text] {
+    if {$least eq "none" || $slack < $least} {
+      set least $slack
+    }
+  }
+  return $least
+}
+
 set counts [module_counts $out_dir/cells.rpt]
 set summary [open $out_dir/units.rpt w]
-puts $summary "estimated_slack [first_slack $out_dir/estimate.rpt]"
+puts $summary "estimated_slack [least_slack $out_dir/estimate.rpt]"
 puts $summary [format "%-18s %-18s %10s %7s %14s" unit module cells macros netlist_slack]
 foreach {instance module} $units {
   set entry [dict get $counts $module]
