@@ -253,7 +253,7 @@ Section 1.3.
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        220,891 0      27,377.0 +724.6   +56.1    +1247.2  +5.8     0   0        Pass   8.5
+``azr_outer``        235,731 0      28,998.2 +657.9   +50.9    +1247.0  +3.8     0   0        Pass   6.3
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
@@ -274,13 +274,13 @@ ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long and vary from run to run. Recovery and removal from
 ``rst_n`` have positive slack in every unit that was routed. The worst
-removal slack is +70.2 ps in the window engine, +70.3 ps in the outer
+removal slack is +70.2 ps in the window engine, +56.0 ps in the outer
 decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
 flow log of the check nodes counts over 100,000 hold buffers inserted over
 its repairs, against 89,832 cells after synthesis.
 
-The outer decoder was laid out on the present RTL, with its acceptance of
-a candidate by the support of every position, by
+The outer decoder was laid out on the present RTL, with the parity
+explanation of its candidate selection, by
 ``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
 out before the scheduling rework, and those whose RTL has changed since
 are listed in Section 3. The further figures of the window engine and the
@@ -292,16 +292,22 @@ Top module           Core area  Util. Recovery  Removal
                      (um^2)     (%)   (ps)      (ps)
 ==================== ========== ===== ========= ========
 ``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        46,005.1   59.5  +1107.7   +70.3
+``azr_outer``        48,493.3   59.8  +766.1    +56.0
 ==================== ========== ===== ========= ========
 
-The outer decoder's own synthesis gives 172,291 cells and 19,201
-registers, with a worst slack of -249.6 ps before repair. The flow log
-counts 35,125 hold buffers inserted (28,918 in clock tree synthesis and
-6,207 in global routing), and the hook of Section 1.4 added no reset delay
-buffer. Where synthesis has negative slack it adds a note to its results,
-which the unit synthesis script writes as a comment line, so the report
-check reads the results without an unparsed line.
+The outer decoder's own synthesis gives 182,288 cells and 19,290
+registers, with a worst slack of -82.4 ps before repair. The flow log
+counts 37,911 hold buffers inserted (31,890 in clock tree synthesis and
+6,021 in global routing), and the hook of Section 1.4 added no reset delay
+buffer. The worst setup path at WC runs from the state of the candidate
+selection into its check register (``u_select.state_q`` to
+``u_select.l1_check_q``). The worst hold path at BC (+3.8 ps) is a single
+register-to-register step of the read pass (``u_read.w1_hard_q`` to
+``u_read.w2_hard_q``). Hold repair in global routing left every end at
+least the 10 ps margin, so detailed routing took part of it at this end.
+Where synthesis has negative slack it adds a note to its results, which
+the unit synthesis script writes as a comment line, so the report check
+reads the results without an unparsed line.
 
 The end pass, the run queue, the preload and the syndrome unit were laid
 out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
