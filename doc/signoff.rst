@@ -183,29 +183,29 @@ for the unit alone, and the open values are those of Section 1.1.
 Unit                  Cells     Registers  Synthesis Open   Result       Proof
                                            time (s)  values              time (s)
 ===================== ========= ========== ========= ====== ============ ==========
-``azr_regs``          3,087     727        0         0      Equivalent   2
-``azr_intake``        24,440    5,450      5         0      Equivalent   28
-``azr_output``        19,304    6,301      3         2      Equivalent   9
-``azr_sched``         14,491    3,810      6         2      Equivalent   13
-``azr_buf_samples``   7,935     674        2         17     Equivalent   8
-``azr_buf_led``       24,718    2,774      4         21     Equivalent   16
-``azr_buf_lel``       23,578    1,622      3         21     Equivalent   12
+``azr_regs``          3,087     727        1         0      Equivalent   2
+``azr_intake``        24,440    5,450      3         0      Equivalent   18
+``azr_output``        19,304    6,301      3         2      Equivalent   7
+``azr_sched``         14,491    3,810      4         2      Equivalent   9
+``azr_buf_samples``   7,935     674        1         17     Equivalent   5
+``azr_buf_led``       24,718    2,774      2         21     Equivalent   9
+``azr_buf_lel``       23,578    1,622      3         21     Equivalent   10
 ``azr_buf_data``      3,672     298        1         21     Equivalent   1
-``azr_lms``           17,892    5,396      4         2      Equivalent   21
-``azr_sector_buffer`` 59,943    5,368      13        77     Equivalent   43
-``azr_outer``         172,406   19,201     61        4      Equivalent   230
-``azr_det_engine``    116,340   19,920     27        3      Equivalent   117
-``azr_det_dispatch``  12,071    1,464      4         0      Equivalent   39
-``azr_ldpc_ctrl``     5,757     820        2         1      Equivalent   7
-``azr_ldpc_cnu``      81,707    13,573     14        0      Equivalent   51
-``azr_ldpc_endpass``  34,216    9,297      6         1      Equivalent   17
+``azr_lms``           17,892    5,396      3         2      Equivalent   18
+``azr_sector_buffer`` 59,943    5,368      9         77     Equivalent   32
+``azr_outer``         180,557   19,290     47        4      Equivalent   186
+``azr_det_engine``    116,340   19,920     18        3      Equivalent   81
+``azr_det_dispatch``  12,071    1,464      3         0      Equivalent   35
+``azr_ldpc_ctrl``     5,757     820        1         1      Equivalent   6
+``azr_ldpc_cnu``      81,707    13,573     11        0      Equivalent   34
+``azr_ldpc_endpass``  34,216    9,297      4         1      Equivalent   14
 ``azr_ldpc_runs``     632       152        0         1      Equivalent   1
-``azr_ldpc_preload``  2,684     40         0         0      Equivalent   0
-``azr_ldpc_bch``      3,121     552        0         0      Equivalent   2
-``azr_ldpc_vnu``      98,554    19,721     19        0      Equivalent   72
-``azr_ldpc_cmem``     49,742    13,073     7         13     Equivalent   38
-``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   13
-``azr_ldpc_pmem``     391,240   46,288     88        9      Equivalent   226
+``azr_ldpc_preload``  2,684     40         0         0      Equivalent   1
+``azr_ldpc_bch``      3,121     552        0         0      Equivalent   1
+``azr_ldpc_vnu``      98,554    19,721     15        0      Equivalent   46
+``azr_ldpc_cmem``     49,742    13,073     6         13     Equivalent   29
+``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   12
+``azr_ldpc_pmem``     391,240   46,288     81        9      Equivalent   210
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
@@ -249,7 +249,7 @@ since, and their routed netlists were not proved against the present RTL.
 Unit                  Build Laid out on  Cells    Result       Proof
                                                                time (s)
 ===================== ===== ============ ======== ============ ==========
-``azr_outer``         Large Present RTL  220,891  Equivalent   218
+``azr_outer``         Large Present RTL  235,731  Equivalent   195
 ``azr_sched``         Large Present RTL  22,243   Equivalent   21
 ``azr_sched``         Small Present RTL  22,482   Equivalent   14
 ``azr_intake``        Large Earlier RTL  39,062   Equivalent   59
@@ -316,7 +316,7 @@ Unit                  Control bits Synthesized netlist  Routed netlist
 ``azr_ldpc_pmem``     None         Left out             No layout
 ===================== ============ ==================== =======================
 
-Each run takes a few seconds, and the 19 runs took 7 s of wall clock
+Each run takes a few seconds, and the 19 runs took 3 s of wall clock
 together with two at a time. The control bits are those of the
 synthesized netlist. The scheduler's include ``alloc_cancel``. The other
 outputs that stay unknown are payloads and addresses whose valid is low:
@@ -340,7 +340,7 @@ units). Every data beat and status beat of the eight sectors was equal to
 the model. The cells are those that synthesis reports for one instance of
 the unit, with the macros among them, and the synthesis times are those of
 ``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
-so 3.35 million cells stood in for RTL. Every unit of the detector and of
+so 3.36 million cells stood in for RTL. Every unit of the detector and of
 the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
 only their instances and wiring, with the Le_det port and the port
 selection of the posterior memories in ``azr_ldpc``.
@@ -349,25 +349,25 @@ selection of the posterior memories in ``azr_ldpc``.
 Unit                  Instances   Cells        Synthesis
                                                time (s)
 ===================== =========== ============ ============
-``azr_regs``          1           3,087        0
-``azr_intake``        1           24,440       5
+``azr_regs``          1           3,087        1
+``azr_intake``        1           24,440       3
 ``azr_output``        1           19,304       3
-``azr_sched``         1           14,491       6
-``azr_lms``           1           17,892       4
-``azr_sector_buffer`` 1           59,943       13
-``azr_outer``         1           172,406      61
-``azr_det_engine``    16          116,340      27
-``azr_det_dispatch``  1           12,071       4
-``azr_ldpc_ctrl``     1           5,757        2
-``azr_ldpc_cnu``      1           81,707       14
-``azr_ldpc_endpass``  1           34,216       6
+``azr_sched``         1           14,491       4
+``azr_lms``           1           17,892       3
+``azr_sector_buffer`` 1           59,943       9
+``azr_outer``         1           180,557      47
+``azr_det_engine``    16          116,340      18
+``azr_det_dispatch``  1           12,071       3
+``azr_ldpc_ctrl``     1           5,757        1
+``azr_ldpc_cnu``      1           81,707       11
+``azr_ldpc_endpass``  1           34,216       4
 ``azr_ldpc_runs``     1           632          0
 ``azr_ldpc_preload``  1           2,684        0
 ``azr_ldpc_bch``      1           3,121        0
-``azr_ldpc_vnu``      2           98,554       19
-``azr_ldpc_cmem``     1           49,742       7
+``azr_ldpc_vnu``      2           98,554       15
+``azr_ldpc_cmem``     1           49,742       6
 ``azr_ldpc_qstore``   1           6,379        2
-``azr_ldpc_pmem``     2           391,240      88
+``azr_ldpc_pmem``     2           391,240      81
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
@@ -379,10 +379,10 @@ one process.
 Figure                             ``make gls-top``
 ================================== ==========================================
 Result                             Pass, 41,269 clocks
-Elaboration alone                  6 s wall, 2.4 GB
-Compile and run, wall time         599 s
-Compile and run, CPU time          686 s
-Compile and run, peak memory       4.4 GB
+Elaboration alone                  5 s wall, 2.4 GB
+Compile and run, wall time         490 s
+Compile and run, CPU time          545 s
+Compile and run, peak memory       4.6 GB
 ================================== ==========================================
 
 The ``random`` case is the one that signs off, because the ``smoke`` case
@@ -400,7 +400,7 @@ Three probe targets, with four runs, show that the checks can fail. They
 were run on the netlists of the present RTL. ``make equiv-probe`` changes
 the first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and
 passes only if the checker then exits with 1 (not equivalent). It did
-after 6 s, and named the changed cell as the suspect. ``make
+after 5 s, and named the changed cell as the suspect. ``make
 gls-reset-probe`` runs the reset bench of ``azr_regs`` with ``rst_n`` held
 high from time 0 and passes only if control outputs are then unknown. 461
 of the 463 control bits were unknown at each of the 17 checks. The two
@@ -411,11 +411,11 @@ netlist in place of its unit's RTL and the rest of the design RTL. It ends
 each run at the first error and passes only if the testbench reports a
 mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
 equiv-probe``. The testbench reported a wrong ``PSLVERR`` on a register
-write in clock 5, and the run took 2 s. The second takes a copy of the
+write in clock 5, and the run took 1 s. The second takes a copy of the
 window engine's netlist, in which the cell that drives bit 0 of the sample
 read address (``smp_addr``) is made its complement, and which stands in
 for all 16 engines. The testbench reported sector 0 as failed where the
-model had it clean, and the run took 19 s.
+model had it clean, and the run took 16 s.
 
 The runs below were made on the netlists of the RTL before the scheduling
 rework and were not repeated. With ``GLS_CASE=smoke`` both probes of
