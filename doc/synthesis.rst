@@ -282,10 +282,12 @@ Another is the read of the parity link table (``LINK_TABLE``, 112 entries)
 of ``azr_outer_select``, whose index is the block row of ``x1_row_q`` (0 to
 15) times seven plus the link count ``x1_link_q`` (three bits). The count
 is a copy of ``ex_link_q``, which is cleared by reset and at the start of
-each walk and wraps after 6, so the index stays below 112 by construction.
-No assertion checks it. The log of ``make synth`` counts this warning
-among the rest, and the unit synthesis of ``make pnr-azr_outer`` names it
-(line 304 of ``rtl/azr_outer_select.sv``).
+each walk and wraps after 6, so the index stays below 112.
+``a_link_index`` of ``azr_outer_select`` asserts the count below seven in
+every clock that reads the table, and it was run in ``make
+test-outer-unit``. The log of ``make synth`` counts this warning among the
+rest, and the unit synthesis of ``make pnr-azr_outer`` names it (line 304
+of ``rtl/azr_outer_select.sv``).
 
 The outcome for each warned array is given in the following table. Every
 index is held by an assertion in the module that reads the array. An

@@ -798,6 +798,13 @@ module azr_outer_select
   c_parity_explained :
   cover property (@(posedge clk) disable iff (!rst_n) x3_valid_q && x3_hit_q && !aborted_q);
 
+  // The link table holds LINKS entries a block row, and the walk reads only
+  // the roots that the closed form holds
+  a_link_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      x1_valid_q |-> (int'(x1_link_q) < LINKS) && (int'(closed_roots[x1_root_q]) < INFO_COLS * Z))
+  else $error("azr_outer_select: parity walk past the link table or the roots");
+
   // Every block row has a parity circulant, and none has more links
   a_link_rows :
   assert property (@(posedge clk) disable iff (!rst_n)
