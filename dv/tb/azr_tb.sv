@@ -1136,10 +1136,10 @@ module azr_tb;
         victim_unexplained++;
         rule_mismatch(seq, "overrun of a sector that no marker made a victim", '0, 128'(1));
       end
-    // ERASED of an overrun frame whose marker is undecided is not checked
+    // ERASED of an overrun frame that no settled marker chose is not checked
     if (erased_model_of.size() != 0) begin
       erased_unchecked += erased_model_of.size();
-      $display("result sets: ERASED of %0d overrun frames not checked, their markers undecided",
+      $display("result sets: ERASED of %0d overrun frames not checked, no settled marker chose them",
                erased_model_of.size());
       erased_model_of.delete();
     end
