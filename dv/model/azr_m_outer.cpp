@@ -115,10 +115,7 @@ void ldpc_position_checks(int v, int checks[4]) {
 // Decoder
 // ============================================================================
 
-namespace {
-
-// Parity positions on each LDPC check
-const std::vector<std::vector<int>> &parity_on_check() {
+const std::vector<int> &ldpc_parity_on_check(int check) {
   static const std::vector<std::vector<int>> table = [] {
     std::vector<std::vector<int>> on(kZ * AZR_LDPC_NUM_LAYERS);
     for (int v = kK; v < kN; ++v) {
@@ -128,13 +125,15 @@ const std::vector<std::vector<int>> &parity_on_check() {
     }
     return on;
   }();
-  return table;
+  return table[check];
 }
+
+namespace {
 
 // A check outside U on which a parity position has at least kExplainChecks
 // of its other three checks in U
 bool parity_explained(const std::vector<int> &u, int check) {
-  for (int q : parity_on_check()[check]) {
+  for (int q : ldpc_parity_on_check(check)) {
     int theirs[4];
     ldpc_position_checks(q, theirs);
     int in_u = 0;

@@ -72,6 +72,9 @@ void ldpc_unsatisfied_set(const int *hd, std::vector<int> &checks);
 // Checks of position v, counted once per position
 void ldpc_position_checks(int v, int checks[4]);
 
+// Parity positions on an LDPC check, ascending
+const std::vector<int> &ldpc_parity_on_check(int check);
+
 // ============================================================================
 // Berlekamp-Massey path
 // ============================================================================

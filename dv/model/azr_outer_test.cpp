@@ -318,20 +318,6 @@ Pattern list_triple(std::mt19937 &rng, const Background &b, const std::vector<in
   return p;
 }
 
-// Parity positions on each LDPC check
-const std::vector<std::vector<int>> &parity_on_check() {
-  static const std::vector<std::vector<int>> table = [] {
-    std::vector<std::vector<int>> t(azr::kChecks);
-    for (int v = kK; v < kN; ++v) {
-      int checks[4];
-      azr::ldpc_position_checks(v, checks);
-      for (int c : checks) t[c].push_back(v);
-    }
-    return t;
-  }();
-  return table;
-}
-
 // Checks of position v that the pattern leaves unsatisfied
 int checks_in_u(const Pattern &p, int v) {
   int mine[4];
@@ -369,7 +355,7 @@ bool try_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
       std::shuffle(checks, checks + 4, rng);
       for (int k = 0; k < shared; ++k) {
         std::vector<int> on;
-        for (int v : parity_on_check()[checks[k]])
+        for (int v : azr::ldpc_parity_on_check(checks[k]))
           if (fresh(v)) on.push_back(v);
         if (on.empty()) continue;
         p.pos.push_back(on[rng() % on.size()]);
@@ -832,7 +818,7 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
       for (int k = 0; c.trial == azr::kPairTrial && k < 4; ++k) {
         if (std::binary_search(u.begin(), u.end(), checks[k])) continue;
         bool found = false;
-        for (int q : parity_on_check()[checks[k]]) found = found || flip_change(q) <= 0;
+        for (int q : azr::ldpc_parity_on_check(checks[k])) found = found || flip_change(q) <= 0;
         explained += found;
       }
       supported &= explained >= 3;
@@ -961,7 +947,7 @@ void test_weak_triple(std::mt19937 &rng) {
     int checks[4];
     azr::ldpc_position_checks(v, checks);
     for (int k = 0; k < 3; ++k) {
-      for (int q : parity_on_check()[checks[k]]) {
+      for (int q : azr::ldpc_parity_on_check(checks[k])) {
         int theirs[4];
         azr::ldpc_position_checks(q, theirs);
         bool alone = true;

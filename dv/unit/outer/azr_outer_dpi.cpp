@@ -27,20 +27,6 @@ std::vector<int> placed;
 std::vector<int> unsatisfied_checks;
 std::vector<int> shared_info;
 
-// Parity positions on each LDPC check
-const std::vector<std::vector<int>> &parity_on_check() {
-  static const std::vector<std::vector<int>> table = [] {
-    std::vector<std::vector<int>> t(azr::kChecks);
-    for (int v = kInfo; v < kPositions; ++v) {
-      int checks[4];
-      azr::ldpc_position_checks(v, checks);
-      for (int c : checks) t[c].push_back(v);
-    }
-    return t;
-  }();
-  return table;
-}
-
 bool in_u(int check) { return std::binary_search(unsatisfied_checks.begin(), unsatisfied_checks.end(), check); }
 
 int checks_in_u(int v) {
@@ -55,7 +41,7 @@ int checks_in_u(int v) {
 // other three checks in U
 bool parity_explains(int check, int threshold) {
   bool explained = false;
-  for (int q : parity_on_check()[check]) {
+  for (int q : azr::ldpc_parity_on_check(check)) {
     int theirs[4];
     azr::ldpc_position_checks(q, theirs);
     int others = 0;
@@ -89,9 +75,9 @@ bool linked_parity(int v, int w, std::mt19937 &rng, std::vector<int> &parity, st
 
   std::vector<Link> found;
   for (int x = 0; x < 4; ++x) {
-    for (int p : parity_on_check()[cv[x]]) {
+    for (int p : azr::ldpc_parity_on_check(cv[x])) {
       for (int y = 0; y < 4; ++y) {
-        for (int q : parity_on_check()[cw[y]]) {
+        for (int q : azr::ldpc_parity_on_check(cw[y])) {
           int pc[4], qc[4];
           azr::ldpc_position_checks(p, pc);
           azr::ldpc_position_checks(q, qc);
@@ -121,8 +107,8 @@ bool linked_parity(int v, int w, std::mt19937 &rng, std::vector<int> &parity, st
         if (t != a.x && t != b.x) rest_v[nv++] = cv[t];
         if (t != a.y && t != b.y) rest_w[nw++] = cw[t];
       }
-      const std::vector<int> &on_v = parity_on_check()[rest_v[rng() % 2u]];
-      const std::vector<int> &on_w = parity_on_check()[rest_w[rng() % 2u]];
+      const std::vector<int> &on_v = azr::ldpc_parity_on_check(rest_v[rng() % 2u]);
+      const std::vector<int> &on_w = azr::ldpc_parity_on_check(rest_w[rng() % 2u]);
       parity = {a.p, b.p, on_v[rng() % on_v.size()], a.q, b.q, on_w[rng() % on_w.size()]};
       links = {a.p, b.p, a.q, b.q};
       return true;
@@ -141,6 +127,12 @@ void strong_values(std::mt19937 &rng, std::vector<int> &r) {
   for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
 }
 
+// Random user bits and their codeword
+void random_codeword(std::mt19937 &rng) {
+  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
+  azr::encode_sector(info.data(), codeword.data());
+}
+
 // Signs of the stored word, then the hard decisions and U
 void apply_codeword(std::vector<int> &r, std::vector<int> &hd) {
   for (int v = 0; v < kPositions; ++v) {
@@ -152,7 +144,7 @@ void apply_codeword(std::vector<int> &r, std::vector<int> &hd) {
 
 // A parity position on the check, drawn
 int parity_on(int check, std::mt19937 &rng) {
-  const std::vector<int> &on = parity_on_check()[check];
+  const std::vector<int> &on = azr::ldpc_parity_on_check(check);
   return on[rng() % static_cast<unsigned>(on.size())];
 }
 
@@ -210,8 +202,7 @@ int azr_outer_gen(int seed, int bias, int check_limit, int no_ldpc) {
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
   // Stored word of random user bits; r below agrees with it where positive
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
   std::vector<int> r(kPositions);
   for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
 
@@ -284,8 +275,7 @@ int azr_outer_directed(int seed, int info_errors, int parity_errors, int bias, i
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
   sector_kind = info_errors == 2 ? 8 : (info_errors == 1 ? 9 : 10);
 
   std::vector<int> r;
@@ -328,8 +318,7 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
   sector_kind = 11;
 
   std::vector<int> r(kPositions);
@@ -366,8 +355,7 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
 
   std::vector<int> r;
   std::vector<int> wrong_info;
@@ -393,7 +381,7 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
         azr::ldpc_position_checks(v, checks);
         std::shuffle(checks, checks + 4, rng);
         for (int k = 0; k < shared; ++k) {
-          const std::vector<int> &on = parity_on_check()[checks[k]];
+          const std::vector<int> &on = azr::ldpc_parity_on_check(checks[k]);
           wrong.insert(on[pick(static_cast<int>(on.size()))]);
         }
       }
@@ -438,8 +426,7 @@ int azr_outer_cancelled(int seed, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
 
   std::vector<int> r;
   std::vector<int> hd(kPositions);
@@ -507,8 +494,7 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
-  for (auto &b : info) b = static_cast<uint8_t>(rng() & 1u);
-  azr::encode_sector(info.data(), codeword.data());
+  random_codeword(rng);
 
   std::vector<int> r;
   std::vector<int> hd(kPositions);
