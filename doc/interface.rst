@@ -461,33 +461,30 @@ sum of \|r_v\| over its positions, plus ``BCH_BIAS`` for a candidate of three
 positions. Candidates are ranked by score, then the pair (and the empty or
 single candidate) ahead of trials, then trials in list order.
 
-The unsatisfied count of a candidate is the number of LDPC checks that d
-with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
-plus a term for every check that an odd number of the candidate's positions
-touch, which is +1 when the check is not in U and -1 when it is.
-
-A check of a candidate's position is explained when it is in U. For the
-pair and single candidates, a check outside U is explained as well when one
-of the LDPC parity positions on it has at least two of its other three
-checks in U. A position is supported when at least three of its four checks
-are explained. A candidate is accepted when it zeroes both BCH syndromes
+The closed-form candidate (empty, single or pair) is the only pattern of
+weight two or less with the word's syndromes, so it is accepted as it is.
+A trial needs the LDPC checks as well. Its unsatisfied count is the number
+of LDPC checks that d with the trial's positions flipped leaves
+unsatisfied. It equals \|U\| plus a term for every check that an odd
+number of the trial's positions touch, which is +1 when the check is not in
+U and -1 when it is. A position is supported when at least three of its
+four checks are in U. A trial is accepted when it zeroes both BCH syndromes
 and either its unsatisfied count is at most ``CHECK_LIMIT``, or every one
 of its positions is supported and its unsatisfied count is at most
-SUPPORT_LIMIT (24, the checks of six wrong LDPC parity bits). Wrong parity
-bits keep their checks unsatisfied whatever candidate is applied, so the
-second test looks at the candidate's own positions, and its limit keeps it
-from sectors with many wrong bits, in which many correct positions are
-supported. A check that a wrong information bit shares with a wrong parity
-bit is satisfied, while the parity bit's other checks are unsatisfied, so
-the parity positions explain such a check. They do so for the pair and
-single candidates only, which the syndromes alone determine. In rank order,
-the first accepted candidate is applied. The sector then leaves with OUT 1
-and BCH 2 (BCH 1 for the empty candidate), and its corrected positions in
-CORR in ascending order. When no candidate is accepted, it leaves as
-failed with OUT 2 and BCH 3, uncorrected. The empty candidate has no
-position, so an unconverged sector whose syndromes are zero leaves with
-OUT 1 and BCH 1 when at most SUPPORT_LIMIT checks are unsatisfied, or at
-most ``CHECK_LIMIT`` when that is larger.
+SUPPORT_LIMIT (24). In rank order, the first accepted candidate is applied.
+The sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty
+candidate), and its corrected positions in CORR in ascending order. When no
+candidate is accepted, it leaves as failed with OUT 2 and BCH 3,
+uncorrected.
+
+Wrong LDPC parity bits are not covered by the BCH code and leave their
+checks unsatisfied whatever candidate is applied, so the closed form is
+taken however many of them there are. The same acceptance means that an
+unconverged sector with many wrong information bits whose syndromes happen
+to be those of a pattern of weight two or less in range is delivered with
+OUT 1 and that pattern corrected. A trial is taken only within the limits
+above, so a weight-three correction that leaves more than 24 unsatisfied
+checks is not applied.
 
 5.8 Erasure detection
 ---------------------

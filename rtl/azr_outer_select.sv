@@ -44,78 +44,12 @@ module azr_outer_select
   localparam int CIRCS = 4;
   localparam int CAND_CHECKS = SLOTS * CIRCS;
   localparam int SUPPORT_CHECKS = 3;
-  localparam int EXPLAIN_CHECKS = 2;
   localparam int SUPPORT_LIMIT = 24;
   localparam int DELTA_W = $clog2(CAND_CHECKS + 1);
   localparam int LANE_W = $clog2(WORD_POS);
   localparam int ROOT_REQS = 2 * CANDS;
   localparam int REQ_W = $clog2(ROOT_REQS + 1);
   localparam int KEY_W = SCORE_W + CAND_W;
-
-  // Parity circulants of each block row. A link holds, for a parity bit on a
-  // check of the row, the rows of its column's other three circulants and
-  // the offsets of those checks from the first.
-  typedef struct packed {
-    logic                  valid;
-    logic [2:0][ROW_W-1:0] row;
-    logic [2:0][7:0]       delta;
-  } link_t;
-
-  // Elaboration-time tables, no logic of their own
-  // verilator coverage_off
-  function automatic int count_links();
-    int most;
-    most = 0;
-    for (int r = 0; r < BLOCK_ROWS; r++) begin
-      int count;
-      count = 0;
-      for (int c = INFO_COLS; c < BLOCK_COLS; c++) begin
-        for (int t = 0; t < CIRCS; t++) begin
-          if (int'(circ_row(COL_W'(c), 2'(t))) == r) count++;
-        end
-      end
-      if (count > most) most = count;
-    end
-    return most;
-  endfunction
-
-  localparam int LINKS = count_links();
-  localparam int LINK_W = $clog2(LINKS);
-
-  typedef link_t [BLOCK_ROWS*LINKS-1:0] link_table_t;
-
-  function automatic link_table_t build_links();
-    link_table_t table_out;
-    table_out = '0;
-    for (int r = 0; r < BLOCK_ROWS; r++) begin
-      int count;
-      count = 0;
-      for (int c = INFO_COLS; c < BLOCK_COLS; c++) begin
-        for (int t = 0; t < CIRCS; t++) begin
-          if (int'(circ_row(COL_W'(c), 2'(t))) == r) begin
-            link_t link;
-            int    other;
-            link = '0;
-            other = 0;
-            link.valid = 1'b1;
-            for (int u = 0; u < CIRCS; u++) begin
-              if (u != t) begin
-                link.row[other]   = circ_row(COL_W'(c), 2'(u));
-                link.delta[other] = circ_shift(COL_W'(c), 2'(t)) - circ_shift(COL_W'(c), 2'(u));
-                other++;
-              end
-            end
-            table_out[r*LINKS+count] = link;
-            count++;
-          end
-        end
-      end
-    end
-    return table_out;
-  endfunction
-  // verilator coverage_on
-
-  localparam link_table_t LINK_TABLE = build_links();
 
   typedef enum logic [2:0] {
     SEL_IDLE,
@@ -210,126 +144,6 @@ module azr_outer_select
   end
 
   // ==========================================================================
-  // Parity explanation of the closed form
-  // ==========================================================================
-
-  // A check of a closed-form root is explained when a parity bit on it has
-  // two of its other three checks in U, as a wrong parity bit on the check
-  // would. Every link of every check of each root is tried, one a clock,
-  // from the clock after row 0 is collected, so the walk ends before the
-  // lookups of the last candidates' positions.
-  logic                ex_run_q;
-  logic                ex_root_q;
-  logic   [       1:0] ex_circ_q;
-  logic   [LINK_W-1:0] ex_link_q;
-  logic                ex_two_q;
-  logic                ex_last;
-  logic                x1_valid_q;
-  logic                x1_root_q;
-  logic   [       1:0] x1_circ_q;
-  logic   [LINK_W-1:0] x1_link_q;
-  logic   [ ROW_W-1:0] x1_row_q;
-  logic   [       7:0] x1_offset_q;
-  logic                x2_valid_q;
-  logic                x2_on_q;
-  logic                x2_root_q;
-  logic   [       1:0] x2_circ_q;
-  check_t [       2:0] x2_check_q;
-  logic                x3_valid_q;
-  logic                x3_hit_q;
-  logic                x3_root_q;
-  logic   [       1:0] x3_circ_q;
-  logic   [ CIRCS-1:0] explained_q  [2];
-  logic                ex_done;
-  pos_t   [       1:0] closed_roots;
-
-  assign ex_last = (int'(ex_link_q) == LINKS - 1) && (ex_circ_q == 2'd3) && (ex_root_q == ex_two_q);
-  assign ex_done = !ex_run_q && !x1_valid_q && !x2_valid_q && !x3_valid_q;
-  assign closed_roots = table_q[0].root_pos;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ex_run_q   <= 1'b0;
-      ex_root_q  <= 1'b0;
-      ex_circ_q  <= '0;
-      ex_link_q  <= '0;
-      ex_two_q   <= 1'b0;
-      x1_valid_q <= 1'b0;
-      x2_valid_q <= 1'b0;
-      x3_valid_q <= 1'b0;
-    end else if (start || abort) begin
-      ex_run_q   <= 1'b0;
-      x1_valid_q <= 1'b0;
-      x2_valid_q <= 1'b0;
-      x3_valid_q <= 1'b0;
-    end else begin
-      if (cand_valid && (state_q == SEL_COLLECT) && (cand.index == '0) && cand.valid && (cand.roots != 2'd0)) begin
-        ex_run_q  <= 1'b1;
-        ex_root_q <= 1'b0;
-        ex_circ_q <= '0;
-        ex_link_q <= '0;
-        ex_two_q  <= (cand.roots == 2'd2);
-      end else if (ex_run_q) begin
-        if (ex_last) ex_run_q <= 1'b0;
-        if (int'(ex_link_q) == LINKS - 1) begin
-          ex_link_q <= '0;
-          ex_circ_q <= ex_circ_q + 1'b1;
-          if (ex_circ_q == 2'd3) ex_root_q <= 1'b1;
-        end else begin
-          ex_link_q <= ex_link_q + 1'b1;
-        end
-      end
-      x1_valid_q <= ex_run_q;
-      x2_valid_q <= x1_valid_q;
-      x3_valid_q <= x2_valid_q;
-    end
-  end
-
-  // Check of the root on this circulant
-  always_ff @(posedge clk) begin
-    pos_t             pos;
-    logic [COL_W-1:0] col;
-    pos = closed_roots[ex_root_q];
-    col = COL_W'(pos >> 8);
-    x1_root_q   <= ex_root_q;
-    x1_circ_q   <= ex_circ_q;
-    x1_link_q   <= ex_link_q;
-    x1_row_q    <= circ_row(col, ex_circ_q);
-    x1_offset_q <= pos[7:0] - circ_shift(col, ex_circ_q);
-  end
-
-  // Other three checks of the linked parity bit
-  always_ff @(posedge clk) begin
-    link_t link;
-    link = LINK_TABLE[int'(x1_row_q)*LINKS+int'(x1_link_q)];
-    x2_on_q   <= link.valid;
-    x2_root_q <= x1_root_q;
-    x2_circ_q <= x1_circ_q;
-    for (int k = 0; k < 3; k++) begin
-      x2_check_q[k] <= {link.row[k], x1_offset_q + link.delta[k]};
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [2:0] in_u;
-    for (int k = 0; k < 3; k++) begin
-      in_u[k] = u_set[x2_check_q[k][CHECK_W-1-:ROW_W]][x2_check_q[k][7:0]];
-    end
-    x3_hit_q  <= x2_on_q && ($countones(in_u) >= EXPLAIN_CHECKS);
-    x3_root_q <= x2_root_q;
-    x3_circ_q <= x2_circ_q;
-  end
-
-  always_ff @(posedge clk) begin
-    if (start) begin
-      explained_q[0] <= '0;
-      explained_q[1] <= '0;
-    end else if (x3_valid_q && x3_hit_q) begin
-      explained_q[x3_root_q][x3_circ_q] <= 1'b1;
-    end
-  end
-
-  // ==========================================================================
   // Reliability reads at the roots
   // ==========================================================================
 
@@ -356,7 +170,7 @@ module azr_outer_select
   assign req_fire = req_valid && req_ready;
   assign rsp_ready = 1'b1;
   assign rsp_fire = rsp_valid;
-  assign score_end = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0) && lookup_end && ex_done;
+  assign score_end = (int'(req_slot_q) == ROOT_REQS) && (outstanding_q == '0) && lookup_end;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -402,13 +216,13 @@ module azr_outer_select
   logic                     k1_live_q;
   logic                     k1_syn_ok_q;
   logic                     k1_empty_q;
+  logic                     k1_closed_q;
   logic   [      KEY_W-1:0] k1_key_q;
   logic   [      SLOTS-1:0] k1_present_q;
   pos_t   [      SLOTS-1:0] k1_pos_q;
   check_t [CAND_CHECKS-1:0] k1_check_q;
   logic   [CAND_CHECKS-1:0] k1_check_on_q;
   logic   [CAND_CHECKS-1:0] k1_member_q;
-  logic   [CAND_CHECKS-1:0] k1_support_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -444,13 +258,12 @@ module azr_outer_select
         k1_check_q[CIRCS*q+t] <= {circ_row(col, 2'(t)), pos[q][7:0] - circ_shift(col, 2'(t))};
         k1_check_on_q[CIRCS*q+t] <= present[q];
         k1_member_q[CIRCS*q+t] <= member_q[conf_index_q][q][t];
-        k1_support_q[CIRCS*q+t]  <= member_q[conf_index_q][q][t]
-            || ((conf_index_q == '0) && (q != 0) && explained_q[q-1][t]);
       end
     end
     k1_live_q    <= live[conf_index_q];
     k1_syn_ok_q  <= (entry.sum1 == s1) && (entry.sum3 == s3);
     k1_empty_q   <= entry.empty;
+    k1_closed_q  <= (conf_index_q == '0);
     k1_key_q     <= {score, conf_index_q};
     k1_present_q <= present;
     k1_pos_q     <= pos;
@@ -461,6 +274,7 @@ module azr_outer_select
   logic                   k2_live_q;
   logic                   k2_syn_ok_q;
   logic                   k2_empty_q;
+  logic                   k2_closed_q;
   logic                   k2_supported_q;
   logic [      KEY_W-1:0] k2_key_q;
   logic [      SLOTS-1:0] k2_present_q;
@@ -496,29 +310,32 @@ module azr_outer_select
     k2_live_q    <= k1_live_q;
     k2_syn_ok_q  <= k1_syn_ok_q;
     k2_empty_q   <= k1_empty_q;
+    k2_closed_q  <= k1_closed_q;
     k2_key_q     <= k1_key_q;
     k2_present_q <= k1_present_q;
     k2_pos_q     <= k1_pos_q;
   end
 
-  // Every present position with three of its four checks in U or, for the
-  // closed form, explained by a parity bit
+  // Every present position with three of its four checks in U
   always_ff @(posedge clk) begin
     logic supported;
     supported = 1'b1;
     for (int q = 0; q < SLOTS; q++) begin
-      if (k1_present_q[q] && ($countones(k1_support_q[CIRCS*q+:CIRCS]) < SUPPORT_CHECKS)) begin
+      if (k1_present_q[q] && ($countones(k1_member_q[CIRCS*q+:CIRCS]) < SUPPORT_CHECKS)) begin
         supported = 1'b0;
       end
     end
     k2_supported_q <= supported;
   end
 
-  // Unsatisfied count against the limit, or support of every position
+  // The closed form is the only pattern of weight two or less with these
+  // syndromes, so it needs no LDPC check. Wrong parity bits would otherwise
+  // reject it. A trial needs the count within the limit, or support.
   logic               k3_valid_q;
   logic               k3_live_q;
   logic               k3_syn_ok_q;
   logic               k3_empty_q;
+  logic               k3_closed_q;
   logic               k3_supported_q;
   logic [  KEY_W-1:0] k3_key_q;
   logic [  SLOTS-1:0] k3_present_q;
@@ -546,6 +363,7 @@ module azr_outer_select
     k3_live_q      <= k2_live_q;
     k3_syn_ok_q    <= k2_syn_ok_q;
     k3_empty_q     <= k2_empty_q;
+    k3_closed_q    <= k2_closed_q;
     k3_supported_q <= k2_supported_q;
     k3_key_q       <= k2_key_q;
     k3_present_q   <= k2_present_q;
@@ -558,7 +376,8 @@ module azr_outer_select
   assign k3_support_allowed = (U_COUNT_W + 1)'(SUPPORT_LIMIT) + (U_COUNT_W + 1)'(k3_removed_q);
   assign k3_in_limit = k3_count <= k3_allowed;
   assign k3_in_support = k3_supported_q && (k3_count <= k3_support_allowed);
-  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
+  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q
+      && (k3_closed_q || k3_in_limit || k3_in_support);
 
   // Least key among the confirmed candidates
   logic              best_found_q;
@@ -772,44 +591,16 @@ module azr_outer_select
       cand_valid |-> (state_q == SEL_COLLECT) && (cand.index == collected_q))
   else $error("azr_outer_select: candidate record out of order");
 
-  // The empty candidate has no position, so it is always supported
-  a_empty_supported :
+  // The empty candidate comes from the closed form and has no position
+  a_empty_closed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      k3_valid_q && k3_live_q && k3_empty_q |-> (k3_present_q == '0) && k3_supported_q)
-  else $error("azr_outer_select: empty candidate not supported");
+      k3_valid_q && k3_live_q && k3_empty_q |-> k3_closed_q && (k3_present_q == '0))
+  else $error("azr_outer_select: empty candidate outside the closed form");
 
-  // The walk reads U and row 0 while both stand still
-  check_set_t       u_set_before;
-  pos_t       [1:0] roots_before;
-  logic             walking_before;
-
-  always_ff @(posedge clk) begin
-    u_set_before   <= u_set;
-    roots_before   <= closed_roots;
-    walking_before <= !ex_done && !start && !abort && !aborted_q;
-  end
-
-  a_explain_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walking_before && !start && !abort |-> (u_set == u_set_before) && (closed_roots == roots_before))
-  else $error("azr_outer_select: check set or closed form changed during the parity walk");
-
-  // A closed-form check explained by a parity bit
-  c_parity_explained :
-  cover property (@(posedge clk) disable iff (!rst_n) x3_valid_q && x3_hit_q && !aborted_q);
-
-  // The link table holds LINKS entries a block row, and the walk reads only
-  // the roots that the closed form holds
-  a_link_index :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      x1_valid_q |-> (int'(x1_link_q) < LINKS) && (int'(closed_roots[x1_root_q]) < INFO_COLS * Z))
-  else $error("azr_outer_select: parity walk past the link table or the roots");
-
-  // Every block row has a parity circulant, and none has more links
-  a_link_rows :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      x1_valid_q |-> LINK_TABLE[int'(x1_row_q)*LINKS].valid)
-  else $error("azr_outer_select: block row without a parity circulant");
+  // A closed form taken past both limits of a trial
+  c_closed_past_limits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      k3_confirmed && k3_closed_q && !k3_in_limit && !k3_in_support && !aborted_q);
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -130,20 +130,6 @@ const std::vector<int> &ldpc_parity_on_check(int check) {
 
 namespace {
 
-// A check outside U on which a parity position has at least kExplainChecks
-// of its other three checks in U
-bool parity_explained(const std::vector<int> &u, int check) {
-  for (int q : ldpc_parity_on_check(check)) {
-    int theirs[4];
-    ldpc_position_checks(q, theirs);
-    int in_u = 0;
-    for (int c : theirs)
-      if (c != check) in_u += std::binary_search(u.begin(), u.end(), c);
-    if (in_u >= kExplainChecks) return true;
-  }
-  return false;
-}
-
 // Keeps a candidate that passes the drop rules
 void offer(std::vector<OuterCandidate> &list, int &dropped, int trial, int count, const int *elements) {
   OuterCandidate cand;
@@ -237,10 +223,7 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
       ldpc_position_checks(c.pos[i], checks);
       flipped.insert(flipped.end(), checks, checks + 4);
       int explained = 0;
-      for (int k = 0; k < 4; ++k) {
-        const bool in_u = std::binary_search(u.begin(), u.end(), checks[k]);
-        explained += in_u || (c.trial == kPairTrial && parity_explained(u, checks[k]));
-      }
+      for (int k = 0; k < 4; ++k) explained += std::binary_search(u.begin(), u.end(), checks[k]);
       if (explained < kSupportChecks) c.supported = false;
     }
     std::sort(flipped.begin(), flipped.end());
@@ -255,8 +238,8 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
     std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
     c.unsatisfied = static_cast<int>(left.size());
     c.syndromes_zero = c1 == 0 && c3 == 0;
-    c.accepted = c.syndromes_zero &&
-                 (c.unsatisfied <= check_limit || (c.supported && c.unsatisfied <= kSupportLimit));
+    c.accepted = c.syndromes_zero && (c.trial == kPairTrial || c.unsatisfied <= check_limit ||
+                                      (c.supported && c.unsatisfied <= kSupportLimit));
   }
   out.ranked = cands;
 

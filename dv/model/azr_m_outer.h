@@ -12,9 +12,8 @@ namespace azr {
 constexpr int kListSize      = 16;
 constexpr int kNoPos         = -1;
 constexpr int kPairTrial     = -1;   // source of the pair, empty and single candidates
-constexpr int kSupportLimit  = 24;   // unsatisfied checks up to which support admits a candidate
-constexpr int kSupportChecks = 3;    // explained checks that support a position
-constexpr int kExplainChecks = 2;    // checks in U of a parity bit that explain its check
+constexpr int kSupportLimit  = 24;   // unsatisfied checks up to which support admits a trial
+constexpr int kSupportChecks = 3;    // checks in U that support a position
 
 // ============================================================================
 // GF(2^16) beyond gf_mul
@@ -44,8 +43,8 @@ struct OuterCandidate {
   int  trial          = kPairTrial;   // list index of the trial, or kPairTrial
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
-  bool supported      = false;    // every position has kSupportChecks explained checks
-  bool accepted       = false;    // syndromes zero, within the limit or supported within kSupportLimit
+  bool supported      = false;    // every position has kSupportChecks checks in U
+  bool accepted       = false;    // syndromes zero, and for a trial within the limit or supported
 };
 
 struct OuterResult {
@@ -61,9 +60,9 @@ struct OuterResult {
 };
 
 // Decodes an unconverged sector from its kN reported LLRs. The first ranked
-// candidate that zeroes both syndromes and either leaves at most check_limit
-// unsatisfied checks, or has all its positions supported and leaves at most
-// kSupportLimit, is applied.
+// candidate that zeroes both syndromes is applied, provided a trial also
+// leaves at most check_limit unsatisfied checks, or has all its positions
+// supported and leaves at most kSupportLimit.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices
