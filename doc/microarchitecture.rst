@@ -668,26 +668,13 @@ The confirmation pipeline then cancels checks that occur an even number of
 times among the candidate's 12 and counts the remaining checks outside U (a)
 and inside U (b). Alongside the cancellation, it marks the candidate
 supported when every position it holds has at least three of its four
-checks explained, that is in U or, for the closed form (entry 0), marked by
-the parity walk below. The candidate is accepted when the sums of its
-elements and their cubes equal s1 and s3 and either
-\|U\| + a <= CHECK_LIMIT + b, or the candidate is supported and
-\|U\| + a <= 24 + b (SUPPORT_LIMIT). The empty candidate holds no position,
-so it is always supported. Every
-candidate goes through the confirmation, and the accepted one of least
-(score, entry) is the one that the ranked search of the specification
-applies, so no sort is needed. The entry is 0 for the closed form and 1 + t
-for trial t.
-
-The parity walk starts in the clock after the closed form is collected.
-For each root and each of its four checks it steps through the parity
-circulants of the check's block row (at most seven, from a table built at
-elaboration), one a clock, and looks up in U the other three checks of the
-parity bit on the check through three more 4,096-to-1 multiplexers. A check
-is marked when two of them are in U. The walk takes at most 56 clocks from
-the collection of the closed form. The other 16 candidates follow at most
-one a clock, and the lookups of all 17 candidates' positions take 51 clocks
-after that, so the walk adds no clock to the search.
+checks in U. The closed form (entry 0) is accepted when the sums of its
+elements and their cubes equal s1 and s3. A trial must also satisfy either
+\|U\| + a <= CHECK_LIMIT + b, or be supported with
+\|U\| + a <= 24 + b (SUPPORT_LIMIT). Every candidate goes through the
+confirmation, and the accepted one of least (score, entry) is the one that
+the ranked search of the specification applies, so no sort is needed. The
+entry is 0 for the closed form and 1 + t for trial t.
 
 The read pass uses the syndrome unit of the LDPC end pass
 (``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and
