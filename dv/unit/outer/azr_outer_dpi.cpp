@@ -20,12 +20,14 @@ std::vector<int> led_of(kPositions), lel_of(kPositions), reported(kPositions);
 std::vector<uint8_t> info(azr::kUserBits), codeword(kPositions);
 azr::OuterResult result;
 int sector_kind = 0;
+int decoded_limit = 0;
 
 int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
 std::vector<int> placed;
 std::vector<int> unsatisfied_checks;
-std::vector<int> shared_info;
+std::vector<int> wrong_info_bits;
+std::vector<int> closed_bits;
 
 bool in_u(int check) { return std::binary_search(unsatisfied_checks.begin(), unsatisfied_checks.end(), check); }
 
@@ -37,27 +39,33 @@ int checks_in_u(int v) {
   return count;
 }
 
-// A check with a parity position on it that has at least `threshold` of its
-// other three checks in U
-bool parity_explains(int check, int threshold) {
-  bool explained = false;
-  for (int q : azr::ldpc_parity_on_check(check)) {
-    int theirs[4];
-    azr::ldpc_position_checks(q, theirs);
-    int others = 0;
-    for (int t : theirs) others += t != check && in_u(t);
-    explained = explained || others >= threshold;
+// The pattern of weight two or less in range with the syndromes of these
+// positions, by a search over the information positions. Returns false when
+// there is none.
+bool closed_pattern(const std::vector<int> &positions, std::vector<int> &pattern) {
+  int s1 = 0, s3 = 0;
+  for (int v : positions) {
+    s1 ^= element(v);
+    s3 ^= azr::gf_cube(element(v));
   }
-  return explained;
-}
-
-// Checks of a position in U, or outside U and explained by a parity position
-int explained_checks(int v, int threshold) {
-  int checks[4];
-  azr::ldpc_position_checks(v, checks);
-  int count = 0;
-  for (int c : checks) count += in_u(c) || parity_explains(c, threshold);
-  return count;
+  pattern.clear();
+  if (s1 == 0 && s3 == 0) return true;
+  for (int x = 0; x < kInfo; ++x) {
+    const int rest = s1 ^ element(x);
+    if (rest == 0) {
+      if (azr::gf_cube(element(x)) == s3) {
+        pattern = {x};
+        return true;
+      }
+      continue;
+    }
+    const int y = azr::outer_position(rest);
+    if (y != azr::kNoPos && y > x && (azr::gf_cube(element(x)) ^ azr::gf_cube(element(y))) == s3) {
+      pattern = {x, y};
+      return true;
+    }
+  }
+  return false;
 }
 
 // Parity positions for two wrong information bits v and w, three on checks
@@ -165,6 +173,7 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
     reported[v] = no_ldpc ? led : azr::sat(led + lel, 127);
   }
   azr::outer_decode(reported.data(), bias, check_limit, result);
+  decoded_limit = check_limit;
 }
 
 }  // namespace
@@ -180,9 +189,9 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 //  5  three errors of small |r|
 //  6  four errors
 //  7  no error, reliabilities only
-//  8  directed, two information and two parity bits wrong
-//  9  directed, one information and two parity bits wrong
-// 10  directed, two parity bits wrong
+//  8  directed, two information bits and some parity bits wrong
+//  9  directed, one information bit and some parity bits wrong
+// 10  directed, parity bits wrong only
 // 11  placed, wrong bits at given positions
 // 12  one information bit wrong with three checks shared
 // 13  three information bits wrong with two checks of each shared
@@ -192,8 +201,8 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 // 17  three information bits wrong with one check of each shared
 // 18  one information bit wrong with two checks shared, those parity bits'
 //     other checks cancelled in pairs by further wrong parity bits
-// 19  three information bits wrong whose syndromes give a pair in range, the
-//     pair's checks of circulant 0 explained by wrong parity bits
+// 19  three information bits wrong whose syndromes also give a pair in
+//     range, ranked behind the right trial
 
 extern "C" {
 
@@ -268,45 +277,35 @@ int azr_outer_gen(int seed, int bias, int check_limit, int no_ldpc) {
 }
 
 // Directed sector: a valid codeword with info_errors information bits and
-// parity_errors LDPC parity bits inverted at weak magnitudes, placed so that
-// no two of them share a check. Returns 1 when U has four checks for every
-// wrong bit and the model corrects exactly the wrong information bits.
-int azr_outer_directed(int seed, int info_errors, int parity_errors, int bias, int check_limit) {
+// parity_errors LDPC parity bits inverted at weak magnitudes. With apart
+// set, no two wrong bits share a check, and 1 is returned when U has the
+// four checks of every wrong bit. Without it they lie anywhere.
+int azr_outer_directed(int seed, int info_errors, int parity_errors, int apart, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
   random_codeword(rng);
   sector_kind = info_errors == 2 ? 8 : (info_errors == 1 ? 9 : 10);
 
+  const int errors = info_errors + parity_errors;
   std::vector<int> r;
-  std::vector<int> wrong_info;
-  std::vector<uint8_t> hd(kPositions);
-  std::vector<int> unsatisfied;
-  for (int tries = 0; tries < 64; ++tries) {
-    r.assign(kPositions, 0);
-    for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
-    const int decoys = pick(32);
-    for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
+  std::vector<int> hd(kPositions);
+  bool built = false;
+  for (int tries = 0; tries < 64 && !built; ++tries) {
+    strong_values(rng, r);
 
     std::set<int> wrong;
     while (static_cast<int>(wrong.size()) < info_errors) wrong.insert(pick(kInfo));
-    wrong_info.assign(wrong.begin(), wrong.end());
-    while (static_cast<int>(wrong.size()) < info_errors + parity_errors) wrong.insert(kInfo + pick(kPositions - kInfo));
+    wrong_info_bits.assign(wrong.begin(), wrong.end());
+    while (static_cast<int>(wrong.size()) < errors) wrong.insert(kInfo + pick(kPositions - kInfo));
     for (int v : wrong) r[v] = -1 - pick(14);
 
-    for (int v = 0; v < kPositions; ++v) {
-      if (codeword[v]) r[v] = -r[v];
-      hd[v] = static_cast<uint8_t>(azr::hard(r[v]));
-    }
-    azr::ldpc_unsatisfied_set(std::vector<int>(hd.begin(), hd.end()).data(), unsatisfied);
-    if (static_cast<int>(unsatisfied.size()) == 4 * (info_errors + parity_errors)) break;
+    apply_codeword(r, hd);
+    built = !apart || static_cast<int>(unsatisfied_checks.size()) == 4 * errors;
   }
 
   split_and_decode(r, rng, bias, check_limit, 0);
-  const bool intended = static_cast<int>(unsatisfied.size()) == 4 * (info_errors + parity_errors) &&
-                        result.bch == (info_errors == 0 ? 1 : 2) && result.count == info_errors &&
-                        std::equal(wrong_info.begin(), wrong_info.end(), result.pos);
-  return intended ? 1 : 0;
+  return built ? 1 : 0;
 }
 
 // Placed sector: a valid codeword with the wrong bits added by
@@ -321,18 +320,17 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
   random_codeword(rng);
   sector_kind = 11;
 
-  std::vector<int> r(kPositions);
-  for (int v = 0; v < kPositions; ++v) r[v] = 16 + pick(112);
-  const int decoys = pick(32);
-  for (int i = 0; i < decoys; ++i) r[pick(kInfo)] = 2 + pick(12);
-  for (int v : placed) r[v] = -1 - pick(14);
-
+  std::vector<int> r;
   std::vector<int> hd(kPositions);
-  for (int v = 0; v < kPositions; ++v) {
-    if (codeword[v]) r[v] = -r[v];
-    hd[v] = azr::hard(r[v]);
-  }
-  azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
+  strong_values(rng, r);
+  for (int v : placed) r[v] = -1 - pick(14);
+  apply_codeword(r, hd);
+
+  wrong_info_bits.clear();
+  for (int v : placed)
+    if (v < kInfo) wrong_info_bits.push_back(v);
+  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
+
   split_and_decode(r, rng, bias, check_limit, 0);
   return static_cast<int>(unsatisfied_checks.size());
 }
@@ -348,9 +346,10 @@ int azr_outer_in_u(int position) { return checks_in_u(position); }
 // checks in U. The first wrong bit is at |LLR| 1, so it is among the 16
 // least reliable. Returns 1 when every wrong information bit has exactly
 // 4 - shared checks in U, U has the checks of every wrong bit apart from
-// the shared and the linked ones, the explained checks are as placed, and
-// the model ranks a candidate holding exactly the wrong information bits (a
-// trial's at weight three) with both syndromes zero.
+// the shared and the linked ones, no pattern of weight two or less in range
+// has the syndromes of three wrong bits, and the model ranks a candidate
+// holding exactly the wrong information bits (a trial's at weight three)
+// with both syndromes zero.
 int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
@@ -361,6 +360,7 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
   std::vector<int> wrong_info;
   std::vector<int> hd(kPositions);
   std::vector<int> links;
+  std::vector<int> pattern;
   bool built = false;
   for (int tries = 0; tries < 256 && !built; ++tries) {
     strong_values(rng, r);
@@ -392,17 +392,14 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
     apply_codeword(r, hd);
     built = static_cast<int>(wrong.size()) == weight * (1 + shared) &&
             static_cast<int>(unsatisfied_checks.size()) == weight * (4 + 2 * shared) - (linked ? 4 : 0);
-    for (int v : wrong_info) {
-      built = built && checks_in_u(v) == 4 - shared;
-      if (weight < 3) built = built && explained_checks(v, 2) == 4;
-      if (linked) built = built && explained_checks(v, 3) == 2;
-    }
+    for (int v : wrong_info) built = built && checks_in_u(v) == 4 - shared;
     for (int q : links) built = built && checks_in_u(q) == 2;
+    if (weight == 3) built = built && !closed_pattern(wrong_info, pattern);
   }
 
   split_and_decode(r, rng, bias, check_limit, 0);
   std::sort(wrong_info.begin(), wrong_info.end());
-  shared_info = wrong_info;
+  wrong_info_bits = wrong_info;
   bool ranked = false;
   for (const auto &c : result.ranked) {
     std::vector<int> pos(c.pos, c.pos + c.count);
@@ -414,14 +411,11 @@ int azr_outer_shared(int seed, int weight, int shared, int linked, int bias, int
 
 // Cancelled sector: one wrong information bit at |LLR| 1 with two of its
 // checks on wrong parity bits, each of which has two of its other three
-// checks on further wrong parity bits. A parity bit on a shared check then
-// has one of its other three checks in U, one short of explaining it.
-// Returns 1 when U has 16 checks, the wrong information bit has two checks
-// in U, the parity bits on its checks one each and the further parity bits
-// three each, the wrong information bit has two explained checks and would
-// have four if one check in U explained, and the model ranks the single
-// candidate of the wrong bit with both syndromes zero, 16 checks left and
-// no support.
+// checks on further wrong parity bits. Returns 1 when U has 16 checks, the
+// wrong information bit has two checks in U, the parity bits on its checks
+// one each and the further parity bits three each, and the model ranks the
+// single candidate of the wrong bit with both syndromes zero, 16 checks
+// left and no support.
 int azr_outer_cancelled(int seed, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
@@ -462,14 +456,13 @@ int azr_outer_cancelled(int seed, int bias, int check_limit) {
     r[v] = -1;
 
     apply_codeword(r, hd);
-    built = wrong.size() == 7 && unsatisfied_checks.size() == 16 && checks_in_u(v) == 2 &&
-            explained_checks(v, 2) == 2 && explained_checks(v, 1) == 4;
+    built = wrong.size() == 7 && unsatisfied_checks.size() == 16 && checks_in_u(v) == 2;
     for (int p : first) built = built && checks_in_u(p) == 1;
     for (int q : second) built = built && checks_in_u(q) == 3;
   }
 
   split_and_decode(r, rng, bias, check_limit, 0);
-  shared_info = {v};
+  wrong_info_bits = {v};
   bool ranked = false;
   for (const auto &c : result.ranked) {
     ranked = ranked || (c.trial == azr::kPairTrial && c.count == 1 && c.pos[0] == v && c.syndromes_zero &&
@@ -479,17 +472,18 @@ int azr_outer_cancelled(int seed, int bias, int check_limit) {
 }
 
 // Marked sector: three wrong information bits whose syndromes also give a
-// pair of positions in range, the closed form. A wrong parity bit on the
-// check of circulant 0 of each of the pair explains that check. The first
-// wrong bit is at |LLR| 1 and shares no check, and each of the others
+// pair of positions in range, the closed form, found by a search. A wrong
+// parity bit sits on the check of circulant 0 of each of the pair. The
+// first wrong bit is at |LLR| 1 and shares no check, and each of the others
 // shares its check of circulant 0 and one other with wrong parity bits.
-// Circulant t of a position is its t-th check, as in the code tables.
-// Returns 1 when U has 28 checks, the wrong information bits have 4, 2 and
-// 2 checks in U with the second's and third's checks of circulant 0 outside
-// U, the pair shares no check and has only its check of circulant 0 in U,
-// explained, and the model ranks the pair with 32 checks left and a
-// trial's candidate holding exactly the wrong information bits with both
-// syndromes zero, 24 checks left and no support.
+// The pair is at |LLR| 127, so the right trial ranks ahead of it when the
+// split keeps its magnitude. Circulant t of a position is its t-th check,
+// as in the code tables. Returns 1 when U has 28 checks, the wrong
+// information bits have 4, 2 and 2 checks in U with the second's and
+// third's checks of circulant 0 outside U, the pair shares no check and has
+// only its check of circulant 0 in U, and the model ranks a trial's
+// candidate holding exactly the wrong information bits with both syndromes
+// zero, 24 checks left and no support ahead of the pair with 32 left.
 int azr_outer_marked(int seed, int bias, int check_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
@@ -509,19 +503,7 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
       const int w = pick(kInfo);
       if (wrong.insert(w).second) wrong_info.push_back(w);
     }
-
-    // The pair with the same syndromes, by a search over the positions
-    int s1 = 0, s3 = 0;
-    for (int w : wrong_info) {
-      s1 ^= element(w);
-      s3 ^= azr::gf_cube(element(w));
-    }
-    pair.clear();
-    for (int x = 0; x < kInfo && pair.empty(); ++x) {
-      const int y = azr::outer_position(s1 ^ element(x));
-      if (y != azr::kNoPos && y > x && (azr::gf_cube(element(x)) ^ azr::gf_cube(element(y))) == s3) pair = {x, y};
-    }
-    if (pair.empty()) continue;
+    if (!closed_pattern(wrong_info, pair) || pair.size() != 2) continue;
 
     int checks[4];
     for (int x : pair) {
@@ -535,6 +517,7 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
     }
     for (int w : wrong) r[w] = -1 - pick(14);
     r[wrong_info[0]] = -1;
+    for (int x : pair) r[x] = 127;
 
     apply_codeword(r, hd);
     built = wrong.size() == 9 && unsatisfied_checks.size() == 28 && checks_in_u(wrong_info[0]) == 4;
@@ -546,28 +529,61 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
     for (int x : pair) {
       azr::ldpc_position_checks(x, checks);
       pair_checks.insert(checks, checks + 4);
-      built = built && checks_in_u(x) == 1 && in_u(checks[0]) && parity_explains(checks[0], 2);
+      built = built && checks_in_u(x) == 1 && in_u(checks[0]);
     }
     built = built && pair_checks.size() == 8;
-  }
+    if (!built) continue;
 
-  split_and_decode(r, rng, bias, check_limit, 0);
-  std::sort(wrong_info.begin(), wrong_info.end());
-  shared_info = wrong_info;
-  bool ranked_pair = false;
-  bool ranked_trial = false;
-  for (const auto &c : result.ranked) {
-    std::vector<int> pos(c.pos, c.pos + c.count);
-    std::sort(pos.begin(), pos.end());
-    ranked_pair = ranked_pair || (c.trial == azr::kPairTrial && pos == pair && c.unsatisfied == 32);
-    ranked_trial = ranked_trial || (c.trial != azr::kPairTrial && pos == wrong_info && c.syndromes_zero &&
-                                    c.unsatisfied == 24 && !c.supported);
+    split_and_decode(r, rng, bias, check_limit, 0);
+    std::vector<int> sorted_info = wrong_info;
+    std::sort(sorted_info.begin(), sorted_info.end());
+    int trial_rank = -1;
+    int pair_rank = -1;
+    for (size_t k = 0; k < result.ranked.size(); ++k) {
+      const auto &c = result.ranked[k];
+      std::vector<int> pos(c.pos, c.pos + c.count);
+      std::sort(pos.begin(), pos.end());
+      if (c.trial == azr::kPairTrial && pos == pair && c.unsatisfied == 32) pair_rank = static_cast<int>(k);
+      if (c.trial != azr::kPairTrial && pos == sorted_info && c.syndromes_zero && c.unsatisfied == 24 &&
+          !c.supported && trial_rank < 0)
+        trial_rank = static_cast<int>(k);
+    }
+    built = pair_rank >= 0 && trial_rank >= 0 && trial_rank < pair_rank;
   }
-  return built && ranked_pair && ranked_trial ? 1 : 0;
+  if (!built) split_and_decode(r, rng, bias, check_limit, 0);
+
+  std::sort(wrong_info.begin(), wrong_info.end());
+  wrong_info_bits = wrong_info;
+  closed_bits = pair;
+  return built ? 1 : 0;
 }
 
-// Wrong information bits of the last drawn sector, ascending, or -1
-int azr_outer_shared_info(int i) { return i < static_cast<int>(shared_info.size()) ? shared_info[i] : -1; }
+// Wrong information bits of the last directed sector, ascending, or -1
+int azr_outer_wrong_info(int i) { return i < static_cast<int>(wrong_info_bits.size()) ? wrong_info_bits[i] : -1; }
+
+// Pair of the last marked sector, ascending, or -1
+int azr_outer_closed(int i) { return i < static_cast<int>(closed_bits.size()) ? closed_bits[i] : -1; }
+
+// Bit written at position v of the last sector
+int azr_outer_written(int v) { return codeword[v]; }
+
+// 1 when the model's closed form zeroes both syndromes with an unsatisfied
+// count above the check limit and no support within SUPPORT_LIMIT
+int azr_outer_past_limits() {
+  for (const auto &c : result.ranked) {
+    if (c.trial == azr::kPairTrial && c.syndromes_zero && c.unsatisfied > decoded_limit &&
+        !(c.supported && c.unsatisfied <= azr::kSupportLimit))
+      return 1;
+  }
+  return 0;
+}
+
+// Unsatisfied count of the candidate applied, or -1
+int azr_outer_left() {
+  for (const auto &c : result.ranked)
+    if (c.accepted) return c.unsatisfied;
+  return -1;
+}
 
 int azr_outer_led(int v) { return led_of[v]; }
 int azr_outer_lel(int v) { return lel_of[v]; }

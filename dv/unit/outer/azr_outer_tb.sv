@@ -15,6 +15,7 @@ module azr_outer_tb;
     input int seed,
     input int info_errors,
     input int parity_errors,
+    input int apart,
     input int bias,
     input int check_limit
   );
@@ -44,7 +45,11 @@ module azr_outer_tb;
     input int bias,
     input int check_limit
   );
-  import "DPI-C" function int azr_outer_shared_info(input int i);
+  import "DPI-C" function int azr_outer_wrong_info(input int i);
+  import "DPI-C" function int azr_outer_closed(input int i);
+  import "DPI-C" function int azr_outer_written(input int v);
+  import "DPI-C" function int azr_outer_past_limits();
+  import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
   import "DPI-C" function int azr_outer_hard(input int v);
@@ -317,67 +322,84 @@ module azr_outer_tb;
   // the model's
   logic own_expect;
   int   own_bch;
-  int   own_pos [3];
+  int   own_pos   [3];
+  int   own_wrong [3];
 
-  // Wrong bits of a placed sector, information bits first and ascending
-  int   placed [8];
-  int   placed_count;
+  // Wrong bits of a placed sector
+  int   placed[$];
 
-  // A directed sector has info_errors of 0 to 2 and its own check limit, a
-  // random one has info_errors -1
-  task automatic run_sector(int index, int info_errors = -1, int parity_errors = 0, int directed_limit = 0);
+  // LLR_MODE of the next sector, -1 for a random one
+  int   llr_mode_next;
+
+  // Sectors whose closed form the model finds past both trial limits
+  int   past_limits;
+  int   past_limits_directed;
+  int   past_limits_late;
+
+  // The wrong information bits of the sector just built, either corrected
+  // or left as they are
+  task automatic expect_wrong_bits(logic corrected);
+    for (int i = 0; i < 3; i++) begin
+      own_wrong[i] = azr_outer_wrong_info(i);
+      own_pos[i]   = (corrected && (own_wrong[i] >= 0)) ? own_wrong[i] : int'(NO_POSITION);
+    end
+    own_bch    = !corrected ? 3 : ((own_wrong[0] < 0) ? 1 : 2);
+    own_expect = 1'b1;
+  endtask
+
+  function automatic int bias_of(int index);
+    return (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
+  endfunction
+
+  task automatic run_sector(int index);
     int bias;
     int check_limit;
     int no_ldpc;
     int kind;
 
-    bias    = (index % 3 == 0) ? 0 : ((index % 3 == 1) ? 6 : 40);
-    if (info_errors < 0) begin
-      no_ldpc = int'(index % 7 == 6);
-      case (next_random() % 4)
-        0: check_limit = 0;
-        1: check_limit = 24;
-        2: check_limit = 255;
-        default: check_limit = int'(next_random() % 41);
-      endcase
-      kind = azr_outer_gen(int'(seed) * 100003 + index, bias, check_limit, no_ldpc);
-    end else begin
-      no_ldpc     = 0;
-      check_limit = directed_limit;
-      if (azr_outer_directed(int'(seed) * 100003 + index, info_errors, parity_errors, bias, check_limit) == 0) begin
-        fail($sformatf("sector %0d: directed sector not built as intended", index));
-      end
-      kind = 8 + (2 - info_errors);
-    end
-    drive_sector(index, kind, bias, check_limit, no_ldpc, info_errors >= 0);
+    bias    = bias_of(index);
+    no_ldpc = int'(index % 7 == 6);
+    case (next_random() % 4)
+      0: check_limit = 0;
+      1: check_limit = 24;
+      2: check_limit = 255;
+      default: check_limit = int'(next_random() % 41);
+    endcase
+    kind = azr_outer_gen(int'(seed) * 100003 + index, bias, check_limit, no_ldpc);
+    drive_sector(index, kind, bias, check_limit, no_ldpc, 1'b0);
   endtask
 
-  // Wrong bits at the positions in placed, at the reset values. The right
-  // correction is expected, with U and the checks of each wrong information
-  // bit in U as given.
-  task automatic run_placed(int index, int expect_u, int expect_in_u);
+  // Weak wrong information and parity bits on a valid codeword, with no two
+  // on one check when apart is set. The wrong information bits are expected
+  // to be corrected.
+  task automatic run_directed(int index, int info_errors, int parity_errors, logic apart, int bias,
+                              int check_limit);
+    if (azr_outer_directed(int'(seed) * 100003 + index, info_errors, parity_errors, int'(apart), bias,
+                           check_limit) == 0) begin
+      fail($sformatf("sector %0d: directed sector not built as intended", index));
+    end
+    expect_wrong_bits(1'b1);
+    drive_sector(index, 8 + (2 - info_errors), bias, check_limit, 0, 1'b1);
+  endtask
+
+  // Wrong bits at the positions in placed, at the reset values, with U and
+  // the checks of each wrong information bit in U as given. The wrong
+  // information bits are expected to be corrected.
+  task automatic run_placed(int index, int expect_u, int expect_in_u, int llr_mode = -1);
     int u;
-    int info_count;
 
     azr_outer_place_clear();
-    for (int i = 0; i < placed_count; i++) azr_outer_place(placed[i]);
+    foreach (placed[i]) azr_outer_place(placed[i]);
     u = azr_outer_placed(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET);
     if (u != expect_u) fail($sformatf("sector %0d: placed sector has %0d checks in U, not %0d", index, u, expect_u));
-
-    info_count = 0;
-    for (int i = 0; i < 3; i++) own_pos[i] = int'(NO_POSITION);
-    for (int i = 0; i < placed_count; i++) begin
-      if (placed[i] < K_BITS) begin
-        if (azr_outer_in_u(placed[i]) != expect_in_u) begin
-          fail($sformatf("sector %0d: position %0d has %0d checks in U, not %0d", index, placed[i],
-                         azr_outer_in_u(placed[i]), expect_in_u));
-        end
-        own_pos[info_count] = placed[i];
-        info_count++;
+    foreach (placed[i]) begin
+      if ((placed[i] < K_BITS) && (azr_outer_in_u(placed[i]) != expect_in_u)) begin
+        fail($sformatf("sector %0d: position %0d has %0d checks in U, not %0d", index, placed[i],
+                       azr_outer_in_u(placed[i]), expect_in_u));
       end
     end
-    own_bch    = (info_count == 0) ? 1 : 2;
-    own_expect = 1'b1;
+    expect_wrong_bits(1'b1);
+    llr_mode_next = llr_mode;
     drive_sector(index, 11, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
   endtask
 
@@ -393,12 +415,70 @@ module azr_outer_tb;
   // A drawn sector at the reset values, with its build check
   task automatic run_drawn(int index, int kind, int built, logic corrected);
     if (built == 0) fail($sformatf("sector %0d: drawn sector not built as intended", index));
-    for (int i = 0; i < 3; i++) begin
-      own_pos[i] = (corrected && (azr_outer_shared_info(i) >= 0)) ? azr_outer_shared_info(i) : int'(NO_POSITION);
-    end
-    own_bch    = corrected ? 2 : 3;
-    own_expect = 1'b1;
+    expect_wrong_bits(corrected);
     drive_sector(index, kind, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  // Three wrong bits, of which the closed form's pair is expected instead
+  task automatic run_marked(int index);
+    if (azr_outer_marked(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET) == 0) begin
+      fail($sformatf("sector %0d: marked sector not built as intended", index));
+    end
+    expect_wrong_bits(1'b0);
+    for (int i = 0; i < 3; i++) begin
+      own_pos[i] = (azr_outer_closed(i) >= 0) ? azr_outer_closed(i) : int'(NO_POSITION);
+    end
+    own_bch = 2;
+    drive_sector(index, 19, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  // Information bits of the data area with CORR applied, against the bits
+  // written. They may differ only at wrong bits left alone and at right bits
+  // corrected.
+  task automatic check_written(string where, logic [2:0][15:0] corr);
+    int   differ;
+    int   expected;
+    int   stray;
+    logic bit_now;
+    logic wrong;
+    logic corrected;
+    logic in_pos;
+    logic in_wrong;
+
+    expected = 0;
+    for (int i = 0; i < 3; i++) begin
+      in_pos   = 1'b0;
+      in_wrong = 1'b0;
+      for (int k = 0; k < 3; k++) begin
+        if (own_pos[k] == own_wrong[i]) in_pos = 1'b1;
+        if (own_wrong[k] == own_pos[i]) in_wrong = 1'b1;
+      end
+      if ((own_wrong[i] >= 0) && !in_pos) expected++;
+      if ((own_pos[i] != int'(NO_POSITION)) && !in_wrong) expected++;
+    end
+
+    differ = 0;
+    stray  = -1;
+    for (int v = 0; v < K_BITS; v++) begin
+      bit_now = dat_mem[v/WORD_POS][v%WORD_POS];
+      for (int i = 0; i < 3; i++) begin
+        if (int'(corr[i]) == v) bit_now = !bit_now;
+      end
+      if (bit_now !== 1'(azr_outer_written(v))) begin
+        differ++;
+        wrong     = 1'b0;
+        corrected = 1'b0;
+        for (int i = 0; i < 3; i++) begin
+          if (own_wrong[i] == v) wrong = 1'b1;
+          if (own_pos[i] == v) corrected = 1'b1;
+        end
+        if ((wrong == corrected) && (stray < 0)) stray = v;
+      end
+    end
+    if ((differ != expected) || (stray >= 0)) begin
+      fail($sformatf("%s: %0d information bits differ from those written after CORR, expected %0d (first stray %0d)",
+                     where, differ, expected, stray));
+    end
   endtask
 
   task automatic drive_sector(int index, int kind, int bias, int check_limit, int no_ldpc, logic directed);
@@ -442,6 +522,8 @@ module azr_outer_tb;
     handoff.tag                 = tag_now;
     handoff.status.seq          = SEQ_W'(index);
     cfg.llr_mode                = azr_llr_mode_e'(next_random() % 3);
+    if (llr_mode_next >= 0) cfg.llr_mode = azr_llr_mode_e'(llr_mode_next);
+    llr_mode_next               = -1;
     handoff.status.global_iters = 4'd1 + 4'(index % 5);
     handoff.end_pass            = (no_ldpc == 0);
     handoff.status.reason       = RSN_LIMIT;
@@ -463,6 +545,9 @@ module azr_outer_tb;
     got = frame;
     @(negedge clk);
 
+    if (abandon_expect && ((plan == PLAN_DECIDE) || (plan == PLAN_FRAME)) && (azr_outer_past_limits() != 0)) begin
+      past_limits_late++;
+    end
     plan = PLAN_NONE;
     if (abandon_expect) begin
       abandoned++;
@@ -507,7 +592,17 @@ module azr_outer_tb;
              "%s: CORR[%0d] %h, model %h", where, i, got.status.corr_pos[i], azr_outer_pos(i)));
       end
     end
+    if (azr_outer_past_limits() != 0) begin
+      past_limits++;
+      if (directed) past_limits_directed++;
+    end
     if (own) begin
+      if ((expect_bch != own_bch) || (azr_outer_pos(0) != own_pos[0]) || (azr_outer_pos(1) != own_pos[1])
+          || (azr_outer_pos(2) != own_pos[2])) begin
+        fail($sformatf("%s: model BCH %0d CORR %h %h %h, expected BCH %0d CORR %h %h %h from the wrong bits",
+                       where, expect_bch, azr_outer_pos(0), azr_outer_pos(1), azr_outer_pos(2), own_bch,
+                       own_pos[0], own_pos[1], own_pos[2]));
+      end
       if ((int'(got.status.bch) != own_bch)
           || (got.status.outcome != ((own_bch == 3) ? OUT_FAILED : OUT_CORRECTED))) begin
         fail($sformatf("%s: OUT %0d BCH %0d, expected BCH %0d from the wrong bits", where, got.status.outcome,
@@ -544,6 +639,12 @@ module azr_outer_tb;
              ));
       end
     end
+    if (own) check_written(where, got.status.corr_pos);
+    if (directed) begin
+      $display("azr_outer_tb: sector %0d kind %0d U %0d OUT %0d BCH %0d CORR %0d %0d %0d, model %0d left",
+               index, kind, azr_outer_unsatisfied(), got.status.outcome, got.status.bch, got.status.corr_pos[0],
+               got.status.corr_pos[1], got.status.corr_pos[2], azr_outer_left());
+    end
     if (bad_writes != bad_seen) begin
       fail($sformatf("%s: %0d accesses outside the sector", where, bad_writes - bad_seen));
     end
@@ -567,6 +668,10 @@ module azr_outer_tb;
     abandon_expect = 1'b0;
     abandon_cycle = 0;
     own_expect    = 1'b0;
+    llr_mode_next = -1;
+    past_limits   = 0;
+    past_limits_directed = 0;
+    past_limits_late = 0;
     abandon_valid = 1'b0;
     abandon_tag   = '0;
     take_cycle    = 0;
@@ -588,44 +693,59 @@ module azr_outer_tb;
     @(negedge clk);
     rst_n = 1'b1;
 
-    // Directed sectors first, with no reset or abandon between them. Their
-    // wrong LDPC parity bits keep 8 checks unsatisfied after the right
-    // correction, above every check limit used here.
-    run_sector(sectors, 2, 2, 4);
-    for (int k = 1; k <= 3; k++) run_sector(sectors + k, 2, 2, (k == 2) ? 0 : 7);
-    run_sector(sectors + 4, 1, 2, 4);
-    run_sector(sectors + 5, 0, 2, 4);
+    // Directed sectors first, with no reset or abandon between them. The
+    // wrong bits of the first six share no check, so the right correction
+    // leaves the 8 checks of two wrong parity bits, above every check limit
+    // used here.
+    run_directed(sectors, 2, 2, 1'b1, bias_of(sectors), 4);
+    for (int k = 1; k <= 3; k++) begin
+      run_directed(sectors + k, 2, 2, 1'b1, bias_of(sectors + k), (k == 2) ? 0 : 7);
+    end
+    run_directed(sectors + 4, 1, 2, 1'b1, bias_of(sectors + 4), 4);
+    run_directed(sectors + 5, 0, 2, 1'b1, bias_of(sectors + 5), 4);
 
     // Wrong information bits with two of their checks on wrong parity bits
     // whose other three checks touch no other wrong bit
-    placed       = '{29748, 33108, 36265, 0, 0, 0, 0, 0};
-    placed_count = 3;
+    placed = {29748, 33108, 36265};
     run_placed(sectors + 6, 8, 2);
-    placed       = '{3838, 23453, 33315, 35631, 35263, 36629, 0, 0};
-    placed_count = 6;
+    placed = {3838, 23453, 33315, 35631, 35263, 36629};
     run_placed(sectors + 7, 16, 2);
 
     // Wrong information bits with one to four of their checks on wrong
-    // parity bits. A check of a pair or single candidate outside U counts
-    // when a parity bit on it has two of its other three checks in U, and
-    // every position needs three. A trial's position counts only checks in
-    // U. SUPPORT_LIMIT is 24 checks left after the flip.
+    // parity bits. The closed form is taken at any count. A trial needs
+    // three checks in U on every position and at most SUPPORT_LIMIT (24)
+    // checks left, or a count within CHECK_LIMIT.
     run_shared(sectors + 8, 12, 1, 3, 0, 1'b1);
     run_shared(sectors + 9, 13, 3, 2, 0, 1'b0);
     run_shared(sectors + 10, 14, 2, 3, 0, 1'b1);
-    run_shared(sectors + 11, 15, 2, 4, 0, 1'b0);
+    run_shared(sectors + 11, 15, 2, 4, 0, 1'b1);
     run_shared(sectors + 12, 16, 2, 3, 1, 1'b1);
     run_shared(sectors + 13, 17, 3, 1, 0, 1'b1);
 
-    // One wrong bit whose shared checks lie on parity bits with one other
-    // check in U each, one short of explaining them
+    // One wrong bit whose shared checks lie on parity bits with further
+    // wrong parity bits on their other checks
     run_drawn(sectors + 14, 18, azr_outer_cancelled(int'(seed) * 100003 + sectors + 14, BIAS_RESET, LIMIT_RESET),
-              1'b0);
+              1'b1);
 
-    // Weight three with the closed form's pair in range and explained on
-    // circulant 0, which the right trial's positions must not count
-    run_drawn(sectors + 15, 19, azr_outer_marked(int'(seed) * 100003 + sectors + 15, BIAS_RESET, LIMIT_RESET),
-              1'b0);
+    // Weight three whose syndromes also give a pair in range. The right
+    // trial ranks first and is rejected, so the wrong pair is taken.
+    run_marked(sectors + 15);
+
+    // Seven or eight wrong parity bits at given positions, at LLR_MODE 2:
+    // weight one with the parity bits apart, weight zero, and weight two
+    // with every check of both wrong bits on a wrong parity bit
+    placed = {20504, 33419, 33709, 34568, 34760, 34823, 36665, 36823};
+    run_placed(sectors + 16, 32, 4, int'(LLR_ALL));
+    placed = {33780, 34079, 34725, 35128, 35375, 36030, 36751};
+    run_placed(sectors + 17, 28, 0, int'(LLR_ALL));
+    placed = {9091, 11084, 35191, 36129, 35803, 33119, 34987, 35717, 36106, 34810};
+    run_placed(sectors + 18, 24, 0, int'(LLR_ALL));
+
+    // Seven, eight and forty wrong parity bits, the forty anywhere
+    run_directed(sectors + 19, 1, 8, 1'b1, BIAS_RESET, LIMIT_RESET);
+    run_directed(sectors + 20, 2, 7, 1'b1, BIAS_RESET, LIMIT_RESET);
+    run_directed(sectors + 21, 2, 8, 1'b1, BIAS_RESET, LIMIT_RESET);
+    for (int k = 0; k < 3; k++) run_directed(sectors + 22 + k, 2 - k, 40, 1'b0, BIAS_RESET, LIMIT_RESET);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
@@ -647,6 +767,8 @@ module azr_outer_tb;
              count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
              count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17],
              count_kind[18], count_kind[19]);
+    $display("azr_outer_tb: closed form past both trial limits in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
+             past_limits, past_limits_directed, past_limits_late);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
@@ -658,6 +780,7 @@ module azr_outer_tb;
     if ((count_bch[1] == 0) || (count_bch[2] == 0) || (count_bch[3] == 0)) begin
       $fatal(1, "FAIL seed %0d: some BCH outcome never occurred", seed);
     end
+    if (past_limits_directed == 0) $fatal(1, "FAIL seed %0d: no closed form past both trial limits", seed);
     $display("PASS azr_outer_tb seed %0d", seed);
     $finish;
   end
