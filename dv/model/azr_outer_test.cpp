@@ -417,11 +417,13 @@ std::vector<int> background_list(const Background &b) {
 long g_ahead[sizeof(kBiasSweep) / sizeof(int)] = {};   // candidates ranked ahead of the applied one
 long g_ranked = 0;
 
+// The model's scores hold the reset BCH_BIAS, which is replaced by `bias`
 void rank_at(const OuterResult &r, int bias, int &confirmed, int &first, int &ahead) {
   std::vector<std::pair<std::pair<int, int>, int>> order;
   for (size_t i = 0; i < r.ranked.size(); ++i) {
     const auto &c = r.ranked[i];
-    order.push_back({{c.score + (c.count == 3 ? bias : 0), c.trial}, static_cast<int>(i)});
+    const int score = c.count == 3 ? c.score - g_bias + bias : c.score;
+    order.push_back({{score, c.trial}, static_cast<int>(i)});
   }
   std::sort(order.begin(), order.end());
   confirmed = -1;
