@@ -256,7 +256,7 @@ std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int
     azr_m_apb_write(0x040 + 4 * p, static_cast<int>(byte(d.np_a1[p], 0) | byte(d.np_a2[p], 1) |
                                                     byte(d.np_weight[p], 2) | byte(d.np_offset[p], 3)));
   azr_m_apb_write(0x060, static_cast<int>(ldpc));
-  azr_m_apb_write(0x06C, bias << 8);
+  azr_m_apb_write(0x06C, (g_limit << 16) | (bias << 8));
   azr_m_apb_write(0x000, 0x5);
 
   push_adc(adc, 0, first[0], false);
