@@ -19,6 +19,9 @@
 #include "azr_m_units.h"
 #include "azr_model.h"
 
+// Model entry beyond its header, as the testbench imports it
+extern "C" int azr_m_replay_converged(void);
+
 namespace {
 
 using azr::kK;
@@ -67,6 +70,13 @@ std::vector<int> random_positions(std::mt19937 &rng, int count) {
 }
 
 std::vector<int> applied(const OuterResult &r) { return std::vector<int>(r.pos, r.pos + r.count); }
+
+// Candidate the decoder applied, nullptr when none was accepted
+const azr::OuterCandidate *applied_candidate(const OuterResult &r) {
+  for (const auto &c : r.ranked)
+    if (c.accepted) return &c;
+  return nullptr;
+}
 
 // ============================================================================
 // Field
@@ -202,8 +212,13 @@ struct Background {
   std::vector<uint8_t> cw;
   std::vector<int>     mag;    // reported |LLR| of the decoded sector, at least 1
   std::vector<int>     llr;    // reported LLRs as decoded
-  int                  out = 0;
-  int                  bch = 0;
+  std::vector<uint8_t> data;   // delivered information word
+  int                  out       = 0;
+  int                  rsn       = 0;
+  int                  bch       = 0;
+  int                  gi        = 0;
+  int                  iters     = 0;
+  bool                 converged = false;
   std::vector<int>     corr;
 };
 
@@ -227,8 +242,10 @@ uint32_t field(const azr_vec_t *v, int lo, int width) {
 }
 
 // Sectors through the channel, equalizer, detector and one LDPC run, as the
-// testbench feeds them, with LLR mode 2 so every reported LLR can be read
-std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int sectors, uint64_t seed) {
+// testbench feeds them, with LLR mode 2 so every reported LLR can be read.
+// The inverted positions are written wrong in every sector.
+std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int sectors, uint64_t seed,
+                                        const std::vector<int> &inverted = {}) {
   azr_channel_cfg cfg;
   cfg.snr_db = snr;
   cfg.seed   = seed;
@@ -239,7 +256,9 @@ std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int
   for (int s = 0; s < sectors; ++s) {
     ch.sector_codeword(cws[s]);
     first[s] = ch.bits();
-    ch.append_bits(cws[s].data(), kN);
+    std::vector<uint8_t> written = cws[s];
+    for (int v : inverted) written[v] ^= 1;
+    ch.append_bits(written.data(), kN);
   }
   ch.append_random(128);
   std::vector<int8_t> adc;
@@ -268,12 +287,22 @@ std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int
     azr_vec_t exp[4] = {0, 0, 0, 0};
     if (azr_m_replay(s, in, nullptr, exp) != 0) azr::fail("channel sector not replayed");
     Background &b = out[s];
-    b.cw  = cws[s];
-    b.out = static_cast<int>(field(exp, 12, 2));
-    b.bch = static_cast<int>(field(exp, 17, 2));
+    b.cw        = cws[s];
+    b.out       = static_cast<int>(field(exp, 12, 2));
+    b.rsn       = static_cast<int>(field(exp, 14, 3));
+    b.bch       = static_cast<int>(field(exp, 17, 2));
+    b.gi        = static_cast<int>(field(exp, 19, 4));
+    b.iters     = static_cast<int>(field(exp, 23, 4));
+    b.converged = azr_m_replay_converged() != 0;
     for (int i = 0; i < 3; ++i) {
       const int p = static_cast<int>(field(exp, 55 + 16 * i, 16));
       if (p != 0xFFFF) b.corr.push_back(p);
+    }
+    b.data.assign(kK, 0);
+    for (int beat = 0; beat < kK / 128; ++beat) {
+      azr_vec_t w[4];
+      azr_m_data_beat(beat, w);
+      for (int i = 0; i < 128; ++i) b.data[128 * beat + i] = static_cast<uint8_t>((w[i / 32] >> (i % 32)) & 1u);
     }
     b.llr.assign(kN, 0);
     b.mag.assign(kN, 0);
@@ -381,6 +410,29 @@ void add_parity(std::mt19937 &rng, Pattern &p, int shared, int extra) {
   if (!try_parity(rng, p, shared, extra)) azr::fail("no parity bits with the requested shared checks");
 }
 
+// Adds `count` weak wrong parity bits, none on a check of a wrong information bit
+void add_parity_apart(std::mt19937 &rng, Pattern &p, int count) {
+  std::uniform_int_distribution<int> weak(1, 24);
+  std::set<int> taken;
+  for (int v : p.pos) {
+    if (v >= kK) continue;
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    taken.insert(checks, checks + 4);
+  }
+  for (int added = 0; added < count;) {
+    const int v = kK + static_cast<int>(rng() % (kN - kK));
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    bool apart = std::find(p.pos.begin(), p.pos.end(), v) == p.pos.end();
+    for (int c : checks) apart = apart && !taken.count(c);
+    if (!apart) continue;
+    p.pos.push_back(v);
+    p.mag.push_back(weak(rng));
+    ++added;
+  }
+}
+
 // Information bits of the given weight with `shared` checks of each on a
 // wrong parity bit, drawn again until such parity bits exist
 Pattern shared_pattern(std::mt19937 &rng, const Background &b, int weight, int shared) {
@@ -451,13 +503,14 @@ struct Sweep {
   bool measured = false;                  // printed without a target, misses not listed
   int total = 0;
   int corrected = 0;                      // at the default bias
+  int closed_ahead = 0;                   // a false closed form ranked ahead of the right candidate
   int bias_ok[sizeof(kBiasSweep) / sizeof(int)] = {};
   int bch_only[sizeof(kBiasSweep) / sizeof(int)] = {};
 };
 
-// Least unsatisfied count of an unsupported false candidate ranked ahead of
-// the right one, over every pattern of weight three or less, and the number
-// of supported false candidates so ranked
+// Least unsatisfied count of an unsupported false trial ranked ahead of the
+// right candidate, over every pattern of weight three or less, and the
+// number of supported false trials so ranked
 int  g_false_ahead     = 1 << 30;
 long g_supported_ahead = 0;
 
@@ -470,15 +523,19 @@ void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cm
   for (int v : p.pos)
     if (v < kK) truth.push_back(v);
   std::sort(truth.begin(), truth.end());
+  bool closed_ahead = false;
   for (size_t i = 0; i < r.ranked.size(); ++i) {
+    const azr::OuterCandidate &c = r.ranked[i];
     if (cand_positions(r, static_cast<int>(i)) == truth) break;
-    if (!r.ranked[i].syndromes_zero) continue;
-    if (r.ranked[i].supported) ++g_supported_ahead;
-    else g_false_ahead = std::min(g_false_ahead, r.ranked[i].unsatisfied);
+    if (!c.syndromes_zero) continue;
+    if (c.trial == azr::kPairTrial) closed_ahead = true;
+    else if (c.supported) ++g_supported_ahead;
+    else g_false_ahead = std::min(g_false_ahead, c.unsatisfied);
   }
   const bool ok = r.bch == (truth.empty() ? 1 : 2) && applied(r) == truth;
   ++sw.total;
   sw.corrected += ok;
+  sw.closed_ahead += closed_ahead;
   g_ranked += ok;
   if (!ok && !sw.measured) {
     std::printf("miss  %s:", sw.name);
@@ -513,6 +570,9 @@ void report(const Sweep &sw, double target_pct = 0.0) {
   std::printf("\n  first rank only  ");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k) std::printf(" %6d", sw.bch_only[k]);
   std::printf("\n");
+  if (sw.corrected < sw.total)
+    std::printf("  missed %d, of which %d with a false closed form ranked ahead of the right candidate\n",
+                sw.total - sw.corrected, sw.closed_ahead);
   if (sw.measured) return;
   char what[128];
   std::snprintf(what, sizeof(what), "%s reaches %.0f %%", sw.name, target_pct);
@@ -587,14 +647,11 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
     run_pattern(w3w, b, p, trial_cmp, trial_agree, false);
   }
 
-  // Wrong LDPC parity bits as unconverged sectors deliver them: 1 to 6 at
-  // random positions, or one or two on checks of every wrong information bit
-  // (adjacent) with up to two more at random, or two to four on checks of
-  // every wrong information bit. A shared check is satisfied, and only the
-  // pair and single candidates count it as explained by its parity bit, so
-  // the weight-3 sweep with two shared checks is measured only. Weight two
-  // with four shared checks has eight wrong parity bits, 32 checks left
-  // after the right correction, above SUPPORT_LIMIT, and is measured only.
+  // Wrong LDPC parity bits as unconverged sectors deliver them: at random
+  // positions, or on checks of every wrong information bit (shared). A
+  // shared check is satisfied, so a trial whose positions have two shared
+  // checks each has only two checks in U per position and is accepted by
+  // its count alone. That sweep is measured only.
   Sweep r0{"weight 0, 1 to 6 parity bits"};
   Sweep r1{"weight 1, 1 to 6 parity bits"};
   Sweep r2{"weight 2, 1 to 6 parity bits"};
@@ -611,9 +668,17 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   Sweep t1{"weight 1, three shared checks"};
   Sweep t2{"weight 2, three shared checks"};
   Sweep f1{"weight 1, four shared checks"};
-  Sweep f2{"weight 2, four shared checks", true};
+  Sweep f2{"weight 2, four shared checks"};
   Sweep *three_shared[]  = {&t1, &t2};
   Sweep *four_shared[]   = {&f1, &f2};
+  Sweep m0{"weight 0, 7 to 8 parity bits on other checks"};
+  Sweep m1{"weight 1, 7 to 8 parity bits on other checks"};
+  Sweep m2{"weight 2, 7 to 8 parity bits on other checks"};
+  Sweep h0{"weight 0, 16 to 64 parity bits"};
+  Sweep h1{"weight 1, 16 to 64 parity bits"};
+  Sweep h2{"weight 2, 16 to 64 parity bits"};
+  Sweep *apart_sweeps[] = {&m0, &m1, &m2};
+  Sweep *many_sweeps[]  = {&h0, &h1, &h2};
   std::mt19937 heavy(29);
   for (int n = 0; n < kParityPatterns; ++n) {
     const Background &b = bgs[n % bgs.size()];
@@ -633,6 +698,21 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
       if (weight == 3) continue;
       run_pattern(*three_shared[weight - 1], b, shared_pattern(heavy, b, weight, 3), trial_cmp, trial_agree, false);
       run_pattern(*four_shared[weight - 1], b, shared_pattern(heavy, b, weight, 4), trial_cmp, trial_agree, false);
+    }
+  }
+
+  // More wrong parity bits than SUPPORT_LIMIT allows for: 7 or 8 away from
+  // the wrong information bits, or 16 to 64 anywhere
+  std::mt19937 apart(31);
+  for (int n = 0; n < kParityPatterns; ++n) {
+    const Background &b = bgs[n % bgs.size()];
+    for (int weight = 0; weight <= 2; ++weight) {
+      Pattern p = info_pattern(apart, b, weight);
+      Pattern q = p;
+      add_parity_apart(apart, p, 7 + n % 2);
+      add_parity(apart, q, 0, 16 + static_cast<int>(apart() % 49));
+      run_pattern(*apart_sweeps[weight], b, p, trial_cmp, trial_agree, false);
+      run_pattern(*many_sweeps[weight], b, q, trial_cmp, trial_agree, false);
     }
   }
 
@@ -657,18 +737,24 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
   report(t1, 100.0);
   report(t2, 100.0);
   report(f1, 100.0);
-  report(f2);
+  report(f2, 100.0);
+  report(m0, 100.0);
+  report(m1, 100.0);
+  report(m2, 100.0);
+  report(h0, 100.0);
+  report(h1, 100.0);
+  report(h2, 100.0);
   std::printf("candidates ranked ahead of the applied one, mean by bias:");
   for (size_t k = 0; k < sizeof(kBiasSweep) / sizeof(int); ++k)
     std::printf(" %d:%.3f", kBiasSweep[k], static_cast<double>(g_ahead[k]) / std::max(1L, g_ranked));
   std::printf("\n");
   std::printf("trials' double-error solutions equal BM on %d of %d syndromes\n", trial_agree, trial_cmp);
   check(trial_cmp > 0 && trial_agree == trial_cmp, "trials' closed forms equal BM");
-  std::printf("least unsatisfied count of an unsupported false candidate ranked ahead of the right one: %d, so "
+  std::printf("least unsatisfied count of an unsupported false trial ranked ahead of the right candidate: %d, so "
               "none of them is admitted with CHECK_LIMIT up to %d\n",
               g_false_ahead, g_false_ahead - 1);
-  std::printf("supported false candidates ranked ahead of the right one: %ld\n", g_supported_ahead);
-  check(g_supported_ahead == 0, "no supported false candidate ranked ahead of the right one");
+  std::printf("supported false trials ranked ahead of the right candidate: %ld\n", g_supported_ahead);
+  check(g_supported_ahead == 0, "no supported false trial ranked ahead of the right candidate");
 }
 
 // ============================================================================
@@ -691,9 +777,11 @@ constexpr HopelessKind kHopeless[] = {
 constexpr int kHopelessKinds = sizeof(kHopeless) / sizeof(kHopeless[0]);
 
 struct HopelessTally {
-  int delivered = 0;
-  int bch_only  = 0;
-  std::vector<std::pair<int, int>> missed;   // sector and |U| of each delivered as corrected
+  int closed   = 0;         // delivered as corrected by the closed form
+  int trial    = 0;         // delivered as corrected by a trial
+  int bch_only = 0;
+  int least_u  = 1 << 30;   // least |U| of a closed-form delivery
+  std::vector<std::pair<int, int>> trials;   // sector and |U| of each delivered by a trial
 };
 
 // Every second sector of every kind, from the worker's own seeds
@@ -713,9 +801,14 @@ void hopeless_worker(const std::vector<Background> &bgs, int worker, uint32_t se
       OuterResult r;
       azr::outer_decode(llr.data(), g_bias, g_limit, r);
       tally[k].bch_only += !r.ranked.empty();
-      if (r.bch == 1 || r.bch == 2) {
-        ++tally[k].delivered;
-        tally[k].missed.push_back({n, r.unsatisfied});
+      const azr::OuterCandidate *c = applied_candidate(r);
+      if (!c) continue;
+      if (c->trial == azr::kPairTrial) {
+        ++tally[k].closed;
+        tally[k].least_u = std::min(tally[k].least_u, r.unsatisfied);
+      } else {
+        ++tally[k].trial;
+        tally[k].trials.push_back({n, r.unsatisfied});
       }
     }
   }
@@ -733,18 +826,24 @@ void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
     const HopelessKind &kind = kHopeless[k];
     HopelessTally t;
     for (int w = 0; w < 2; ++w) {
-      t.delivered += tally[w][k].delivered;
+      t.closed += tally[w][k].closed;
+      t.trial += tally[w][k].trial;
       t.bch_only += tally[w][k].bch_only;
-      t.missed.insert(t.missed.end(), tally[w][k].missed.begin(), tally[w][k].missed.end());
+      t.least_u = std::min(t.least_u, tally[w][k].least_u);
+      t.trials.insert(t.trials.end(), tally[w][k].trials.begin(), tally[w][k].trials.end());
     }
-    std::sort(t.missed.begin(), t.missed.end());
-    for (const auto &m : t.missed)
-      std::printf("miss  hopeless sector %d (|U| %d) delivered as corrected\n", m.first, m.second);
+    std::sort(t.trials.begin(), t.trials.end());
+    for (const auto &m : t.trials)
+      std::printf("miss  hopeless sector %d (|U| %d) delivered as corrected by a trial\n", m.first, m.second);
+    const int delivered = t.closed + t.trial;
     std::printf("hopeless sectors (DR-10), %d to %d wrong bits in %s: %d of %d delivered as corrected (%.2f %%), "
-                "%d of %d (%.1f %%) would be by the BCH syndromes alone\n",
-                kind.least, kind.most, kind.where, t.delivered, kind.sectors, 100.0 * t.delivered / kind.sectors,
-                t.bch_only, kind.sectors, 100.0 * t.bch_only / kind.sectors);
-    check(t.delivered == 0, "no hopeless sector delivered as corrected");
+                "%d by the closed form (%.2f %%, measured only",
+                kind.least, kind.most, kind.where, delivered, kind.sectors, 100.0 * delivered / kind.sectors,
+                t.closed, 100.0 * t.closed / kind.sectors);
+    if (t.closed) std::printf(", least |U| %d", t.least_u);
+    std::printf("), %d by a trial; %d of %d (%.1f %%) have a candidate\n", t.trial, t.bch_only, kind.sectors,
+                100.0 * t.bch_only / kind.sectors);
+    check(t.trial == 0, "no hopeless sector delivered as corrected by a trial");
   }
   std::printf("hopeless sectors: %.2f s\n", seconds_since(t0));
 }
@@ -794,16 +893,11 @@ Background coset_background(int magnitude) {
 
 // Candidates' acceptance against full recounts of the word. A position has
 // k of its four checks in U exactly when flipping it alone changes the count
-// by 4 - 2k. A check outside U is explained for the pair and single
-// candidates when flipping one of the parity bits on it alone does not add
-// to the count, so that parity bit has two of its other three checks in U.
-bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
+// by 4 - 2k.
+bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int limit) {
   std::vector<uint8_t> word(kN);
   for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
   const int before = azr::ldpc_unsatisfied(word.data());
-  std::vector<int> hard(word.begin(), word.end());
-  std::vector<int> u;
-  azr::ldpc_unsatisfied_set(hard.data(), u);
   auto flip_change = [&](int v) {
     std::vector<uint8_t> single = word;
     single[v] ^= 1;
@@ -814,26 +908,24 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
     bool supported = true;
     for (int i = 0; i < c.count; ++i) {
       w[c.pos[i]] ^= 1;
-      int explained = (4 - flip_change(c.pos[i])) / 2;
-      int checks[4];
-      azr::ldpc_position_checks(c.pos[i], checks);
-      for (int k = 0; c.trial == azr::kPairTrial && k < 4; ++k) {
-        if (std::binary_search(u.begin(), u.end(), checks[k])) continue;
-        bool found = false;
-        for (int q : azr::ldpc_parity_on_check(checks[k])) found = found || flip_change(q) <= 0;
-        explained += found;
-      }
-      supported &= explained >= 3;
+      supported &= (4 - flip_change(c.pos[i])) / 2 >= azr::kSupportChecks;
     }
     std::vector<int> hd(w.begin(), w.end());
     int s1 = 0;
     int s3 = 0;
     azr::bch_syndromes(hd.data(), s1, s3);
-    const int  left = azr::ldpc_unsatisfied(w.data());
-    const bool ok   = s1 == 0 && s3 == 0 && (left <= g_limit || (supported && left <= azr::kSupportLimit));
-    if (ok != c.accepted || supported != c.supported || left != c.unsatisfied) return false;
+    const int  left   = azr::ldpc_unsatisfied(w.data());
+    const bool zero   = s1 == 0 && s3 == 0;
+    const bool closed = c.trial == azr::kPairTrial;
+    const bool ok = zero && (closed || left <= limit || (supported && left <= azr::kSupportLimit));
+    if (ok != c.accepted || zero != c.syndromes_zero || supported != c.supported || left != c.unsatisfied)
+      return false;
   }
   return true;
+}
+
+bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
+  return acceptance_matches(llr, r, g_limit);
 }
 
 // Block columns of the information part with an even count in every layer
@@ -907,7 +999,8 @@ void test_wrong_codeword() {
 
 // A false weight-3 trial of three correct bits at |LLR| 1 ranks ahead of the
 // right strong pair, and nine wrong parity bits, one on each of nine checks of
-// the triple, give both of them support. Both counts exceed SUPPORT_LIMIT.
+// the triple, give both of them support. The trial's count exceeds
+// SUPPORT_LIMIT, so the pair is applied.
 void test_weak_triple(std::mt19937 &rng) {
   const int bias = 192;
   const std::vector<int> pair = {1000, 20000};
@@ -983,14 +1076,15 @@ void test_weak_triple(std::mt19937 &rng) {
         "weak triple ranked first, supported, 38 checks left");
   check(right >= 0 && r.ranked[right].supported && r.ranked[right].unsatisfied == 36,
         "strong pair supported, 36 checks left");
-  check(r.bch == 3 && r.count == 0, "weak triple and strong pair both above SUPPORT_LIMIT, BCH 3");
+  check(lead >= 0 && !r.ranked[lead].accepted && r.bch == 2 && applied(r) == pair,
+        "weak triple above SUPPORT_LIMIT rejected, strong pair applied");
   check(acceptance_matches(llr, r), "acceptance equals a full recount (weak triple)");
 }
 
-// Five wrong information bits that form a BCH codeword zero both syndromes
-// and leave 20 checks in U. The rule accepts the empty candidate, so the
-// sector leaves with OUT 1 and five wrong bits, as a converged wrong codeword
-// would. The check is that the model follows the rule.
+// Five wrong information bits that form a BCH codeword zero both syndromes.
+// The rule accepts the empty candidate, so the sector leaves with OUT 1 and
+// five wrong bits, as a converged wrong codeword would. The check is that
+// the model follows the rule.
 void test_weight5_codeword() {
   const std::vector<int> e = {8032, 8459, 9722, 14629, 25736};
   int s1 = 0;
@@ -1008,7 +1102,7 @@ void test_weight5_codeword() {
               "OUT %d BCH %d, %d corrected, leaves with %d wrong bits\n",
               r.s1, r.s3, r.unsatisfied, out, r.bch, r.count, wrong);
   check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied == 20 && r.bch == 1 && r.count == 0,
-        "weight-5 BCH codeword: empty candidate accepted within SUPPORT_LIMIT, OUT 1, BCH 1");
+        "weight-5 BCH codeword: empty candidate accepted, OUT 1, BCH 1");
 }
 
 void test_corners(std::mt19937 &rng) {
@@ -1044,15 +1138,14 @@ void test_corners(std::mt19937 &rng) {
     Pattern seven;
     add_parity(draw, seven, 0, 7);
     const std::vector<int> many = word_llr(b, seven);
-    azr::outer_decode(many.data(), g_bias, g_limit, r);
-    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > azr::kSupportLimit && r.bch == 3 && r.count == 0,
-          "zero syndromes above SUPPORT_LIMIT and CHECK_LIMIT leave with BCH 3");
-    check(acceptance_matches(many, r), "acceptance equals a full recount (seven parity bits)");
-    azr::outer_decode(many.data(), g_bias, r.unsatisfied, r);
-    check(r.bch == 1 && r.count == 0, "zero syndromes within a CHECK_LIMIT above SUPPORT_LIMIT leave with BCH 1");
+    azr::outer_decode(many.data(), g_bias, 0, r);
+    check(r.s1 == 0 && r.s3 == 0 && r.unsatisfied > azr::kSupportLimit && r.bch == 1 && r.count == 0,
+          "zero syndromes above SUPPORT_LIMIT leave with BCH 1 at CHECK_LIMIT 0");
+    check(acceptance_matches(many, r, 0), "acceptance equals a full recount (seven parity bits)");
   }
 
-  // Support: a wrong information bit with wrong parity bits on its checks
+  // A wrong information bit with wrong parity bits on one to three of its
+  // checks, corrected by the closed form whatever its support
   {
     const Background b = coset_background(100);
     const int wrong = 4321;
@@ -1067,25 +1160,24 @@ void test_corners(std::mt19937 &rng) {
     azr::outer_decode(llr.data(), g_bias, 0, r);
     check(r.unsatisfied == 6 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
               r.ranked[0].supported && r.ranked[0].unsatisfied == 4,
-          "position with three checks in U is supported, corrected at CHECK_LIMIT 0");
-    check(acceptance_matches(llr, r), "acceptance equals a full recount (supported)");
+          "single with three checks in U supported, corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r, 0), "acceptance equals a full recount (three checks in U)");
     llr = word_llr(b, two);
     azr::outer_decode(llr.data(), g_bias, 0, r);
     check(r.unsatisfied == 8 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
-              r.ranked[0].supported && r.ranked[0].unsatisfied == 8,
-          "single candidate with two checks in U is supported, corrected at CHECK_LIMIT 0");
-    check(acceptance_matches(llr, r), "acceptance equals a full recount (two checks)");
+              !r.ranked[0].supported && r.ranked[0].unsatisfied == 8,
+          "single with two checks in U unsupported, corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r, 0), "acceptance equals a full recount (two checks in U)");
     llr = word_llr(b, three);
     azr::outer_decode(llr.data(), g_bias, 0, r);
     check(r.unsatisfied == 10 && r.bch == 2 && applied(r) == std::vector<int>{wrong} && !r.ranked.empty() &&
-              r.ranked[0].supported && r.ranked[0].unsatisfied == 12,
-          "single candidate with one check in U and three explained is supported");
-    check(acceptance_matches(llr, r), "acceptance equals a full recount (three explained)");
+              !r.ranked[0].supported && r.ranked[0].unsatisfied == 12,
+          "single with one check in U unsupported, corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r, 0), "acceptance equals a full recount (one check in U)");
   }
 
   // Two wrong information bits with all their checks shared: eight wrong
-  // parity bits leave 32 checks after the right correction, above
-  // SUPPORT_LIMIT, so only the count admits it
+  // parity bits leave 32 checks after the right correction
   {
     const Background b = coset_background(100);
     std::mt19937 draw(19);
@@ -1095,13 +1187,37 @@ void test_corners(std::mt19937 &rng) {
       if (v < kK) info.push_back(v);
     std::sort(info.begin(), info.end());
     const std::vector<int> llr = word_llr(b, four);
-    azr::outer_decode(llr.data(), g_bias, 31, r);
-    check(r.unsatisfied == 24 && r.bch == 3 && r.count == 0 && !r.ranked.empty() && r.ranked[0].supported &&
+    azr::outer_decode(llr.data(), g_bias, 0, r);
+    check(r.unsatisfied == 24 && r.bch == 2 && applied(r) == info && !r.ranked.empty() && !r.ranked[0].supported &&
               r.ranked[0].unsatisfied == 32,
-          "supported pair above SUPPORT_LIMIT needs the count");
-    check(acceptance_matches(llr, r), "acceptance equals a full recount (above SUPPORT_LIMIT)");
-    azr::outer_decode(llr.data(), g_bias, 32, r);
-    check(r.bch == 2 && applied(r) == info, "check limit is inclusive");
+          "pair with 32 checks left corrected at CHECK_LIMIT 0");
+    check(acceptance_matches(llr, r, 0), "acceptance equals a full recount (four shared checks)");
+  }
+
+  // Weight 3 with s1 = 0 and two shared checks on each wrong bit: only
+  // trials, unsupported, 24 checks left after the right one
+  {
+    const Background b = coset_background(100);
+    std::mt19937 draw(23);
+    std::vector<int> three;
+    while (three.empty()) {
+      const std::vector<int> two = random_positions(draw, 2);
+      const int third = azr::outer_position(element(two[0]) ^ element(two[1]));
+      if (third != kNoPos && third > 20 && two[0] > 20) three = {two[0], two[1], third};
+    }
+    Pattern p{three, {5, 100, 100}};
+    add_parity(draw, p, 2, 0);
+    std::sort(three.begin(), three.end());
+    const std::vector<int> llr = word_llr(b, p);
+    azr::outer_decode(llr.data(), g_bias, 24, r);
+    const azr::OuterCandidate *c = applied_candidate(r);
+    check(r.s1 == 0 && r.unsatisfied == 24 && r.bch == 2 && applied(r) == three && c && c->trial != azr::kPairTrial &&
+              !c->supported && c->unsatisfied == 24,
+          "unsupported trial with 24 checks left accepted at CHECK_LIMIT 24");
+    check(acceptance_matches(llr, r, 24), "acceptance equals a full recount (trial at the limit)");
+    azr::outer_decode(llr.data(), g_bias, 23, r);
+    check(r.bch == 3 && r.count == 0, "same trial rejected at CHECK_LIMIT 23");
+    check(acceptance_matches(llr, r, 23), "acceptance equals a full recount (trial above the limit)");
   }
 
   // Wrong information bits with two of their checks on wrong parity bits
@@ -1232,6 +1348,124 @@ void test_corners(std::mt19937 &rng) {
 }
 
 // ============================================================================
+// Wrong parity bits beyond SUPPORT_LIMIT
+// ============================================================================
+
+struct Example {
+  const char      *name;
+  std::vector<int> info;      // wrong information bits, ascending
+  std::vector<int> parity;    // wrong LDPC parity bits
+  std::vector<int> checks;    // checks of the information bits, in order
+  std::vector<int> shared;    // check of each parity bit shared with an information bit, or -1
+  int              u;         // |U|
+  int              left;      // checks left by the closed form
+  int              bch;
+};
+
+const Example kExamples[] = {
+    {"weight one, seven parity bits on other checks",
+     {20504},
+     {33419, 33709, 34568, 34760, 34823, 36665, 36823},
+     {709, 1933, 2787, 3666},
+     {-1, -1, -1, -1, -1, -1, -1},
+     32, 28, 2},
+    {"weight zero, seven parity bits",
+     {},
+     {33780, 34079, 34725, 35128, 35375, 36030, 36751},
+     {},
+     {-1, -1, -1, -1, -1, -1, -1},
+     28, 28, 1},
+    {"weight two, every check shared",
+     {9091, 11084},
+     {35191, 36129, 35803, 33119, 34987, 35717, 36106, 34810},
+     {325, 1003, 1712, 2677, 282, 1062, 2468, 3113},
+     {325, 1003, 1712, 2677, 282, 1062, 2468, 3113},
+     24, 32, 2},
+};
+
+// Checks an example's placement: the listed checks of its information bits,
+// and for every parity bit the one check it shares with them, or none
+bool example_placed(const Example &e) {
+  std::vector<int> info_checks;
+  for (int v : e.info) {
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    info_checks.insert(info_checks.end(), checks, checks + 4);
+  }
+  bool ok = info_checks == e.checks;
+  for (size_t i = 0; i < e.parity.size(); ++i) {
+    int checks[4];
+    azr::ldpc_position_checks(e.parity[i], checks);
+    int common = 0;
+    int which  = -1;
+    for (int c : checks) {
+      if (std::find(info_checks.begin(), info_checks.end(), c) == info_checks.end()) continue;
+      ++common;
+      which = c;
+    }
+    ok = ok && e.parity[i] >= kK && (e.shared[i] < 0 ? common == 0 : common == 1 && which == e.shared[i]);
+  }
+  return ok;
+}
+
+void test_examples() {
+  auto t0 = std::chrono::steady_clock::now();
+  for (const Example &e : kExamples) {
+    char what[160];
+    std::snprintf(what, sizeof(what), "%s: positions on the stated checks", e.name);
+    check(example_placed(e), what);
+
+    // Outer decoder alone, wrong information bits weak and strong, at
+    // CHECK_LIMIT 0 and its reset value
+    const Background b = coset_background(100);
+    int right = 0;
+    int runs  = 0;
+    for (int magnitude : {1, 12, 60, 127}) {
+      for (int limit : {0, g_limit}) {
+        Pattern p;
+        p.pos = e.info;
+        p.pos.insert(p.pos.end(), e.parity.begin(), e.parity.end());
+        p.mag.assign(p.pos.size(), magnitude);
+        const std::vector<int> llr = word_llr(b, p);
+        OuterResult r;
+        azr::outer_decode(llr.data(), g_bias, limit, r);
+        const azr::OuterCandidate *c = applied_candidate(r);
+        const bool ok = r.unsatisfied == e.u && (e.bch != 1 || (r.s1 == 0 && r.s3 == 0)) && r.bch == e.bch &&
+                        applied(r) == e.info && c && c->trial == azr::kPairTrial && c->unsatisfied == e.left &&
+                        acceptance_matches(llr, r, limit);
+        ++runs;
+        right += ok;
+        if (!ok)
+          std::printf("miss  %s, |LLR| %d, CHECK_LIMIT %d: |U| %d, BCH %d, %d corrected\n", e.name, magnitude, limit,
+                      r.unsatisfied, r.bch, r.count);
+      }
+    }
+    std::printf("example %s: |U| %d, closed form leaves %d, BCH %d expected, %d of %d outer decodings right\n", e.name,
+                e.u, e.left, e.bch, right, runs);
+    std::snprintf(what, sizeof(what), "%s: outer decoder gives BCH %d with the closed form", e.name, e.bch);
+    check(right == runs, what);
+
+    // Whole model: LDPC register 0x00001921 (NORM 1, CAP_FIRST 2, GI_LIMIT 1),
+    // ADAPT at reset, LLR mode 2, the positions written inverted at 24 dB
+    std::vector<int> inverted = e.info;
+    inverted.insert(inverted.end(), e.parity.begin(), e.parity.end());
+    const std::vector<Background> sectors = channel_sectors(24.0, 0x00001921u, g_bias, 2, 41, inverted);
+    for (size_t n = 0; n < sectors.size(); ++n) {
+      const Background &s = sectors[n];
+      const bool data = std::equal(s.data.begin(), s.data.end(), s.cw.begin());
+      std::printf("example %s, sector %zu at 24 dB: OUT %d RSN %d BCH %d GI %d ITERS %d CORR", e.name, n, s.out, s.rsn,
+                  s.bch, s.gi, s.iters);
+      for (int q : s.corr) std::printf(" %d", q);
+      std::printf("%s, information word %s\n", s.converged ? ", converged" : "", data ? "right" : "wrong");
+      std::snprintf(what, sizeof(what), "%s: whole model leaves with OUT 1, BCH %d, the wrong bits in CORR", e.name,
+                    e.bch);
+      check(!s.converged && s.out == 1 && s.bch == e.bch && s.corr == e.info && data, what);
+    }
+  }
+  std::printf("examples: %.2f s\n", seconds_since(t0));
+}
+
+// ============================================================================
 // Check limit over unconverged sectors
 // ============================================================================
 
@@ -1250,12 +1484,13 @@ struct OperatingPoint {
 
 constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
 // The reset value of CHECK_LIMIT stays this many checks, those of one more
-// wrongly flipped bit, below the least count at which a false correction
-// was admitted
+// wrongly flipped bit, below the least count at which a false trial was
+// admitted
 constexpr int kLimitMargin = 4;
 
-// Acceptance rules measured: the specified one (count within the limit or
-// every position supported) and each of its two tests alone
+// Trial tests measured: the specified one (count within the limit or every
+// position supported) and each of its two tests alone. The closed form is
+// accepted under every one.
 enum Rule { kSpecified, kCountAlone, kSupportAlone, kRules };
 
 // States a sector can hand to the outer decoder: the end of a global
@@ -1267,10 +1502,12 @@ const char *const kKindName[kKinds] = {"global iteration", "Le_det alone", "firs
 struct LimitCandidate {
   int  unsatisfied = 0;
   bool supported   = false;
+  bool closed      = false;   // empty, single or pair
   bool right       = false;
 };
 
 bool accepts(const LimitCandidate &c, int rule, int limit) {
+  if (c.closed) return true;
   const bool by_support = c.supported && c.unsatisfied <= azr::kSupportLimit;
   if (rule == kCountAlone) return c.unsatisfied <= limit;
   if (rule == kSupportAlone) return by_support;
@@ -1294,11 +1531,12 @@ struct LimitTally {
   long with_cands  = 0;   // states with a candidate zeroing both syndromes
   double u_sum     = 0;   // sum of |U| over the states
   long by_gi[azr::kGiMax][2] = {};   // states and correctable states per global iteration
-  long rejected[kRules][kLimitMax + 1] = {};
-  long admitted[kRules][kLimitMax + 1] = {};
-  long right[kRules][kLimitMax + 1]    = {};
-  long false_supported = 0;       // states with a supported false candidate
-  std::vector<int> false_least;   // least unsatisfied count of an unsupported false candidate per state
+  long rejected[kRules][kLimitMax + 1]     = {};
+  long false_closed[kRules][kLimitMax + 1] = {};   // false closed form applied
+  long false_trial[kRules][kLimitMax + 1]  = {};   // false trial applied
+  long right[kRules][kLimitMax + 1]        = {};
+  long false_supported = 0;       // states with a supported false trial
+  std::vector<int> false_least;   // least unsatisfied count of an unsupported false trial per state
 
   void add(const LimitTally &p) {
     sectors += p.sectors;
@@ -1312,7 +1550,8 @@ struct LimitTally {
     for (int rule = 0; rule < kRules; ++rule) {
       for (int l = 0; l <= kLimitMax; ++l) {
         rejected[rule][l] += p.rejected[rule][l];
-        admitted[rule][l] += p.admitted[rule][l];
+        false_closed[rule][l] += p.false_closed[rule][l];
+        false_trial[rule][l] += p.false_trial[rule][l];
         right[rule][l] += p.right[rule][l];
       }
     }
@@ -1348,7 +1587,7 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
     shown("right correction rejected", sample.cands[sample.correct]);
   for (const auto &c : sample.cands) {
     if (!accepts(c, kSpecified, g_limit)) continue;
-    if (!c.right) shown("false correction admitted", c);
+    if (!c.right && !c.closed) shown("false trial admitted", c);
     break;
   }
 
@@ -1361,7 +1600,7 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
   int  least     = 1 << 30;
   bool supported = false;
   for (const auto &c : sample.cands) {
-    if (c.right) continue;
+    if (c.right || c.closed) continue;
     if (c.supported) supported = true;
     else least = std::min(least, c.unsatisfied);
   }
@@ -1372,7 +1611,7 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
       if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], rule, limit)) ++t.rejected[rule][limit];
       for (const auto &c : sample.cands) {
         if (!accepts(c, rule, limit)) continue;
-        ++(c.right ? t.right : t.admitted)[rule][limit];
+        ++(c.right ? t.right : c.closed ? t.false_closed : t.false_trial)[rule][limit];
         break;
       }
     }
@@ -1400,7 +1639,7 @@ void measure(LimitTally &t, const int *llr, const std::vector<uint8_t> &cw, cons
     // ranks ahead of the trial at an equal score
     const bool right = pos == errors;
     if (right && sample.correct < 0) sample.correct = static_cast<int>(sample.cands.size());
-    sample.cands.push_back({c.unsatisfied, c.supported, right});
+    sample.cands.push_back({c.unsatisfied, c.supported, c.trial == azr::kPairTrial, right});
   }
   tally(t, sample, kind, g);
 }
@@ -1485,10 +1724,13 @@ void print_kind(const LimitTally &t, int kind) {
               "correction among them\n",
               kKindName[kind], t.states, t.states ? t.u_sum / t.states : 0.0, t.with_cands, t.correctable);
   std::printf("    at CHECK_LIMIT %d: specified rule %ld right corrections applied, %ld rejected, %ld false corrections "
-              "admitted; count alone %ld admitted; support alone %ld admitted\n",
-              g_limit, t.right[kSpecified][g_limit], t.rejected[kSpecified][g_limit], t.admitted[kSpecified][g_limit],
-              t.admitted[kCountAlone][g_limit], t.admitted[kSupportAlone][g_limit]);
-  std::printf("    states with a supported false candidate, whatever its count: %ld\n", t.false_supported);
+              "admitted (%ld closed form, measured only, %ld trial); false trials admitted by the count alone %ld, "
+              "by support alone %ld\n",
+              g_limit, t.right[kSpecified][g_limit], t.rejected[kSpecified][g_limit],
+              t.false_closed[kSpecified][g_limit] + t.false_trial[kSpecified][g_limit],
+              t.false_closed[kSpecified][g_limit], t.false_trial[kSpecified][g_limit],
+              t.false_trial[kCountAlone][g_limit], t.false_trial[kSupportAlone][g_limit]);
+  std::printf("    states with a supported false trial, whatever its count: %ld\n", t.false_supported);
 }
 
 void test_check_limit(const OperatingPoint &op) {
@@ -1512,9 +1754,9 @@ void test_check_limit(const OperatingPoint &op) {
   const LimitTally &t = kinds[kGlobal];
 
   // Largest limit at and below which the specified rule admits no false
-  // correction in any kind of state
+  // trial in any kind of state
   int safe = -1;
-  while (safe < kLimitMax && all.admitted[kSpecified][safe + 1] == 0) ++safe;
+  while (safe < kLimitMax && all.false_trial[kSpecified][safe + 1] == 0) ++safe;
   const int least_false = all.false_least.empty() ? -1 : *std::min_element(all.false_least.begin(), all.false_least.end());
 
   std::printf("check limit at %.2f dB, density %.2f, llr_units %.1f, LDPC %04x, %s%ld sectors", op.snr, op.density,
@@ -1528,24 +1770,27 @@ void test_check_limit(const OperatingPoint &op) {
     for (int g = 0; g < azr::kGiMax; ++g)
       if (t.by_gi[g][0]) std::printf(" %d:%ld/%ld", g + 1, t.by_gi[g][0], t.by_gi[g][1]);
     std::printf("\n");
-    std::printf("  by CHECK_LIMIT over global iteration states, specified rule (count within the limit, or every "
-                "position supported and at most %d), then the count alone\n",
+    std::printf("  by CHECK_LIMIT over global iteration states, trials by the specified rule (count within the limit, "
+                "or every position supported and at most %d), then by the count alone; false admissions split into "
+                "closed form and trial\n",
                 azr::kSupportLimit);
-    std::printf("  limit   right applied   right rejected   false admitted   |   right applied   right rejected   false admitted\n");
+    std::printf("  limit   right applied   right rejected   false closed   false trial   |   right applied   right "
+                "rejected   false closed   false trial\n");
     for (int l : {0, 1, 2, 3, 4, 5, 6, 7, 8, 10, 12, 14, 16, 20, 24, 32, 48, 64, 128, 255})
-      std::printf("  %5d   %13ld   %14ld   %14ld   |   %13ld   %14ld   %14ld\n", l, t.right[kSpecified][l],
-                  t.rejected[kSpecified][l], t.admitted[kSpecified][l], t.right[kCountAlone][l],
-                  t.rejected[kCountAlone][l], t.admitted[kCountAlone][l]);
+      std::printf("  %5d   %13ld   %14ld   %12ld   %11ld   |   %13ld   %14ld   %12ld   %11ld\n", l,
+                  t.right[kSpecified][l], t.rejected[kSpecified][l], t.false_closed[kSpecified][l],
+                  t.false_trial[kSpecified][l], t.right[kCountAlone][l], t.rejected[kCountAlone][l],
+                  t.false_closed[kCountAlone][l], t.false_trial[kCountAlone][l]);
     print_kind(t, kGlobal);
   }
   print_kind(kinds[kDetOnly], kDetOnly);
   print_kind(kinds[kOneIteration], kOneIteration);
-  std::printf("  largest limit at which the specified rule admits no false correction: %d (least count of an "
-              "unsupported false candidate %d)\n",
+  std::printf("  largest limit at which the specified rule admits no false trial: %d (least count of an "
+              "unsupported false trial %d)\n",
               safe, least_false);
   std::printf("check limit: %.1f s\n", seconds_since(t0));
   const int bound = std::min(safe + 1, g_false_ahead);
-  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false correction %d in these sectors%s, margin %d\n",
+  std::printf("  CHECK_LIMIT reset value %d, least count admitting a false trial %d in these sectors%s, margin %d\n",
               g_limit, bound, g_false_ahead < (1 << 30) ? " and the pattern sweeps" : "", kLimitMargin);
   if (!op.early_only) check(t.unconverged >= op.sectors, "enough unconverged sectors for the check limit");
   else check(t.sectors >= op.sectors, "enough sectors for the Le_det and one-iteration states");
@@ -1554,10 +1799,10 @@ void test_check_limit(const OperatingPoint &op) {
     char what[160];
     std::snprintf(what, sizeof(what), "%s: states measured", kKindName[k]);
     check(kinds[k].states > 0, what);
-    std::snprintf(what, sizeof(what), "%s: no false correction admitted at the CHECK_LIMIT reset value", kKindName[k]);
-    check(kinds[k].admitted[kSpecified][g_limit] == 0, what);
+    std::snprintf(what, sizeof(what), "%s: no false trial admitted at the CHECK_LIMIT reset value", kKindName[k]);
+    check(kinds[k].false_trial[kSpecified][g_limit] == 0, what);
   }
-  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false count");
+  check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false trial count");
 }
 
 // ============================================================================
@@ -1680,6 +1925,7 @@ int main(int argc, char **argv) {
     test_field(rng);
     test_bm(rng);
     test_corners(rng);
+    test_examples();
 
     // Backgrounds: converged at the waterfall, and unconverged after one iteration
     std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
