@@ -461,30 +461,33 @@ sum of \|r_v\| over its positions, plus ``BCH_BIAS`` for a candidate of three
 positions. Candidates are ranked by score, then the pair (and the empty or
 single candidate) ahead of trials, then trials in list order.
 
-The closed-form candidate (empty, single or pair) is the only pattern of
-weight two or less with the word's syndromes, so it is accepted as it is.
-A trial needs the LDPC checks as well. Its unsatisfied count is the number
-of LDPC checks that d with the trial's positions flipped leaves
-unsatisfied. It equals \|U\| plus a term for every check that an odd
-number of the trial's positions touch, which is +1 when the check is not in
-U and -1 when it is. A position is supported when at least three of its
-four checks are in U. A trial is accepted when it zeroes both BCH syndromes
-and either its unsatisfied count is at most ``CHECK_LIMIT``, or every one
-of its positions is supported and its unsatisfied count is at most
-SUPPORT_LIMIT (24). In rank order, the first accepted candidate is applied.
-The sector then leaves with OUT 1 and BCH 2 (BCH 1 for the empty
-candidate), and its corrected positions in CORR in ascending order. When no
-candidate is accepted, it leaves as failed with OUT 2 and BCH 3,
+The unsatisfied count of a candidate is the number of LDPC checks that d
+with the candidate's positions flipped leaves unsatisfied. It equals \|U\|
+plus a term for every check that an odd number of the candidate's
+positions touch, which is +1 when the check is not in U and -1 when it is.
+A position is supported when at least three of its four checks are in U. A
+candidate passes the LDPC test when it zeroes both BCH syndromes and either
+its unsatisfied count is at most ``CHECK_LIMIT``, or every one of its
+positions is supported and its unsatisfied count is at most SUPPORT_LIMIT
+(24).
+
+In rank order, the first candidate that passes the LDPC test is applied.
+When none passes, the closed-form candidate (empty, single or pair) is
+applied if there is one. The sector then leaves with OUT 1 and BCH 2 (BCH 1
+for the empty candidate), and its corrected positions in CORR in ascending
+order. When nothing is applied, it leaves as failed with OUT 2 and BCH 3,
 uncorrected.
 
-Wrong LDPC parity bits are not covered by the BCH code and leave their
-checks unsatisfied whatever candidate is applied, so the closed form is
-taken however many of them there are. The same acceptance means that an
-unconverged sector with many wrong information bits whose syndromes happen
-to be those of a pattern of weight two or less in range is delivered with
-OUT 1 and that pattern corrected. A trial is taken only within the limits
-above, so a weight-three correction that leaves more than 24 unsatisfied
-checks is not applied.
+The closed form is the only pattern of weight two or less with the word's
+syndromes. Wrong LDPC parity bits are not covered by the BCH code and keep
+their checks unsatisfied whatever candidate is applied, so the closed form
+does not need the LDPC test, and it is applied however many parity bits are
+wrong unless a trial passes the test. A wrong closed form of a weight-three
+pattern is set aside in this way when the right trial passes the test, even
+when the closed form ranks first. An unconverged sector with many wrong
+information bits, in which no trial passes, is delivered with OUT 1 when
+its syndromes happen to be those of an in-range pattern of weight two or
+less.
 
 5.8 Erasure detection
 ---------------------

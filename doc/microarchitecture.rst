@@ -668,13 +668,15 @@ The confirmation pipeline then cancels checks that occur an even number of
 times among the candidate's 12 and counts the remaining checks outside U (a)
 and inside U (b). Alongside the cancellation, it marks the candidate
 supported when every position it holds has at least three of its four
-checks in U. The closed form (entry 0) is accepted when the sums of its
-elements and their cubes equal s1 and s3. A trial must also satisfy either
-\|U\| + a <= CHECK_LIMIT + b, or be supported with
-\|U\| + a <= 24 + b (SUPPORT_LIMIT). Every candidate goes through the
-confirmation, and the accepted one of least (score, entry) is the one that
-the ranked search of the specification applies, so no sort is needed. The
-entry is 0 for the closed form and 1 + t for trial t.
+checks in U. A candidate passes when the sums of its elements and their
+cubes equal s1 and s3 and either \|U\| + a <= CHECK_LIMIT + b, or it is
+supported with \|U\| + a <= 24 + b (SUPPORT_LIMIT). Every candidate goes
+through the confirmation, and the passing one of least (score, entry) is the
+one that the ranked search of the specification applies, so no sort is
+needed. The entry is 0 for the closed form and 1 + t for trial t. The
+closed form retires first, so when its syndromes match but it does not
+pass, it is held as a stand-in and the first passing trial replaces it
+whatever their scores.
 
 The read pass uses the syndrome unit of the LDPC end pass
 (``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and

@@ -328,9 +328,7 @@ module azr_outer_select
     k2_supported_q <= supported;
   end
 
-  // The closed form is the only pattern of weight two or less with these
-  // syndromes, so it needs no LDPC check. Wrong parity bits would otherwise
-  // reject it. A trial needs the count within the limit, or support.
+  // Count within the limit, or support of every position
   logic               k3_valid_q;
   logic               k3_live_q;
   logic               k3_syn_ok_q;
@@ -347,7 +345,8 @@ module azr_outer_select
   logic [U_COUNT_W:0] k3_support_allowed;
   logic               k3_in_limit;
   logic               k3_in_support;
-  logic               k3_confirmed;
+  logic               k3_checked;
+  logic               k3_standin;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -376,11 +375,16 @@ module azr_outer_select
   assign k3_support_allowed = (U_COUNT_W + 1)'(SUPPORT_LIMIT) + (U_COUNT_W + 1)'(k3_removed_q);
   assign k3_in_limit = k3_count <= k3_allowed;
   assign k3_in_support = k3_supported_q && (k3_count <= k3_support_allowed);
-  assign k3_confirmed = k3_valid_q && k3_live_q && k3_syn_ok_q
-      && (k3_closed_q || k3_in_limit || k3_in_support);
+  assign k3_checked = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
 
-  // Least key among the confirmed candidates
+  // Wrong parity bits can leave the right closed form past both limits, so
+  // it is held as the choice until a candidate passes the LDPC test. The
+  // closed form retires first.
+  assign k3_standin = k3_valid_q && k3_live_q && k3_syn_ok_q && k3_closed_q && !k3_checked;
+
+  // Least key among the checked candidates, else the closed form
   logic              best_found_q;
+  logic              best_standin_q;
   logic              best_empty_q;
   logic [ KEY_W-1:0] best_key_q;
   logic [ SLOTS-1:0] best_present_q;
@@ -390,19 +394,23 @@ module azr_outer_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_found_q   <= 1'b0;
+      best_standin_q <= 1'b0;
       best_empty_q   <= 1'b0;
       best_key_q     <= '0;
       best_present_q <= '0;
       best_pos_q     <= '0;
       retired_q      <= '0;
     end else if (start) begin
-      best_found_q <= 1'b0;
-      best_empty_q <= 1'b0;
-      retired_q    <= '0;
+      best_found_q   <= 1'b0;
+      best_standin_q <= 1'b0;
+      best_empty_q   <= 1'b0;
+      retired_q      <= '0;
     end else if (k3_valid_q) begin
       retired_q <= retired_q + 1'b1;
-      if (k3_confirmed && (!best_found_q || (k3_key_q < best_key_q))) begin
+      if ((k3_checked && (!best_found_q || best_standin_q || (k3_key_q < best_key_q)))
+          || (k3_standin && !best_found_q)) begin
         best_found_q   <= 1'b1;
+        best_standin_q <= k3_standin;
         best_empty_q   <= k3_empty_q;
         best_key_q     <= k3_key_q;
         best_present_q <= k3_present_q;
@@ -597,10 +605,20 @@ module azr_outer_select
       k3_valid_q && k3_live_q && k3_empty_q |-> k3_closed_q && (k3_present_q == '0))
   else $error("azr_outer_select: empty candidate outside the closed form");
 
-  // A closed form taken past both limits of a trial
-  c_closed_past_limits :
+  // Only the closed form stands in
+  a_standin_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      done && found && best_standin_q |-> best_key_q[CAND_W-1:0] == '0)
+  else $error("azr_outer_select: a trial applied without passing the LDPC test");
+
+  // The closed form held past both limits, and a checked trial taking over
+  // from it at a greater score
+  c_closed_standin :
+  cover property (@(posedge clk) disable iff (!rst_n) k3_standin && !aborted_q);
+
+  c_trial_over_closed :
   cover property (@(posedge clk) disable iff (!rst_n)
-      k3_confirmed && k3_closed_q && !k3_in_limit && !k3_in_support && !aborted_q);
+      k3_checked && best_standin_q && (k3_key_q > best_key_q) && !aborted_q);
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)

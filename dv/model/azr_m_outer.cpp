@@ -238,9 +238,13 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
     std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
     c.unsatisfied = static_cast<int>(left.size());
     c.syndromes_zero = c1 == 0 && c3 == 0;
-    c.accepted = c.syndromes_zero && (c.trial == kPairTrial || c.unsatisfied <= check_limit ||
-                                      (c.supported && c.unsatisfied <= kSupportLimit));
+    c.checked = c.syndromes_zero && (c.unsatisfied <= check_limit || (c.supported && c.unsatisfied <= kSupportLimit));
   }
+
+  // The closed form stands in when no candidate passes the LDPC test
+  const bool any_checked = std::any_of(cands.begin(), cands.end(), [](const OuterCandidate &c) { return c.checked; });
+  for (auto &c : cands)
+    c.accepted = c.checked || (!any_checked && c.trial == kPairTrial && c.syndromes_zero);
   out.ranked = cands;
 
   out.bch = 3;

@@ -44,7 +44,8 @@ struct OuterCandidate {
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
   bool supported      = false;    // every position has kSupportChecks checks in U
-  bool accepted       = false;    // syndromes zero, and for a trial within the limit or supported
+  bool checked        = false;    // syndromes zero, within the limit or supported within kSupportLimit
+  bool accepted       = false;    // checked, or the closed form when no candidate is checked
 };
 
 struct OuterResult {
@@ -60,9 +61,9 @@ struct OuterResult {
 };
 
 // Decodes an unconverged sector from its kN reported LLRs. The first ranked
-// candidate that zeroes both syndromes is applied, provided a trial also
-// leaves at most check_limit unsatisfied checks, or has all its positions
-// supported and leaves at most kSupportLimit.
+// candidate that zeroes both syndromes and either leaves at most check_limit
+// unsatisfied checks, or has all its positions supported and leaves at most
+// kSupportLimit, is applied. When there is none, the closed form is applied.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices

@@ -903,6 +903,8 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int l
     single[v] ^= 1;
     return azr::ldpc_unsatisfied(single.data()) - before;
   };
+  bool any_checked = false;
+  for (const auto &c : r.ranked) any_checked |= c.checked;
   for (const auto &c : r.ranked) {
     std::vector<uint8_t> w = word;
     bool supported = true;
@@ -916,9 +918,11 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int l
     azr::bch_syndromes(hd.data(), s1, s3);
     const int  left   = azr::ldpc_unsatisfied(w.data());
     const bool zero   = s1 == 0 && s3 == 0;
-    const bool closed = c.trial == azr::kPairTrial;
-    const bool ok = zero && (closed || left <= limit || (supported && left <= azr::kSupportLimit));
-    if (ok != c.accepted || zero != c.syndromes_zero || supported != c.supported || left != c.unsatisfied)
+    const bool closed  = c.trial == azr::kPairTrial;
+    const bool checked = zero && (left <= limit || (supported && left <= azr::kSupportLimit));
+    const bool ok      = checked || (!any_checked && closed && zero);
+    if (checked != c.checked || ok != c.accepted || zero != c.syndromes_zero || supported != c.supported ||
+        left != c.unsatisfied)
       return false;
   }
   return true;
@@ -1488,9 +1492,9 @@ constexpr int kLimitMax    = 255;   // CHECK_LIMIT is 8 bits
 // admitted
 constexpr int kLimitMargin = 4;
 
-// Trial tests measured: the specified one (count within the limit or every
-// position supported) and each of its two tests alone. The closed form is
-// accepted under every one.
+// LDPC tests measured: the specified one (count within the limit or every
+// position supported) and each of its two tests alone. Under every one the
+// closed form is applied when no candidate passes.
 enum Rule { kSpecified, kCountAlone, kSupportAlone, kRules };
 
 // States a sector can hand to the outer decoder: the end of a global
@@ -1506,8 +1510,7 @@ struct LimitCandidate {
   bool right       = false;
 };
 
-bool accepts(const LimitCandidate &c, int rule, int limit) {
-  if (c.closed) return true;
+bool passes(const LimitCandidate &c, int rule, int limit) {
   const bool by_support = c.supported && c.unsatisfied <= azr::kSupportLimit;
   if (rule == kCountAlone) return c.unsatisfied <= limit;
   if (rule == kSupportAlone) return by_support;
@@ -1522,6 +1525,16 @@ struct LimitSample {
   int correct       = -1;   // index in cands of the right correction
   std::vector<LimitCandidate> cands;   // candidates zeroing both syndromes, rank order
 };
+
+// Index of the applied candidate, -1 for none
+int chosen(const LimitSample &sample, int rule, int limit) {
+  int closed = -1;
+  for (size_t i = 0; i < sample.cands.size(); ++i) {
+    if (passes(sample.cands[i], rule, limit)) return static_cast<int>(i);
+    if (sample.cands[i].closed) closed = static_cast<int>(i);
+  }
+  return closed;
+}
 
 struct LimitTally {
   long sectors     = 0;   // sectors decoded
@@ -1583,13 +1596,11 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
                 c.unsatisfied, c.supported ? ", supported" : ", unsupported", sample.unsatisfied, sample.info_errors,
                 sample.parity_errors);
   };
-  if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], kSpecified, g_limit))
-    shown("right correction rejected", sample.cands[sample.correct]);
-  for (const auto &c : sample.cands) {
-    if (!accepts(c, kSpecified, g_limit)) continue;
-    if (!c.right && !c.closed) shown("false trial admitted", c);
-    break;
-  }
+  const int applied_now = chosen(sample, kSpecified, g_limit);
+  if (sample.correct >= 0 && applied_now != sample.correct)
+    shown("right correction not applied", sample.cands[sample.correct]);
+  if (applied_now >= 0 && !sample.cands[applied_now].right && !sample.cands[applied_now].closed)
+    shown("false trial admitted", sample.cands[applied_now]);
 
   ++t.states;
   ++t.by_gi[g][0];
@@ -1608,12 +1619,11 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
   t.false_supported += supported;
   for (int rule = 0; rule < kRules; ++rule) {
     for (int limit = 0; limit <= kLimitMax; ++limit) {
-      if (sample.correct >= 0 && !accepts(sample.cands[sample.correct], rule, limit)) ++t.rejected[rule][limit];
-      for (const auto &c : sample.cands) {
-        if (!accepts(c, rule, limit)) continue;
-        ++(c.right ? t.right : c.closed ? t.false_closed : t.false_trial)[rule][limit];
-        break;
-      }
+      const int k = chosen(sample, rule, limit);
+      if (sample.correct >= 0 && k != sample.correct) ++t.rejected[rule][limit];
+      if (k < 0) continue;
+      const LimitCandidate &c = sample.cands[k];
+      ++(c.right ? t.right : c.closed ? t.false_closed : t.false_trial)[rule][limit];
     }
   }
 }
