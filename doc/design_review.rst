@@ -222,8 +222,8 @@ final. The findings are given in the following table.
    * - DR-26
      - high
      - A sector retired before any end pass reports Le_det alone, with about 600 wrong information bits and 1,600 unsatisfied checks. Many correct positions then have three of their four checks unsatisfied, and a pair candidate of two such positions that zeroes both syndromes is accepted by support, so the sector leaves with OUT 1 and 659 wrong bits (2.3 % of such states at 14.79 dB).
-     - The support test admits a candidate only while its unsatisfied count is at most SUPPORT_LIMIT (24, the checks of six wrong parity bits). Every false acceptance seen had at least 860 checks left.
-     - ``make test-outer`` and ``make test-outer-limit`` (states of Le_det alone and after a one-iteration run, false corrections counted under the full rule); hopeless sectors of 30 to 70 and of 300 to 3,000 wrong bits, none delivered
+     - The support test passes a candidate only while its unsatisfied count is at most SUPPORT_LIMIT (24). Every false pass seen had at least 860 checks left. A closed form that does not pass is still applied when no trial passes (DR-31), so such a state with an in-range closed form leaves with OUT 1 (DR-32).
+     - ``make test-outer`` and ``make test-outer-limit`` (states of Le_det alone and after a one-iteration run, false trials and false closed forms counted apart); hopeless sectors of 30 to 70 and of 300 to 3,000 wrong bits, no trial delivered
    * - DR-27
      - high
      - A first run cut after one iteration leaves about 570 wrong information bits and 830 unsatisfied checks, and a trial of three supported positions is accepted (about 7 in 10,000 such states).
@@ -232,7 +232,7 @@ final. The findings are given in the following table.
    * - DR-28
      - low
      - Three correct bits at \|LLR\| 1 form a trial ranked ahead of the right strong pair at \|LLR\| 127, and nine wrong parity bits, one on a check of each trial position, make the trial supported with 38 checks left, so it is applied.
-     - As DR-26. With 38 and 36 checks left, the trial and the pair are both rejected, and the sector fails with BCH 3.
+     - As DR-26. With 38 checks left the trial does not pass, and the pair, which leaves 36, is applied as the closed form.
      - ``make test-outer``, directed case
    * - DR-29
      - low
@@ -242,5 +242,46 @@ final. The findings are given in the following table.
    * - DR-30
      - high
      - A wrong information bit that shares two or more of its checks with wrong parity bits has those checks satisfied, so its right correction is not supported and fails with BCH 3 when more than ``CHECK_LIMIT`` checks are left (8 checks at weight one, 16 at weight two, with two shared checks of each wrong bit).
-     - A check outside U of a pair or single candidate's position is explained when a parity bit on it has two of its other three checks in U, and a position is supported with three explained checks. A trial's positions are not explained this way, and more than six wrong parity bits exceed SUPPORT_LIMIT (README, known issues).
+     - The closed form is applied when no candidate passes the LDPC test (DR-31), whatever its own checks. A trial's positions are supported only by checks in U, so weight three with two shared checks is corrected only within ``CHECK_LIMIT`` (README, known issues).
      - ``make test-outer`` (sweeps with two to four shared checks, directed sectors {29748} and {3838, 23453}), ``make test-outer-unit`` (directed sectors)
+
+Wrong parity bits still vetoed a right correction of weight two or less
+when more than six of them were wrong, because every candidate had to pass
+the LDPC test. The closed form was then taken on its syndromes alone, and
+this was reviewed in the same way. The findings and the rule that followed
+(Interface Specification, Section 5.7) are given in the following table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 7 32 32 23
+
+   * - ID
+     - Severity
+     - Failing case
+     - Fix
+     - Test
+   * - DR-31
+     - high
+     - Information bit 20,504 and seven LDPC parity bits on other checks are wrong. U has 32 checks and the right single leaves 28, above SUPPORT_LIMIT, so the sector fails with BCH 3. Seven wrong parity bits alone (s1 = s3 = 0) and weight two with its eight checks shared with eight wrong parity bits fail in the same way.
+     - In rank order the first candidate that passes the LDPC test is applied, and when none passes, the closed form is applied. Wrong parity bits make no trial pass, so the right closed form is applied however many of them there are.
+     - ``make test-outer`` (sweeps of weight zero to two with 7 to 8 and 16 to 64 wrong parity bits, the three sectors as directed cases), ``make test-outer-unit`` (sectors 316 to 324), top cases ``parity_bits`` and ``small_parity_bits``
+   * - DR-32
+     - high
+     - 12.7 % of all syndrome pairs have an in-range closed form. A hopeless sector in which no trial passes is then delivered with OUT 1 and its wrong bits, for example 1,183 wrong information bits with \|U\| 936 at 14.0 dB. So is a word one bit away from a wrong LDPC codeword (\|U\| 4), which leaves with OUT 1 and 43 wrong bits where its converged form fails with RSN 7.
+     - None. An LDPC test on the closed form that stops these sectors also rejects right corrections whose checks are shared with wrong parity bits, or more than a bounded number of wrong parity bits, which the requirement to correct every pattern of weight two or less rules out. The rate is measured and listed (README, known issues).
+     - ``make test-outer`` (hopeless sectors and states at 14.79 dB, closed-form deliveries counted apart from trials), ``make test-outer-limit``
+   * - DR-33
+     - high
+     - With the closed form applied outright, a wrong in-range pair of a weight-three pattern (12.7 % of them) that ranks ahead of the right trial is applied. The weight-three sweeps reach 83.67 % to 88.33 % at ``BCH_BIAS`` 192 and stay below 95 % at every bias in three of the four.
+     - The closed form stands in only when no candidate passes the LDPC test, so the right trial, which passes, is applied ahead of a wrong pair that does not.
+     - ``make test-outer`` (weight-three sweeps, 95 % target)
+   * - DR-34
+     - medium
+     - Two wrong bits at \|r\| 127 together with the 1,908 wrong parity bits of another codeword, five information bits away: a trial of three weak bits leaves no check unsatisfied and is applied, so five wrong bits are delivered.
+     - None. The word is closer to that other codeword, and a trial that passes the LDPC test is taken ahead of the closed form. Section 5.7 states that the closed form gives way to a passing trial.
+     - No test holds this case (README, known issues). The sweeps with 16 to 64 wrong parity bits of ``make test-outer`` show that random wrong parity bits make no trial pass.
+   * - DR-35
+     - low
+     - The specification stated that a weight-three correction leaving more than 24 checks is never applied, while a trial within a ``CHECK_LIMIT`` above 24 is applied.
+     - Section 5.7 gives one test for every candidate: the count within ``CHECK_LIMIT``, or support and the count within SUPPORT_LIMIT.
+     - ``make test-outer`` (directed trial accepted at ``CHECK_LIMIT`` 24 and rejected at 23)
