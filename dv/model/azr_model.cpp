@@ -207,6 +207,7 @@ struct Model {
   // Sector last replayed
   bool             have_result = false;
   bool             converged   = false;
+  bool             standin     = false;   // closed form applied without passing the LDPC test
   uint32_t         segmask     = kAllSegments;
   std::vector<int> le_det      = std::vector<int>(kN, 0);
   std::vector<int> le_ldpc     = std::vector<int>(kN, 0);
@@ -337,6 +338,7 @@ int Model::replay(int seq, const azr_vec_t *in, const azr_vec_t *schedule_in, az
 
   have_result = false;
   converged   = false;
+  standin     = false;
   std::fill(le_det.begin(), le_det.end(), 0);
   std::fill(le_ldpc.begin(), le_ldpc.end(), 0);
   std::fill(hd.begin(), hd.end(), 0);
@@ -399,6 +401,12 @@ void Model::outer(azr_vec_t *out) {
   for (int v = 0; v < kN; ++v) llr[v] = sat(le_det[v] + le_ldpc[v], kLlrMax);
   OuterResult result;
   outer_decode(llr.data(), cfg.bch_bias, cfg.check_limit, result);
+
+  for (const auto &c : result.ranked) {
+    if (!c.accepted) continue;
+    standin = !c.checked;
+    break;
+  }
 
   for (int v = 0; v < kN; ++v) hd[v] = hard(llr[v]);
   for (int i = 0; i < result.count; ++i) {
@@ -537,6 +545,7 @@ void Model::victims() {
 extern "C" int azr_m_full_budget(int seq);
 // 1 when the last run of the sector last replayed converged
 extern "C" int azr_m_replay_converged(void);
+extern "C" int azr_m_replay_standin(void);
 // Overrun victims, see Model::victims
 extern "C" void azr_m_clock(int64_t cycle);
 extern "C" void azr_m_frame_seen(int seq, int dest, int ended);
@@ -583,6 +592,8 @@ void azr_m_schedule_beat(azr_vec_t *beat) {
 int azr_m_full_budget(int seq) { return model().full_budget(seq); }
 
 int azr_m_replay_converged(void) { return model().converged ? 1 : 0; }
+
+int azr_m_replay_standin(void) { return model().standin ? 1 : 0; }
 
 void azr_m_clock(int64_t cycle) { model().clock = cycle; }
 

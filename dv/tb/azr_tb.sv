@@ -258,6 +258,9 @@ module azr_tb;
   int             next_seq;
   int             sector_frames;
   int             frame_written;
+  bit             frame_standin;
+  bit             frame_standin_wrong;
+  int             standin_wrong_frames;
   int             written_sector     [int];
   bit     [127:0] replayed_status;
   int             llr_pending        [$];
@@ -1528,8 +1531,10 @@ module azr_tb;
     if (seq != next_seq % 4096) mismatch(seq, "sequence", wide(next_seq % 4096), wide(seq));
     next_seq = seq + 1;
 
-    status_of[seq] = m_axis_tdata;
-    frame_written  = written_sector.exists(seq) ? written_sector[seq] : -1;
+    status_of[seq]      = m_axis_tdata;
+    frame_written       = written_sector.exists(seq) ? written_sector[seq] : -1;
+    frame_standin       = 1'b0;
+    frame_standin_wrong = 1'b0;
 
     status_cycle_of[seq] = cycle;
     full_frame_of[seq]   = !m_axis_tlast;
@@ -1597,6 +1602,7 @@ module azr_tb;
       schedule_stamps(seq, frame_status_in, schedule);
       for (int b = 0; b < DATA_BEATS; b++) azr_m_data_beat(b, data_expected[b]);
       if (azr_m_replay_converged() != 0 && frame_status_in[22:19] == 4'd2) second_gi_frames++;
+      frame_standin = (azr_m_replay_standin() != 0);
     end else if (expected[16:14] == RSN_OVERRUN) overrun_state_of[seq] = overrun_state(frame_status_in);
     sector_llr_due = full_frame && (llr_mode == 2 || (llr_mode == 1 && expected[13:12] == OUT_FAILED));
     if (sector_llr_due)
@@ -1683,12 +1689,18 @@ module azr_tb;
       mismatch(frame_seq, $sformatf("data beat %0d", frame_beat), data_expected[frame_beat],
                m_axis_tdata);
 
-    // A clean or corrected sector must also give back the data written
+    // A clean or corrected sector must also give back the data written. A
+    // closed form applied without passing the LDPC test may be wrong, as
+    // Section 5.7 of the specification states, so such a frame is counted.
     outcome = azr_outcome_e'(frame_status[13:12]);
     if (frame_written >= 0 && (outcome == OUT_CLEAN || outcome == OUT_CORRECTED)) begin
       azr_tb_written_beat(frame_written, frame_beat, written);
-      if (m_axis_tdata !== written)
+      if (m_axis_tdata !== written && outcome == OUT_CORRECTED && frame_standin) begin
+        if (!frame_standin_wrong) standin_wrong_frames++;
+        frame_standin_wrong = 1'b1;
+      end else if (m_axis_tdata !== written) begin
         mismatch(frame_seq, $sformatf("written data beat %0d", frame_beat), written, m_axis_tdata);
+      end
     end
     if (m_axis_tlast !== (frame_beat == last_beat))
       mismatch(frame_seq, $sformatf("TLAST at beat %0d", frame_beat + 2), 128'(frame_beat == last_beat),
@@ -2337,6 +2349,9 @@ module azr_tb;
     $display(
         "summary: %0d sector frames begun inside an LLR frame, %0d clocks with TREADY high and no beat inside a sector frame, %0d sectors converged in their second global iteration",
         interleaved_frames, sector_bubbles, second_gi_frames);
+    $display(
+        "summary: %0d corrected frames whose data differ from the data written, each a closed form applied without passing the LDPC test",
+        standin_wrong_frames);
     if (azr_tb_case_get("expect_inverted") != 0.0) begin
       $display("summary: %0d of %0d sectors with inverted positions checked", inverted_frames,
                azr_tb_inverted_sectors());
@@ -2446,6 +2461,9 @@ module azr_tb;
     frame_status_in    = '0;
     frame_latency_due  = 1'b0;
     frame_written      = -1;
+    frame_standin      = 1'b0;
+    frame_standin_wrong = 1'b0;
+    standin_wrong_frames = 0;
     replayed_status    = '0;
     total_frames       = 0;
     total_llr_frames   = 0;

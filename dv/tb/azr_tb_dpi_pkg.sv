@@ -28,6 +28,7 @@ package azr_tb_dpi_pkg;
   import "DPI-C" function int azr_m_sector_complete(input int seq);
   import "DPI-C" function int azr_m_full_budget(input int seq);
   import "DPI-C" function int azr_m_replay_converged();
+  import "DPI-C" function int azr_m_replay_standin();
   import "DPI-C" function void azr_m_clock(input longint cycle);
   import "DPI-C" function void azr_m_llr_beat(
     input int b,
