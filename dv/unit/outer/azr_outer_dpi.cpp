@@ -203,6 +203,10 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 //     other checks cancelled in pairs by further wrong parity bits
 // 19  three information bits wrong whose syndromes also give a pair in
 //     range, ranked behind the right trial
+// 20  three information bits wrong, apart, whose syndromes also give a
+//     pair of weak right bits in range, ranked ahead of the right trial,
+//     and two wrong parity bits apart
+// 21  as 20, with seven wrong parity bits apart
 
 extern "C" {
 
@@ -558,22 +562,109 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
   return built ? 1 : 0;
 }
 
+// Pair-first sector: three wrong information bits whose syndromes also
+// give a pair of positions in range, the closed form, found by a search,
+// and parity_errors wrong parity bits. No two wrong bits share a check, and
+// the pair touches no check in U. The first wrong bit is at |LLR| 1 and the
+// pair at |LLR| 2 to 5, so the pair ranks ahead of the right trial at the
+// reset BCH_BIAS. The right trial leaves the 4 parity_errors checks of the
+// parity bits with every position supported. Returns 1 when U has
+// 4 (3 + parity_errors) checks, each wrong information bit has 4 in U, the
+// pair shares no check and has none in U, and the model ranks the pair with
+// both syndromes zero and 8 more checks than U left, unsupported, ahead of
+// a trial's candidate holding exactly the wrong information bits with both
+// syndromes zero, 4 parity_errors checks left and support.
+int azr_outer_pair_first(int seed, int parity_errors, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  random_codeword(rng);
+
+  const int errors = 3 + parity_errors;
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  std::vector<int> wrong_info;
+  std::vector<int> pair;
+  bool built = false;
+  for (int tries = 0; tries < 1024 && !built; ++tries) {
+    strong_values(rng, r);
+    std::set<int> wrong;
+    wrong_info.clear();
+    while (wrong_info.size() < 3) {
+      const int w = pick(kInfo);
+      if (wrong.insert(w).second) wrong_info.push_back(w);
+    }
+    if (!closed_pattern(wrong_info, pair) || pair.size() != 2) continue;
+    while (static_cast<int>(wrong.size()) < errors) wrong.insert(kInfo + pick(kPositions - kInfo));
+
+    for (int w : wrong) r[w] = -1 - pick(14);
+    r[wrong_info[0]] = -1;
+    for (int x : pair) r[x] = 2 + pick(4);
+
+    apply_codeword(r, hd);
+    built = static_cast<int>(unsatisfied_checks.size()) == 4 * errors;
+    for (int w : wrong_info) built = built && checks_in_u(w) == 4;
+    std::set<int> pair_checks;
+    for (int x : pair) {
+      int checks[4];
+      azr::ldpc_position_checks(x, checks);
+      pair_checks.insert(checks, checks + 4);
+      built = built && checks_in_u(x) == 0;
+    }
+    built = built && pair_checks.size() == 8;
+  }
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  std::sort(wrong_info.begin(), wrong_info.end());
+  int pair_rank = -1;
+  int trial_rank = -1;
+  for (size_t k = 0; k < result.ranked.size(); ++k) {
+    const auto &c = result.ranked[k];
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    if (c.trial == azr::kPairTrial && pos == pair && c.syndromes_zero && !c.supported &&
+        c.unsatisfied == 4 * errors + 8)
+      pair_rank = static_cast<int>(k);
+    if (c.trial != azr::kPairTrial && pos == wrong_info && c.syndromes_zero && c.supported &&
+        c.unsatisfied == 4 * parity_errors && trial_rank < 0)
+      trial_rank = static_cast<int>(k);
+  }
+  built = built && pair_rank >= 0 && trial_rank > pair_rank;
+
+  wrong_info_bits = wrong_info;
+  closed_bits = pair;
+  return built ? 1 : 0;
+}
+
 // Wrong information bits of the last directed sector, ascending, or -1
 int azr_outer_wrong_info(int i) { return i < static_cast<int>(wrong_info_bits.size()) ? wrong_info_bits[i] : -1; }
 
-// Pair of the last marked sector, ascending, or -1
+// Pair of the last marked or pair-first sector, ascending, or -1
 int azr_outer_closed(int i) { return i < static_cast<int>(closed_bits.size()) ? closed_bits[i] : -1; }
 
 // Bit written at position v of the last sector
 int azr_outer_written(int v) { return codeword[v]; }
 
 // 1 when the model's closed form zeroes both syndromes with an unsatisfied
-// count above the check limit and no support within SUPPORT_LIMIT
-int azr_outer_past_limits() {
+// count above the check limit and no support within SUPPORT_LIMIT, so it is
+// the stand-in
+int azr_outer_standin() {
   for (const auto &c : result.ranked) {
     if (c.trial == azr::kPairTrial && c.syndromes_zero && c.unsatisfied > decoded_limit &&
         !(c.supported && c.unsatisfied <= azr::kSupportLimit))
       return 1;
+  }
+  return 0;
+}
+
+// 1 when the closed form is the stand-in and the model applies a trial
+// ranked behind it
+int azr_outer_trial_over_closed() {
+  if (!azr_outer_standin()) return 0;
+  bool closed_seen = false;
+  for (const auto &c : result.ranked) {
+    if (c.trial == azr::kPairTrial) closed_seen = true;
+    if (c.accepted) return closed_seen && c.trial != azr::kPairTrial ? 1 : 0;
   }
   return 0;
 }

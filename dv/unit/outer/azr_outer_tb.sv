@@ -45,10 +45,17 @@ module azr_outer_tb;
     input int bias,
     input int check_limit
   );
+  import "DPI-C" function int azr_outer_pair_first(
+    input int seed,
+    input int parity_errors,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_wrong_info(input int i);
   import "DPI-C" function int azr_outer_closed(input int i);
   import "DPI-C" function int azr_outer_written(input int v);
-  import "DPI-C" function int azr_outer_past_limits();
+  import "DPI-C" function int azr_outer_standin();
+  import "DPI-C" function int azr_outer_trial_over_closed();
   import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -62,11 +69,14 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
-  localparam int KINDS = 20;
+  localparam int KINDS = 22;
 
   // Reset values of BCH_BIAS and CHECK_LIMIT (ADAPT, 0x0004C000)
   localparam int BIAS_RESET = 192;
   localparam int LIMIT_RESET = 4;
+
+  // Count up to which a supported candidate passes the LDPC test
+  localparam int SUPPORT_LIMIT = 24;
 
   // ==========================================================================
   // Unit under test
@@ -331,10 +341,14 @@ module azr_outer_tb;
   // LLR_MODE of the next sector, -1 for a random one
   int   llr_mode_next;
 
-  // Sectors whose closed form the model finds past both trial limits
-  int   past_limits;
-  int   past_limits_directed;
-  int   past_limits_late;
+  // Sectors in which the model holds the closed form as the stand-in, and
+  // those in which a trial ranked behind it then passes
+  int   standin;
+  int   standin_directed;
+  int   standin_late;
+  int   trial_over;
+  int   trial_over_directed;
+  int   trial_over_late;
 
   // The wrong information bits of the sector just built, either corrected
   // or left as they are
@@ -430,6 +444,28 @@ module azr_outer_tb;
     end
     own_bch = 2;
     drive_sector(index, 19, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  // Three wrong bits with a wrong pair ranked first, and wrong parity bits
+  // apart. The right trial leaves the parity bits' checks with every
+  // position supported, and it is expected when that passes, else the pair.
+  task automatic run_pair_first(int index, int kind, int parity_errors);
+    int left;
+
+    if (azr_outer_pair_first(int'(seed) * 100003 + index, parity_errors, BIAS_RESET, LIMIT_RESET) == 0) begin
+      fail($sformatf("sector %0d: pair-first sector not built as intended", index));
+    end
+    left = 4 * parity_errors;
+    if ((left <= LIMIT_RESET) || (left <= SUPPORT_LIMIT)) begin
+      expect_wrong_bits(1'b1);
+    end else begin
+      expect_wrong_bits(1'b0);
+      for (int i = 0; i < 3; i++) begin
+        own_pos[i] = (azr_outer_closed(i) >= 0) ? azr_outer_closed(i) : int'(NO_POSITION);
+      end
+      own_bch = 2;
+    end
+    drive_sector(index, kind, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
   endtask
 
   // Information bits of the data area with CORR applied, against the bits
@@ -545,8 +581,9 @@ module azr_outer_tb;
     got = frame;
     @(negedge clk);
 
-    if (abandon_expect && ((plan == PLAN_DECIDE) || (plan == PLAN_FRAME)) && (azr_outer_past_limits() != 0)) begin
-      past_limits_late++;
+    if (abandon_expect && ((plan == PLAN_DECIDE) || (plan == PLAN_FRAME))) begin
+      if (azr_outer_standin() != 0) standin_late++;
+      if (azr_outer_trial_over_closed() != 0) trial_over_late++;
     end
     plan = PLAN_NONE;
     if (abandon_expect) begin
@@ -592,9 +629,13 @@ module azr_outer_tb;
              "%s: CORR[%0d] %h, model %h", where, i, got.status.corr_pos[i], azr_outer_pos(i)));
       end
     end
-    if (azr_outer_past_limits() != 0) begin
-      past_limits++;
-      if (directed) past_limits_directed++;
+    if (azr_outer_standin() != 0) begin
+      standin++;
+      if (directed) standin_directed++;
+    end
+    if (azr_outer_trial_over_closed() != 0) begin
+      trial_over++;
+      if (directed) trial_over_directed++;
     end
     if (own) begin
       if ((expect_bch != own_bch) || (azr_outer_pos(0) != own_pos[0]) || (azr_outer_pos(1) != own_pos[1])
@@ -669,9 +710,12 @@ module azr_outer_tb;
     abandon_cycle = 0;
     own_expect    = 1'b0;
     llr_mode_next = -1;
-    past_limits   = 0;
-    past_limits_directed = 0;
-    past_limits_late = 0;
+    standin       = 0;
+    standin_directed = 0;
+    standin_late  = 0;
+    trial_over    = 0;
+    trial_over_directed = 0;
+    trial_over_late = 0;
     abandon_valid = 1'b0;
     abandon_tag   = '0;
     take_cycle    = 0;
@@ -712,9 +756,9 @@ module azr_outer_tb;
     run_placed(sectors + 7, 16, 2);
 
     // Wrong information bits with one to four of their checks on wrong
-    // parity bits. The closed form is taken at any count. A trial needs
-    // three checks in U on every position and at most SUPPORT_LIMIT (24)
-    // checks left, or a count within CHECK_LIMIT.
+    // parity bits. A candidate passes with three checks in U on every
+    // position and at most SUPPORT_LIMIT checks left, or with a count within
+    // CHECK_LIMIT. The closed form is applied when none passes.
     run_shared(sectors + 8, 12, 1, 3, 0, 1'b1);
     run_shared(sectors + 9, 13, 3, 2, 0, 1'b0);
     run_shared(sectors + 10, 14, 2, 3, 0, 1'b1);
@@ -728,7 +772,7 @@ module azr_outer_tb;
               1'b1);
 
     // Weight three whose syndromes also give a pair in range. The right
-    // trial ranks first and is rejected, so the wrong pair is taken.
+    // trial ranks first and does not pass, so the wrong pair stands in.
     run_marked(sectors + 15);
 
     // Seven or eight wrong parity bits at given positions, at LLR_MODE 2:
@@ -747,6 +791,12 @@ module azr_outer_tb;
     run_directed(sectors + 21, 2, 8, 1'b1, BIAS_RESET, LIMIT_RESET);
     for (int k = 0; k < 3; k++) run_directed(sectors + 22 + k, 2 - k, 40, 1'b0, BIAS_RESET, LIMIT_RESET);
 
+    // Weight three with a wrong pair ranked first. With two wrong parity
+    // bits the right trial passes by support and replaces the pair, with
+    // seven it leaves 28 checks and the pair stands in.
+    run_pair_first(sectors + 25, 20, 2);
+    run_pair_first(sectors + 26, 21, 7);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
@@ -762,13 +812,15 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              count_kind[0], count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5],
              count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
              count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17],
-             count_kind[18], count_kind[19]);
-    $display("azr_outer_tb: closed form past both trial limits in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
-             past_limits, past_limits_directed, past_limits_late);
+             count_kind[18], count_kind[19], count_kind[20], count_kind[21]);
+    $display("azr_outer_tb: c_closed_standin in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
+             standin, standin_directed, standin_late);
+    $display("azr_outer_tb: c_trial_over_closed in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
+             trial_over, trial_over_directed, trial_over_late);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
@@ -780,7 +832,8 @@ module azr_outer_tb;
     if ((count_bch[1] == 0) || (count_bch[2] == 0) || (count_bch[3] == 0)) begin
       $fatal(1, "FAIL seed %0d: some BCH outcome never occurred", seed);
     end
-    if (past_limits_directed == 0) $fatal(1, "FAIL seed %0d: no closed form past both trial limits", seed);
+    if (standin_directed == 0) $fatal(1, "FAIL seed %0d: no closed form held as the stand-in", seed);
+    if (trial_over_directed == 0) $fatal(1, "FAIL seed %0d: no trial passing behind a stand-in closed form", seed);
     $display("PASS azr_outer_tb seed %0d", seed);
     $finish;
   end
