@@ -237,8 +237,9 @@ sized for their macros (40 %).
 
 The LDPC parts default to the two circulant slots of the large build, so
 ``make pnr PNR_BUILD=small`` lays out only the window engine, the outer
-decoder and the detector dispatch of these parts. Of these, only the
-detector dispatch was laid out in the small build (Section 2.2).
+decoder and the detector dispatch of these parts. Of these, the detector
+dispatch and the outer decoder were laid out in the small build (Section
+2.2).
 
 2.2 Results of the large units
 ------------------------------
@@ -253,7 +254,7 @@ Section 1.3.
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        235,731 0      28,998.2 +657.9   +50.9    +1247.0  +3.8     0   0        Pass   6.3
+``azr_outer``        227,302 0      27,871.7 +759.0   +62.9    +1255.3  +7.5     0   0        Pass   5.5
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
@@ -274,13 +275,13 @@ ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long and vary from run to run. Recovery and removal from
 ``rst_n`` have positive slack in every unit that was routed. The worst
-removal slack is +70.2 ps in the window engine, +56.0 ps in the outer
+removal slack is +70.2 ps in the window engine, +102.5 ps in the outer
 decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
 flow log of the check nodes counts over 100,000 hold buffers inserted over
 its repairs, against 89,832 cells after synthesis.
 
-The outer decoder was laid out on the present RTL, with the parity
-explanation of its candidate selection, by
+The outer decoder was laid out on the present RTL, in which the closed
+form is taken on its syndromes alone, by
 ``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
 out before the scheduling rework, and those whose RTL has changed since
 are listed in Section 3. The further figures of the window engine and the
@@ -292,22 +293,24 @@ Top module           Core area  Util. Recovery  Removal
                      (um^2)     (%)   (ps)      (ps)
 ==================== ========== ===== ========= ========
 ``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        48,493.3   59.8  +766.1    +56.0
+``azr_outer``        45,912.5   60.7  +913.7    +102.5
 ==================== ========== ===== ========= ========
 
-The outer decoder's own synthesis gives 182,288 cells and 19,290
-registers, with a worst slack of -82.4 ps before repair. The flow log
-counts 37,911 hold buffers inserted (31,890 in clock tree synthesis and
-6,021 in global routing), and the hook of Section 1.4 added no reset delay
-buffer. The worst setup path at WC runs from the state of the candidate
-selection into its check register (``u_select.state_q`` to
-``u_select.l1_check_q``). The worst hold path at BC (+3.8 ps) is a single
-register-to-register step of the read pass (``u_read.w1_hard_q`` to
-``u_read.w2_hard_q``). Hold repair in global routing left every end at
-least the 10 ps margin, so detailed routing took part of it at this end.
-Where synthesis has negative slack it adds a note to its results, which
-the unit synthesis script writes as a comment line, so the report check
-reads the results without an unparsed line.
+The outer decoder's own synthesis gives 171,850 cells and 19,204
+registers, with a worst slack of -440.9 ps before repair. The flow log
+counts 41,516 hold buffers inserted (33,977 in clock tree synthesis and
+7,539 in global routing), and the hook of Section 1.4 added no reset delay
+buffer. The worst setup path at WC runs from the candidate counter of the
+lookups in the candidate selection into its check register
+(``u_select.lookup_cand_q`` to ``u_select.l1_check_q``). The worst hold
+path at BC (+7.5 ps) runs from the word register of the read pass through
+an inverter and a buffer into the first stage of the least-reliable
+position merge (``u_read.w1_word_q`` to ``u_lrp.r1_base_q``), and its
+capture clock arrives 21 ps after the launch clock. Hold repair in global
+routing left every end at least the 10 ps margin, so detailed routing
+took part of it at this end. Where synthesis has negative slack it adds a
+note to its results, which the unit synthesis script writes as a comment
+line, so the report check reads the results without an unparsed line.
 
 The end pass, the run queue, the preload and the syndrome unit were laid
 out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
@@ -357,18 +360,24 @@ round-robin choice and the select of the write word into the output
 register of the write arbiter. Removal from ``rst_n`` has +137.2 ps of
 slack and recovery +741.8 ps. No path needed a fix in the RTL.
 
-The detector dispatch was also laid out in the small build, with eight
-engines and 6,815 port bits, by ``make pnr-azr_det_dispatch
-PNR_BUILD=small NUM_CORES=2``. It passed the report check with the figures
-of the following table, with no router DRC violation and no unrouted net.
-Its clock tree has an insertion delay of 352 to 359 ps, and the flow log
-counts 11,792 hold buffers inserted.
+The detector dispatch and the outer decoder were also laid out in the
+small build, by ``make pnr-azr_det_dispatch PNR_BUILD=small NUM_CORES=2``
+and ``make pnr-azr_outer PNR_BUILD=small NUM_CORES=2``. Both passed the
+report check with the figures of the following table, with no router DRC
+violation and no unrouted net. The small build's dispatch has eight
+engines and 6,815 port bits, its clock tree has an insertion delay of 352
+to 359 ps, and the flow log counts 11,792 hold buffers inserted. The outer
+decoder takes no size from the build. Its unit synthesis wrote the netlist
+of the large build byte for byte, and the flow wrote the same routed
+netlist, so its figures are those of the large build apart from the run
+time.
 
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 Top module           Cells   Area     Setup WC Hold WC  Setup BC Hold BC  Removal  Util.   Run
                              (um^2)                                                (%)
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 ``azr_det_dispatch`` 26,541  2,731.7  +606.7   +48.1    +971.3   +1.8     +59.5    2.5     29.3
+``azr_outer``        227,302 27,871.7 +759.0   +62.9    +1255.3  +7.5     +102.5   60.7    5.4
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 
 2.3 Timing fixes in the RTL
@@ -725,11 +734,11 @@ Units not laid out                              The detector and the LDPC decode
                                                 in both builds. Of the detector only one window
                                                 engine and the dispatch, and of the LDPC decoder
                                                 only the parts of Section 2.1, were laid out.
-                                                All but the dispatch were laid out in the large
-                                                build alone. The Le_det arrays of the sector
-                                                buffer were not laid out in the small build, and
-                                                the whole sector buffer was taken to global
-                                                routing only (Section 2.4).
+                                                All but the dispatch and the outer decoder were
+                                                laid out in the large build alone. The Le_det
+                                                arrays of the sector buffer were not laid out in
+                                                the small build, and the whole sector buffer was
+                                                taken to global routing only (Section 2.4).
 Units laid out on earlier RTL                   The window engine, the detector dispatch, the
                                                 LDPC control, the LDPC run queue, the output and
                                                 the registers changed in the scheduling rework
@@ -755,6 +764,13 @@ Reset delay buffers                             The reset of the end pass passes
                                                 Inside ``azr_top`` the reset of every unit comes
                                                 from one net, and its removal there is timed by
                                                 no layout.
+Hold below the repair margin                    Hold is repaired with a margin of 10 ps up to
+                                                global routing, and the flow repairs no timing
+                                                after detailed routing. At BC most units end
+                                                between +1.8 ps and +9.9 ps of hold, the outer
+                                                decoder at +7.5 ps (Sections 2.2 and 3). No end
+                                                is negative, but these ends keep less margin
+                                                than the repair asked for.
 Hold margin of the Le_det arrays                The Le_det arrays repair hold with a margin of
                                                 30 ps instead of 10 ps, because detailed
                                                 routing took 14 ps from one end at their
