@@ -71,21 +71,21 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,455,018      2,010,684
-Registers (bits)                    526,973        345,407
-Area (um^2)                         1,628,239      1,124,128
+Cells, macros included              3,386,201      1,997,365
+Registers (bits)                    526,887        345,321
+Area (um^2)                         1,624,973      1,122,988
 Macros                              540            392
-Estimated worst slack (ps)          +2.4           +18.2
-Netlist worst slack (ps)            -2848          -2789
-Netlist total negative slack (ns)   -3,469         -2,509
-CPU time                            8.8 min        4.8 min
-Peak memory                         10,594 MB      5,716 MB
+Estimated worst slack (ps)          +13.4          +11.0
+Netlist worst slack (ps)            -2841          -2292
+Netlist total negative slack (ns)   -3,099         -2,166
+CPU time                            8.2 min        4.9 min
+Peak memory                         10,289 MB      5,677 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
-with two threads each (``JOBS=2``) and took 10.1 minutes of wall clock
+with two threads each (``JOBS=2``) and took 11.2 minutes of wall clock
 together. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
@@ -115,15 +115,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,729     0        -239       18,204     0        -294
-Sector buffer     60,105     168      -1427      60,677     168      -1591
-Detector          1,929,442  64       -800       929,635    32       -649
-LDPC decoder      1,192,121  308      -2848      763,783    192      -2789
-Scheduler         14,419     0        -579       14,401     0        -200
-Outer decoder     191,039    0        -896       182,490    0        -825
-Output            19,732     0        -198       19,857     0        -270
-Registers         3,091      0        -91        3,119      0        -436
-Whole design      3,455,018  540      -2848      2,010,684  392      -2789
+Intake            25,779     0        -296       18,254     0        -196
+Sector buffer     60,248     168      -1238      60,590     168      -1419
+Detector          1,892,240  64       -741       927,867    32       -644
+LDPC decoder      1,179,744  308      -2841      764,742    192      -2292
+Scheduler         14,550     0        -601       14,317     0        -637
+Outer decoder     172,195    0        -697       170,252    0        -996
+Output            19,569     0        +132       19,762     0        -26
+Registers         3,126      0        +24        3,115      0        -493
+Whole design      3,386,201  540      -2841      1,997,365  392      -2292
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -134,8 +134,8 @@ count in the whole design only.
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 2.4 ps to spare and that of the small build
-18.2 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 13.4 ps to spare and that of the small build
+11.0 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -147,23 +147,24 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Forward recursion start into the forward       Detector         +2.4
-              metrics of a window engine (``init_f_q`` to
-              ``u_fwd.metric``)
-Large         Write-back stage into the change flag of the   LDPC decoder     +6.2
-              variable nodes (``u_writeback.write_stage``
-              to ``u_vnu.update_change``)
-Large         Pipeline tag of a window engine's datapath     Detector         +10.7
-              into its acquisition forward metrics
-              (``u_datapath.tag_q`` to ``u_acq_fwd.metric``)
-Small         Register address into the read data of the     Registers        +18.2
+Large         Register address into the read data of the     Registers        +13.4
               register block (``paddr`` to ``prdata``)
-Small         Forward recursion start into the forward       Detector         +18.2
-              metrics of a window engine (``init_f_q`` to
-              ``u_fwd.metric``)
-Small         Write-back stage into the change flag of the   LDPC decoder     +20.0
+Large         Write-back stage into the change flag of the   LDPC decoder     +17.3
               variable nodes (``u_writeback.write_stage``
               to ``u_vnu.update_change``)
+Large         State of the candidate selection into its      Outer decoder    +20.6
+              check register (``u_select.state_q`` to
+              ``u_select.l1_check_q``)
+Small         Write-back stage into the posterior update     LDPC decoder     +11.0
+              register of the variable nodes
+              (``u_writeback.write_stage`` to
+              ``u_vnu.post_update_q``)
+Small         Buffer choice of the Q store into the change   LDPC decoder     +17.0
+              flag of the variable nodes
+              (``u_qstore.rd_buf_q`` to
+              ``u_vnu.update_change``)
+Small         Register address into the read data of the     Registers        +34.0
+              register block (``paddr`` to ``prdata``)
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -174,41 +175,42 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_lms.taps_q``                   | ``u_intake/u_fir.prod_q``          | -239       |
+| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -296       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -294       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -196       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1427      |
+| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1238      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_ldpc/u_endpass.v2``            | Row register of an Le_det bank     | -1591      |
+| Sector buffer | Small | ``u_ldpc/u_endpass.issue_col``     | Row register of an Le_det bank     | -1419      |
 |               |       |                                    | macro (``u_led``)                  |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_slot.f_id`` of engine 11       | ``lel_ptr`` of engine 11           | -800       |
+| Detector      | Large | ``u_datapath.init_b_q`` of         | ``u_datapath.u_bwd.metric`` of     | -741       |
+|               |       | engine 0                           | engine 0                           |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_slot.f_id`` of engine 1        | ``lel_ptr`` of engine 1            | -649       |
+| Detector      | Small | ``u_slot.f_id`` of engine 4        | ``lel_ptr`` of engine 4            | -644       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2848      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2841      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2789      |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2292      |
 |               |       |                                    | (``u_cmem``)                       |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -579       |
+| Scheduler     | Large | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -601       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -200       |
+| Scheduler     | Small | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -637       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -896       |
+| Outer decoder | Large | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -697       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -825       |
+| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -996       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -198       |
+| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | +132       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_word_q``      | -270       |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -26        |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | -91        |
+| Registers     | Large | ``u_regs/counter_q``               | ``u_regs/counter_q``               | +24        |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``u_regs/counter_q``               | ``u_regs/counter_q``               | -436       |
+| Registers     | Small | ``u_sched/events_q``               | ``u_regs/counter_q``               | -493       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
@@ -242,23 +244,25 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 2.4 ps to spare in the large
-                                                build and 18.2 ps in the small one by the
-                                                estimate (Section 3). It runs inside a window
-                                                engine in the large build and from ``paddr`` to
-                                                ``prdata`` of the register block in the small
-                                                one. The window engine is laid out in the large
-                                                build only, on the RTL before the scheduling
-                                                rework (Azumaya-RDC Layout Results, Section
-                                                2.2).
-Reads that can pass the end of an array         Synthesis warns of 39 such reads in each build
+Small margin of the estimate                    The latest path has 13.4 ps to spare in the
+                                                large build and 11.0 ps in the small one by the
+                                                estimate (Section 3). It runs from ``paddr`` to
+                                                ``prdata`` of the register block in the large
+                                                build and from the LDPC write-back stage into
+                                                the variable nodes in the small one. The
+                                                register block was laid out in both builds on
+                                                the RTL before the scheduling rework, and the
+                                                variable nodes fail layout (Azumaya-RDC Layout
+                                                Results, Sections 3 and 2.5), so neither path
+                                                has been timed after routing on the present
+                                                RTL.
+Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
                                                 (``make synth``). Section 4.1 lists the arrays
                                                 of an earlier listing of 34 with the assertion
-                                                that holds each index in range, and names two
-                                                reads added since, one held by an assertion and
-                                                one by construction. The other three were not
-                                                listed. These assertions run in simulation
-                                                only.
+                                                that holds each index in range, and names one
+                                                read added since, which is held by an
+                                                assertion. The other three were not listed.
+                                                These assertions run in simulation only.
 =============================================== ==================================================
 
 4.1 Index ranges
@@ -268,26 +272,15 @@ Synthesis warns of every array whose depth is no power of two and whose
 index has enough bits to pass its end. In the netlist such a read returns
 any value, so each index must be held in range by the design. The log of
 ``make synth`` shows the first 20 of these warnings and counts the rest,
-39 in each build. An earlier listing found 34, the same arrays in both
+38 in each build. An earlier listing found 34, the same arrays in both
 builds, by running the elaboration check of ``make elab`` on each unit
 alone, with the macro define of synthesis and empty stand-ins for the
 macros. That listing is not a make target, and it was not run on the
-present RTL, so the table below may lack the arrays of five further
+present RTL, so the table below may lack the arrays of four further
 warnings. One of them is the read of ``handover_q`` in ``azr_lms``, which
 is indexed by ``fin_tag_q``. ``a_tags_in_range`` of ``azr_lms`` asserts
 that tag below 5 whenever ``fin_valid_q`` is set, and no test was run for
 this read for this document.
-
-Another is the read of the parity link table (``LINK_TABLE``, 112 entries)
-of ``azr_outer_select``, whose index is the block row of ``x1_row_q`` (0 to
-15) times seven plus the link count ``x1_link_q`` (three bits). The count
-is a copy of ``ex_link_q``, which is cleared by reset and at the start of
-each walk and wraps after 6, so the index stays below 112.
-``a_link_index`` of ``azr_outer_select`` asserts the count below seven in
-every clock that reads the table, and it was run in ``make
-test-outer-unit``. The log of ``make synth`` counts this warning among the
-rest, and the unit synthesis of ``make pnr-azr_outer`` names it (line 304
-of ``rtl/azr_outer_select.sv``).
 
 The outcome for each warned array is given in the following table. Every
 index is held by an assertion in the module that reads the array. An
