@@ -183,29 +183,29 @@ for the unit alone, and the open values are those of Section 1.1.
 Unit                  Cells     Registers  Synthesis Open   Result       Proof
                                            time (s)  values              time (s)
 ===================== ========= ========== ========= ====== ============ ==========
-``azr_regs``          3,087     727        1         0      Equivalent   2
-``azr_intake``        24,440    5,450      3         0      Equivalent   18
-``azr_output``        19,304    6,301      3         2      Equivalent   7
-``azr_sched``         14,491    3,810      4         2      Equivalent   9
-``azr_buf_samples``   7,935     674        1         17     Equivalent   5
-``azr_buf_led``       24,718    2,774      2         21     Equivalent   9
+``azr_regs``          3,087     727        1         0      Equivalent   1
+``azr_intake``        24,440    5,450      3         0      Equivalent   17
+``azr_output``        19,304    6,301      3         2      Equivalent   6
+``azr_sched``         14,491    3,810      4         2      Equivalent   10
+``azr_buf_samples``   7,935     674        1         17     Equivalent   4
+``azr_buf_led``       24,718    2,774      3         21     Equivalent   10
 ``azr_buf_lel``       23,578    1,622      3         21     Equivalent   10
 ``azr_buf_data``      3,672     298        1         21     Equivalent   1
-``azr_lms``           17,892    5,396      3         2      Equivalent   18
-``azr_sector_buffer`` 59,943    5,368      9         77     Equivalent   32
-``azr_outer``         180,557   19,290     47        4      Equivalent   186
-``azr_det_engine``    116,340   19,920     18        3      Equivalent   81
-``azr_det_dispatch``  12,071    1,464      3         0      Equivalent   35
-``azr_ldpc_ctrl``     5,757     820        1         1      Equivalent   6
-``azr_ldpc_cnu``      81,707    13,573     11        0      Equivalent   34
-``azr_ldpc_endpass``  34,216    9,297      4         1      Equivalent   14
+``azr_lms``           17,892    5,396      3         2      Equivalent   17
+``azr_sector_buffer`` 59,943    5,368      8         77     Equivalent   27
+``azr_outer``         172,693   19,204     45        4      Equivalent   168
+``azr_det_engine``    116,340   19,920     18        3      Equivalent   85
+``azr_det_dispatch``  12,071    1,464      2         0      Equivalent   34
+``azr_ldpc_ctrl``     5,757     820        1         1      Equivalent   5
+``azr_ldpc_cnu``      81,707    13,573     12        0      Equivalent   35
+``azr_ldpc_endpass``  34,216    9,297      5         1      Equivalent   14
 ``azr_ldpc_runs``     632       152        0         1      Equivalent   1
 ``azr_ldpc_preload``  2,684     40         0         0      Equivalent   1
-``azr_ldpc_bch``      3,121     552        0         0      Equivalent   1
-``azr_ldpc_vnu``      98,554    19,721     15        0      Equivalent   46
+``azr_ldpc_bch``      3,121     552        1         0      Equivalent   2
+``azr_ldpc_vnu``      98,554    19,721     16        0      Equivalent   49
 ``azr_ldpc_cmem``     49,742    13,073     6         13     Equivalent   29
 ``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   12
-``azr_ldpc_pmem``     391,240   46,288     81        9      Equivalent   210
+``azr_ldpc_pmem``     391,240   46,288     78        9      Equivalent   182
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
@@ -249,7 +249,8 @@ since, and their routed netlists were not proved against the present RTL.
 Unit                  Build Laid out on  Cells    Result       Proof
                                                                time (s)
 ===================== ===== ============ ======== ============ ==========
-``azr_outer``         Large Present RTL  235,731  Equivalent   195
+``azr_outer``         Large Present RTL  227,302  Equivalent   216
+``azr_outer``         Small Present RTL  227,302  Equivalent   202
 ``azr_sched``         Large Present RTL  22,243   Equivalent   21
 ``azr_sched``         Small Present RTL  22,482   Equivalent   14
 ``azr_intake``        Large Earlier RTL  39,062   Equivalent   59
@@ -270,11 +271,15 @@ Unit                  Build Laid out on  Cells    Result       Proof
 ``azr_ldpc_bch``      Large Earlier RTL  4,328    Equivalent   29
 ===================== ===== ============ ======== ============ ==========
 
-The small build's scheduler was proved with ``PNR_BUILD=small``. The open
-values of each routed proof are those of the unit's synthesized proof. The
-layouts of the variable nodes, the check memory, the Q store and the
-posterior memory were stopped before routing (Azumaya-RDC Layout Results,
-Section 2.5), so these units have no routed netlist.
+The small build's scheduler and outer decoder were proved with
+``PNR_BUILD=small``. The routed netlist of the small build's outer decoder
+is that of the large build byte for byte (Azumaya-RDC Layout Results,
+Section 2.2), and it was proved against the reference written from the
+small build's file list. The open values of each routed proof are those of
+the unit's synthesized proof. The layouts of the variable nodes, the check
+memory, the Q store and the posterior memory were stopped before routing
+(Azumaya-RDC Layout Results, Section 2.5), so these units have no routed
+netlist.
 
 2.3 Reset from unknown state
 ----------------------------
@@ -301,7 +306,7 @@ Unit                  Control bits Synthesized netlist  Routed netlist
 ``azr_buf_data``      4            Known                Known, earlier RTL
 ``azr_lms``           81           Known                No layout
 ``azr_sector_buffer`` 20           Known                No layout
-``azr_outer``         5            Known                Known
+``azr_outer``         5            Known                Known, both builds
 ``azr_det_engine``    6            Known                Known, earlier RTL
 ``azr_det_dispatch``  101          Known                Known, earlier RTL
 ``azr_ldpc_ctrl``     16           Known                Not run
@@ -316,8 +321,8 @@ Unit                  Control bits Synthesized netlist  Routed netlist
 ``azr_ldpc_pmem``     None         Left out             No layout
 ===================== ============ ==================== =======================
 
-Each run takes a few seconds, and the 19 runs took 3 s of wall clock
-together with two at a time. The control bits are those of the
+Each run takes a few seconds, and the 19 runs took 6 s of wall clock
+together, one at a time. The control bits are those of the
 synthesized netlist. The scheduler's include ``alloc_cancel``. The other
 outputs that stay unknown are payloads and addresses whose valid is low:
 ``smp_wr`` of the intake, the read data of every array of the sector
@@ -334,13 +339,24 @@ while jobs are held off.
 ------------------
 
 The ``random`` case (seed 7, eight sectors at 19.4 dB with backpressure on
-the output stream) passed on the present RTL with the synthesized netlists
+the output stream) was run on the present RTL with the synthesized netlists
 of the following table in place of their RTL (``make gls-top``, default
-units). Every data beat and status beat of the eight sectors was equal to
-the model. The cells are those that synthesis reports for one instance of
-the unit, with the macros among them, and the synthesis times are those of
+units), and it fails. Every data beat and status beat of the eight sectors
+is equal to the model. Sector 4, however, is retired for latency with its
+LDPC run unconverged (RSN 3), and its syndromes are those of a pattern of
+weight two, which the outer decoder takes on its syndromes alone
+(Azumaya-RDC Interface Specification, Section 5.7). The design and the
+model both deliver it as corrected (OUT 1, BCH 2, two positions in CORR),
+and 181 of its 258 data beats differ from the data written, which the
+testbench checks for every clean or corrected sector. The RTL alone
+(``make top-sim-large-random``) fails with the same report, line for line,
+so the netlists act as the RTL does. The failure comes from the
+acceptance of the closed form, not from a netlist.
+
+The cells are those that synthesis reports for one instance of the unit,
+with the macros among them, and the synthesis times are those of
 ``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
-so 3.36 million cells stood in for RTL. Every unit of the detector and of
+so 3.35 million cells stand in for RTL. Every unit of the detector and of
 the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
 only their instances and wiring, with the Le_det port and the port
 selection of the posterior memories in ``azr_ldpc``.
@@ -354,20 +370,20 @@ Unit                  Instances   Cells        Synthesis
 ``azr_output``        1           19,304       3
 ``azr_sched``         1           14,491       4
 ``azr_lms``           1           17,892       3
-``azr_sector_buffer`` 1           59,943       9
-``azr_outer``         1           180,557      47
+``azr_sector_buffer`` 1           59,943       8
+``azr_outer``         1           172,693      45
 ``azr_det_engine``    16          116,340      18
-``azr_det_dispatch``  1           12,071       3
+``azr_det_dispatch``  1           12,071       2
 ``azr_ldpc_ctrl``     1           5,757        1
-``azr_ldpc_cnu``      1           81,707       11
-``azr_ldpc_endpass``  1           34,216       4
+``azr_ldpc_cnu``      1           81,707       12
+``azr_ldpc_endpass``  1           34,216       5
 ``azr_ldpc_runs``     1           632          0
 ``azr_ldpc_preload``  1           2,684        0
-``azr_ldpc_bch``      1           3,121        0
-``azr_ldpc_vnu``      2           98,554       15
+``azr_ldpc_bch``      1           3,121        1
+``azr_ldpc_vnu``      2           98,554       16
 ``azr_ldpc_cmem``     1           49,742       6
 ``azr_ldpc_qstore``   1           6,379        2
-``azr_ldpc_pmem``     2           391,240      81
+``azr_ldpc_pmem``     2           391,240      78
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
@@ -378,11 +394,11 @@ one process.
 ================================== ==========================================
 Figure                             ``make gls-top``
 ================================== ==========================================
-Result                             Pass, 41,269 clocks
-Elaboration alone                  5 s wall, 2.4 GB
-Compile and run, wall time         490 s
-Compile and run, CPU time          545 s
-Compile and run, peak memory       4.6 GB
+Result                             Fail, 41,269 clocks, 181 errors
+Elaboration alone                  4 s wall, 2.4 GB
+Compile and run, wall time         475 s
+Compile and run, CPU time          568 s
+Compile and run, peak memory       5.3 GB
 ================================== ==========================================
 
 The ``random`` case is the one that signs off, because the ``smoke`` case
@@ -411,11 +427,15 @@ netlist in place of its unit's RTL and the rest of the design RTL. It ends
 each run at the first error and passes only if the testbench reports a
 mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
 equiv-probe``. The testbench reported a wrong ``PSLVERR`` on a register
-write in clock 5, and the run took 1 s. The second takes a copy of the
+write in clock 5, and the run took 2 s. The second takes a copy of the
 window engine's netlist, in which the cell that drives bit 0 of the sample
 read address (``smp_addr``) is made its complement, and which stands in
 for all 16 engines. The testbench reported sector 0 as failed where the
-model had it clean, and the run took 16 s.
+model had it clean, and the run took 20 s. The case fails at sector 4
+without any changed netlist (Section 2.4), so the pass of
+``make gls-top-probe`` alone shows nothing while that failure stands. The
+first errors of both runs come long before sector 4 and are those of the
+changed netlists.
 
 The runs below were made on the netlists of the RTL before the scheduling
 rework and were not repeated. With ``GLS_CASE=smoke`` both probes of
@@ -466,9 +486,10 @@ Reset of four LDPC parts                    The variable nodes, the check memory
                                             and are left out of ``make gls-reset``
                                             (``GLS_NO_CONTROL``, Section 1.2). Their reset
                                             from unknown state is not checked.
-Small build                                 Run for the scheduler's routed netlist on the
-                                            present RTL and for the detector dispatch on
-                                            earlier RTL (Section 2.2). Every other check
+Small build                                 Run for the routed netlists of the scheduler
+                                            and the outer decoder on the present RTL and
+                                            of the detector dispatch on earlier RTL
+                                            (Section 2.2). Every other check
                                             above is of the large build, which ``make pnr``
                                             lays out. The targets take ``EQ_BUILD=small``,
                                             which has not been run for any other unit.
@@ -512,6 +533,15 @@ Gate timing                                 The gate-level runs use zero-delay c
 Inputs of the reset bench                   The inputs are held at known idle values during
                                             and after reset. A control output that depends on
                                             an unknown data input is not checked.
+Top-level case fails                        ``make gls-top`` fails at sector 4 of
+                                            ``random``, as the RTL does in ``make
+                                            top-sim-large-random``. The sector is
+                                            unconverged, and the outer decoder delivers
+                                            it as corrected because its syndromes are
+                                            those of a pattern of weight two (Section
+                                            2.4). Every beat equals the model, but no
+                                            case with every netlist passes on the
+                                            present RTL.
 One top-level case                          ``make gls-top`` runs ``random`` with seed 7.
                                             Two single-cell changes of the window engine's
                                             netlist passed ``smoke`` (Section 2.5), one on
