@@ -321,8 +321,10 @@ below.
   syndromes do. A hopeless sector is then delivered with OUT 1 and its wrong
   bits: 262 of 2,000 and 248 of 2,000 with 30 to 70 wrong bits, and 138 of
   1,000 with 300 to 3,000 (`make test-outer`), and 833 of 6,597 states at
-  14.79 dB (`make test-outer-limit`). A word one bit away from a wrong LDPC
-  codeword can leave in the same way. The LDPC test never rejects the
+  14.79 dB (`make test-outer-limit`). The top-level cases `random`,
+  `full_reset`, `dr1_ready`, `line_rate_pair` and `array_run` deliver one or
+  two such sectors each, which the testbench counts (`make test-top`). A
+  word one bit away from a wrong LDPC codeword can leave in the same way. The LDPC test never rejects the
   closed form, because a test that stops these sectors also rejects right
   corrections of weight two or less with enough wrong parity bits or with
   checks shared with them, which the requirements rule out. No trial was
