@@ -16,8 +16,9 @@ read_slang -D SYNTHESIS gold/azr_pkg.sv gold/azr_ldpc_code_pkg.sv gold/azr_gf_pk
 hierarchy -top azr_m35_view
 proc
 flatten
-# candidates and keys left free
-expose -input w:u_select.k3_valid_q w:u_select.k3_confirmed w:u_select.k3_key_q w:u_select.best_key_q w:u_select.k3_empty_q
+# Candidates, keys and the stand-in flag left free. A stand-in flag of
+# its own in each design lets induction start where the two differ.
+expose -input w:u_select.k3_valid_q w:u_select.k3_checked w:u_select.k3_standin w:u_select.k3_key_q w:u_select.best_key_q w:u_select.best_standin_q w:u_select.k3_empty_q
 opt_clean
 # Model the asynchronous reset as acting without a clock edge, or induction
 # starts from flags that a reset left stale.
@@ -35,8 +36,9 @@ read_slang -D SYNTHESIS rtl/azr_pkg.sv rtl/azr_ldpc_code_pkg.sv rtl/azr_gf_pkg.s
 hierarchy -top azr_m35_view
 proc
 flatten
-# candidates and keys left free
-expose -input w:u_select.k3_valid_q w:u_select.k3_confirmed w:u_select.k3_key_q w:u_select.best_key_q w:u_select.k3_empty_q
+# Candidates, keys and the stand-in flag left free. A stand-in flag of
+# its own in each design lets induction start where the two differ.
+expose -input w:u_select.k3_valid_q w:u_select.k3_checked w:u_select.k3_standin w:u_select.k3_key_q w:u_select.best_key_q w:u_select.best_standin_q w:u_select.k3_empty_q
 opt_clean
 # Model the asynchronous reset as acting without a clock edge, or induction
 # starts from flags that a reset left stale.
@@ -53,9 +55,11 @@ gold-match start
 gold-match found
 gold-match found_empty_read
 gold-match u_select.k3_valid_q
-gold-match u_select.k3_confirmed
+gold-match u_select.k3_checked
+gold-match u_select.k3_standin
 gold-match u_select.k3_key_q
 gold-match u_select.best_key_q
+gold-match u_select.best_standin_q
 gold-match u_select.k3_empty_q
 
 # Both outputs in one partition, so that the found flag is not cut out of
