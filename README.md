@@ -161,7 +161,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder and the scheduler (also in the small build) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.36 million cells) | bit-exact | `make gls-top` |
-| Mutants | 47 killed, 1 proved equivalent, 1 surviving, 1 waived, 10 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
+| Mutants | 50 killed, 1 proved equivalent, 1 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
@@ -302,12 +302,12 @@ below.
   `paddr` to `prdata`.
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
-  and M08 is waived. Every other row is killed. M18, M48, M49, M51, M52
-  and M55 left the table because later changes removed their lines. No
-  draw was made over the lines that the scheduling rework added or over
-  the cancel notice of the LMS unit. The support test and the parity walk
-  of outer decoding have hand-written rows (M53, M54, M56 to M60), run by
-  their own targets and not yet in a whole-table run.
+  and M08 is waived. Every other row is killed. M18, M40, M48, M49, M51,
+  M52 and M55 to M61 and M64 left the table because later changes removed
+  their lines. No draw was made over the lines that the scheduling rework
+  added or over the cancel notice of the LMS unit. The candidate choice of
+  outer decoding has hand-written rows (M53, M54, M62, M63, M65 to M71).
+  M66 is killed only by a random sector of the outer unit test.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
   gives about 55 minutes for all six targets on two cores, against the
