@@ -636,6 +636,46 @@ int azr_outer_pair_first(int seed, int parity_errors, int bias, int check_limit)
   return built ? 1 : 0;
 }
 
+// Two wrong information bits of |r| 40 to 55 behind 20 weak right decoys,
+// so that no trial repeats the pair. Returns 1 when the model applies the
+// pair, no other candidate holds its positions, and a trial with other
+// positions passes the LDPC test behind it.
+int azr_outer_strong_pair(int seed, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  random_codeword(rng);
+  std::vector<int> r(kPositions);
+  for (auto &v : r) v = 96 + pick(32);
+  std::set<int> decoys;
+  while (decoys.size() < 20) decoys.insert(pick(kInfo));
+  for (int d : decoys) r[d] = 2 + pick(12);
+  std::vector<int> wrong;
+  while (wrong.size() < 2) {
+    const int w = pick(kInfo);
+    if (!decoys.count(w) && (wrong.empty() || wrong[0] != w)) wrong.push_back(w);
+  }
+  for (int w : wrong) r[w] = -40 - pick(16);
+  std::sort(wrong.begin(), wrong.end());
+
+  std::vector<int> hd(kPositions);
+  apply_codeword(r, hd);
+  split_and_decode(r, rng, bias, check_limit, 0);
+
+  const std::vector<int> applied(result.pos, result.pos + result.count);
+  int repeats = 0;
+  int behind  = 0;
+  for (size_t k = 0; k < result.ranked.size(); ++k) {
+    const auto &c = result.ranked[k];
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    if (k > 0 && pos == applied) ++repeats;
+    if (k > 0 && pos != applied && c.checked) ++behind;
+  }
+  wrong_info_bits = wrong;
+  return result.bch == 2 && applied == wrong && repeats == 0 && behind > 0 ? 1 : 0;
+}
+
 // Wrong information bits of the last directed sector, ascending, or -1
 int azr_outer_wrong_info(int i) { return i < static_cast<int>(wrong_info_bits.size()) ? wrong_info_bits[i] : -1; }
 

@@ -11,6 +11,11 @@ module azr_outer_tb;
     input int check_limit,
     input int no_ldpc
   );
+  import "DPI-C" function int azr_outer_strong_pair(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_directed(
     input int seed,
     input int info_errors,
@@ -394,6 +399,20 @@ module azr_outer_tb;
     end
     expect_wrong_bits(1'b1);
     drive_sector(index, 8 + (2 - info_errors), bias, check_limit, 0, 1'b1);
+  endtask
+
+  // Two strong wrong information bits at CHECK_LIMIT 255, drawn again until
+  // a trial with other positions passes behind the closed form
+  task automatic run_behind(int index);
+    int built;
+
+    built = 0;
+    for (int k = 0; k < 16 && built == 0; k++) begin
+      built = azr_outer_strong_pair(int'(seed) * 100003 + index + 7919 * k, BIAS_RESET, 255);
+    end
+    if (built == 0) fail($sformatf("sector %0d: no passing trial behind the closed form", index));
+    expect_wrong_bits(1'b1);
+    drive_sector(index, 8, BIAS_RESET, 255, 0, 1'b1);
   endtask
 
   // Wrong bits at the positions in placed, at the reset values, with U and
@@ -796,6 +815,10 @@ module azr_outer_tb;
     // seven it leaves 28 checks and the pair stands in.
     run_pair_first(sectors + 25, 20, 2);
     run_pair_first(sectors + 26, 21, 7);
+
+    // Weight two at the widest CHECK_LIMIT, where a trial ranked behind the
+    // closed form passes as well and must not replace it
+    run_behind(sectors + 27);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset

@@ -307,7 +307,6 @@ below.
   their lines. No draw was made over the lines that the scheduling rework
   added or over the cancel notice of the LMS unit. The candidate choice of
   outer decoding has hand-written rows (M53, M54, M62, M63, M65 to M71).
-  M66 is killed only by a random sector of the outer unit test.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
   gives about 55 minutes for all six targets on two cores, against the
