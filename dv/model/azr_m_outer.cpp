@@ -222,9 +222,9 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
       int checks[4];
       ldpc_position_checks(c.pos[i], checks);
       flipped.insert(flipped.end(), checks, checks + 4);
-      int explained = 0;
-      for (int k = 0; k < 4; ++k) explained += std::binary_search(u.begin(), u.end(), checks[k]);
-      if (explained < kSupportChecks) c.supported = false;
+      int in_u = 0;
+      for (int k = 0; k < 4; ++k) in_u += std::binary_search(u.begin(), u.end(), checks[k]);
+      if (in_u < kSupportChecks) c.supported = false;
     }
     std::sort(flipped.begin(), flipped.end());
     std::vector<int> odd;
@@ -250,8 +250,9 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
   out.bch = 3;
   for (const auto &c : cands) {
     if (!c.accepted) continue;
-    out.bch   = c.count == 0 ? 1 : 2;
-    out.count = c.count;
+    out.bch     = c.count == 0 ? 1 : 2;
+    out.standin = !c.checked;
+    out.count   = c.count;
     for (int i = 0; i < c.count; ++i) out.pos[i] = c.pos[i];
     std::sort(out.pos, out.pos + c.count);
     break;

@@ -55,6 +55,7 @@ struct OuterResult {
   int  list[kListSize] = {};   // least reliable information positions
   int  dropped     = 0;        // candidates dropped by the range, repeat and zero rules
   int  bch         = 0;        // 1 syndrome zero, 2 corrected, 3 uncorrectable
+  bool standin     = false;    // closed form applied without passing the LDPC test
   int  count       = 0;        // positions applied
   int  pos[3]      = {kNoPos, kNoPos, kNoPos};   // ascending
   std::vector<OuterCandidate> ranked;             // surviving candidates in rank order

@@ -402,11 +402,7 @@ void Model::outer(azr_vec_t *out) {
   OuterResult result;
   outer_decode(llr.data(), cfg.bch_bias, cfg.check_limit, result);
 
-  for (const auto &c : result.ranked) {
-    if (!c.accepted) continue;
-    standin = !c.checked;
-    break;
-  }
+  standin = result.standin;
 
   for (int v = 0; v < kN; ++v) hd[v] = hard(llr[v]);
   for (int i = 0; i < result.count; ++i) {
