@@ -150,6 +150,16 @@ void apply_codeword(std::vector<int> &r, std::vector<int> &hd) {
   azr::ldpc_unsatisfied_set(hd.data(), unsatisfied_checks);
 }
 
+// Three wrong information bits whose syndromes also give an in-range pair
+bool draw_triple(std::mt19937 &rng, std::set<int> &wrong, std::vector<int> &wrong_info, std::vector<int> &pair) {
+  wrong_info.clear();
+  while (wrong_info.size() < 3) {
+    const int w = static_cast<int>(rng() % static_cast<unsigned>(kInfo));
+    if (wrong.insert(w).second) wrong_info.push_back(w);
+  }
+  return closed_pattern(wrong_info, pair) && pair.size() == 2;
+}
+
 // A parity position on the check, drawn
 int parity_on(int check, std::mt19937 &rng) {
   const std::vector<int> &on = azr::ldpc_parity_on_check(check);
@@ -502,12 +512,7 @@ int azr_outer_marked(int seed, int bias, int check_limit) {
   for (int tries = 0; tries < 1024 && !built; ++tries) {
     strong_values(rng, r);
     std::set<int> wrong;
-    wrong_info.clear();
-    while (wrong_info.size() < 3) {
-      const int w = pick(kInfo);
-      if (wrong.insert(w).second) wrong_info.push_back(w);
-    }
-    if (!closed_pattern(wrong_info, pair) || pair.size() != 2) continue;
+    if (!draw_triple(rng, wrong, wrong_info, pair)) continue;
 
     int checks[4];
     for (int x : pair) {
@@ -589,12 +594,7 @@ int azr_outer_pair_first(int seed, int parity_errors, int bias, int check_limit)
   for (int tries = 0; tries < 1024 && !built; ++tries) {
     strong_values(rng, r);
     std::set<int> wrong;
-    wrong_info.clear();
-    while (wrong_info.size() < 3) {
-      const int w = pick(kInfo);
-      if (wrong.insert(w).second) wrong_info.push_back(w);
-    }
-    if (!closed_pattern(wrong_info, pair) || pair.size() != 2) continue;
+    if (!draw_triple(rng, wrong, wrong_info, pair)) continue;
     while (static_cast<int>(wrong.size()) < errors) wrong.insert(kInfo + pick(kPositions - kInfo));
 
     for (int w : wrong) r[w] = -1 - pick(14);
