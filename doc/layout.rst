@@ -238,8 +238,8 @@ sized for their macros (40 %).
 The LDPC parts default to the two circulant slots of the large build, so
 ``make pnr PNR_BUILD=small`` lays out only the window engine, the outer
 decoder and the detector dispatch of these parts. Of these, the detector
-dispatch and the outer decoder were laid out in the small build (Section
-2.2).
+dispatch was laid out in the small build, and the outer decoder on an
+earlier RTL (Section 2.2).
 
 2.2 Results of the large units
 ------------------------------
@@ -254,7 +254,7 @@ Section 1.3.
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        227,302 0      27,871.7 +759.0   +62.9    +1255.3  +7.5     0   0        Pass   5.5
+``azr_outer``        223,250 0      27,556.0 +693.2   +51.2    +1245.2  +3.4     0   0        Pass   7.5
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
@@ -275,13 +275,13 @@ ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long and vary from run to run. Recovery and removal from
 ``rst_n`` have positive slack in every unit that was routed. The worst
-removal slack is +70.2 ps in the window engine, +102.5 ps in the outer
+removal slack is +70.2 ps in the window engine, +84.4 ps in the outer
 decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
 flow log of the check nodes counts over 100,000 hold buffers inserted over
 its repairs, against 89,832 cells after synthesis.
 
 The outer decoder was laid out on the present RTL, in which the closed
-form is taken on its syndromes alone, by
+form stands in until a candidate passes the LDPC test, by
 ``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
 out before the scheduling rework, and those whose RTL has changed since
 are listed in Section 3. The further figures of the window engine and the
@@ -293,24 +293,27 @@ Top module           Core area  Util. Recovery  Removal
                      (um^2)     (%)   (ps)      (ps)
 ==================== ========== ===== ========= ========
 ``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        45,912.5   60.7  +913.7    +102.5
+``azr_outer``        46,005.1   59.9  +974.8    +84.4
 ==================== ========== ===== ========= ========
 
-The outer decoder's own synthesis gives 171,850 cells and 19,204
-registers, with a worst slack of -440.9 ps before repair. The flow log
-counts 41,516 hold buffers inserted (33,977 in clock tree synthesis and
-7,539 in global routing), and the hook of Section 1.4 added no reset delay
-buffer. The worst setup path at WC runs from the candidate counter of the
-lookups in the candidate selection into its check register
-(``u_select.lookup_cand_q`` to ``u_select.l1_check_q``). The worst hold
-path at BC (+7.5 ps) runs from the word register of the read pass through
-an inverter and a buffer into the first stage of the least-reliable
-position merge (``u_read.w1_word_q`` to ``u_lrp.r1_base_q``), and its
-capture clock arrives 21 ps after the launch clock. Hold repair in global
-routing left every end at least the 10 ps margin, so detailed routing
-took part of it at this end. Where synthesis has negative slack it adds a
-note to its results, which the unit synthesis script writes as a comment
-line, so the report check reads the results without an unparsed line.
+The outer decoder's own synthesis gives 172,125 cells and 19,205
+registers, with a worst slack of -334.1 ps before repair. The flow log
+counts 37,378 hold buffers inserted (31,020 in clock tree synthesis and
+6,358 in global routing), and the hook of Section 1.4 added no reset delay
+buffer. The worst setup path at WC (+693.2 ps) runs from the input
+``led_rsp_valid`` into an entry of the Le_det queue of the fetch stage
+(``u_fetch.u_led_fifo.mem``). The worst path between registers runs from
+the candidate counter of the lookups in the candidate selection into its
+check register (``u_select.lookup_cand_q`` to ``u_select.l1_check_q``,
++699.6 ps). The worst hold path at BC (+3.4 ps) runs from the magnitude
+register of the read pass through one inverter into the first stage of
+the least-reliable position merge (``u_read.w1_mag_q`` to
+``u_lrp.r1_mag_q``), and its capture clock arrives 14 ps after the launch
+clock. Hold repair in global routing left every end at least the 10 ps
+margin (+10.0 ps), so detailed routing took most of it at this end. Where
+synthesis has negative slack it adds a note to its results, which the unit
+synthesis script writes as a comment line, so the report check reads the
+results without an unparsed line.
 
 The end pass, the run queue, the preload and the syndrome unit were laid
 out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
@@ -360,25 +363,28 @@ round-robin choice and the select of the write word into the output
 register of the write arbiter. Removal from ``rst_n`` has +137.2 ps of
 slack and recovery +741.8 ps. No path needed a fix in the RTL.
 
-The detector dispatch and the outer decoder were also laid out in the
-small build, by ``make pnr-azr_det_dispatch PNR_BUILD=small NUM_CORES=2``
-and ``make pnr-azr_outer PNR_BUILD=small NUM_CORES=2``. Both passed the
+The detector dispatch was also laid out in the small build, by
+``make pnr-azr_det_dispatch PNR_BUILD=small NUM_CORES=2``, and passed the
 report check with the figures of the following table, with no router DRC
 violation and no unrouted net. The small build's dispatch has eight
 engines and 6,815 port bits, its clock tree has an insertion delay of 352
-to 359 ps, and the flow log counts 11,792 hold buffers inserted. The outer
-decoder takes no size from the build. Its unit synthesis wrote the netlist
-of the large build byte for byte, and the flow wrote the same routed
-netlist, so its figures are those of the large build apart from the run
-time.
+to 359 ps, and the flow log counts 11,792 hold buffers inserted.
 
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 Top module           Cells   Area     Setup WC Hold WC  Setup BC Hold BC  Removal  Util.   Run
                              (um^2)                                                (%)
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
 ``azr_det_dispatch`` 26,541  2,731.7  +606.7   +48.1    +971.3   +1.8     +59.5    2.5     29.3
-``azr_outer``        227,302 27,871.7 +759.0   +62.9    +1255.3  +7.5     +102.5   60.7    5.4
 ==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
+
+The outer decoder takes no size from the build, and its small build was
+not laid out on the present RTL. Its unit synthesis, the first step of
+``make pnr-azr_outer PNR_BUILD=small`` run alone with the same command
+and one thread, writes the netlist of the large build byte for byte. On
+the earlier RTL, in which the closed form was taken on its syndromes
+alone, the same held, and the flow then wrote the same routed netlist in
+both builds. The figures of the large build are therefore expected to
+hold for the small build, but no layout of the small build checks this.
 
 2.3 Timing fixes in the RTL
 ---------------------------
@@ -599,12 +605,12 @@ The scheduler was laid out in both builds on the present RTL, with the
 RETCLK stamp and ERASED count of its sector table and its ``alloc_cancel``
 output, by ``make pnr-azr_sched NUM_CORES=2`` and
 ``make pnr-azr_sched PNR_BUILD=small NUM_CORES=2``, and its rows below are
-from those runs. The outer decoder was laid out on the present RTL as well
-(Section 2.2). The other units were laid out on earlier RTL. The window
-engine, the detector dispatch, the LDPC control, the LDPC run queue, the
-output and the registers have changed in the scheduling rework since their
-layouts and were not laid out again, so their figures describe the RTL
-before that rework. The RTL of the intake, of the four array units of the
+from those runs. The outer decoder was laid out on the present RTL as
+well, in the large build (Section 2.2). The other units were laid out on
+earlier RTL. The window engine, the detector dispatch, the LDPC control,
+the LDPC run queue, the output and the registers have changed in the
+scheduling rework since their layouts and were not laid out again, so
+their figures describe the RTL before that rework. The RTL of the intake, of the four array units of the
 sector buffer and of the other LDPC parts has not changed since their
 layouts, apart from the shared packages.
 
@@ -734,8 +740,12 @@ Units not laid out                              The detector and the LDPC decode
                                                 in both builds. Of the detector only one window
                                                 engine and the dispatch, and of the LDPC decoder
                                                 only the parts of Section 2.1, were laid out.
-                                                All but the dispatch and the outer decoder were
-                                                laid out in the large build alone. The Le_det
+                                                All parts but the dispatch were laid out in the
+                                                large build alone. The small build's outer
+                                                decoder was laid out on an earlier RTL only,
+                                                and its unit netlist on the present RTL equals
+                                                that of the large build byte for byte (Section
+                                                2.2). The Le_det
                                                 arrays of the sector buffer were not laid out in
                                                 the small build, and the whole sector buffer was
                                                 taken to global routing only (Section 2.4).
@@ -744,8 +754,9 @@ Units laid out on earlier RTL                   The window engine, the detector 
                                                 the registers changed in the scheduling rework
                                                 and were not laid out again, so their layout
                                                 figures are those of the RTL before it. Only
-                                                the outer decoder and the scheduler were laid
-                                                out on the present RTL (Section 3).
+                                                the outer decoder (large build) and the
+                                                scheduler (both builds) were laid out on the
+                                                present RTL (Section 3).
 LDPC variable nodes fail hold                   Stopped after clock tree synthesis with 7,148
                                                 ends missing hold on a die sized for 21,531
                                                 pins (Section 2.5).
@@ -768,7 +779,7 @@ Hold below the repair margin                    Hold is repaired with a margin o
                                                 global routing, and the flow repairs no timing
                                                 after detailed routing. At BC most units end
                                                 between +1.8 ps and +9.9 ps of hold, the outer
-                                                decoder at +7.5 ps (Sections 2.2 and 3). No end
+                                                decoder at +3.4 ps (Sections 2.2 and 3). No end
                                                 is negative, but these ends keep less margin
                                                 than the repair asked for.
 Hold margin of the Le_det arrays                The Le_det arrays repair hold with a margin of
@@ -783,12 +794,13 @@ Clock skew of the sector buffer slice           The macros take the clock about 
                                                 other array units give 145 ps in the data
                                                 areas, 245 ps in the Le_det arrays and 358 ps
                                                 in the Le_ldpc arrays.
-Equivalence and gate-level simulation           The routed netlists of the outer decoder and
-                                                the scheduler are proved equal to the present
-                                                RTL. Those of the other units that pass their
-                                                report check were proved equal to the RTL that
-                                                they were laid out from (Azumaya-RDC Gate-Level
-                                                Sign-Off, Section 2.2).
+Equivalence and gate-level simulation           The routed netlists of the outer decoder
+                                                (large build) and the scheduler (both builds)
+                                                are proved equal to the present RTL. Those of
+                                                the other units that pass their report check
+                                                were proved equal to the RTL that they were
+                                                laid out from (Azumaya-RDC Gate-Level Sign-Off,
+                                                Section 2.2).
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.
