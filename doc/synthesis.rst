@@ -71,21 +71,21 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,386,201      1,997,365
-Registers (bits)                    526,887        345,321
-Area (um^2)                         1,624,973      1,122,988
+Cells, macros included              3,421,703      1,999,533
+Registers (bits)                    526,888        345,322
+Area (um^2)                         1,626,708      1,122,916
 Macros                              540            392
-Estimated worst slack (ps)          +13.4          +11.0
-Netlist worst slack (ps)            -2841          -2292
-Netlist total negative slack (ns)   -3,099         -2,166
-CPU time                            8.2 min        4.9 min
-Peak memory                         10,289 MB      5,677 MB
+Estimated worst slack (ps)          +17.4          +75.7
+Netlist worst slack (ps)            -2840          -2816
+Netlist total negative slack (ns)   -3,143         -2,557
+CPU time                            9.4 min        4.6 min
+Peak memory                         10,440 MB      5,650 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
-with two threads each (``JOBS=2``) and took 11.2 minutes of wall clock
+with two threads each (``JOBS=2``) and took 10.8 minutes of wall clock
 together. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
@@ -115,15 +115,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,779     0        -296       18,254     0        -196
-Sector buffer     60,248     168      -1238      60,590     168      -1419
-Detector          1,892,240  64       -741       927,867    32       -644
-LDPC decoder      1,179,744  308      -2841      764,742    192      -2292
-Scheduler         14,550     0        -601       14,317     0        -637
-Outer decoder     172,195    0        -697       170,252    0        -996
-Output            19,569     0        +132       19,762     0        -26
-Registers         3,126      0        +24        3,115      0        -493
-Whole design      3,386,201  540      -2841      1,997,365  392      -2292
+Intake            25,886     0        -287       18,299     0        -109
+Sector buffer     60,193     168      -1260      60,663     168      -1443
+Detector          1,924,554  64       -699       928,242    32       -496
+LDPC decoder      1,182,919  308      -2840      759,883    192      -2816
+Scheduler         14,512     0        -432       14,351     0        -310
+Outer decoder     171,651    0        -830       176,693    0        -602
+Output            19,554     0        +129       19,793     0        -111
+Registers         3,199      0        +166       3,102      0        -466
+Whole design      3,421,703  540      -2840      1,999,533  392      -2816
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -134,8 +134,8 @@ count in the whole design only.
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 13.4 ps to spare and that of the small build
-11.0 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 17.4 ps to spare and that of the small build
+75.7 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -147,24 +147,25 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Register address into the read data of the     Registers        +13.4
+Large         Register address into the read data of the     Registers        +17.4
               register block (``paddr`` to ``prdata``)
-Large         Write-back stage into the change flag of the   LDPC decoder     +17.3
+Large         Cancel tag of the scheduler's dispatch into    Detector         +24.2
+              the window buffer of an engine
+              (``u_sched/u_dispatch.cancel_tag_q`` to
+              ``u_winbuf.la_mem`` of engine 9)
+Large         Write-back stage into the change flag of the   LDPC decoder     +27.4
               variable nodes (``u_writeback.write_stage``
               to ``u_vnu.update_change``)
-Large         State of the candidate selection into its      Outer decoder    +20.6
+Small         State of the candidate selection into its      Outer decoder    +75.7
               check register (``u_select.state_q`` to
               ``u_select.l1_check_q``)
-Small         Write-back stage into the posterior update     LDPC decoder     +11.0
+Small         Write-back stage into the change flag of the   LDPC decoder     +86.8
+              variable nodes (``u_writeback.write_stage``
+              to ``u_vnu.update_change``)
+Small         Write-back stage into the posterior update     LDPC decoder     +111.8
               register of the variable nodes
               (``u_writeback.write_stage`` to
               ``u_vnu.post_update_q``)
-Small         Buffer choice of the Q store into the change   LDPC decoder     +17.0
-              flag of the variable nodes
-              (``u_qstore.rd_buf_q`` to
-              ``u_vnu.update_change``)
-Small         Register address into the read data of the     Registers        +34.0
-              register block (``paddr`` to ``prdata``)
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -175,49 +176,49 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -296       |
+| Intake        | Large | ``u_intake/flag_q``                | ``u_intake/near_q``                | -287       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -196       |
+| Intake        | Small | ``u_regs/cfg_q``                   | ``u_intake/dl_start_q``            | -109       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1238      |
+| Sector buffer | Large | ``u_intake/wr_valid_q``            | Row register of a sample bank      | -1260      |
+|               |       |                                    | macro (``u_samples``)              |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| Sector buffer | Small | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1443      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_ldpc/u_endpass.issue_col``     | Row register of an Le_det bank     | -1419      |
-|               |       |                                    | macro (``u_led``)                  |            |
+| Detector      | Large | ``u_slot.slot_clk`` of engine 3    | ``u_datapath.u_winbuf.rd_pos`` of  | -699       |
+|               |       |                                    | engine 3                           |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_datapath.init_b_q`` of         | ``u_datapath.u_bwd.metric`` of     | -741       |
-|               |       | engine 0                           | engine 0                           |            |
+| Detector      | Small | ``u_slot.f_id`` of engine 4        | ``lel_ptr`` of engine 4            | -496       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_slot.f_id`` of engine 4        | ``lel_ptr`` of engine 4            | -644       |
-+---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2841      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2840      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2292      |
-|               |       |                                    | (``u_cmem``)                       |            |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2816      |
+|               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -601       |
+| Scheduler     | Large | ``u_sched/u_table.sect_q``         | ``u_sched/u_table.sect_q``         | -432       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -637       |
+| Scheduler     | Small | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -310       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_read.w1_word_q``       | ``u_outer/u_read.w2_amount_q``     | -697       |
+| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -830       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -996       |
+| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -602       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | +132       |
+| Output        | Large | ``u_output/u_sector_beat.beat_q``  | ``u_output/out_q``                 | +129       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -26        |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -111       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | ``u_regs/counter_q``               | ``u_regs/counter_q``               | +24        |
+| Registers     | Large | ``u_regs/counter_q``               | ``u_regs/counter_q``               | +166       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``u_sched/events_q``               | ``u_regs/counter_q``               | -493       |
+| Registers     | Small | ``paddr``                          | ``u_regs/cfg_q``                   | -466       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
 buffers yet. The worst of them in both builds starts at the layer-done
 flag of the LDPC check-node unit, which drives the address and row
 registers of every check-store macro, and the sector buffer's worst paths
-drive the address or row registers of tens of sample or Le_det macros.
+drive the address or row registers of tens of sample macros.
 Their logic depth is short, and the buffer trees that layout inserts on
 them are part of the estimate.
 
@@ -244,18 +245,20 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 13.4 ps to spare in the
-                                                large build and 11.0 ps in the small one by the
+Small margin of the estimate                    The latest path has 17.4 ps to spare in the
+                                                large build and 75.7 ps in the small one by the
                                                 estimate (Section 3). It runs from ``paddr`` to
                                                 ``prdata`` of the register block in the large
-                                                build and from the LDPC write-back stage into
-                                                the variable nodes in the small one. The
-                                                register block was laid out in both builds on
-                                                the RTL before the scheduling rework, and the
-                                                variable nodes fail layout (Azumaya-RDC Layout
-                                                Results, Sections 3 and 2.5), so neither path
-                                                has been timed after routing on the present
-                                                RTL.
+                                                build and from the state of the outer decoder's
+                                                candidate selection into its check register in
+                                                the small one. The register block was laid out
+                                                in both builds on the RTL before the scheduling
+                                                rework, so the large build's path has not been
+                                                timed after routing on the present RTL. The
+                                                outer decoder was laid out on the present RTL in
+                                                the large build, whose unit netlist the small
+                                                build's equals, with +693.2 ps of setup at WC
+                                                (Azumaya-RDC Layout Results, Section 2.2).
 Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
                                                 (``make synth``). Section 4.1 lists the arrays
                                                 of an earlier listing of 34 with the assertion
