@@ -274,7 +274,7 @@ this was reviewed in the same way. The findings and the rule that followed
      - high
      - With the closed form applied outright, a wrong in-range pair of a weight-three pattern (12.7 % of them) that ranks ahead of the right trial is applied. The weight-three sweeps reach 83.67 % to 88.33 % at ``BCH_BIAS`` 192 and stay below 95 % at every bias in three of the four.
      - The closed form stands in only when no candidate passes the LDPC test, so the right trial, which passes, is applied ahead of a wrong pair that does not.
-     - ``make test-outer`` (weight-three sweeps, 95 % target)
+     - ``make test-outer`` (weight-three sweeps, 95 % target), ``make test-outer-unit`` (sectors 325 and 326), top cases ``pair_first`` and ``small_pair_first``
    * - DR-34
      - medium
      - Two wrong bits at \|r\| 127 together with the 1,908 wrong parity bits of another codeword, five information bits away: a trial of three weak bits leaves no check unsatisfied and is applied, so five wrong bits are delivered.
