@@ -68,8 +68,8 @@ script fails when the cover points never hit differ from that list.
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
 ``.ci/run`` on the present RTL, from every Verilator run of ``make
-test``. The totals are 97.9 % of the line points (1,986 of 2,028), 96.8 % of
-the branch points (2,829 of 2,924) and 18 of 20 cover points, the two never
+test``. The totals are 97.9 % of the line points (1,962 of 2,004), 96.7 % of
+the branch points (2,809 of 2,904) and 20 of 22 cover points, the two never
 hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
 engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 
@@ -167,7 +167,7 @@ azr_outer_fetch__Tz1                     2 / 2         100.0   10 / 10       100
 azr_outer_fetch__Tz2                     1 / 2         50.0    9 / 10        90.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         50 / 52       96.2    52 / 52       100.0
-azr_outer_select\_                       115 / 118     97.5    149 / 152     98.0
+azr_outer_select\_                       91 / 94       96.8    129 / 132     97.7
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
 azr_output                               42 / 42       100.0   84 / 84       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0

@@ -151,7 +151,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
 | Full load, early stop off, `BUDGET` 0xFFFF000F (`LATENCY_ALLOW` 0xFFFF, `POOL_SECTORS` 15), detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
-| Line and branch coverage of the RTL, cover points | 97.9 % and 96.8 %, 18 of 20 cover points (two never hit, listed) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 20 of 22 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,421,703 cells, 540 macros, +17.4 ps estimated, -2,840 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,999,533 cells, 392 macros, +75.7 ps estimated, -2,816 ps before buffering | 360 MHz | `make synth` |
