@@ -15,3 +15,4 @@ rtl/azr_det_arb.sv
 rtl/azr_det_dispatch.sv
 rtl/azr_detector.sv
 dv/unit/det/azr_detector_tb.sv
+dv/formal/azr_det_pick_check.sv
