@@ -35,6 +35,8 @@ module azr_detector_tb;
   localparam int SHARE_RELEASE = 7000;
   localparam int STALL_CLOCKS = 120;
   localparam int QUIET_CLOCKS = 16;
+  localparam int PICK_SET = 4;
+  localparam int PICK_SEL = 2;
 
   // ==========================================================================
   // Random source
@@ -164,6 +166,12 @@ module azr_detector_tb;
   int                           charge_slack;
   int                           first_accept;
   int                           last_done;
+
+  // Engine choice at each take, seen from the engines
+  logic        [         E-1:0] engine_idle;
+  logic        [         E-1:0] engine_open;
+  int                           takes_beside;
+  int                           takes_behind;
 
   // Port behaviour
   int                           smp_ready_pct;
@@ -507,6 +515,13 @@ module azr_detector_tb;
       if (first_accept < 0) begin
         first_accept = cycle;
       end
+      if (|(engine_open & ~engine_idle)) begin
+        if (|(engine_open & engine_idle)) begin
+          takes_beside++;
+        end else begin
+          takes_behind++;
+        end
+      end
       for (
           int w = seg_start(r.seg) / WORD_POS;
           w < (seg_start(r.seg) + seg_len(r.seg)) / WORD_POS;
@@ -619,6 +634,8 @@ module azr_detector_tb;
 
   for (genvar e = 0; e < E; e++) begin : g_probe
     assign engine_free[e] = u_dut.g_engine[e].u_engine.idle && !u_dut.g_engine[e].u_engine.quiet;
+    assign engine_idle[e] = u_dut.g_engine[e].u_engine.idle;
+    assign engine_open[e] = u_dut.g_engine[e].u_engine.can_accept;
 
     always_comb begin
       for (int k = 0; k < 2; k++) begin
@@ -740,6 +757,49 @@ module azr_detector_tb;
     plan.push_back(r);
   endtask
 
+  // Engine choice. A lone job runs until its engine can take a second job,
+  // and then E jobs are offered back to back. The first E - 1 find idle
+  // engines beside the open busy one and the last finds only that one.
+  task automatic pick_phase();
+    int beside;
+    int behind;
+    int segs[SEGMENTS];
+    beside = takes_beside;
+    behind = takes_behind;
+    for (int j = 0; j < SEGMENTS; j++) begin
+      segs[j] = j;
+    end
+    for (int j = SEGMENTS - 1; j > 0; j--) begin
+      int k;
+      int tmp;
+      k       = rng.range(0, j);
+      tmp     = segs[j];
+      segs[j] = segs[k];
+      segs[k] = tmp;
+    end
+    wait_all_idle();
+    add_job(PICK_SET, PICK_SEL, segs[0], 1'b0, cycle);
+    while ((plan.size() > 0 || !(|(engine_open & ~engine_idle))) && cycle < TIMEOUT) begin
+      @(posedge clk);
+    end
+    for (int j = 1; j <= E; j++) begin
+      add_job(PICK_SET, PICK_SEL, segs[j], 1'b0, cycle);
+    end
+    while ((plan.size() > 0 || running.size() > 0) && cycle < TIMEOUT) begin
+      @(posedge clk);
+    end
+    $display(
+        "azr_detector_tb: %0d jobs of the engine choice phase beside an open busy engine, %0d behind one",
+        takes_beside - beside, takes_behind - behind);
+    if (takes_beside == beside || takes_behind == behind) begin
+      fail($sformatf(
+           "engine choice phase: %0d takes beside an open busy engine, %0d behind one",
+           takes_beside - beside,
+           takes_behind - behind
+           ));
+    end
+  endtask
+
   initial begin
     int unsigned plus_seed;
     int          t;
@@ -773,6 +833,8 @@ module azr_detector_tb;
     end
     smp_hold       = 1'b0;
     charge_slack   = 1 << 30;
+    takes_beside   = 0;
+    takes_behind   = 0;
     job_valid      = 1'b0;
     job            = '0;
     cancel_valid   = 1'b0;
@@ -878,6 +940,7 @@ module azr_detector_tb;
     end
     repeat (20) @(posedge clk);
     stale_phase();
+    pick_phase();
 
     if (plan.size() > 0 || running.size() > 0) begin
       fail($sformatf(
@@ -930,6 +993,9 @@ module azr_detector_tb;
       $display(
           "azr_detector_tb: %0d jobs charged after a cancelled job, %0d behind a dropped job, least margin to the own clocks %0d",
           charges_after_cancel, restarts_beside_live, charge_slack);
+      $display(
+          "azr_detector_tb: %0d jobs taken with an idle and a busy engine open, %0d with only busy engines open",
+          takes_beside, takes_behind);
     end
     if (errors == 0) begin
       $display("PASS seed %0d cycles %0d", seed, cycle);
