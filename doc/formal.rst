@@ -11,8 +11,9 @@ Azumaya-RDC Formal Proofs
 
 Formal proofs cover the units whose faults random simulation finds late: the
 generic FIFO, the array arbiter, the read response path of the sector buffer,
-the output framer, and in the scheduler the ownership of sample arrays and
-result sets, the stop times and the segment mask of a cut pass. Each proof
+the output framer, in the scheduler the ownership of sample arrays and
+result sets, the stop times and the segment mask of a cut pass, and the
+engine choice of the detector's job dispatch. Each proof
 runs SymbiYosys on the RTL as it is, read by Yosys with ``read_slang``, inside
 a wrapper in ``dv/formal``. The wrappers add a reference model, the properties
 and the lemmas an induction needs, and leave the RTL unchanged. ``SYNTHESIS``
@@ -395,6 +396,31 @@ the ``prove`` task now holds is reached from reset. In the other order, a sector
 mid-pass and then chosen as the buffer-full victim before its jobs complete
 leaves at once with reason buffer full and all ones.
 
+2.8 Engine choice of the detector dispatch
+------------------------------------------
+
+``azr_det_dispatch`` alone, for both builds (16 and 8 engines), with the
+checker ``azr_det_pick_check`` bound into it. Every input is free, including
+combinations of ``eng_can_accept`` and ``eng_idle`` that no engine produces.
+The choice depends on the inputs of the same clock and on the warm-up count
+alone, so the proof needs no reset sequence and no environment. The rule is
+that of the Microarchitecture, Section 7. Which of several open engines takes
+a job is not part of it and is not checked.
+
+==================== ==========================================================
+Property             Statement
+==================== ==========================================================
+a_pick_count         A taken job (``job_valid`` and ``job_ready``) goes to
+                     exactly one engine, and no engine is given a job in any
+                     other clock.
+a_pick_open          A job goes only to an engine that can take it.
+a_pick_idle_first    When an idle engine can take the job, an idle engine
+                     takes it.
+==================== ==========================================================
+
+The dispatch's own assertion ``a_pick_idle`` reads its ``pick_idle`` flag,
+which a wrong choice can still set, so it does not state this rule.
+
 3. Results
 ==========
 
@@ -448,6 +474,7 @@ azr_sched_mask  fault          2 arrays,      cover, 30 clocks           timeout
                                3 sets                                    (known)
 azr_sched_stop  prove          5 sets         unbounded, 8-induction     PASS
 azr_sched_stop  reach          5 sets         cover, 12 clocks           PASS
+azr_det_pick    large, small   16, 8 engines  unbounded, 2-induction     PASS
 =============== ============== ============== ========================== ===========
 
 A cover task passes when every cover is reached within its depth, at the
@@ -486,6 +513,13 @@ clocks, failed, and the ``prove`` task of ``azr_sched_mask`` ended undecided
 in its induction. The ``jobs`` task in its present form, an induction with
 ``a_job_offer``, was not run on that RTL.
 
+The dispatch job was run against two planted faults of the second choice
+loop on a copy of the RTL. With every engine that is idle or can take a job
+treated as an idle one (M72 of the mutant table), both tasks gave a
+counterexample to ``a_pick_open`` at step 0, an idle engine that cannot
+take a job being chosen. With every engine that can take a job treated as
+an idle one, both gave a counterexample to ``a_pick_idle_first`` at step 0.
+
 The FIFO, arbiter and response jobs were each run once against a planted
 fault on a copy of the RTL when they were written, and none ended in PASS.
 The arbiter that grants several agents and the response one clock early gave
@@ -517,6 +551,12 @@ formal`` runs them as follows.
   a cover that counts the runs started for another sector, since the run of
   an overrun victim goes on as an orphan. The segment mask properties are
   assertions.
+* ``azr_det_pick_check`` is bound into the job dispatch in every top-level
+  case, in both builds and both simulators, and in the detector unit test.
+  Its cover points count the jobs taken while an idle and a busy engine
+  were both open (``c_pick_idle_beside_busy``), the case in which a wrong
+  choice differs from the right one, and while only busy engines were open
+  (``c_pick_behind_busy``).
 
 The lemma ``l_jobs`` relates the scheduler to the environment of the formal
 wrapper and has no counterpart in simulation. The RTL's own assertions state

@@ -152,7 +152,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Full load, early stop off, `BUDGET` 0xFFFF000F (`LATENCY_ALLOW` 0xFFFF, `POOL_SECTORS` 15), detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 20 of 22 cover points (two never hit, listed) | 90 % | `make coverage` |
-| Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, and the pipelined stop time with its job gate unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
+| Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,421,703 cells, 540 macros, +17.4 ps estimated, -2,840 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,999,533 cells, 392 macros, +75.7 ps estimated, -2,816 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
