@@ -1,5 +1,5 @@
 .. ============================================================================
-.. formal.rst : formal proofs of buffer, scheduler and framer units
+.. formal.rst : formal proofs of buffer, scheduler, framer and dispatch
 .. ============================================================================
 
 =========================
@@ -15,7 +15,8 @@ the output framer, in the scheduler the ownership of sample arrays and
 result sets, the stop times and the segment mask of a cut pass, and the
 engine choice of the detector's job dispatch. Each proof
 runs SymbiYosys on the RTL as it is, read by Yosys with ``read_slang``, inside
-a wrapper in ``dv/formal``. The wrappers add a reference model, the properties
+a wrapper in ``dv/formal`` or, for the dispatch, with a checker bound into
+the unit. The wrappers and checkers add a reference model, the properties
 and the lemmas an induction needs, and leave the RTL unchanged. ``SYNTHESIS``
 is defined for the proofs, so the assertion sections of the RTL are not read
 by Yosys.
@@ -400,16 +401,21 @@ leaves at once with reason buffer full and all ones.
 ------------------------------------------
 
 ``azr_det_dispatch`` alone, for both builds (16 and 8 engines), with the
-checker ``azr_det_pick_check`` bound into it. Every input is free, including
-combinations of ``eng_can_accept`` and ``eng_idle`` that no engine produces.
-The choice depends on the inputs of the same clock and on the warm-up count
-alone, so the proof needs no reset sequence and no environment. The rule is
-that of the Microarchitecture, Section 7. Which of several open engines takes
-a job is not part of it and is not checked.
+checker ``azr_det_pick_check`` bound into it and no wrapper. Every input is
+free after reset, including combinations of ``eng_can_accept`` and
+``eng_idle`` that no engine produces. An engine is open when it asserts
+``eng_can_accept``. When a busy engine asserts it (its running job in its
+last four windows) is decided inside the engine and is not part of this
+proof. The rule is that of the Azumaya-RDC Microarchitecture, Section 7.
+The checker counts the 64 warm-up clocks after reset itself. Which of
+several open engines takes a job is not part of the rule and is not
+checked.
 
 ==================== ==========================================================
 Property             Statement
 ==================== ==========================================================
+a_pick_ready         ``job_ready`` is low for 64 clocks after reset, and
+                     afterwards high exactly when an engine is open.
 a_pick_count         A taken job (``job_valid`` and ``job_ready``) goes to
                      exactly one engine, and no engine is given a job in any
                      other clock.
@@ -474,7 +480,7 @@ azr_sched_mask  fault          2 arrays,      cover, 30 clocks           timeout
                                3 sets                                    (known)
 azr_sched_stop  prove          5 sets         unbounded, 8-induction     PASS
 azr_sched_stop  reach          5 sets         cover, 12 clocks           PASS
-azr_det_pick    large, small   16, 8 engines  unbounded, 2-induction     PASS
+azr_det_pick    large, small   16, 8 engines  unbounded, abc pdr         PASS
 =============== ============== ============== ========================== ===========
 
 A cover task passes when every cover is reached within its depth, at the
@@ -485,7 +491,9 @@ measured before those rules and were not measured again.
 
 ``make formal-prove JOBS=2`` took 10 min 1 s of wall time and 3 min 35 s of
 CPU time (user and system), measured with ``time`` on this machine while other
-work ran on it at a load average of about 30. ``make formal-sim JOBS=2``
+work ran on it at a load average of about 30. That run came before the
+dispatch job, whose two tasks take about 2 s of wall time together
+(``make formal-prove-azr_det_pick``). ``make formal-sim JOBS=2``
 was not measured again after the owner checks of Section 4 became
 assertions. It took 6 min 0 s of wall time and 5 min 45 s of CPU time when
 last measured, so ``make formal`` takes about 9 CPU minutes in all.
@@ -513,12 +521,15 @@ clocks, failed, and the ``prove`` task of ``azr_sched_mask`` ended undecided
 in its induction. The ``jobs`` task in its present form, an induction with
 ``a_job_offer``, was not run on that RTL.
 
-The dispatch job was run against two planted faults of the second choice
-loop on a copy of the RTL. With every engine that is idle or can take a job
-treated as an idle one (M72 of the mutant table), both tasks gave a
-counterexample to ``a_pick_open`` at step 0, an idle engine that cannot
-take a job being chosen. With every engine that can take a job treated as
-an idle one, both gave a counterexample to ``a_pick_idle_first`` at step 0.
+The dispatch job was run against four planted faults on a copy of the
+RTL, one task at a time (``sby -f dv/formal/azr_det_pick.sby large``, then
+``small``), because ``make formal-prove`` runs the tasks of a job one after
+the other and a task left behind a failed one can end in a time-out. Each
+fault failed both tasks. Every engine that is idle or can take a job
+treated as an idle one in the second choice loop (M72 of the mutant table)
+and every engine that can take a job treated as an idle one both failed
+``a_pick_idle_first``. ``job_ready`` without the warm-up, and ``job_ready``
+only while an idle engine is open, both failed ``a_pick_ready``.
 
 The FIFO, arbiter and response jobs were each run once against a planted
 fault on a copy of the RTL when they were written, and none ended in PASS.
@@ -551,12 +562,17 @@ formal`` runs them as follows.
   a cover that counts the runs started for another sector, since the run of
   an overrun victim goes on as an orphan. The segment mask properties are
   assertions.
-* ``azr_det_pick_check`` is bound into the job dispatch in every top-level
-  case, in both builds and both simulators, and in the detector unit test.
-  Its cover points count the jobs taken while an idle and a busy engine
-  were both open (``c_pick_idle_beside_busy``), the case in which a wrong
-  choice differs from the right one, and while only busy engines were open
-  (``c_pick_behind_busy``).
+
+The properties of ``azr_det_pick_check`` run as concurrent assertions in
+``make test`` rather than in ``make formal``. The checker is listed in
+``dv/tb/azr_tb.f`` and ``dv/unit/det/azr_detector_tb.f``, so it is bound
+into the job dispatch in every top-level case, in both builds and both
+simulators, and in the detector unit test. Its cover points count the jobs
+taken while an idle and a busy engine were both open
+(``c_pick_idle_beside_busy``), the case in which a wrong choice differs from
+the right one, and while only busy engines were open
+(``c_pick_behind_busy``). They are simulation covers only, and the proof
+has no cover task.
 
 The lemma ``l_jobs`` relates the scheduler to the environment of the formal
 wrapper and has no counterpart in simulation. The RTL's own assertions state

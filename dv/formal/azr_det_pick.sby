@@ -8,11 +8,10 @@ small
 
 [options]
 mode prove
-depth 2
 timeout 600
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 large: read_slang -D SYNTHESIS -D FORMAL azr_pkg.sv azr_det_pkg.sv azr_det_ideal.sv azr_det_arb.sv azr_det_dispatch.sv azr_det_pick_check.sv --top azr_det_dispatch

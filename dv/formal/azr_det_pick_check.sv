@@ -2,8 +2,7 @@
 // azr_det_pick_check.sv : engine choice of the detector dispatch
 // ============================================================================
 
-// Which of several open engines takes a job is left free, so only the
-// preference of an idle engine over a busy one is checked.
+// Which of several open engines takes a job is left free and not checked.
 
 module azr_det_pick_check
   import azr_pkg::*;
@@ -17,9 +16,25 @@ module azr_det_pick_check
     input logic [E-1:0] eng_accept
 );
 
+  localparam int WARM_CLOCKS = 64;
+  localparam int WARM_W = $clog2(WARM_CLOCKS + 1);
+
+  // Clocks since reset, held at the warm-up length
+  logic [WARM_W-1:0] warm_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      warm_q <= '0;
+    end else if (warm_q != WARM_W'(WARM_CLOCKS)) begin
+      warm_q <= warm_q + 1'b1;
+    end
+  end
+
+  // Rule
   logic         take;
   logic [E-1:0] open_idle;
   logic [E-1:0] open_busy;
+  logic         p_ready;
   logic         p_count;
   logic         p_open;
   logic         p_idle;
@@ -30,6 +45,8 @@ module azr_det_pick_check
     take      = job_valid && job_ready;
     open_idle = eng_can_accept & eng_idle;
     open_busy = eng_can_accept & ~eng_idle;
+    // Jobs are held off during the warm-up and taken whenever an engine is open after it
+    p_ready   = (warm_q == WARM_W'(WARM_CLOCKS)) ? (job_ready == (|eng_can_accept)) : !job_ready;
     // A taken job goes to one engine, and no engine is given a job otherwise
     p_count   = take ? ((eng_accept != '0) && ((eng_accept & (eng_accept - 1'b1)) == '0)) :
         (eng_accept == '0);
@@ -44,17 +61,36 @@ module azr_det_pick_check
   end
 
 `ifdef FORMAL
+  // The proof starts in reset, so that the warm-up counts agree
+  logic started = 1'b0;
+
+  always_ff @(posedge clk) begin
+    started <= 1'b1;
+  end
+
   always_comb begin
+    if (!started) begin
+      assume (!rst_n);
+    end
     if (rst_n) begin
+      a_pick_ready : assert (p_ready);
       a_pick_count : assert (p_count);
       a_pick_open : assert (p_open);
       a_pick_idle_first : assert (p_idle);
-      c_pick_idle_beside_busy : cover (c_idle_beside_busy);
-      c_pick_behind_busy : cover (c_behind_busy);
     end
   end
 `else
   // verilator coverage_off
+  a_pick_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) p_ready)
+  else
+    $error(
+        "azr_det_pick_check: job_ready %0b with open engines %b, %0d clocks after reset",
+        $sampled(job_ready),
+        $sampled(eng_can_accept),
+        $sampled(warm_q)
+    );
+
   a_pick_count :
   assert property (@(posedge clk) disable iff (!rst_n) p_count)
   else
