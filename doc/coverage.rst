@@ -69,7 +69,7 @@ script fails when the cover points never hit differ from that list.
 The figures below were measured by ``make coverage`` in a clean-clone run of
 ``.ci/run`` on the present RTL, from every Verilator run of ``make
 test``. The totals are 97.9 % of the line points (1,962 of 2,004), 96.7 % of
-the branch points (2,809 of 2,904) and 20 of 22 cover points, the two never
+the branch points (2,809 of 2,904) and 24 of 26 cover points, the two never
 hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
 engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 

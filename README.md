@@ -146,12 +146,12 @@ beside the figure. The operating point is a user density of 1.75 with
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
 | Demand with check messages kept from run to run (model only), 14.80 dB | 2.32 passes, 15.8 iterations | within 2 and 16 | `make perf-sweep-carry` |
-| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 54 of 59 large (124 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
+| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 47 of 52 large (121 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
 | 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
-| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 38 of 41 large (45 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
+| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 36 of 39 large (41 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
 | Full load, early stop off, `BUDGET` 0xFFFF000F (`LATENCY_ALLOW` 0xFFFF, `POOL_SECTORS` 15), detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
-| Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 20 of 22 cover points (two never hit, listed) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 24 of 26 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,421,703 cells, 540 macros, +17.4 ps estimated, -2,840 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 1,999,533 cells, 392 macros, +75.7 ps estimated, -2,816 ps before buffering | 360 MHz | `make synth` |
@@ -161,7 +161,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder (large build) and the scheduler (both builds) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.35 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
-| Mutants | 50 killed, 1 proved equivalent, 1 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
+| Mutants | 51 killed, 1 proved equivalent, 1 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
@@ -211,15 +211,15 @@ below.
   ahead of first-pass jobs that have slack, both changes of the
   specification.
 * The 200-sector budget target is missed in both builds. At 14.79 dB
-  with asperities in 10 % of the sectors, 59 sectors are retired for budget
-  (RSN 2 or 3), of which the model decodes 54 with the full budget, and 124
+  with asperities in 10 % of the sectors, 52 sectors are retired for budget
+  (RSN 2 or 3), of which the model decodes 47 with the full budget, and 121
   are retired for buffer full by the last-set rule, because the five
   result sets fill with sectors that wait in order behind hard ones. The
-  block used 2.00 passes and 9.43 LDPC iterations per sector time in steady
+  block used 2.00 passes and 9.49 LDPC iterations per sector time in steady
   state. The one sector that converged in its first global iteration left
   6,333 clocks after its last word. At 14.89 dB, 0.1 dB above, as a check
-  of the scheduler alone, 41 are retired for budget, of which the model
-  decodes 38, and 45 for buffer full, so the check fails as well, while
+  of the scheduler alone, 39 are retired for budget, of which the model
+  decodes 36, and 41 for buffer full, so the check fails as well, while
   the 39 first-iteration sectors left within 6,868 clocks. In the small
   build 4 sectors are retired for budget at each SNR, all 4 decodable,
   and 192 and 112 for buffer full, with 2.00 and 1.99 passes and 14.04 and
@@ -253,6 +253,22 @@ below.
   truncation or an overrun. JOB_CLOCKS is 1,700 clocks, from the take of a
   job to its `job_done`, because an engine takes its next job before the
   current one ends.
+* Which engine takes a detector job is seen at the ports only in the
+  timing of later frames, so a wrong engine choice is caught by the checker
+  bound into the job dispatch (`azr_det_pick_check`, `doc/formal.rst`,
+  Section 2.8) and not by any check at the ports. With mutant M72 applied
+  and the checker left out, every top-level case passed, easy sectors left
+  up to 706 clocks later (`line_rate`), and at 14.79 dB 58 sectors were
+  retired for budget, 53 of them decodable, against 52 and 47
+  (`make test-long` on that copy). The dispatch's own assertion
+  `a_pick_idle` reads a flag that such a fault can still set.
+* The testbench's latest bound on a stop (STOP_LAT after the first stop
+  time due) counts a candidate until its first run ends, so it does not
+  allow for a stop time dropped because its candidate left within
+  STOP_LAT clocks, which the Interface Specification permits (Section 6.5).
+  A run can then fail although the block is right. This was seen only with
+  mutant M72 applied, in `long200` (a candidate that left 3 clocks after
+  the stop time), and in no run of the present RTL.
 * The cover point `c_abandon_waiting` of the hand-off, an overrun victim
   found waiting in the hand-off register at its marker, is reached by no
   case, because the register loads only while the outer decoder is ready
@@ -308,10 +324,11 @@ below.
   M52 and M55 to M61 and M64 left the table because later changes removed
   their lines. No draw was made over the lines that the scheduling rework
   added or over the cancel notice of the LMS unit. The candidate choice of
-  outer decoding has hand-written rows (M53, M54, M62, M63, M65 to M71).
+  outer decoding has rows that were not drawn (M53, M54, M62, M63, M65 to
+  M71), and so has the engine choice of the job dispatch (M72).
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
-  20 minutes and 109 CPU minutes on 8 cores shared with other runs, which
-  gives about 55 minutes for all six targets on two cores, against the
+  18 minutes and 92 CPU minutes on 8 cores shared with other runs, which
+  gives about 46 minutes for all six targets on two cores, against the
   requirements' 10 minutes for lint, test and elab and 30 minutes for all
   six (`dv/tests/README.rst`, Section 9). Verilator builds take about half
   of the CPU time.
