@@ -757,15 +757,8 @@ module azr_detector_tb;
     plan.push_back(r);
   endtask
 
-  // Engine choice. A lone job runs until its engine can take a second job,
-  // and then E jobs are offered back to back. The first E - 1 find idle
-  // engines beside the open busy one and the last finds only that one.
-  task automatic pick_phase();
-    int beside;
-    int behind;
-    int segs[SEGMENTS];
-    beside = takes_beside;
-    behind = takes_behind;
+  // Segments in a random order
+  task automatic shuffle_segments(output int segs[SEGMENTS]);
     for (int j = 0; j < SEGMENTS; j++) begin
       segs[j] = j;
     end
@@ -777,6 +770,18 @@ module azr_detector_tb;
       segs[j] = segs[k];
       segs[k] = tmp;
     end
+  endtask
+
+  // Engine choice. A lone job runs until its engine can take a second job,
+  // and then E jobs are offered back to back. The first E - 1 find idle
+  // engines beside the open busy one and the last finds only that one.
+  task automatic pick_phase();
+    int beside;
+    int behind;
+    int segs[SEGMENTS];
+    beside = takes_beside;
+    behind = takes_behind;
+    shuffle_segments(segs);
     wait_all_idle();
     add_job(PICK_SET, PICK_SEL, segs[0], 1'b0, cycle);
     while ((plan.size() > 0 || !(|(engine_open & ~engine_idle))) && cycle < TIMEOUT) begin
@@ -864,17 +869,7 @@ module azr_detector_tb;
     end
 
     // Later pass of set 1 at full rate, so engines take jobs back to back
-    for (int j = 0; j < SEGMENTS; j++) begin
-      order[j] = j;
-    end
-    for (int j = SEGMENTS - 1; j > 0; j--) begin
-      int k;
-      int tmp;
-      k        = rng.range(0, j);
-      tmp      = order[j];
-      order[j] = order[k];
-      order[k] = tmp;
-    end
+    shuffle_segments(order);
     for (int j = 0; j < SEGMENTS; j++) begin
       add_job(1, 1, order[j], 1'b0, 0);
     end
@@ -905,17 +900,7 @@ module azr_detector_tb;
     begin
       int segs[3][SEGMENTS];
       for (int m = 0; m < 3; m++) begin
-        for (int j = 0; j < SEGMENTS; j++) begin
-          segs[m][j] = j;
-        end
-        for (int j = SEGMENTS - 1; j > 0; j--) begin
-          int k;
-          int tmp;
-          k          = rng.range(0, j);
-          tmp        = segs[m][j];
-          segs[m][j] = segs[m][k];
-          segs[m][k] = tmp;
-        end
+        shuffle_segments(segs[m]);
       end
       for (int j = 0; j < E; j++) begin
         add_job(3, 3, segs[0][j], 1'b0, SHARE_RELEASE);
