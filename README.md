@@ -257,7 +257,7 @@ below.
   timing of later frames, so a wrong engine choice is caught by the checker
   bound into the job dispatch (`azr_det_pick_check`, `doc/formal.rst`,
   Section 2.8) and not by any check at the ports. With mutant M72 applied
-  and the checker left out, every top-level case passed, easy sectors left
+  and the checker left out, every top-level case passed in Verilator, easy sectors left
   up to 706 clocks later (`line_rate`), and at 14.79 dB 58 sectors were
   retired for budget, 53 of them decodable, against 52 and 47
   (`make test-long` on that copy). The dispatch's own assertion
