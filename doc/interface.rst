@@ -471,9 +471,17 @@ its unsatisfied count is at most ``CHECK_LIMIT``, or every one of its
 positions is supported and its unsatisfied count is at most SUPPORT_LIMIT
 (24).
 
-In rank order, the first candidate that passes the LDPC test is applied.
-When none passes, the closed-form candidate (empty, single or pair) is
-applied if there is one. The sector then leaves with OUT 1 and BCH 2 (BCH 1
+A check of a set is explained by parity when an LDPC parity position
+(33,024 to 37,119) on that check has at least one other of its four checks
+in the same set. The closed-form candidate is explained when every check
+that d with its positions flipped leaves unsatisfied is explained by parity
+in the set of those checks. An empty set of left checks is explained. An
+explained closed form passes the LDPC test.
+
+An explained closed form is applied whatever its rank. Otherwise, in rank
+order, the first candidate that passes the LDPC test is applied. When none
+passes, the closed-form candidate (empty, single or pair) is applied if
+there is one. The sector then leaves with OUT 1 and BCH 2 (BCH 1
 for the empty candidate), and its corrected positions in CORR in ascending
 order. When nothing is applied, it leaves as failed with OUT 2 and BCH 3,
 uncorrected.
@@ -482,9 +490,15 @@ The closed form is the only pattern of weight two or less with the word's
 syndromes. Wrong LDPC parity bits are not covered by the BCH code and keep
 their checks unsatisfied whatever candidate is applied, so the closed form
 does not need the LDPC test, and it is applied however many parity bits are
-wrong unless a trial passes the test. A wrong closed form of a weight-three
-pattern is set aside in this way when the right trial passes the test, even
-when the closed form ranks first. An unconverged sector with many wrong
+wrong unless it is not explained and a trial passes the test. A right
+closed form leaves exactly the checks of the wrong parity bits, and each of
+them lies on a wrong parity bit with further checks left, unless other
+wrong parity bits share three of that bit's four checks. It is therefore
+explained, and a trial whose positions are supported only by the checks of
+wrong parity bits cannot displace it. A wrong closed form of a
+weight-three pattern leaves the checks of the wrong information bits, which
+are not explained, and it is set aside when the right trial passes the
+test, even when the closed form ranks first. An unconverged sector with many wrong
 information bits, in which no trial passes, is delivered with OUT 1 when
 its syndromes happen to be those of an in-range pattern of weight two or
 less.

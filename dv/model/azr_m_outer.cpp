@@ -128,6 +128,24 @@ const std::vector<int> &ldpc_parity_on_check(int check) {
   return table[check];
 }
 
+bool parity_explained(const std::vector<int> &set) {
+  for (const int check : set) {
+    bool explained = false;
+    for (const int v : ldpc_parity_on_check(check)) {
+      int checks[4];
+      ldpc_position_checks(v, checks);
+      int in_set = 0;
+      for (int k = 0; k < 4; ++k) in_set += std::binary_search(set.begin(), set.end(), checks[k]);
+      if (in_set >= 2) {
+        explained = true;
+        break;
+      }
+    }
+    if (!explained) return false;
+  }
+  return true;
+}
+
 namespace {
 
 // Keeps a candidate that passes the drop rules
@@ -238,20 +256,28 @@ void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out) {
     std::set_symmetric_difference(u.begin(), u.end(), odd.begin(), odd.end(), std::back_inserter(left));
     c.unsatisfied = static_cast<int>(left.size());
     c.syndromes_zero = c1 == 0 && c3 == 0;
-    c.checked = c.syndromes_zero && (c.unsatisfied <= check_limit || (c.supported && c.unsatisfied <= kSupportLimit));
+    c.explained = c.trial == kPairTrial && parity_explained(left);
+    c.checked = c.syndromes_zero && (c.unsatisfied <= check_limit || (c.supported && c.unsatisfied <= kSupportLimit)
+                                     || c.explained);
   }
 
-  // The closed form stands in when no candidate passes the LDPC test
+  // An explained closed form is applied ahead of every trial. Otherwise the
+  // closed form stands in when no candidate passes the LDPC test.
+  const bool settled = std::any_of(cands.begin(), cands.end(),
+                                   [](const OuterCandidate &c) { return c.explained && c.syndromes_zero; });
   const bool any_checked = std::any_of(cands.begin(), cands.end(), [](const OuterCandidate &c) { return c.checked; });
-  for (auto &c : cands)
-    c.accepted = c.checked || (!any_checked && c.trial == kPairTrial && c.syndromes_zero);
+  for (auto &c : cands) {
+    if (settled) c.accepted = c.explained && c.syndromes_zero;
+    else c.accepted = c.checked || (!any_checked && c.trial == kPairTrial && c.syndromes_zero);
+  }
   out.ranked = cands;
 
   out.bch = 3;
   for (const auto &c : cands) {
     if (!c.accepted) continue;
-    out.bch     = c.count == 0 ? 1 : 2;
-    out.standin = !c.checked;
+    out.bch       = c.count == 0 ? 1 : 2;
+    out.standin   = !c.checked;
+    out.explained = settled;
     out.count   = c.count;
     for (int i = 0; i < c.count; ++i) out.pos[i] = c.pos[i];
     std::sort(out.pos, out.pos + c.count);

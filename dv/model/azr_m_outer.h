@@ -44,7 +44,9 @@ struct OuterCandidate {
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
   bool supported      = false;    // every position has kSupportChecks checks in U
-  bool checked        = false;    // syndromes zero, within the limit or supported within kSupportLimit
+  bool explained      = false;    // closed form whose left checks are all explained by parity
+  bool checked        = false;    // syndromes zero, and within the limit, supported within
+                                  // kSupportLimit, or an explained closed form
   bool accepted       = false;    // checked, or the closed form when no candidate is checked
 };
 
@@ -56,16 +58,23 @@ struct OuterResult {
   int  dropped     = 0;        // candidates dropped by the range, repeat and zero rules
   int  bch         = 0;        // 1 syndrome zero, 2 corrected, 3 uncorrectable
   bool standin     = false;    // closed form applied without passing the LDPC test
+  bool explained   = false;    // closed form applied ahead of the trials, explained by parity
   int  count       = 0;        // positions applied
   int  pos[3]      = {kNoPos, kNoPos, kNoPos};   // ascending
   std::vector<OuterCandidate> ranked;             // surviving candidates in rank order
 };
 
-// Decodes an unconverged sector from its kN reported LLRs. The first ranked
-// candidate that zeroes both syndromes and either leaves at most check_limit
-// unsatisfied checks, or has all its positions supported and leaves at most
-// kSupportLimit, is applied. When there is none, the closed form is applied.
+// Decodes an unconverged sector from its kN reported LLRs. A closed form
+// whose left checks are all explained by parity is applied ahead of every
+// trial. Otherwise the first ranked candidate that zeroes both syndromes and
+// either leaves at most check_limit unsatisfied checks, or has all its
+// positions supported and leaves at most kSupportLimit, is applied. When
+// there is none, the closed form is applied.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
+
+// Whether every check of an ascending set lies on an LDPC parity position
+// that has at least one other of its four checks in the set
+bool parity_explained(const std::vector<int> &set);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices
 void ldpc_unsatisfied_set(const int *hd, std::vector<int> &checks);
