@@ -319,6 +319,165 @@ std::vector<Background> channel_sectors(double snr, uint32_t ldpc, int bias, int
 }
 
 // ============================================================================
+// Acceptance recounted from the code tables
+// ============================================================================
+
+// Columns of every check and checks of every position, built from the layer
+// and circulant tables as Section 5.3 defines the blocks. The decoder's own
+// position and parity tables are not used.
+struct Code {
+  std::vector<std::vector<int>> columns;   // by check
+  std::vector<std::vector<int>> checks;    // by position, ascending
+
+  Code() : columns(azr::kChecks), checks(kN) {
+    for (int layer = 0; layer < AZR_LDPC_NUM_LAYERS; ++layer) {
+      const int first = azr_ldpc_layer_start[layer];
+      for (int circ = first; circ < first + azr_ldpc_layer_size[layer]; ++circ) {
+        for (int i = 0; i < azr::kZ; ++i) {
+          const int row = azr::kZ * layer + i;
+          const int col = azr::kZ * azr_ldpc_circ_col[circ] + (i + azr_ldpc_circ_shift[circ]) % azr::kZ;
+          columns[row].push_back(col);
+          checks[col].push_back(row);
+        }
+      }
+    }
+    for (auto &c : checks) std::sort(c.begin(), c.end());
+  }
+};
+
+const Code &code() {
+  static const Code tables;
+  return tables;
+}
+
+// Unsatisfied checks of a word, ascending
+std::vector<int> unsatisfied_of(const std::vector<uint8_t> &word) {
+  std::vector<int> set;
+  for (int row = 0; row < azr::kChecks; ++row) {
+    int parity = 0;
+    for (int col : code().columns[row]) parity ^= word[col];
+    if (parity) set.push_back(row);
+  }
+  return set;
+}
+
+// Checks left unsatisfied once the positions are flipped, ascending
+std::vector<int> left_after(const std::vector<int> &u, const std::vector<int> &flipped) {
+  std::vector<uint8_t> member(azr::kChecks, 0);
+  for (int row : u) member[row] = 1;
+  for (int v : flipped)
+    for (int row : code().checks[v]) member[row] ^= 1;
+  std::vector<int> left;
+  for (int row = 0; row < azr::kChecks; ++row)
+    if (member[row]) left.push_back(row);
+  return left;
+}
+
+// Section 5.7: every check of the set lies on a parity position that has
+// another of its checks in the set. Each parity position on the set counts
+// its checks in the set first, then every check looks for a position
+// counted at least twice.
+bool explained_by_parity(const std::vector<int> &set) {
+  std::vector<int> in_set(kN - kK, 0);
+  for (int row : set)
+    for (int col : code().columns[row])
+      if (col >= kK) ++in_set[col - kK];
+  for (int row : set) {
+    bool explained = false;
+    for (int col : code().columns[row]) explained = explained || (col >= kK && in_set[col - kK] >= 2);
+    if (!explained) return false;
+  }
+  return true;
+}
+
+// One candidate under the rule of Section 5.7, and under the rule before
+// explained closed forms were applied ahead of the trials
+struct Verdict {
+  std::vector<int> pos;            // ascending
+  bool closed       = false;       // empty, single or pair
+  bool zero         = false;       // both syndromes zero once flipped
+  bool supported    = false;
+  int  left         = 0;
+  bool explained    = false;
+  bool passes       = false;       // LDPC test
+  bool passes_old   = false;       // LDPC test without the explained closed form
+  bool accepted     = false;
+  bool accepted_old = false;
+};
+
+// Verdicts of the decoder's candidates, in its rank order, recounted from
+// the hard decisions of the word
+std::vector<Verdict> recount(const std::vector<uint8_t> &word, const OuterResult &r, int limit) {
+  const std::vector<int> u = unsatisfied_of(word);
+  std::vector<int> info(word.begin(), word.begin() + kK);
+  int s1 = 0;
+  int s3 = 0;
+  azr::bch_syndromes(info.data(), s1, s3);
+  std::vector<Verdict> all;
+  for (const auto &c : r.ranked) {
+    Verdict v;
+    v.pos.assign(c.pos, c.pos + c.count);
+    std::sort(v.pos.begin(), v.pos.end());
+    v.closed = c.trial == azr::kPairTrial;
+    int c1 = s1;
+    int c3 = s3;
+    v.supported = true;
+    for (int p : v.pos) {
+      c1 ^= element(p);
+      c3 ^= azr::gf_cube(element(p));
+      int in_u = 0;
+      for (int row : code().checks[p]) in_u += std::binary_search(u.begin(), u.end(), row);
+      v.supported = v.supported && in_u >= azr::kSupportChecks;
+    }
+    v.zero = c1 == 0 && c3 == 0;
+    const std::vector<int> left = left_after(u, v.pos);
+    v.left       = static_cast<int>(left.size());
+    v.explained  = v.closed && explained_by_parity(left);
+    v.passes_old = v.zero && (v.left <= limit || (v.supported && v.left <= azr::kSupportLimit));
+    v.passes     = v.passes_old || (v.zero && v.explained);
+    all.push_back(v);
+  }
+  const auto any = [&](bool Verdict::*flag) {
+    return std::any_of(all.begin(), all.end(), [&](const Verdict &v) { return v.*flag; });
+  };
+  const bool any_passes     = any(&Verdict::passes);
+  const bool any_passes_old = any(&Verdict::passes_old);
+  bool settled = false;
+  for (const auto &v : all) settled = settled || (v.explained && v.zero);
+  for (auto &v : all) {
+    v.accepted     = settled ? v.explained && v.zero : v.passes || (!any_passes && v.closed && v.zero);
+    v.accepted_old = v.passes_old || (!any_passes_old && v.closed && v.zero);
+  }
+  return all;
+}
+
+// Positions the rule applies, {-1} when nothing is applied
+std::vector<int> applied_by(const std::vector<Verdict> &all, bool Verdict::*accepted) {
+  for (const auto &v : all)
+    if (v.*accepted) return v.pos;
+  return {-1};
+}
+
+// The decoder's flags against the recount
+bool same_verdicts(const std::vector<Verdict> &all, const OuterResult &r) {
+  if (all.size() != r.ranked.size()) return false;
+  for (size_t i = 0; i < all.size(); ++i) {
+    const auto &c = r.ranked[i];
+    const auto &v = all[i];
+    if (v.zero != c.syndromes_zero || v.supported != c.supported || v.left != c.unsatisfied ||
+        v.explained != c.explained || v.passes != c.checked || v.accepted != c.accepted)
+      return false;
+  }
+  return true;
+}
+
+std::vector<uint8_t> hard_word(const std::vector<int> &llr) {
+  std::vector<uint8_t> word(kN);
+  for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
+  return word;
+}
+
+// ============================================================================
 // Pattern sweeps
 // ============================================================================
 
@@ -504,6 +663,8 @@ struct Sweep {
   int total = 0;
   int corrected = 0;                      // at the default bias
   int closed_ahead = 0;                   // a false closed form ranked ahead of the right candidate
+  int old_rule = 0;                       // corrected by the rule without explained closed forms
+  int set_aside = 0;                      // right trial set aside for an explained false closed form
   int bias_ok[sizeof(kBiasSweep) / sizeof(int)] = {};
   int bch_only[sizeof(kBiasSweep) / sizeof(int)] = {};
 };
@@ -513,6 +674,10 @@ struct Sweep {
 // number of supported false trials so ranked
 int  g_false_ahead     = 1 << 30;
 long g_supported_ahead = 0;
+
+// Sweep patterns whose acceptance flags were recounted, and those that agree
+long g_recounted = 0;
+long g_recount_agree = 0;
 
 void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cmp, int &trial_agree,
                  bool trials_bm) {
@@ -537,6 +702,23 @@ void run_pattern(Sweep &sw, const Background &b, const Pattern &p, int &trial_cm
   sw.corrected += ok;
   sw.closed_ahead += closed_ahead;
   g_ranked += ok;
+
+  // Recount, and the rule without explained closed forms
+  const std::vector<Verdict> verdicts = recount(hard_word(llr), r, g_limit);
+  const bool same = same_verdicts(verdicts, r);
+  ++g_recounted;
+  g_recount_agree += same;
+  if (!same) std::printf("miss  %s: acceptance differs from the recount\n", sw.name);
+  const bool old_ok = applied_by(verdicts, &Verdict::accepted_old) == truth;
+  sw.old_rule += old_ok;
+  if (old_ok && !ok && truth.size() == 3 && r.explained) {
+    ++sw.set_aside;
+    std::printf("set aside  %s: right trial", sw.name);
+    for (int v : truth) std::printf(" %d", v);
+    std::printf(" for an explained closed form");
+    for (int v : applied(r)) std::printf(" %d", v);
+    std::printf("\n");
+  }
   if (!ok && !sw.measured) {
     std::printf("miss  %s:", sw.name);
     for (size_t i = 0; i < p.pos.size(); ++i) std::printf(" %d(|LLR| %d)", p.pos[i], std::max(1, p.mag[i]));
@@ -573,6 +755,8 @@ void report(const Sweep &sw, double target_pct = 0.0) {
   if (sw.corrected < sw.total)
     std::printf("  missed %d, of which %d with a false closed form ranked ahead of the right candidate\n",
                 sw.total - sw.corrected, sw.closed_ahead);
+  std::printf("  without explained closed forms %d corrected, right trials set aside for an explained closed form %d\n",
+              sw.old_rule, sw.set_aside);
   if (sw.measured) return;
   char what[128];
   std::snprintf(what, sizeof(what), "%s reaches %.0f %%", sw.name, target_pct);
@@ -754,6 +938,8 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
               "none of them is admitted with CHECK_LIMIT up to %d\n",
               g_false_ahead, g_false_ahead - 1);
   std::printf("supported false trials ranked ahead of the right candidate: %ld\n", g_supported_ahead);
+  std::printf("acceptance equals the recount on %ld of %ld sweep patterns\n", g_recount_agree, g_recounted);
+  check(g_recounted > 0 && g_recount_agree == g_recounted, "acceptance equals the recount on every sweep pattern");
   check(g_supported_ahead == 0, "no supported false trial ranked ahead of the right candidate");
 }
 
@@ -778,6 +964,7 @@ constexpr int kHopelessKinds = sizeof(kHopeless) / sizeof(kHopeless[0]);
 
 struct HopelessTally {
   int closed   = 0;         // delivered as corrected by the closed form
+  int explained = 0;        // of them, explained by parity
   int trial    = 0;         // delivered as corrected by a trial
   int bch_only = 0;
   int least_u  = 1 << 30;   // least |U| of a closed-form delivery
@@ -805,6 +992,7 @@ void hopeless_worker(const std::vector<Background> &bgs, int worker, uint32_t se
       if (!c) continue;
       if (c->trial == azr::kPairTrial) {
         ++tally[k].closed;
+        tally[k].explained += r.explained;
         tally[k].least_u = std::min(tally[k].least_u, r.unsatisfied);
       } else {
         ++tally[k].trial;
@@ -827,6 +1015,7 @@ void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
     HopelessTally t;
     for (int w = 0; w < 2; ++w) {
       t.closed += tally[w][k].closed;
+      t.explained += tally[w][k].explained;
       t.trial += tally[w][k].trial;
       t.bch_only += tally[w][k].bch_only;
       t.least_u = std::min(t.least_u, tally[w][k].least_u);
@@ -840,7 +1029,7 @@ void test_hopeless(const std::vector<Background> &bgs, std::mt19937 &rng) {
                 "%d by the closed form (%.2f %%, measured only",
                 kind.least, kind.most, kind.where, delivered, kind.sectors, 100.0 * delivered / kind.sectors,
                 t.closed, 100.0 * t.closed / kind.sectors);
-    if (t.closed) std::printf(", least |U| %d", t.least_u);
+    if (t.closed) std::printf(", least |U| %d, %d explained by parity", t.least_u, t.explained);
     std::printf("), %d by a trial; %d of %d (%.1f %%) have a candidate\n", t.trial, t.bch_only, kind.sectors,
                 100.0 * t.bch_only / kind.sectors);
     check(t.trial == 0, "no hopeless sector delivered as corrected by a trial");
@@ -893,18 +1082,24 @@ Background coset_background(int magnitude) {
 
 // Candidates' acceptance against full recounts of the word. A position has
 // k of its four checks in U exactly when flipping it alone changes the count
-// by 4 - 2k.
+// by 4 - 2k. The recount from U is compared as well.
 bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int limit) {
-  std::vector<uint8_t> word(kN);
-  for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
+  const std::vector<uint8_t> word = hard_word(llr);
   const int before = azr::ldpc_unsatisfied(word.data());
   auto flip_change = [&](int v) {
     std::vector<uint8_t> single = word;
     single[v] ^= 1;
     return azr::ldpc_unsatisfied(single.data()) - before;
   };
-  bool any_checked = false;
-  for (const auto &c : r.ranked) any_checked |= c.checked;
+  struct Full {
+    bool zero;
+    bool closed;
+    bool supported;
+    bool explained;
+    bool checked;
+    int  left;
+  };
+  std::vector<Full> full;
   for (const auto &c : r.ranked) {
     std::vector<uint8_t> w = word;
     bool supported = true;
@@ -916,16 +1111,34 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int l
     int s1 = 0;
     int s3 = 0;
     azr::bch_syndromes(hd.data(), s1, s3);
-    const int  left   = azr::ldpc_unsatisfied(w.data());
-    const bool zero   = s1 == 0 && s3 == 0;
-    const bool closed  = c.trial == azr::kPairTrial;
-    const bool checked = zero && (left <= limit || (supported && left <= azr::kSupportLimit));
-    const bool ok      = checked || (!any_checked && closed && zero);
-    if (checked != c.checked || ok != c.accepted || zero != c.syndromes_zero || supported != c.supported ||
-        left != c.unsatisfied)
+    const std::vector<int> left = unsatisfied_of(w);
+    Full f;
+    f.zero      = s1 == 0 && s3 == 0;
+    f.closed    = c.trial == azr::kPairTrial;
+    f.supported = supported;
+    f.left      = azr::ldpc_unsatisfied(w.data());
+    f.explained = f.closed && explained_by_parity(left);
+    f.checked   = f.zero && (f.left <= limit || (supported && f.left <= azr::kSupportLimit) || f.explained);
+    if (f.left != static_cast<int>(left.size())) return false;
+    full.push_back(f);
+  }
+
+  // An explained closed form goes ahead of every trial
+  bool settled     = false;
+  bool any_checked = false;
+  for (const auto &f : full) {
+    settled     = settled || (f.explained && f.zero);
+    any_checked = any_checked || f.checked;
+  }
+  for (size_t i = 0; i < full.size(); ++i) {
+    const Full &f = full[i];
+    const azr::OuterCandidate &c = r.ranked[i];
+    const bool ok = settled ? f.explained && f.zero : f.checked || (!any_checked && f.closed && f.zero);
+    if (f.checked != c.checked || ok != c.accepted || f.zero != c.syndromes_zero || f.supported != c.supported ||
+        f.left != c.unsatisfied || f.explained != c.explained)
       return false;
   }
-  return true;
+  return same_verdicts(recount(word, r, limit), r);
 }
 
 bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r) {
@@ -1436,7 +1649,7 @@ void test_examples() {
         const azr::OuterCandidate *c = applied_candidate(r);
         const bool ok = r.unsatisfied == e.u && (e.bch != 1 || (r.s1 == 0 && r.s3 == 0)) && r.bch == e.bch &&
                         applied(r) == e.info && c && c->trial == azr::kPairTrial && c->unsatisfied == e.left &&
-                        acceptance_matches(llr, r, limit);
+                        c->explained && r.explained && !r.standin && acceptance_matches(llr, r, limit);
         ++runs;
         right += ok;
         if (!ok)
@@ -1446,7 +1659,7 @@ void test_examples() {
     }
     std::printf("example %s: |U| %d, closed form leaves %d, BCH %d expected, %d of %d outer decodings right\n", e.name,
                 e.u, e.left, e.bch, right, runs);
-    std::snprintf(what, sizeof(what), "%s: outer decoder gives BCH %d with the closed form", e.name, e.bch);
+    std::snprintf(what, sizeof(what), "%s: outer decoder gives BCH %d with the explained closed form", e.name, e.bch);
     check(right == runs, what);
 
     // Whole model: LDPC register 0x00001921 (NORM 1, CAP_FIRST 2, GI_LIMIT 1),
@@ -1508,6 +1721,7 @@ struct LimitCandidate {
   bool supported   = false;
   bool closed      = false;   // empty, single or pair
   bool right       = false;
+  bool explained   = false;   // closed form explained by parity
 };
 
 bool passes(const LimitCandidate &c, int rule, int limit) {
@@ -1526,8 +1740,11 @@ struct LimitSample {
   std::vector<LimitCandidate> cands;   // candidates zeroing both syndromes, rank order
 };
 
-// Index of the applied candidate, -1 for none
-int chosen(const LimitSample &sample, int rule, int limit) {
+// Index of the applied candidate, -1 for none. An explained closed form is
+// applied ahead of every trial unless the rule before it is asked for.
+int chosen(const LimitSample &sample, int rule, int limit, bool before_explained = false) {
+  for (size_t i = 0; i < sample.cands.size() && !before_explained; ++i)
+    if (sample.cands[i].closed && sample.cands[i].explained) return static_cast<int>(i);
   int closed = -1;
   for (size_t i = 0; i < sample.cands.size(); ++i) {
     if (passes(sample.cands[i], rule, limit)) return static_cast<int>(i);
@@ -1549,6 +1766,10 @@ struct LimitTally {
   long false_trial[kRules][kLimitMax + 1]  = {};   // false trial applied
   long right[kRules][kLimitMax + 1]        = {};
   long false_supported = 0;       // states with a supported false trial
+  long explained       = 0;       // states settled by an explained closed form
+  long explained_right = 0;       // of them, with the right correction
+  long set_aside       = 0;       // right trial set aside for it at the CHECK_LIMIT reset value
+  long recount_agree   = 0;       // states whose acceptance flags equal the recount
   std::vector<int> false_least;   // least unsatisfied count of an unsupported false trial per state
 
   void add(const LimitTally &p) {
@@ -1569,6 +1790,10 @@ struct LimitTally {
       }
     }
     false_supported += p.false_supported;
+    explained += p.explained;
+    explained_right += p.explained_right;
+    set_aside += p.set_aside;
+    recount_agree += p.recount_agree;
     false_least.insert(false_least.end(), p.false_least.begin(), p.false_least.end());
   }
 };
@@ -1617,6 +1842,14 @@ void tally(LimitTally &t, const LimitSample &sample, int kind, int g) {
   }
   t.false_least.push_back(least);
   t.false_supported += supported;
+  const int settled = chosen(sample, kSpecified, g_limit);
+  const int before  = chosen(sample, kSpecified, g_limit, true);
+  t.explained += settled >= 0 && sample.cands[settled].explained;
+  t.explained_right += settled >= 0 && sample.cands[settled].explained && sample.cands[settled].right;
+  if (sample.correct >= 0 && before == sample.correct && settled != sample.correct) {
+    ++t.set_aside;
+    shown("right correction set aside for an explained closed form", sample.cands[sample.correct]);
+  }
   for (int rule = 0; rule < kRules; ++rule) {
     for (int limit = 0; limit <= kLimitMax; ++limit) {
       const int k = chosen(sample, rule, limit);
@@ -1641,15 +1874,19 @@ void measure(LimitTally &t, const int *llr, const std::vector<uint8_t> &cw, cons
   OuterResult r;
   azr::outer_decode(llr, cfg.bch_bias, cfg.check_limit, r);
   sample.unsatisfied = r.unsatisfied;
-  for (const auto &c : r.ranked) {
-    if (!c.syndromes_zero) continue;
-    std::vector<int> pos(c.pos, c.pos + c.count);
-    std::sort(pos.begin(), pos.end());
+
+  // Counts and flags from the recount, in the decoder's rank order
+  std::vector<uint8_t> word(kN);
+  for (int v = 0; v < kN; ++v) word[v] = static_cast<uint8_t>(azr::hard(llr[v]));
+  const std::vector<Verdict> verdicts = recount(word, r, cfg.check_limit);
+  t.recount_agree += same_verdicts(verdicts, r);
+  for (const Verdict &v : verdicts) {
+    if (!v.zero) continue;
     // A pair found by a trial as well is taken first as the pair, which
     // ranks ahead of the trial at an equal score
-    const bool right = pos == errors;
+    const bool right = v.pos == errors;
     if (right && sample.correct < 0) sample.correct = static_cast<int>(sample.cands.size());
-    sample.cands.push_back({c.unsatisfied, c.supported, c.trial == azr::kPairTrial, right});
+    sample.cands.push_back({v.left, v.supported, v.closed, right, v.explained});
   }
   tally(t, sample, kind, g);
 }
@@ -1741,6 +1978,9 @@ void print_kind(const LimitTally &t, int kind) {
               t.false_closed[kSpecified][g_limit], t.false_trial[kSpecified][g_limit],
               t.false_trial[kCountAlone][g_limit], t.false_trial[kSupportAlone][g_limit]);
   std::printf("    states with a supported false trial, whatever its count: %ld\n", t.false_supported);
+  std::printf("    states settled by an explained closed form: %ld (%ld right), right corrections set aside for one: "
+              "%ld, acceptance equal to the recount in %ld\n",
+              t.explained, t.explained_right, t.set_aside, t.recount_agree);
 }
 
 void test_check_limit(const OperatingPoint &op) {
@@ -1811,6 +2051,8 @@ void test_check_limit(const OperatingPoint &op) {
     check(kinds[k].states > 0, what);
     std::snprintf(what, sizeof(what), "%s: no false trial admitted at the CHECK_LIMIT reset value", kKindName[k]);
     check(kinds[k].false_trial[kSpecified][g_limit] == 0, what);
+    std::snprintf(what, sizeof(what), "%s: acceptance equals the recount in every state", kKindName[k]);
+    check(kinds[k].recount_agree == kinds[k].states, what);
   }
   check(g_limit + kLimitMargin <= bound, "CHECK_LIMIT reset value keeps its margin below the least false trial count");
 }
