@@ -1683,6 +1683,125 @@ void test_examples() {
 }
 
 // ============================================================================
+// Trials supported by wrong parity bits
+// ============================================================================
+
+// Two wrong information bits whose closed form is right, and wrong LDPC
+// parity bits on three checks of every position of a weight-3 trial with the
+// same syndromes. The closed form leaves more than SUPPORT_LIMIT checks and
+// the trial at most that many, so the trial is applied unless the closed
+// form is explained.
+struct Displacing {
+  std::vector<int> info;     // ascending
+  std::vector<int> parity;
+  std::vector<int> trial;    // ascending
+};
+
+const Displacing kDisplacing[] = {
+    {{22825, 22999}, {33106, 33375, 34034, 34437, 34971, 35237, 37070}, {2998, 18974, 28532}},
+    {{5043, 25932}, {33118, 33663, 34136, 35120, 36526, 36905, 36920}, {2541, 23093, 30294}},
+    {{760, 8737}, {33026, 33550, 34276, 35005, 35604, 36840, 36956}, {4932, 21398, 25423}},
+    {{2314, 3143}, {33050, 33162, 33264, 33908, 34489, 35487, 35555}, {4601, 15021, 17544}},
+};
+
+// Checks that an odd number of the positions touch, ascending
+std::vector<int> odd_checks(const std::vector<int> &positions) { return left_after({}, positions); }
+
+void test_displacing() {
+  auto t0 = std::chrono::steady_clock::now();
+  constexpr int kTrialMagnitude = 57;
+  for (size_t n = 0; n < sizeof(kDisplacing) / sizeof(kDisplacing[0]); ++n) {
+    const Displacing &d = kDisplacing[n];
+    char what[160];
+
+    // Placement from the code tables
+    std::vector<int> five = d.info;
+    five.insert(five.end(), d.trial.begin(), d.trial.end());
+    int s1 = 0;
+    int s3 = 0;
+    syndromes_of(five, s1, s3);
+    std::vector<int> wrong = d.info;
+    wrong.insert(wrong.end(), d.parity.begin(), d.parity.end());
+    const std::vector<int> u = odd_checks(wrong);
+    bool three = true;
+    for (int v : d.trial) {
+      int in_u = 0;
+      for (int row : code().checks[v]) in_u += std::binary_search(u.begin(), u.end(), row);
+      three = three && in_u == 3;
+    }
+    const std::vector<int> closed_left = odd_checks(d.parity);
+    std::vector<int> all = wrong;
+    all.insert(all.end(), d.trial.begin(), d.trial.end());
+    const int trial_left = static_cast<int>(odd_checks(all).size());
+    std::printf("displacing sector %zu: information %d %d, %zu parity bits, trial %d %d %d: |U| %zu, closed form "
+                "leaves %zu, trial leaves %d\n",
+                n + 1, d.info[0], d.info[1], d.parity.size(), d.trial[0], d.trial[1], d.trial[2], u.size(),
+                closed_left.size(), trial_left);
+    std::snprintf(what, sizeof(what), "displacing sector %zu: placement", n + 1);
+    check(s1 == 0 && s3 == 0 && three && static_cast<int>(closed_left.size()) > azr::kSupportLimit &&
+              trial_left <= azr::kSupportLimit && explained_by_parity(closed_left),
+          what);
+
+    // Outer decoder alone, the trial's positions the least reliable
+    const Background b = coset_background(100);
+    int old_trial = 0;
+    int right     = 0;
+    int runs      = 0;
+    for (int magnitude : {1, 12, 60, 127}) {
+      for (int limit : {0, g_limit}) {
+        Pattern p;
+        p.pos = wrong;
+        for (size_t i = 0; i < wrong.size(); ++i) p.mag.push_back(i < d.info.size() ? magnitude : 20);
+        Background weak = b;
+        for (int v : d.trial) weak.mag[v] = kTrialMagnitude;
+        const std::vector<int> llr = word_llr(weak, p);
+        OuterResult r;
+        azr::outer_decode(llr.data(), g_bias, limit, r);
+        bool listed = true;
+        for (int v : d.trial) listed = listed && std::count(r.list, r.list + azr::kListSize, v) == 1;
+        const std::vector<Verdict> verdicts = recount(hard_word(llr), r, limit);
+        const bool before = applied_by(verdicts, &Verdict::accepted_old) == d.trial;
+        const bool ok = listed && r.bch == 2 && applied(r) == d.info && r.explained && !r.standin &&
+                        acceptance_matches(llr, r, limit);
+        ++runs;
+        old_trial += listed && before;
+        right += ok;
+        if (!ok || !before)
+          std::printf("miss  displacing sector %zu, |LLR| %d, CHECK_LIMIT %d: trial listed %d, applied without "
+                      "explained closed forms %s, BCH %d, %d corrected\n",
+                      n + 1, magnitude, limit, listed, before ? "trial" : "other", r.bch, r.count);
+      }
+    }
+    std::printf("displacing sector %zu: trial applied without explained closed forms in %d of %d, closed form "
+                "applied in %d of %d\n",
+                n + 1, old_trial, runs, right, runs);
+    std::snprintf(what, sizeof(what), "displacing sector %zu: trial applied without explained closed forms", n + 1);
+    check(old_trial == runs, what);
+    std::snprintf(what, sizeof(what), "displacing sector %zu: explained closed form applied", n + 1);
+    check(right == runs, what);
+
+    // Whole model, as the examples run it
+    const std::vector<Background> sectors = channel_sectors(24.0, 0x00001921u, g_bias, 2, 41, wrong);
+    for (size_t k = 0; k < sectors.size(); ++k) {
+      const Background &s = sectors[k];
+      const bool data = std::equal(s.data.begin(), s.data.end(), s.cw.begin());
+      const std::vector<int> list = background_list(s);
+      int listed = 0;
+      for (int v : d.trial) listed += std::count(list.begin(), list.end(), v) == 1;
+      std::printf("displacing sector %zu, sector %zu at 24 dB: OUT %d RSN %d BCH %d GI %d ITERS %d CORR", n + 1, k,
+                  s.out, s.rsn, s.bch, s.gi, s.iters);
+      for (int q : s.corr) std::printf(" %d", q);
+      std::printf("%s, information word %s, %d trial positions in the list\n", s.converged ? ", converged" : "",
+                  data ? "right" : "wrong", listed);
+      std::snprintf(what, sizeof(what), "displacing sector %zu: whole model leaves with OUT 1, BCH 2, the wrong bits "
+                    "in CORR", n + 1);
+      check(!s.converged && s.out == 1 && s.bch == 2 && s.corr == d.info && data, what);
+    }
+  }
+  std::printf("displacing sectors: %.2f s\n", seconds_since(t0));
+}
+
+// ============================================================================
 // Check limit over unconverged sectors
 // ============================================================================
 
@@ -2178,6 +2297,7 @@ int main(int argc, char **argv) {
     test_bm(rng);
     test_corners(rng);
     test_examples();
+    test_displacing();
 
     // Backgrounds: converged at the waterfall, and unconverged after one iteration
     std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
