@@ -25,6 +25,7 @@ int decoded_limit = 0;
 int element(int position) { return azr::gf_pow_alpha(33023 - position); }
 
 std::vector<int> placed;
+std::vector<int> placed_trial;
 std::vector<int> unsatisfied_checks;
 std::vector<int> wrong_info_bits;
 std::vector<int> closed_bits;
@@ -217,6 +218,8 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 //     pair of weak right bits in range, ranked ahead of the right trial,
 //     and two wrong parity bits apart
 // 21  as 20, with seven wrong parity bits apart
+// 22  two information bits wrong, and wrong parity bits on three checks of
+//     every position of a weight-3 trial with the same syndromes
 
 extern "C" {
 
@@ -347,6 +350,53 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
 
   split_and_decode(r, rng, bias, check_limit, 0);
   return static_cast<int>(unsatisfied_checks.size());
+}
+
+// Displaced sector: a valid codeword with the wrong bits added by
+// azr_outer_place inverted at weak magnitudes, and the trial positions
+// added by azr_outer_place_trial right at |LLR| 1, so they head the list.
+// Returns 1 when the model ranks a trial's candidate holding exactly the
+// trial positions with both syndromes zero, support and at most
+// SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
+// information bits with more than SUPPORT_LIMIT left, explained by parity.
+void azr_outer_place_trial(int position) { placed_trial.push_back(position); }
+
+int azr_outer_displaced(int seed, int bias, int check_limit) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  random_codeword(rng);
+  sector_kind = 22;
+
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  strong_values(rng, r);
+  for (int v : placed) r[v] = -1 - pick(14);
+  for (int v : placed_trial) r[v] = 1;
+  apply_codeword(r, hd);
+
+  wrong_info_bits.clear();
+  for (int v : placed)
+    if (v < kInfo) wrong_info_bits.push_back(v);
+  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
+  std::vector<int> trial = placed_trial;
+  std::sort(trial.begin(), trial.end());
+  placed_trial.clear();
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  bool trial_passes = false;
+  bool closed_explained = false;
+  for (const auto &c : result.ranked) {
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
+        c.unsatisfied <= azr::kSupportLimit)
+      trial_passes = true;
+    if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
+        c.unsatisfied > azr::kSupportLimit && c.explained)
+      closed_explained = true;
+  }
+  return trial_passes && closed_explained ? 1 : 0;
 }
 
 // Checks of a position in U of the last sector built
@@ -686,12 +736,12 @@ int azr_outer_closed(int i) { return i < static_cast<int>(closed_bits.size()) ? 
 int azr_outer_written(int v) { return codeword[v]; }
 
 // 1 when the model's closed form zeroes both syndromes with an unsatisfied
-// count above the check limit and no support within SUPPORT_LIMIT, so it is
-// the stand-in
+// count above the check limit, no support within SUPPORT_LIMIT and its left
+// checks not explained by parity, so it is the stand-in
 int azr_outer_standin() {
   for (const auto &c : result.ranked) {
     if (c.trial == azr::kPairTrial && c.syndromes_zero && c.unsatisfied > decoded_limit &&
-        !(c.supported && c.unsatisfied <= azr::kSupportLimit))
+        !(c.supported && c.unsatisfied <= azr::kSupportLimit) && !c.explained)
       return 1;
   }
   return 0;
@@ -705,6 +755,18 @@ int azr_outer_trial_over_closed() {
   for (const auto &c : result.ranked) {
     if (c.trial == azr::kPairTrial) closed_seen = true;
     if (c.accepted) return closed_seen && c.trial != azr::kPairTrial ? 1 : 0;
+  }
+  return 0;
+}
+
+// 1 when the model applies an explained closed form and a trial passes
+// the LDPC test by its count or its support
+int azr_outer_explained_over_trial() {
+  if (!result.explained) return 0;
+  for (const auto &c : result.ranked) {
+    if (c.trial != azr::kPairTrial && c.syndromes_zero &&
+        (c.unsatisfied <= decoded_limit || (c.supported && c.unsatisfied <= azr::kSupportLimit)))
+      return 1;
   }
   return 0;
 }

@@ -32,6 +32,12 @@ module azr_outer_tb;
     input int check_limit
   );
   import "DPI-C" function int azr_outer_in_u(input int position);
+  import "DPI-C" function void azr_outer_place_trial(input int position);
+  import "DPI-C" function int azr_outer_displaced(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_shared(
     input int seed,
     input int weight,
@@ -61,6 +67,7 @@ module azr_outer_tb;
   import "DPI-C" function int azr_outer_written(input int v);
   import "DPI-C" function int azr_outer_standin();
   import "DPI-C" function int azr_outer_trial_over_closed();
+  import "DPI-C" function int azr_outer_explained_over_trial();
   import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -74,7 +81,7 @@ module azr_outer_tb;
   localparam int SB_WORDS = Z / WORD_POS;
   localparam int INFO_WORDS = K_BITS / WORD_POS;
   localparam int WATCHDOG = 20000;
-  localparam int KINDS = 22;
+  localparam int KINDS = 23;
 
   // Reset values of BCH_BIAS and CHECK_LIMIT (ADAPT, 0x0004C000)
   localparam int BIAS_RESET = 192;
@@ -340,8 +347,9 @@ module azr_outer_tb;
   int   own_pos   [3];
   int   own_wrong [3];
 
-  // Wrong bits of a placed sector
+  // Wrong bits of a placed sector, and the trial of a displaced one
   int   placed[$];
+  int   trial[$];
 
   // LLR_MODE of the next sector, -1 for a random one
   int   llr_mode_next;
@@ -354,6 +362,11 @@ module azr_outer_tb;
   int   trial_over;
   int   trial_over_directed;
   int   trial_over_late;
+
+  // Sectors in which the model applies an explained closed form while a
+  // trial passes the LDPC test
+  int   explained_over;
+  int   explained_over_directed;
 
   // The wrong information bits of the sector just built, either corrected
   // or left as they are
@@ -450,6 +463,16 @@ module azr_outer_tb;
     if (built == 0) fail($sformatf("sector %0d: drawn sector not built as intended", index));
     expect_wrong_bits(corrected);
     drive_sector(index, kind, BIAS_RESET, LIMIT_RESET, 0, 1'b1);
+  endtask
+
+  // Wrong bits at the positions in placed and the trial's positions right
+  // at |LLR| 1, at the reset values. The wrong information bits are
+  // expected to be corrected.
+  task automatic run_displaced(int index);
+    azr_outer_place_clear();
+    foreach (placed[i]) azr_outer_place(placed[i]);
+    foreach (trial[i]) azr_outer_place_trial(trial[i]);
+    run_drawn(index, 22, azr_outer_displaced(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET), 1'b1);
   endtask
 
   // Three wrong bits, of which the closed form's pair is expected instead
@@ -656,6 +679,10 @@ module azr_outer_tb;
       trial_over++;
       if (directed) trial_over_directed++;
     end
+    if (azr_outer_explained_over_trial() != 0) begin
+      explained_over++;
+      if (directed) explained_over_directed++;
+    end
     if (own) begin
       if ((expect_bch != own_bch) || (azr_outer_pos(0) != own_pos[0]) || (azr_outer_pos(1) != own_pos[1])
           || (azr_outer_pos(2) != own_pos[2])) begin
@@ -735,6 +762,8 @@ module azr_outer_tb;
     trial_over    = 0;
     trial_over_directed = 0;
     trial_over_late = 0;
+    explained_over = 0;
+    explained_over_directed = 0;
     abandon_valid = 1'b0;
     abandon_tag   = '0;
     take_cycle    = 0;
@@ -820,6 +849,23 @@ module azr_outer_tb;
     // closed form passes as well and must not replace it
     run_behind(sectors + 27);
 
+    // Two wrong information bits whose closed form leaves only the checks
+    // of seven wrong parity bits, which lie on three checks of every
+    // position of a weight-3 trial with the same syndromes. The trial
+    // passes by support, and the explained closed form is applied.
+    placed = {22825, 22999, 33106, 33375, 34034, 34437, 34971, 35237, 37070};
+    trial  = {2998, 18974, 28532};
+    run_displaced(sectors + 28);
+    placed = {5043, 25932, 33118, 33663, 34136, 35120, 36526, 36905, 36920};
+    trial  = {2541, 23093, 30294};
+    run_displaced(sectors + 29);
+    placed = {760, 8737, 33026, 33550, 34276, 35005, 35604, 36840, 36956};
+    trial  = {4932, 21398, 25423};
+    run_displaced(sectors + 30);
+    placed = {2314, 3143, 33050, 33162, 33264, 33908, 34489, 35487, 35555};
+    trial  = {4601, 15021, 17544};
+    run_displaced(sectors + 31);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
@@ -835,15 +881,17 @@ module azr_outer_tb;
 
     $display("azr_outer_tb: seed %0d sectors %0d resets %0d BCH1 %0d BCH2 %0d BCH3 %0d", seed,
              sectors, resets, count_bch[1], count_bch[2], count_bch[3]);
-    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
+    $display("azr_outer_tb: kinds %0d %0d %0d %0d %0d %0d %0d %0d, directed %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d",
              count_kind[0], count_kind[1], count_kind[2], count_kind[3], count_kind[4], count_kind[5],
              count_kind[6], count_kind[7], count_kind[8], count_kind[9], count_kind[10], count_kind[11],
              count_kind[12], count_kind[13], count_kind[14], count_kind[15], count_kind[16], count_kind[17],
-             count_kind[18], count_kind[19], count_kind[20], count_kind[21]);
+             count_kind[18], count_kind[19], count_kind[20], count_kind[21], count_kind[22]);
     $display("azr_outer_tb: c_closed_standin in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
              standin, standin_directed, standin_late);
     $display("azr_outer_tb: c_trial_over_closed in %0d sectors (%0d directed) and %0d abandoned after the decision, by the model",
              trial_over, trial_over_directed, trial_over_late);
+    $display("azr_outer_tb: explained closed form over a passing trial in %0d sectors (%0d directed), by the model",
+             explained_over, explained_over_directed);
     $display("azr_outer_tb: abandoned %0d, abandons at hand-off %0d, read %0d, solve %0d, decision %0d, frame %0d (%0d taken in that clock), other set %0d, idle %0d",
              abandoned, plan_hits[PLAN_TAKE], plan_hits[PLAN_READ], plan_hits[PLAN_SOLVE],
              plan_hits[PLAN_DECIDE], plan_hits[PLAN_FRAME], frame_late, plan_hits[PLAN_OTHER],
@@ -857,6 +905,9 @@ module azr_outer_tb;
     end
     if (standin_directed == 0) $fatal(1, "FAIL seed %0d: no closed form held as the stand-in", seed);
     if (trial_over_directed == 0) $fatal(1, "FAIL seed %0d: no trial passing behind a stand-in closed form", seed);
+    if (explained_over_directed == 0) begin
+      $fatal(1, "FAIL seed %0d: no explained closed form applied over a passing trial", seed);
+    end
     $display("PASS azr_outer_tb seed %0d", seed);
     $finish;
   end
