@@ -70,6 +70,7 @@ const std::map<std::string, double> kDefaults = {
     {"stall_max", 1},        // longest such burst in clocks
     {"hold_sector", -1},     // sector whose marker waits hold_clocks idle clocks
     {"hold_clocks", 0},
+    {"repeat_period", 0},    // sectors after which hard, hold and trunc sectors repeat
     {"latency_check", 0},    // first-iteration latency target fails the run
     {"budget_check", 0},     // budget retirements the model decodes fail the run
     {"erasure", -1},         // ERASURE register value, -1 leaves the reset value
@@ -99,6 +100,8 @@ const std::map<std::string, double> kDefaults = {
     {"expect_corrected", 0}, // least number of OUT 1 frames
     {"expect_cut_pass", 0},  // least number of RSN 3 frames with a partial SEGMASK
     {"expect_cut_run", 0},   // least number of RSN 3 frames with a run cut below its cap
+    {"drain_near", 60},      // clocks below RUN_DRAIN counted by expect_drain_near
+    {"expect_drain_near", 0},   // least number of first runs ending above that after their stop
     {"expect_buffer_full", 0},  // least number of RSN 4 frames
     {"expect_no_end_pass", 0},  // least number of frames without an end pass from a reused result set
     {"expect_overrun_run", 0},  // least number of overrun frames whose last run is unconverged
@@ -242,6 +245,20 @@ bool in_range(long s, const char *first, const char *count) {
   return setting(first) >= 0 && s >= setting(first) && s < setting(first) + setting(count);
 }
 
+// Offset of sector s from the sector that a key names, taken within the
+// repetition when repeat_period is set, -1 before that sector
+long repeat_offset(long s, long first) {
+  if (first < 0 || s < first) return -1;
+  return setting("repeat_period") > 0 ? (s - first) % setting("repeat_period") : s - first;
+}
+
+// Sectors cut short before sector s, counted from trunc_sector
+long cuts_before(long s) {
+  const long offset = repeat_offset(s, setting("trunc_sector"));
+  if (setting("repeat_period") <= 0) return offset;
+  return (s - setting("trunc_sector")) / setting("repeat_period") * setting("trunc_count") + offset;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -322,7 +339,6 @@ int azr_tb_stream_build(int lanes) {
   const long                             trunc_sector = setting("trunc_sector");
   const long                             reset_sector = setting("reset_sector");
   const long                             hard_first   = setting("hard_sector");
-  const long                             hard_last    = hard_first + setting("hard_count");
   const double                           valid_pct    = settings.at("valid_pct");
   std::vector<uint8_t>                   codeword;
 
@@ -339,8 +355,10 @@ int azr_tb_stream_build(int lanes) {
   for (long s = 0; s < setting("sectors"); ++s) {
     long first = static_cast<long>(ch.bits());
     stream.sector_first.push_back(first);
-    bool cut   = trunc_sector >= 0 && s >= trunc_sector && s < trunc_sector + setting("trunc_count");
-    long beats = cut ? setting("trunc_beat") + (s - trunc_sector) * setting("trunc_step") : sector_beats;
+    long cut_offset = repeat_offset(s, trunc_sector);
+    bool cut   = cut_offset >= 0 && cut_offset < setting("trunc_count");
+    long beats = cut ? setting("trunc_beat") + cuts_before(s) * setting("trunc_step") : sector_beats;
+    long hard  = repeat_offset(s, hard_first);
     if (beats < 1 || beats > sector_beats) beats = sector_beats;
 
     // Placed impairments, then random ones, which may start before the
@@ -354,9 +372,10 @@ int azr_tb_stream_build(int lanes) {
       ch.add_dropout(first - 300 + static_cast<long>(uniform(shape) * (kSectorSamples + 200)),
                      256 + static_cast<long>(uniform(shape) * 512));
 
-    if (s == setting("hold_sector"))
+    if (repeat_offset(s, setting("hold_sector")) == 0)
       for (long c = 0; c < setting("hold_clocks"); ++c) stream.clocks.push_back({0, -1, -1});
-    if (s >= hard_first && s < hard_last) ch.add_noise_span(first, beats * lanes, settings.at("hard_snr"));
+    if (hard >= 0 && hard < setting("hard_count"))
+      ch.add_noise_span(first, beats * lanes, settings.at("hard_snr"));
 
     ch.sector_codeword(codeword);
     stream.special.push_back(0);
@@ -520,6 +539,9 @@ void azr_tb_report(void) {
   if (setting("hold_sector") >= 0)
     std::printf("azr_tb: %ld idle clocks before the marker of sector %ld\n", setting("hold_clocks"),
                 setting("hold_sector"));
+  if (setting("repeat_period") > 0)
+    std::printf("azr_tb: hard, held and truncated sectors repeat every %ld sectors\n",
+                setting("repeat_period"));
   for (const inverted_group &group : inverted_groups) {
     std::printf("azr_tb: sectors %ld to %ld written with positions", group.first, group.first + group.count - 1);
     for (int position : group.positions) std::printf(" %d", position);

@@ -94,6 +94,7 @@ module azr_tb;
   // Stop times and latency, constants of the specification
   localparam int SECTOR_INPUT_BEATS = SMALL_BUILD ? 9280 : 4640;
   localparam int STOP_BASE = SMALL_BUILD ? 1550 : 1110;
+  localparam int RUN_DRAIN = SMALL_BUILD ? 1030 : 590;
   localparam int OUTER_CLOCKS = 800;
   localparam int STOP_LAT = 24;
   localparam int STOP_REACH = 31;
@@ -342,6 +343,12 @@ module azr_tb;
   int             stop_sectors;
   int             stop_pairs;
   int             stopped_sectors;
+  int             drain_checks;
+  int             drain_unchecked;
+  int             drain_near;
+  int             drain_margin;
+  longint         drain_worst;
+  int             drain_worst_seq;
   longint         stop_early_margin;
   int             stop_early_checks;
   longint         stop_late_margin;
@@ -746,6 +753,30 @@ module azr_tb;
     hard_pending = keep;
   endfunction
 
+  // First run of a stopped sector, the only run whose end the ports show.
+  // The specification promises RUN_DRAIN only with TREADY always high.
+  function automatic void run_drain_check(input int seq);
+    longint drain;
+
+    drain = run0_clock_of[seq] - stop_clock_of[seq];
+    $display("drain     %0d STOPCLK %0d RUN0CLK %0d, %0d clocks against RUN_DRAIN %0d", seq,
+             stop_clock_of[seq] - stamp_base, run0_clock_of[seq] - stamp_base, drain, RUN_DRAIN);
+    if (drain > longint'(RUN_DRAIN) - longint'(drain_margin)) drain_near++;
+    if (drain_worst_seq < 0 || drain > drain_worst) begin
+      drain_worst     = drain;
+      drain_worst_seq = seq;
+    end
+    if (!upper_active) begin
+      drain_unchecked++;
+      return;
+    end
+    drain_checks++;
+    if (drain > longint'(RUN_DRAIN))
+      deferred_mismatch(seq, "RUN0CLK of a first run stopped, RUN_DRAIN after STOPCLK",
+                        stop_clock_of[seq] + longint'(RUN_DRAIN) - stamp_base,
+                        run0_clock_of[seq] - stamp_base);
+  endfunction
+
   // Clock stamps of a sector frame, checked for what the status beat
   // implies, then queued for the stop-time check
   function automatic void stop_record(input int seq, input azr_reason_e reason,
@@ -754,15 +785,20 @@ module azr_tb;
     longint marker;
     longint status_at;
     int     sector;
+    int     hard;
+    int     period;
     bit     stopped_rsn;
 
     allow_of[seq]       = longint'(shadow[REG_BUDGET][31:16]);
     guard_beats_of[seq] = (int'(shadow[REG_ERASURE][23:16]) + P - 1) / P;
     stamped_of[seq] = 1'b0;
     sector          = written_sector.exists(seq) ? written_sector[seq] : -1;
+    hard   = sector - int'(azr_tb_case_get("hard_sector"));
+    period = int'(azr_tb_case_get("repeat_period"));
+    if (period > 0 && hard >= 0) hard = hard % period;
     if (azr_tb_case_get("hard_check") != 0.0 && sector >= 0 &&
-        sector >= int'(azr_tb_case_get("hard_sector")) &&
-        sector < int'(azr_tb_case_get("hard_sector")) + int'(azr_tb_case_get("hard_count")))
+        azr_tb_case_get("hard_sector") >= 0.0 && hard >= 0 &&
+        hard < int'(azr_tb_case_get("hard_count")))
       hard_pending.push_back(seq);
     if (full_frame) begin
       stop_clock_of[seq]   = stamp_cycle(schedule[63:32]);
@@ -795,6 +831,9 @@ module azr_tb;
           deferred_mismatch(seq, "STOPCLK between the marker and RETCLK",
                             longint'(schedule[127:96]), longint'(schedule[63:32]));
       end
+      if (stop_clock_of[seq] != NEVER && run0_clock_of[seq] != NEVER &&
+          run0_clock_of[seq] > stop_clock_of[seq])
+        run_drain_check(seq);
       if (stamped_of[seq]) stop_pending.push_back(seq);
     end
     stop_drain(1'b0);
@@ -806,6 +845,13 @@ module azr_tb;
         "summary: stop times checked on %0d sectors against %0d younger sectors, %0d stopped, least margin %0d clocks after the earliest allowed STOPCLK, %0d bounded from above with a least margin of %0d clocks, INTAKE_DELAY %0d + ceil(GUARD_BEFORE / P)",
         stop_sectors, stop_pairs, stopped_sectors, stop_early_checks > 0 ? stop_early_margin : 0,
         stop_late_checks, stop_late_checks > 0 ? stop_late_margin : 0, INTAKE_BASE);
+    if (drain_worst_seq < 0)
+      $display("summary: RUN_DRAIN not checked, no first run ended after its stop");
+    else
+      $display(
+          "summary: RUN_DRAIN %0d checked on %0d first runs ended after their stop, %0d unchecked with TREADY low at times, worst %0d clocks (sector %0d), %0d above RUN_DRAIN - %0d",
+          RUN_DRAIN, drain_checks, drain_unchecked, drain_worst, drain_worst_seq, drain_near,
+          drain_margin);
     if (!upper_active)
       $display("summary: latency against LATENCY_ALLOW not checked, TREADY is not always high");
     else
@@ -2324,6 +2370,8 @@ module azr_tb;
     expect_at_least("expect_corrected", "corrected frames", total_outcome[OUT_CORRECTED]);
     expect_at_least("expect_cut_pass", "frames stopped in a pass", cut_pass_frames);
     expect_at_least("expect_cut_run", "frames stopped in a run", cut_run_frames);
+    expect_at_least("expect_drain_near",
+                    "first runs ending above RUN_DRAIN - drain_near after their stop", drain_near);
     expect_at_least("expect_buffer_full", "buffer-full frames", buffer_retired);
     expect_at_least("expect_no_end_pass", "frames without an end pass from a used result set",
                     stale_set_frames);
@@ -2491,6 +2539,11 @@ module azr_tb;
     stop_sectors       = 0;
     stop_pairs         = 0;
     stopped_sectors    = 0;
+    drain_checks       = 0;
+    drain_unchecked    = 0;
+    drain_near         = 0;
+    drain_worst        = 0;
+    drain_worst_seq    = -1;
     stop_early_margin  = 0;
     stop_early_checks  = 0;
     stop_late_margin   = 0;
@@ -2571,6 +2624,7 @@ module azr_tb;
     latency_check      = azr_tb_case_get("latency_check") != 0.0;
     budget_check       = azr_tb_case_get("budget_check") != 0.0;
     victim_check       = azr_tb_case_get("victim_check") != 0.0;
+    drain_margin       = int'(azr_tb_case_get("drain_near"));
     upper_active       = azr_tb_case_get("bp") == 0.0 && azr_tb_case_get("stall_at") < 0.0 &&
         azr_tb_case_get("stall2_at") < 0.0 && azr_tb_case_get("stall_rate") == 0.0;
     first_marker_cycle = -1;
