@@ -48,6 +48,7 @@ rtl/azr_gf_exp.sv
 rtl/azr_gf_inv.sv
 rtl/azr_gf_log.sv
 rtl/azr_outer.sv
+rtl/azr_outer_explain.sv
 rtl/azr_outer_fetch.sv
 rtl/azr_outer_lrp.sv
 rtl/azr_outer_read.sv
