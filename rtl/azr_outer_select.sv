@@ -60,6 +60,7 @@ module azr_outer_select
   } sel_e;
 
   sel_e               state_q;
+  logic               aborted_q;
 
   // ==========================================================================
   // Candidate table
@@ -82,6 +83,34 @@ module azr_outer_select
       live[k] = table_q[k].valid && ((k == 0) || !table_q[0].no_trials);
     end
   end
+
+  // ==========================================================================
+  // Parity explanation of the closed form
+  // ==========================================================================
+
+  // The scan starts when the closed form is collected and is ready long
+  // before the root reads end.
+  logic       closed_valid;
+  logic [1:0] closed_on;
+  logic       explain_ready;
+  logic       explained;
+
+  assign closed_valid = cand_valid && (state_q == SEL_COLLECT) && (cand.index == '0) && !abort && !aborted_q;
+  assign closed_on[0] = cand.valid && (cand.roots != 2'd0);
+  assign closed_on[1] = cand.valid && (cand.roots == 2'd2);
+
+  azr_outer_explain u_explain (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .start       (start),
+      .abort       (abort),
+      .u_set       (u_set),
+      .closed_valid(closed_valid),
+      .closed_on   (closed_on),
+      .closed_pos  (cand.root_pos),
+      .ready       (explain_ready),
+      .explained   (explained)
+  );
 
   // ==========================================================================
   // Check set lookups
@@ -345,6 +374,7 @@ module azr_outer_select
   logic [U_COUNT_W:0] k3_support_allowed;
   logic               k3_in_limit;
   logic               k3_in_support;
+  logic               k3_explained;
   logic               k3_checked;
   logic               k3_standin;
 
@@ -375,15 +405,18 @@ module azr_outer_select
   assign k3_support_allowed = (U_COUNT_W + 1)'(SUPPORT_LIMIT) + (U_COUNT_W + 1)'(k3_removed_q);
   assign k3_in_limit = k3_count <= k3_allowed;
   assign k3_in_support = k3_supported_q && (k3_count <= k3_support_allowed);
-  assign k3_checked = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support);
+  assign k3_explained = k3_closed_q && explained;
+  assign k3_checked = k3_valid_q && k3_live_q && k3_syn_ok_q && (k3_in_limit || k3_in_support || k3_explained);
 
   // Wrong parity bits can leave the right closed form past both limits, so
   // it is held as the choice until a candidate passes the LDPC test. The
   // closed form retires first.
   assign k3_standin = k3_valid_q && k3_live_q && k3_syn_ok_q && k3_closed_q && !k3_checked;
 
-  // Least key among the checked candidates, else the closed form
+  // Least key among the checked candidates, else the closed form. An
+  // explained closed form settles the choice, and no trial replaces it.
   logic              best_found_q;
+  logic              best_settled_q;
   logic              best_standin_q;
   logic              best_empty_q;
   logic [ KEY_W-1:0] best_key_q;
@@ -394,6 +427,7 @@ module azr_outer_select
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       best_found_q   <= 1'b0;
+      best_settled_q <= 1'b0;
       best_standin_q <= 1'b0;
       best_empty_q   <= 1'b0;
       best_key_q     <= '0;
@@ -402,14 +436,17 @@ module azr_outer_select
       retired_q      <= '0;
     end else if (start) begin
       best_found_q   <= 1'b0;
+      best_settled_q <= 1'b0;
       best_standin_q <= 1'b0;
       best_empty_q   <= 1'b0;
       retired_q      <= '0;
     end else if (k3_valid_q) begin
       retired_q <= retired_q + 1'b1;
-      if ((k3_checked && (!best_found_q || best_standin_q || (k3_key_q < best_key_q)))
-          || (k3_standin && !best_found_q)) begin
+      if (!best_settled_q
+          && ((k3_checked && (!best_found_q || best_standin_q || (k3_key_q < best_key_q)))
+          || (k3_standin && !best_found_q))) begin
         best_found_q   <= 1'b1;
+        best_settled_q <= k3_checked && k3_explained;
         best_standin_q <= k3_standin;
         best_empty_q   <= k3_empty_q;
         best_key_q     <= k3_key_q;
@@ -425,8 +462,6 @@ module azr_outer_select
 
   // An abort ends the search without a decision. Candidates still coming
   // from the solver are collected, and no read follows them.
-  logic aborted_q;
-
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aborted_q <= 1'b0;
@@ -458,7 +493,7 @@ module azr_outer_select
         end
         SEL_SCORE: begin
           if (abort) state_q <= SEL_IDLE;
-          else if (score_end) state_q <= SEL_CONFIRM;
+          else if (score_end && explain_ready) state_q <= SEL_CONFIRM;
         end
         SEL_CONFIRM: begin
           if (conf_feed) conf_index_q <= conf_index_q + 1'b1;
@@ -619,6 +654,50 @@ module azr_outer_select
   c_trial_over_closed :
   cover property (@(posedge clk) disable iff (!rst_n)
       k3_checked && best_standin_q && (k3_key_q > best_key_q) && !aborted_q);
+
+  // The explanation scan ends inside the score phase, so it never holds up
+  // the confirmation
+  a_explain_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (state_q == SEL_SCORE) && score_end |-> explain_ready)
+  else $error("azr_outer_select: explanation scan still running at the end of the score phase");
+
+  a_explain_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) conf_feed || k3_valid_q |-> explain_ready)
+  else $error("azr_outer_select: confirmation without the explanation result");
+
+  a_settled_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_settled_q |-> best_found_q && !best_standin_q && (best_key_q[CAND_W-1:0] == '0))
+  else $error("azr_outer_select: the choice settled on other than the closed form");
+
+  a_settled_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      best_settled_q && !start |=> best_settled_q && $stable(
+      best_key_q
+  ) && $stable(
+      best_pos_q
+  ) && $stable(
+      best_present_q
+  ))
+  else $error("azr_outer_select: a trial replaced the explained closed form");
+
+  // An explained closed form that settles the choice while a trial passes
+  // the count or support test, one that passes neither of those tests, and
+  // a closed form with trials behind it that is not explained
+  c_settled_over_trial :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      k3_checked && !k3_closed_q && best_settled_q && !aborted_q);
+
+  c_explained_past_limits :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      k3_valid_q && k3_live_q && k3_syn_ok_q && k3_explained && !k3_in_limit && !k3_in_support
+      && !aborted_q);
+
+  c_closed_not_explained :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      k3_valid_q && k3_live_q && k3_syn_ok_q && k3_closed_q && !explained && !table_q[0].no_trials
+      && !aborted_q);
 
   a_req_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
