@@ -6,18 +6,18 @@ module azr_outer_explain
   import azr_pkg::*;
   import azr_outer_pkg::*;
 (
-    input  logic                  clk,
-    input  logic                  rst_n,
-    input  logic                  start,
-    input  logic                  abort,
-    input  check_set_t            u_set,
+    input  logic             clk,
+    input  logic             rst_n,
+    input  logic             start,
+    input  logic             abort,
+    input  check_set_t       u_set,
     // Closed form
-    input  logic                  closed_valid,
-    input  logic       [     1:0] closed_on,
-    input  pos_t       [     1:0] closed_pos,
+    input  logic             closed_valid,
+    input  logic       [1:0] closed_on,
+    input  pos_t       [1:0] closed_pos,
     // Result
-    output logic                  ready,
-    output logic                  explained
+    output logic             ready,
+    output logic             explained
 );
 
   localparam int PARITY_COLS = BLOCK_COLS - INFO_COLS;
@@ -56,9 +56,9 @@ module azr_outer_explain
   // Checks of the closed form
   // ==========================================================================
 
-  logic [ROOTS-1:0]                        closed_on_q;
-  row_t [ROOTS-1:0][CIRCS-1:0]             closed_row_q;
-  lane_t [ROOTS-1:0][CIRCS-1:0]            closed_lane_q;
+  logic  [ROOTS-1:0]            closed_on_q;
+  row_t  [ROOTS-1:0][CIRCS-1:0] closed_row_q;
+  lane_t [ROOTS-1:0][CIRCS-1:0] closed_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -106,12 +106,12 @@ module azr_outer_explain
 
   // Rows and shifts of the column's circulants, and the closed form's check
   // in each of those rows
-  logic                                   pick_valid_q;
-  logic                                   pick_last_q;
-  row_t  [CIRCS-1:0]                      pick_row_q;
-  lane_t [CIRCS-1:0]                      pick_shift_q;
-  logic  [CIRCS-1:0][ROOTS-1:0]           pick_flip_q;
-  lane_t [CIRCS-1:0][ROOTS-1:0]           pick_lane_q;
+  logic                         pick_valid_q;
+  logic                         pick_last_q;
+  row_t  [CIRCS-1:0]            pick_row_q;
+  lane_t [CIRCS-1:0]            pick_shift_q;
+  logic  [CIRCS-1:0][ROOTS-1:0] pick_flip_q;
+  lane_t [CIRCS-1:0][ROOTS-1:0] pick_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -157,11 +157,11 @@ module azr_outer_explain
 
   // R is U with the closed form's checks flipped. A check shared by both
   // positions is flipped twice and stays as it is in U.
-  logic                        left_valid_q;
-  logic                        left_last_q;
-  row_t      [CIRCS-1:0]       left_row_q;
-  lane_t     [CIRCS-1:0]       left_shift_q;
-  row_bits_t [CIRCS-1:0]       left_q;
+  logic                  left_valid_q;
+  logic                  left_last_q;
+  row_t      [CIRCS-1:0] left_row_q;
+  lane_t     [CIRCS-1:0] left_shift_q;
+  row_bits_t [CIRCS-1:0] left_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -193,11 +193,11 @@ module azr_outer_explain
   // Parity positions with two checks left
   // ==========================================================================
 
-  logic                    mark_valid_q;
-  logic                    mark_last_q;
-  row_t      [CIRCS-1:0]   mark_row_q;
-  lane_t     [CIRCS-1:0]   mark_shift_q;
-  row_bits_t               mark_q;
+  logic                  mark_valid_q;
+  logic                  mark_last_q;
+  row_t      [CIRCS-1:0] mark_row_q;
+  lane_t     [CIRCS-1:0] mark_shift_q;
+  row_bits_t             mark_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -219,7 +219,7 @@ module azr_outer_explain
     end
     mark_q <= (lanes[0] & (lanes[1] | lanes[2] | lanes[3])) | (lanes[1] & (lanes[2] | lanes[3]))
         | (lanes[2] & lanes[3]);
-    mark_row_q   <= left_row_q;
+    mark_row_q <= left_row_q;
     mark_shift_q <= left_shift_q;
   end
 
@@ -324,7 +324,8 @@ module azr_outer_explain
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
   // Check by check from the definition, on U and the positions themselves
-  function automatic logic reference_explained(check_set_t u, logic [ROOTS-1:0] on, pos_t [ROOTS-1:0] pos);
+  function automatic logic reference_explained(check_set_t u, logic [ROOTS-1:0] on,
+                                               pos_t [ROOTS-1:0] pos);
     check_set_t left;
     left = u;
     for (int p = 0; p < ROOTS; p++) begin
@@ -332,7 +333,7 @@ module azr_outer_explain
         for (int k = 0; k < CIRCS; k++) begin
           logic [COL_W-1:0] col;
           col = pos[p][POS_W-1-:COL_W];
-          left[circ_row(col, 2'(k))][lane_t'(pos[p][LANE_W-1:0] - circ_shift(col, 2'(k)))] ^= 1'b1;
+          left[circ_row(col, 2'(k))][lane_t'(pos[p][LANE_W-1:0]-circ_shift(col, 2'(k)))] ^= 1'b1;
         end
       end
     end
@@ -349,7 +350,8 @@ module azr_outer_explain
               lane  = lane_t'(i) + circ_shift(COL_W'(b), 2'(t));
               count = 0;
               for (int k = 0; k < CIRCS; k++) begin
-                count += int'(left[circ_row(COL_W'(b), 2'(k))][lane_t'(lane - circ_shift(COL_W'(b), 2'(k)))]);
+                count += int
+                    '(left[circ_row(COL_W'(b), 2'(k))][lane_t'(lane-circ_shift(COL_W'(b), 2'(k)))]);
               end
               if (count >= 2) found = 1'b1;
             end
@@ -376,7 +378,9 @@ module azr_outer_explain
   end
 
   a_explained_reference :
-  assert property (@(posedge clk) disable iff (!rst_n) ready && !$past(ready) |-> explained == reference_q)
+  assert property (@(posedge clk) disable iff (!rst_n) ready && !$past(
+      ready
+  ) |-> explained == reference_q)
   else $error("azr_outer_explain: result differs from the check-by-check reference");
 
   // The code tables of circ_row and circ_shift have BLOCK_COLS columns, fewer
@@ -395,7 +399,11 @@ module azr_outer_explain
   a_scan_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_q && !start && !abort && !closed_valid |=> pick_valid_q
-      && (run_q ? (col_q == $past(col_q) + 1'b1) : (int'($past(col_q)) == PARITY_COLS - 1)))
+      && (run_q ? (col_q == $past(
+      col_q
+  ) + 1'b1) : (int'($past(
+      col_q
+  )) == PARITY_COLS - 1)))
   else $error("azr_outer_explain: scan skipped or repeated a column");
 
   a_scan_tail :

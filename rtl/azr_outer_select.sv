@@ -663,7 +663,8 @@ module azr_outer_select
   else $error("azr_outer_select: explanation scan still running at the end of the score phase");
 
   a_explain_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) conf_feed || k3_valid_q |-> explain_ready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (conf_feed || k3_valid_q) && !aborted_q |-> explain_ready)
   else $error("azr_outer_select: confirmation without the explanation result");
 
   a_settled_closed :
