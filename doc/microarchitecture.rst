@@ -686,22 +686,24 @@ whatever their scores.
 The explanation scan (``azr_outer_explain``) decides whether the closed
 form is explained by parity, as defined in the Azumaya-RDC Interface
 Specification, Section 5.7. It starts in the clock after the closed form is
-collected. R is never stored. Each of the four rows of a parity block column
-(129 to 144) is taken from U through a 16-to-1 multiplexer, and the closed
-form's check in that row, if any, is flipped by a decoder per position. The
-rows are rotated by their circulant shifts so that lane j holds the check
-of position j, and a position is marked when at least two of its four
-checks are in R. The marks are rotated back into each row and clear those
-checks from a pending set of 4,096 flops. A row of the pending set is
-loaded from R when the scan first reaches it, and every block row has at
-least one parity circulant. The 16 columns take 16 clocks through a
+collected. The set R of checks left by the closed form (U with the checks of
+its positions flipped) is never stored. Each of the four rows of a parity
+block column (129 to 144) is taken from U through a 16-to-1 multiplexer, and
+the closed form's check in that row, if any, is flipped by a decoder per
+position. The rows are rotated by their circulant shifts so that lane j
+holds the check of position j, and a position is marked when at least two
+of its four checks are in R. The marks are rotated back into each row and
+clear those checks from a pending set of 4,096 flops. A row of the pending
+set is loaded from R when the scan first reaches it, and every block row
+has at least one parity circulant. The 16 columns take 16 clocks through a
 four-stage pipeline, and the pending set is reduced to 64 chunk flags and
 then to the result, so the result is ready 22 clocks after the closed form
 is collected. The score phase cannot end sooner than 69 clocks after that
-clock, so the scan adds no clock to the outer decoding. The
-confirmation still waits for the result, which an assertion shows is never
-needed. An explained closed form passes the LDPC test and settles the
-choice, and no trial that retires after it replaces it.
+clock, so the scan adds no clock to the outer decoding. The confirmation
+still waits for a result that is not ready, and the assertion
+``a_explain_ahead`` checks in simulation that it never has to. An explained
+closed form passes the LDPC test and settles the choice, and no trial that
+retires after it replaces it.
 
 The read pass uses the syndrome unit of the LDPC end pass
 (``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and
