@@ -697,7 +697,7 @@ clear those checks from a pending set of 4,096 flops. A row of the pending
 set is loaded from R when the scan first reaches it, and every block row
 has at least one parity circulant. The 16 columns take 16 clocks through a
 four-stage pipeline, and the pending set is reduced to 64 chunk flags and
-then to the result, so the result is ready 22 clocks after the closed form
+then to the result, so the result is ready 23 clocks after the closed form
 is collected. The score phase cannot end sooner than 69 clocks after that
 clock, so the scan adds no clock to the outer decoding. The confirmation
 still waits for a result that is not ready, and the assertion

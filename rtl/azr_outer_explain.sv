@@ -56,26 +56,44 @@ module azr_outer_explain
   // Checks of the closed form
   // ==========================================================================
 
+  // The positions are taken into flops of their own first, so the code
+  // table look-up does not hang on the solver's widely used output.
+  logic                         take_valid_q;
+  logic  [ROOTS-1:0]            take_on_q;
+  pos_t  [ROOTS-1:0]            take_pos_q;
   logic  [ROOTS-1:0]            closed_on_q;
   row_t  [ROOTS-1:0][CIRCS-1:0] closed_row_q;
   lane_t [ROOTS-1:0][CIRCS-1:0] closed_lane_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      closed_on_q <= '0;
-    end else if (closed_valid) begin
-      closed_on_q <= closed_on;
+      take_valid_q <= 1'b0;
+      take_on_q    <= '0;
+      closed_on_q  <= '0;
+    end else if (start || abort) begin
+      take_valid_q <= 1'b0;
+      take_on_q    <= '0;
+      closed_on_q  <= '0;
+    end else begin
+      take_valid_q <= closed_valid;
+      if (closed_valid) take_on_q <= closed_on;
+      if (take_valid_q) closed_on_q <= take_on_q;
     end
   end
 
   always_ff @(posedge clk) begin
     if (closed_valid) begin
       for (int p = 0; p < ROOTS; p++) begin
+        take_pos_q[p] <= closed_on[p] ? closed_pos[p] : '0;
+      end
+    end
+    if (take_valid_q) begin
+      for (int p = 0; p < ROOTS; p++) begin
         logic [COL_W-1:0] col;
-        col = closed_on[p] ? closed_pos[p][POS_W-1-:COL_W] : '0;
+        col = take_pos_q[p][POS_W-1-:COL_W];
         for (int k = 0; k < CIRCS; k++) begin
           closed_row_q[p][k]  <= circ_row(col, 2'(k));
-          closed_lane_q[p][k] <= closed_pos[p][LANE_W-1:0] - circ_shift(col, 2'(k));
+          closed_lane_q[p][k] <= take_pos_q[p][LANE_W-1:0] - circ_shift(col, 2'(k));
         end
       end
     end
@@ -95,7 +113,7 @@ module azr_outer_explain
     end else if (start || abort) begin
       run_q <= 1'b0;
       col_q <= '0;
-    end else if (closed_valid) begin
+    end else if (take_valid_q) begin
       run_q <= 1'b1;
       col_q <= '0;
     end else if (run_q) begin
@@ -393,12 +411,12 @@ module azr_outer_explain
 
   a_closed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      closed_valid |-> !run_q && !pick_valid_q && !left_valid_q && !mark_valid_q)
+      closed_valid |-> !take_valid_q && !run_q && !pick_valid_q && !left_valid_q && !mark_valid_q)
   else $error("azr_outer_explain: closed form while a scan runs");
 
   a_scan_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
-      run_q && !start && !abort && !closed_valid |=> pick_valid_q
+      run_q && !start && !abort |=> pick_valid_q
       && (run_q ? (col_q == $past(
       col_q
   ) + 1'b1) : (int'($past(
