@@ -743,17 +743,18 @@ Constant         Large   Small   Meaning
 WORD_CLOCKS      8       16      One word of 64 samples at line rate
 SECTOR_BEATS     4,640   9,280   Beats of one sector on ``adc_data``
 ITER_CLOCKS      290     580     Budget value of one LDPC iteration
-RUN_OVERHEAD     300     450     Preload, drain and end pass of one run
-RUN_DRAIN        590     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
+RUN_OVERHEAD     380     450     Preload, drain and end pass of one run
+RUN_DRAIN        670     1,030   ITER_CLOCKS + RUN_OVERHEAD, a stopped run's end
 YIELD_ITERS      2       2       Iterations a later run completes before it yields
-YIELD_LEAD       276     426     YIELD_WAIT - 2 * ITER_CLOCKS - 24, the reads left
-                                 below which a yielding run makes one more iteration
-YIELD_WAIT       880     1,610   2 * ITER_CLOCKS + RUN_OVERHEAD, longest wait of a
+YIELD_LEAD       288     426     The lesser of YIELD_WAIT - 2 * ITER_CLOCKS - 24 and
+                                 ITER_CLOCKS - 2, the reads left below which a
+                                 yielding run makes one more iteration
+YIELD_WAIT       960     1,610   2 * ITER_CLOCKS + RUN_OVERHEAD, longest wait of a
                                  ready first run with no first run ahead of it
 JOB_CLOCKS       1,700   1,700   Longest segment job, from its start to ``job_done``
 OUTER_CLOCKS     800     800     Hand-off and outer decoding of an unconverged sector
 FRAME_CLOCKS     260     260     Sector frame at full rate
-STOP_BASE        1,110   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
+STOP_BASE        1,190   1,550   RUN_DRAIN + 2 * FRAME_CLOCKS
 STOP_LAT         24      24      Longest delay from a stop time to the stop
 INTAKE_DELAY     7 + B   7 + B   Last beat of a sector on ``adc_data`` to its last word
                                  stored, B = ceil(``GUARD_BEFORE`` / P) (Section 6.5)

@@ -964,9 +964,14 @@ second iteration after it when at most ``YIELD_LEAD`` read beats of the
 current iteration are left, and to no less than ``YIELD_ITERS`` (2). It
 then ends after that iteration with its end pass, exactly as a run of that
 cap. A cap at or below the lowered one is kept. ``YIELD_LEAD`` is
-``YIELD_WAIT`` less two iterations and 24 clocks, which is 276 beats in
-the large build and 426 in the small build. The 24 clocks cover the
-hand-over of the lanes and the interlock stalls of the two iterations. The
+``YIELD_WAIT`` less two iterations and 24 clocks, but at most two beats
+short of an iteration, which is 288 beats in the large build and 426 in
+the small build. The 24 clocks cover the hand-over of the lanes and the
+interlock stalls of the two iterations. The limit, which sets the value
+in the large build, keeps the first read of an iteration outside
+``YIELD_LEAD``, so a later run that reaches the lanes while a first run already waits yields
+after ``YIELD_ITERS`` iterations, because that first run has already waited
+for the last ``LATER_LEAD`` beats of the run before it. The
 first run, preloaded meanwhile into the other memory, takes the lanes at
 the usual run boundary while the yielded run drains and makes its end
 pass. ``run_done`` reports the iterations, ``converged`` when the last
@@ -984,7 +989,7 @@ or for at most ``YIELD_LEAD`` beats and two more. The second case is the
 longest. When no other first run is outstanding and the buffer takes every
 request of the decoder at once, as its arbiters do for the decoder, the
 wait from the offer to the first read is at most ``YIELD_WAIT`` = 2 *
-``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (880 large, 1,610 small), which
+``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (960 large, 1,610 small), which
 ``a_first_run_wait`` in ``azr_ldpc`` asserts.
 
 8.3 Run charge
@@ -1013,7 +1018,7 @@ Quantity                                        Large        Small
 =============================================== ============ ============
 Iteration, start to start                       291 clocks   581 clocks
 Last read of a run to first read of the next    4 clocks     4 clocks
-First run, offer to first read, longest         855 clocks   1,580 clocks
+First run, offer to first read, longest         878 clocks   1,580 clocks
 =============================================== ============ ============
 
 The 4 clocks are the detection that the cap is reached, the context

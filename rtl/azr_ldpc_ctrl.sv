@@ -631,7 +631,14 @@ module azr_ldpc_ctrl
   // of the current one are left, and to no less than YIELD_ITERS. The first
   // run then waits at most YIELD_LEAD beats and two iterations. YIELD_LEAD
   // keeps 24 clocks of YIELD_WAIT for the hand-over and interlock stalls.
-  localparam int YIELD_LEAD = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+  // It also stays two beats short of an iteration, so a yield decided at the
+  // first read of a run makes one more iteration. That run went to the lanes
+  // while the first run already waited behind up to LATER_LEAD beats of the
+  // run before it, and two more iterations would overrun YIELD_WAIT.
+  localparam int ITERATION_BEATS = NUM_CIRC / SLOTS;
+  localparam int YIELD_BUDGET = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+  localparam int YIELD_LEAD = (YIELD_BUDGET < ITERATION_BEATS - 2) ?
+      YIELD_BUDGET : ITERATION_BEATS - 2;
   localparam int YIELD_CIRCULANT = NUM_CIRC - SLOTS * YIELD_LEAD;
 
   logic                   yield_apply;

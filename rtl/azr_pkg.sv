@@ -100,7 +100,7 @@ package azr_pkg;
   // ==========================================================================
 
   localparam int ITER_CLOCKS    = SECTOR_CLOCKS / 16;         // one LDPC iteration
-  localparam int RUN_OVERHEAD   = SMALL_BUILD ? 450 : 300;    // stalls, drain, end pass
+  localparam int RUN_OVERHEAD   = SMALL_BUILD ? 450 : 380;    // preload, drain, end pass
   localparam int ENGINE_CREDIT  = E * SECTOR_CLOCKS;          // two passes
   localparam int DECODER_CREDIT = 16 * ITER_CLOCKS;
   localparam int PASS_COST      = 42000;                      // engine clocks of a pass

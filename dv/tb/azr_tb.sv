@@ -93,7 +93,7 @@ module azr_tb;
 
   // Stop times and latency, constants of the specification
   localparam int SECTOR_INPUT_BEATS = SMALL_BUILD ? 9280 : 4640;
-  localparam int STOP_BASE = SMALL_BUILD ? 1550 : 1110;
+  localparam int STOP_BASE = SMALL_BUILD ? 1550 : 1190;
   localparam int OUTER_CLOCKS = 800;
   localparam int STOP_LAT = 24;
   localparam int STOP_REACH = 31;

@@ -596,8 +596,12 @@ module azr_ldpc_tb;
   // ==========================================================================
 
   // Read beats left in an iteration of a later run up to which a waiting
-  // first run lets it make two more iterations
-  localparam int YIELD_LEAD = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+  // first run lets it make two more iterations, at most two beats short of
+  // an iteration
+  localparam int ITERATION_BEATS = azr_ldpc_code_pkg::NUM_CIRC / CIRC_PER_CLK;
+  localparam int YIELD_BUDGET = YIELD_WAIT - 2 * ITER_CLOCKS - 24;
+  localparam int YIELD_LEAD = (YIELD_BUDGET < ITERATION_BEATS - 2) ?
+      YIELD_BUDGET : ITERATION_BEATS - 2;
 
   // A first run waits from the clock it is offered to its first read. The
   // wait is bounded by YIELD_WAIT when no other first run is ahead of it and
@@ -827,7 +831,9 @@ module azr_ldpc_tb;
     // a later run taken under later_ok. An offer at the start of iteration k
     // ends the later run after iteration k + 1, and one in the last
     // YIELD_LEAD beats after iteration k + 2. The offer inside YIELD_LEAD
-    // gives the longest wait.
+    // gives the longest wait. An offer at the start of an iteration lands a
+    // few beats into it, so when YIELD_LEAD reaches that far, as in the large
+    // build, every offer ends the later run after iteration k + 2.
     stall_pct = 0;
     for (int k = 0; k < 6; k++) begin
       int at;
@@ -836,10 +842,10 @@ module azr_ldpc_tb;
       int after;
       at    = (k == 0) ? 1 : ((k == 1) ? 2 : ((k == 2) ? 5 : ((k == 3) ? 1 : ((k == 4) ? 4 : 3))));
       late  = k >= 3;
-      next  = at + (late ? 2 : 1);
+      next  = at + ((late || YIELD_LEAD + 16 >= ITERATION_BEATS) ? 2 : 1);
       after = late ? 3 * ITER_CLOCKS / 4 : 0;
       if (k == 5) begin
-        after = ITER_CLOCKS - YIELD_LEAD + 8;
+        after = ITERATION_BEATS - YIELD_LEAD + 8;
       end
       make_channel(3'd0, 1400, 1, 1'b0);
       make_channel(3'd1, 1400, 1, 1'b0);
