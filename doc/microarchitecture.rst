@@ -1011,7 +1011,9 @@ first two are means over its unconverged later runs at a cap of 8, each
 offered under ``later_ok``, without stalls. The third is the longest wait
 of a first run over its cases without stalls, among them a first run
 offered just inside the last ``YIELD_LEAD`` beats of an iteration of a
-later run.
+later run. The last two are the longest over runs that no other run keeps
+waiting, with stops in the clock of the take and up to 450 clocks after it.
+A run is taken in the clock of ``run_valid`` and ``run_ready``.
 
 =============================================== ============ ============
 Quantity                                        Large        Small
@@ -1019,12 +1021,36 @@ Quantity                                        Large        Small
 Iteration, start to start                       291 clocks   581 clocks
 Last read of a run to first read of the next    4 clocks     4 clocks
 First run, offer to first read, longest         878 clocks   1,580 clocks
+One-iteration run, take to ``run_done``         641 clocks   950 clocks
+Stopped run, stop to ``run_done``               641 clocks   950 clocks
 =============================================== ============ ============
 
 The 4 clocks are the detection that the cap is reached, the context
 change and the first read of the next run. A run that ends early on a
 zero syndrome hands over at its outcome, and the reads of its next
 iteration issued until then are dropped.
+
+A run stopped in the clock of its take by an idle decoder has its
+``run_done`` 627 clocks later in the large build. The preload takes 151
+clocks up to the first read, the reads of the iteration 290, the outcome
+and the drain of the reads issued meanwhile 36, and the end pass with
+``run_done`` 150. A later run taken under ``later_ok`` waits for up to
+``LATER_LEAD`` beats of the run before it instead of its preload, which
+gives the 641 clocks (950 in the small build). ``RUN_DRAIN`` is 29 clocks
+above it in the large build and 80 in the small build. Unstopped runs take
+about 2 clocks more per iteration than ``ITER_CLOCKS``, so at a cap of 15
+taken under ``later_ok`` they end 374 clocks past their iterations, 6
+clocks within ``RUN(15)``. ``a_stopped_run_within_drain`` and
+``a_run_within_take_budget`` in ``azr_ldpc`` assert both bounds.
+
+Those assertions leave out runs that another run keeps waiting. A run whose
+preload waits for the end pass of a stopped run ended 770 clocks after a
+stop at its take (1,079 small), and a first run behind a yielding later
+run waits for that run's iterations. Neither arrangement meets a stop by
+stop time, because the sector of the other run is stopped at least
+``OUTER_CLOCKS`` - ``STOP_LAT`` clocks before this one or after it. The
+end pass of an unstopped run can also wait for the preload of the next
+run, and that run then ends after ``RUN(c)``.
 
 At full load with early stopping off, ``make test-throughput`` measured
 2.00 detector passes and 13.00 LDPC iterations per sector time in the large

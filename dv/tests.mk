@@ -30,7 +30,7 @@ $(1)-vlt-$(2)-seed%: $(BUILD)/$(1)-$(2)/vlt/$(3)
 	rm -f $(COV_DATA)/$(1)-$(2)-seed$$*.dat
 	{ time $$< +seed=$$* $$(call VLT_RANDOM,$$*) +verilator+coverage+file+$(COV_DATA)/$(1)-$(2)-seed$$*.dat \
 	  > $$(dir $$<)/seed$$*.log 2>&1; } 2> $$(dir $$<)/seed$$*.time || { tail -n 40 $$(dir $$<)/seed$$*.log; exit 1; }
-	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $$(dir $$<)/seed$$*.log | tail -n 6 | sed 's/^/verilator $(1) $(2) seed $$*: /'
+	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $$(dir $$<)/seed$$*.log | tail -n 8 | sed 's/^/verilator $(1) $(2) seed $$*: /'
 	echo "verilator $(1) $(2) seed $$*: $$$$($$(TIMES) $$(dir $$<)/seed$$*.time)"
 
 $(1)-sim-$(2)-seed%: $(if $(5),,$(MODEL_SIM_LIB).so)
@@ -38,7 +38,7 @@ $(1)-sim-$(2)-seed%: $(if $(5),,$(MODEL_SIM_LIB).so)
 	{ time $(SIM_RUN) $(8) -f $(4) $(if $(5),$(5) $(MODEL_DPI),$$(SIM_MODEL)) -I dv/model $(SIM_TOP) $(3) $(SIM_SEED) $$* \
 	  $$(call SIM_RANDOM,$$*,$(7)) +seed=$$* > $(BUILD)/$(1)-$(2)/sim/seed$$*.log 2>&1; } \
 	  2> $(BUILD)/$(1)-$(2)/sim/seed$$*.time || { tail -n 40 $(BUILD)/$(1)-$(2)/sim/seed$$*.log; exit 1; }
-	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $(BUILD)/$(1)-$(2)/sim/seed$$*.log | tail -n 6 \
+	grep -E '$$(or $$(UNIT_REPORT_$(1)),PASS|FAIL)' $(BUILD)/$(1)-$(2)/sim/seed$$*.log | tail -n 8 \
 	  | sed 's/^/simulator $(1) $(2) seed $$*: /'
 	echo "simulator $(1) $(2) seed $$*: $$$$($$(TIMES) $(BUILD)/$(1)-$(2)/sim/seed$$*.time)"
 

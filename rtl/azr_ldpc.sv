@@ -664,6 +664,113 @@ module azr_ldpc
   else
     $error("azr_ldpc: first run waited %0d clocks, more than %0d", first_wait_clocks, YIELD_WAIT);
 
+  // A run's end against its take and its stop, while the buffer takes every
+  // LDPC request at once and no other run keeps this one waiting. Left out
+  // are a run taken while the run at the lanes has more than LATER_LEAD
+  // beats left, a stop that finds the run still waiting behind such a run, a
+  // preload held off by a stopped run's end pass and, for the take, an end
+  // pass held off by the next run's preload. A stop by stop time never meets
+  // the first three, because the scheduler stops the sector of the other run
+  // at least OUTER_CLOCKS - STOP_LAT clocks earlier or later.
+  localparam int RUN_TAGS = 1 << SET_SEL_W;
+  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;
+
+  int                   end_clock;
+  int                   take_clock    [RUN_TAGS];
+  int                   stop_clock    [RUN_TAGS];
+  int                   take_budget   [RUN_TAGS];
+  logic [ RUN_TAGS-1:0] run_open;
+  logic [ RUN_TAGS-1:0] stop_seen;
+  logic [ RUN_TAGS-1:0] take_exempt;
+  logic [ RUN_TAGS-1:0] stop_exempt;
+  logic                 waiting_valid;
+  logic [SET_SEL_W-1:0] waiting_tag;
+  logic                 preload_held;
+  logic                 end_held;
+
+  assign preload_held = preload_led_valid && !grant_preload;
+  assign end_held     = end_led_valid && grant_preload;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_clock     <= 0;
+      run_open      <= '0;
+      stop_seen     <= '0;
+      take_exempt   <= '0;
+      stop_exempt   <= '0;
+      waiting_valid <= 1'b0;
+      waiting_tag   <= '0;
+      for (int t = 0; t < RUN_TAGS; t++) begin
+        take_clock[t]  <= 0;
+        stop_clock[t]  <= 0;
+        take_budget[t] <= 0;
+      end
+    end else begin
+      end_clock <= end_clock + 1;
+
+      if (preload_start) begin
+        waiting_valid <= 1'b1;
+        waiting_tag   <= run.tag;
+      end else if (begin_valid) begin
+        waiting_valid <= 1'b0;
+      end
+
+      for (int t = 0; t < RUN_TAGS; t++) begin
+        logic taking;
+        logic waiting;
+        logic stopping;
+        logic held;
+        taking = preload_start && (int'(run.tag) == t);
+        waiting = taking || (waiting_valid && (int'(waiting_tag) == t));
+        stopping = stop_valid && (int'(stop_tag) == t) && (taking || (run_open[t] && !stop_seen[t]));
+        held = port_stall || (waiting && preload_held);
+        if (taking) begin
+          run_open[t]    <= 1'b1;
+          take_clock[t]  <= end_clock;
+          take_budget[t] <= ((run.cap == '0) ? 1 : int'(run.cap)) * ITER_CLOCKS + RUN_OVERHEAD;
+          stop_seen[t]   <= stopping;
+          stop_clock[t]  <= end_clock;
+          take_exempt[t] <= held || !lanes_closing;
+          stop_exempt[t] <= held || (stopping && !lanes_closing);
+        end else if (run_open[t]) begin
+          if (run_done_valid && (int'(run_done.tag) == t)) begin
+            run_open[t] <= 1'b0;
+          end
+          if (stopping) begin
+            stop_seen[t]  <= 1'b1;
+            stop_clock[t] <= end_clock;
+          end
+          take_exempt[t] <= take_exempt[t] || held || (end_held && (int'(end_tag) == t));
+          stop_exempt[t] <= stop_exempt[t] || held || (stopping && waiting && !lanes_closing);
+        end
+      end
+    end
+  end
+
+  a_run_within_take_budget :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done_valid && run_open[run_done.tag] && !take_exempt[run_done.tag] |->
+      (end_clock - take_clock[run_done.tag] <= take_budget[run_done.tag]))
+  else
+    $error(
+        "azr_ldpc: run of set %0d ended %0d clocks after its take, budget %0d",
+        run_done.tag,
+        end_clock - take_clock[run_done.tag],
+        take_budget[run_done.tag]
+    );
+
+  a_stopped_run_within_drain :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_done_valid && run_open[run_done.tag] && stop_seen[run_done.tag] &&
+      !stop_exempt[run_done.tag] |-> (end_clock - stop_clock[run_done.tag] <= RUN_DRAIN))
+  else
+    $error(
+        "azr_ldpc: run of set %0d ended %0d clocks after its stop, more than %0d",
+        run_done.tag,
+        end_clock - stop_clock[run_done.tag],
+        RUN_DRAIN
+    );
+
   a_later_ok_taken :
   assert property (@(posedge clk) disable iff (!rst_n) later_ok && run_valid |-> run_ready)
   else $error("azr_ldpc: later run offered under later_ok and not taken");

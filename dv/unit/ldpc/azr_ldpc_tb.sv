@@ -279,7 +279,8 @@ module azr_ldpc_tb;
   // place and the set free. A later run offered as the scheduler offers it
   // waits for later_ok and must then be taken in its first clock.
   task automatic submit(input string name, input logic [SET_SEL_W-1:0] tag, input int cap,
-                        input int norm, input bit first, input bit wait_ok);
+                        input int norm, input bit first, input bit wait_ok,
+                        input bit stop_at_take = 1'b0);
     longint latest;
     latest = watch_clock;
     for (int t = 0; t < RESULT_SETS; t++) begin
@@ -320,17 +321,45 @@ module azr_ldpc_tb;
     run.tag       = tag;
     run.cap       = ITER_W'(cap);
     run.first     = first;
+    if (stop_at_take) begin
+      tag_stop_sent[tag]  = 1'b1;
+      tag_stop_early[tag] = 1'b1;
+      stop_tag            = tag;
+    end
+
+    // Ready depends on registers alone, so a stop raised with it here falls
+    // in the clock of the take.
+    stop_valid = stop_at_take && run_ready;
     @(posedge clk);
     if (!first && wait_ok && !run_ready) begin
       $error("%s: later run offered under later_ok and not taken", name);
       errors++;
     end
     while (!run_ready) begin
+      @(negedge clk);
+      stop_valid = stop_at_take && run_ready;
       @(posedge clk);
     end
     @(negedge clk);
     run_valid = 1'b0;
     run       = 'x;
+    if (stop_at_take) begin
+      stop_valid = 1'b0;
+      stop_tag   = 'x;
+    end
+  endtask
+
+  // Stops a run the given clocks after its take, called in the clock after
+  // the take as submit returns
+  task automatic stop_after_take(input logic [SET_SEL_W-1:0] tag, input int after, input bit early);
+    repeat (after - 1) @(negedge clk);
+    stop_valid          = 1'b1;
+    stop_tag            = tag;
+    tag_stop_sent[tag]  = 1'b1;
+    tag_stop_early[tag] = early;
+    @(negedge clk);
+    stop_valid = 1'b0;
+    stop_tag   = 'x;
   endtask
 
   // A stop while the run still waits for the lanes must end it after its
@@ -679,6 +708,146 @@ module azr_ldpc_tb;
   endtask
 
   // ==========================================================================
+  // Run ends after the take and after a stop
+  // ==========================================================================
+
+  // Clocks from a run's take, and from its first stop at or after the take,
+  // to its run_done. RUN(cap) and RUN_DRAIN are checked on runs that no other
+  // run keeps waiting. Left out are runs with port stalls, runs taken while
+  // the run at the lanes has more than LATER_LEAD beats left, stops that find
+  // the run still waiting behind such a run, preloads held off by a stopped
+  // run's end pass and, for the take, end passes held off by the next run's
+  // preload.
+  localparam int RUN_DRAIN = ITER_CLOCKS + RUN_OVERHEAD;
+  localparam int STOP_OFFSETS[20] = '{
+      0,
+      1,
+      2,
+      3,
+      4,
+      5,
+      6,
+      8,
+      12,
+      16,
+      24,
+      32,
+      48,
+      64,
+      100,
+      140,
+      150,
+      160,
+      300,
+      450
+  };
+
+  longint end_clock;
+  longint tag_take_at       [RESULT_SETS];
+  longint tag_stop_at       [RESULT_SETS];
+  logic   tag_taken         [RESULT_SETS];
+  logic   tag_stop_seen     [RESULT_SETS];
+  logic   tag_take_free     [RESULT_SETS];
+  logic   tag_stop_free     [RESULT_SETS];
+  logic   tag_held          [RESULT_SETS];
+  logic   tag_end_held      [RESULT_SETS];
+  int     take_end_max;
+  int     take_overhead_max;
+  int     take_checked;
+  int     stop_end_max;
+  int     stop_checked;
+  int     held_stop_max;
+  int     waiting_stop_max;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_clock <= 0;
+    end else begin
+      logic                 waiting_valid;
+      logic [SET_SEL_W-1:0] waiting_tag;
+      logic                 stall;
+      waiting_valid = u_dut.u_runs.pending.valid;
+      waiting_tag = u_dut.u_runs.pending.tag;
+      stall = (led_rd_valid && !led_rd_ready) || (lel_wr_valid && !lel_wr_ready) ||
+          (dat_wr_valid && !dat_wr_ready);
+      if (run_valid && run_ready) begin
+        tag_taken[run.tag]     = 1'b1;
+        tag_take_at[run.tag]   = end_clock;
+        tag_stop_seen[run.tag] = 1'b0;
+        tag_take_free[run.tag] = u_dut.lanes_closing;
+        tag_stop_free[run.tag] = 1'b1;
+        tag_held[run.tag]      = 1'b0;
+        tag_end_held[run.tag]  = 1'b0;
+        waiting_valid          = 1'b1;
+        waiting_tag            = run.tag;
+      end
+      if (stop_valid && int'(stop_tag) < RESULT_SETS && tag_taken[stop_tag] &&
+          !tag_stop_seen[stop_tag]) begin
+        tag_stop_seen[stop_tag] = 1'b1;
+        tag_stop_at[stop_tag]   = end_clock;
+        if (waiting_valid && (waiting_tag == stop_tag) && !u_dut.lanes_closing) begin
+          tag_stop_free[stop_tag] = 1'b0;
+        end
+      end
+      for (int t = 0; t < RESULT_SETS; t++) begin
+        if (tag_taken[t] && stall) begin
+          tag_held[t] = 1'b1;
+        end
+      end
+      if (waiting_valid && u_dut.preload_led_valid && !u_dut.grant_preload) begin
+        tag_held[waiting_tag] = 1'b1;
+      end
+      if (u_dut.end_led_valid && u_dut.grant_preload && int'(u_dut.end_tag) < RESULT_SETS) begin
+        tag_end_held[u_dut.end_tag] = 1'b1;
+      end
+
+      if (run_done_valid && int'(run_done.tag) < RESULT_SETS && tag_taken[run_done.tag]) begin
+        logic [SET_SEL_W-1:0] tag;
+        int                   take_end;
+        int                   stop_end;
+        int                   budget;
+        tag            = run_done.tag;
+        tag_taken[tag] = 1'b0;
+        take_end       = int'(end_clock - tag_take_at[tag]);
+        budget         = ((tag_cap[tag] < 1) ? 1 : tag_cap[tag]) * ITER_CLOCKS + RUN_OVERHEAD;
+        if (tag_take_free[tag] && !tag_held[tag] && !tag_end_held[tag]) begin
+          take_checked++;
+          if (take_end - int'(run_done.iters) * ITER_CLOCKS > take_overhead_max) begin
+            take_overhead_max = take_end - int'(run_done.iters) * ITER_CLOCKS;
+          end
+          if (run_done.iters == ITER_W'(1) && take_end > take_end_max) begin
+            take_end_max = take_end;
+          end
+          if (take_end > budget) begin
+            $error("%s: run_done %0d clocks after the take, RUN(%0d) is %0d", tag_name[tag],
+                   take_end, tag_cap[tag], budget);
+            errors++;
+          end
+        end
+        if (tag_stop_seen[tag]) begin
+          stop_end = int'(end_clock - tag_stop_at[tag]);
+          if (!tag_stop_free[tag]) begin
+            if (stop_end > waiting_stop_max) waiting_stop_max = stop_end;
+          end else if (tag_held[tag]) begin
+            if (stop_end > held_stop_max) held_stop_max = stop_end;
+          end else begin
+            stop_checked++;
+            if (stop_end > stop_end_max) begin
+              stop_end_max = stop_end;
+            end
+            if (stop_end > RUN_DRAIN) begin
+              $error("%s: run_done %0d clocks after the stop, RUN_DRAIN is %0d", tag_name[tag],
+                     stop_end, RUN_DRAIN);
+              errors++;
+            end
+          end
+        end
+      end
+      end_clock <= end_clock + 1;
+    end
+  end
+
+  // ==========================================================================
   // Cases
   // ==========================================================================
 
@@ -713,7 +882,15 @@ module azr_ldpc_tb;
     run                 = '0;
     stop_valid          = 1'b0;
     stop_tag            = '0;
+    take_end_max        = 0;
+    take_overhead_max   = 0;
+    take_checked        = 0;
+    stop_end_max        = 0;
+    stop_checked        = 0;
+    held_stop_max       = 0;
+    waiting_stop_max    = 0;
     for (int t = 0; t < RESULT_SETS; t++) begin
+      tag_taken[t]     = 1'b0;
       tag_busy[t]      = 1'b0;
       tag_expect[t]    = 0;
       tag_first[t]     = 1'b0;
@@ -908,6 +1085,87 @@ module azr_ldpc_tb;
     end
     wait_idle();
 
+    // Stops in the first clocks of a run from an idle decoder, so no preload
+    // was done ahead, the first in the clock of the take
+    stall_pct = 0;
+    foreach (STOP_OFFSETS[i]) begin
+      logic  [SET_SEL_W-1:0] tag;
+      string                 name;
+      tag  = 3'(i % RESULT_SETS);
+      name = $sformatf("stopped %0d clocks after an idle take", STOP_OFFSETS[i]);
+      make_channel(tag, 1400, 1, 1'b0);
+      if (STOP_OFFSETS[i] == 0) begin
+        submit(name, tag, 8, 6, 1'b1, 1'b0, 1'b1);
+      end else begin
+        submit(name, tag, 8, 6, 1'b1, 1'b0);
+        stop_after_take(tag, STOP_OFFSETS[i], STOP_OFFSETS[i] < 140);
+      end
+      wait_idle();
+    end
+
+    // Stops of a later run taken under later_ok, which waits for the last
+    // LATER_LEAD beats of the run ahead
+    for (int n = 0; n < 4; n++) begin
+      make_channel(3'd0, 1400, 1, 1'b0);
+      make_channel(3'd1, 1400, 1, 1'b0);
+      submit("later ahead", 3'd0, 1 + n % 2, 6, 1'b0, 1'b1);
+      if (n == 0) begin
+        submit("later under later_ok, stopped at its take", 3'd1, 8, 6, 1'b0, 1'b1, 1'b1);
+      end else begin
+        submit($sformatf("later under later_ok, stopped %0d clocks after its take", 2 * n), 3'd1, 8,
+               6, 1'b0, 1'b1);
+        stop_after_take(3'd1, 2 * n, 1'b1);
+      end
+      wait_idle();
+    end
+
+    // A first run taken in the clock in which the run ahead leaves the lanes
+    for (int n = 0; n < 2; n++) begin
+      make_channel(3'd2, 1400, 1, 1'b0);
+      make_channel(3'd3, 1400, 1, 1'b0);
+      submit("first ahead", 3'd2, 1 + n, 6, 1'b1, 1'b0);
+      while (!(u_dut.lanes_free && (u_dut.u_runs.lane[0].valid || u_dut.u_runs.lane[1].valid))) begin
+        @(negedge clk);
+      end
+      submit("first behind the last read, stopped at its take", 3'd3, 8, 6, 1'b1, 1'b0, 1'b1);
+      wait_idle();
+    end
+
+    // A run taken while the end pass of a stopped run holds the Le_det port
+    for (int n = 0; n < 3; n++) begin
+      make_channel(3'd4, 1400, 1, 1'b0);
+      make_channel(3'd0, 1400, 1, 1'b0);
+      submit("stopped ahead", 3'd4, 8, 6, 1'b1, 1'b0);
+      stop_after_take(3'd4, 1, 1'b1);
+      while (!(u_dut.end_led_valid && u_dut.end_stopped)) begin
+        @(negedge clk);
+      end
+      repeat (n * 40) @(negedge clk);
+      submit("behind a stopped end pass, stopped at its take", 3'd0, 8, 6, 1'b0, 1'b1, 1'b1);
+      wait_idle();
+    end
+
+    // A first run stopped at its take while a later run yields to it
+    make_channel(3'd1, 1400, 1, 1'b0);
+    make_channel(3'd2, 1400, 1, 1'b0);
+    submit("later, yielding to a stopped first run", 3'd1, 12, 6, 1'b0, 1'b1);
+    wait_iteration(3'd1, 1, 10);
+    submit("first behind a yield, stopped at its take", 3'd2, 8, 6, 1'b1, 1'b0, 1'b1);
+    wait_idle();
+
+    // Unstopped runs at every cap from an idle decoder, and at the largest
+    // cap under later_ok
+    for (int c = 1; c <= 15; c++) begin
+      make_channel(3'(c % RESULT_SETS), 1400, 1, 1'b0);
+      submit($sformatf("idle take at cap %0d", c), 3'(c % RESULT_SETS), c, 6, 1'b1, 1'b0);
+      wait_idle();
+    end
+    make_channel(3'd0, 1400, 1, 1'b0);
+    make_channel(3'd1, 1400, 1, 1'b0);
+    submit("later ahead", 3'd0, 1, 6, 1'b0, 1'b1);
+    submit("later under later_ok at cap 15", 3'd1, 15, 6, 1'b0, 1'b1);
+    wait_idle();
+
     // Drain and pipeline overlap measured on the unconverged back-to-back runs
     if (gap_count > 0) begin
       $display(
@@ -950,9 +1208,21 @@ module azr_ldpc_tb;
       errors++;
     end
 
+    // Run ends after the take and after a stop
+    $display(
+        "azr_ldpc_tb: run_done at most %0d clocks after the take of a one-iteration run and %0d clocks past its iterations over %0d runs (RUN_OVERHEAD %0d)",
+        take_end_max, take_overhead_max, take_checked, RUN_OVERHEAD);
+    $display(
+        "azr_ldpc_tb: run_done at most %0d clocks after a stop over %0d stopped runs (RUN_DRAIN %0d), %0d behind a stopped end pass, %0d behind a yielding run",
+        stop_end_max, stop_checked, RUN_DRAIN, held_stop_max, waiting_stop_max);
+    if (stop_checked < 30 || take_checked < 40 || held_stop_max == 0 || waiting_stop_max == 0) begin
+      $error("azr_ldpc_tb: run ends after a take or a stop not exercised");
+      errors++;
+    end
+
     errors += port_errors;
-    if (runs_checked != 67) begin
-      $error("azr_ldpc_tb: %0d runs checked, 67 expected", runs_checked);
+    if (runs_checked != 124) begin
+      $error("azr_ldpc_tb: %0d runs checked, 124 expected", runs_checked);
       errors++;
     end
     if (errors != 0) begin
