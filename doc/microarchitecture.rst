@@ -686,22 +686,24 @@ whatever their scores.
 The explanation scan (``azr_outer_explain``) decides whether the closed
 form is explained by parity, as defined in the Azumaya-RDC Interface
 Specification, Section 5.7. It starts in the clock after the closed form is
-collected. R is never stored. Each of the four rows of a parity block column
-(129 to 144) is taken from U through a 16-to-1 multiplexer, and the closed
-form's check in that row, if any, is flipped by a decoder per position. The
-rows are rotated by their circulant shifts so that lane j holds the check
-of position j, and a position is marked when at least two of its four
-checks are in R. The marks are rotated back into each row and clear those
-checks from a pending set of 4,096 flops. A row of the pending set is
-loaded from R when the scan first reaches it, and every block row has at
-least one parity circulant. The 16 columns take 16 clocks through a
+collected. The set R of checks left by the closed form (U with the checks of
+its positions flipped) is never stored. Each of the four rows of a parity
+block column (129 to 144) is taken from U through a 16-to-1 multiplexer, and
+the closed form's check in that row, if any, is flipped by a decoder per
+position. The rows are rotated by their circulant shifts so that lane j
+holds the check of position j, and a position is marked when at least two
+of its four checks are in R. The marks are rotated back into each row and
+clear those checks from a pending set of 4,096 flops. A row of the pending
+set is loaded from R when the scan first reaches it, and every block row
+has at least one parity circulant. The 16 columns take 16 clocks through a
 four-stage pipeline, and the pending set is reduced to 64 chunk flags and
-then to the result, so the result is ready 22 clocks after the closed form
+then to the result, so the result is ready 23 clocks after the closed form
 is collected. The score phase cannot end sooner than 69 clocks after that
-clock, so the scan adds no clock to the outer decoding. The
-confirmation still waits for the result, which an assertion shows is never
-needed. An explained closed form passes the LDPC test and settles the
-choice, and no trial that retires after it replaces it.
+clock, so the scan adds no clock to the outer decoding. The confirmation
+still waits for a result that is not ready, and the assertion
+``a_explain_ahead`` checks in simulation that it never has to. An explained
+closed form passes the LDPC test and settles the choice, and no trial that
+retires after it replaces it.
 
 The read pass uses the syndrome unit of the LDPC end pass
 (``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and
@@ -989,9 +991,14 @@ second iteration after it when at most ``YIELD_LEAD`` read beats of the
 current iteration are left, and to no less than ``YIELD_ITERS`` (2). It
 then ends after that iteration with its end pass, exactly as a run of that
 cap. A cap at or below the lowered one is kept. ``YIELD_LEAD`` is
-``YIELD_WAIT`` less two iterations and 24 clocks, which is 276 beats in
-the large build and 426 in the small build. The 24 clocks cover the
-hand-over of the lanes and the interlock stalls of the two iterations. The
+``YIELD_WAIT`` less two iterations and 24 clocks, but at most two beats
+short of an iteration, which is 288 beats in the large build and 426 in
+the small build. The 24 clocks cover the hand-over of the lanes and the
+interlock stalls of the two iterations. The limit, which sets the value
+in the large build, keeps the first read of an iteration outside
+``YIELD_LEAD``, so a later run that reaches the lanes while a first run already waits yields
+after ``YIELD_ITERS`` iterations, because that first run has already waited
+for the last ``LATER_LEAD`` beats of the run before it. The
 first run, preloaded meanwhile into the other memory, takes the lanes at
 the usual run boundary while the yielded run drains and makes its end
 pass. ``run_done`` reports the iterations, ``converged`` when the last
@@ -1009,7 +1016,7 @@ or for at most ``YIELD_LEAD`` beats and two more. The second case is the
 longest. When no other first run is outstanding and the buffer takes every
 request of the decoder at once, as its arbiters do for the decoder, the
 wait from the offer to the first read is at most ``YIELD_WAIT`` = 2 *
-``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (880 large, 1,610 small), which
+``ITER_CLOCKS`` + ``RUN_OVERHEAD`` clocks (960 large, 1,610 small), which
 ``a_first_run_wait`` in ``azr_ldpc`` asserts.
 
 8.3 Run charge
@@ -1031,20 +1038,46 @@ first two are means over its unconverged later runs at a cap of 8, each
 offered under ``later_ok``, without stalls. The third is the longest wait
 of a first run over its cases without stalls, among them a first run
 offered just inside the last ``YIELD_LEAD`` beats of an iteration of a
-later run.
+later run. The last two are the longest over runs that no other run keeps
+waiting, with stops in the clock of the take and up to 450 clocks after it.
+A run is taken in the clock of ``run_valid`` and ``run_ready``.
 
 =============================================== ============ ============
 Quantity                                        Large        Small
 =============================================== ============ ============
 Iteration, start to start                       291 clocks   581 clocks
 Last read of a run to first read of the next    4 clocks     4 clocks
-First run, offer to first read, longest         855 clocks   1,580 clocks
+First run, offer to first read, longest         878 clocks   1,580 clocks
+One-iteration run, take to ``run_done``         641 clocks   950 clocks
+Stopped run, stop to ``run_done``               641 clocks   950 clocks
 =============================================== ============ ============
 
 The 4 clocks are the detection that the cap is reached, the context
 change and the first read of the next run. A run that ends early on a
 zero syndrome hands over at its outcome, and the reads of its next
 iteration issued until then are dropped.
+
+A run stopped in the clock of its take by an idle decoder has its
+``run_done`` 627 clocks later in the large build. The preload takes 151
+clocks up to the first read, the reads of the iteration 290, the outcome
+and the drain of the reads issued meanwhile 36, and the end pass with
+``run_done`` 150. A later run taken under ``later_ok`` waits for up to
+``LATER_LEAD`` beats of the run before it instead of its preload, which
+gives the 641 clocks (950 in the small build). ``RUN_DRAIN`` is 29 clocks
+above it in the large build and 80 in the small build. Unstopped runs take
+about 2 clocks more per iteration than ``ITER_CLOCKS``, so at a cap of 15
+taken under ``later_ok`` they end 374 clocks past their iterations, 6
+clocks within ``RUN(15)``. ``a_stopped_run_within_drain`` and
+``a_run_within_take_budget`` in ``azr_ldpc`` assert both bounds.
+
+Those assertions leave out runs that another run keeps waiting. A run whose
+preload waits for the end pass of a stopped run ended 770 clocks after a
+stop at its take (1,079 small), and a first run behind a yielding later
+run waits for that run's iterations. Neither arrangement meets a stop by
+stop time, because the sector of the other run is stopped at least
+``OUTER_CLOCKS`` - ``STOP_LAT`` clocks before this one or after it. The
+end pass of an unstopped run can also wait for the preload of the next
+run, and that run then ends after ``RUN(c)``.
 
 At full load with early stopping off, ``make test-throughput`` measured
 2.00 detector passes and 13.00 LDPC iterations per sector time in the large
