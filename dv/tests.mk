@@ -143,7 +143,7 @@ TOP_CASES_small := small_smoke small_random small_scales small_hard_easy small_a
 
 # Cases that fail on the current design, listed as known issues in the test
 # plan. They run and report, but do not fail the target.
-TOP_KNOWN       := stop_drain
+TOP_KNOWN       :=
 
 TOP_SRC         := $(shell cat rtl/azr_large.f dv/tb/azr_tb.f)
 

@@ -94,7 +94,8 @@ module azr_tb;
   // Stop times and latency, constants of the specification
   localparam int SECTOR_INPUT_BEATS = SMALL_BUILD ? 9280 : 4640;
   localparam int RUN_DRAIN = SMALL_BUILD ? 1030 : 670;
-  localparam int STOP_BASE = RUN_DRAIN + 2 * 260;
+  localparam int FRAME_CLOCKS = 260;
+  localparam int STOP_BASE = RUN_DRAIN + 2 * FRAME_CLOCKS;
   localparam int OUTER_CLOCKS = 800;
   localparam int STOP_LAT = 24;
   localparam int STOP_REACH = 31;
