@@ -117,6 +117,22 @@ test-outer-limit: $(BUILD)/model/azr_outer_test
 	$< --limit-only --early-only $(OUTER_POINT) --sectors $(OUTER_EARLY) --seed 2 || status=1; \
 	exit $$status
 
+# Fewest wrong LDPC parity bits that let a trial displace a right closed
+# form of two wrong bits, searched over random pairs, outside CI for its run
+# time. The search is a heuristic, so its figures bound the minimum from
+# above.
+OUTER_DISPLACE_DRAWS   ?= 2000
+OUTER_DISPLACE_SECONDS ?= 1800
+
+$(BUILD)/model/azr_outer_displace_test: dv/model/azr_outer_displace_test.cpp $(MODEL_SRC) $(MODEL_HDR)
+	mkdir -p $(dir $@)
+	g++ $(CXXFLAGS) -pthread -o $@ dv/model/azr_outer_displace_test.cpp $(MODEL_SRC)
+
+test-outer-displace: $(BUILD)/model/azr_outer_displace_test
+	$< --draws $(OUTER_DISPLACE_DRAWS) --seconds $(OUTER_DISPLACE_SECONDS) --threads $(OUTER_THREADS)
+
+.PHONY: test-outer-displace
+
 # The galois package comes from the virtual environment that .ci/run sets up
 test-bch-py: $(BUILD)/model/azr_outer_test
 	$(PYTHON_GALOIS) -c "import galois" \
