@@ -1801,6 +1801,46 @@ void test_displacing() {
   std::printf("displacing sectors: %.2f s\n", seconds_since(t0));
 }
 
+// Wrong parity bits that the explained closed form does not stop, found by
+// make test-outer-displace. One parity bit has its three other checks
+// cancelled by three more, so its check is not explained. The trial is
+// applied as Section 5.7 specifies, and the sector leaves with five wrong
+// information bits. The check is that the model follows the rule.
+void test_displacing_limits() {
+  const Displacing limits[] = {
+      {{12136, 13862}, {33079, 33210, 33559, 35608, 35749, 36979, 37075}, {2726, 3970, 13075}},
+      {{17409, 19068}, {33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998}, {6681, 26760, 27064}},
+  };
+  for (const Displacing &d : limits) {
+    std::vector<int> wrong = d.info;
+    wrong.insert(wrong.end(), d.parity.begin(), d.parity.end());
+    const std::vector<int> closed_left = odd_checks(d.parity);
+    std::vector<int> all = wrong;
+    all.insert(all.end(), d.trial.begin(), d.trial.end());
+    const int trial_left = static_cast<int>(odd_checks(all).size());
+    Background b = coset_background(100);
+    for (int v : d.trial) b.mag[v] = 1;
+    Pattern p;
+    p.pos = wrong;
+    for (size_t i = 0; i < wrong.size(); ++i) p.mag.push_back(i < d.info.size() ? 127 : 20);
+    const std::vector<int> llr = word_llr(b, p);
+    OuterResult r;
+    azr::outer_decode(llr.data(), g_bias, g_limit, r);
+    std::printf("LIMIT OF THE RULE  pair %d %d at |LLR| 127 with %zu wrong parity bits, trial %d %d %d at |LLR| 1: "
+                "closed form leaves %zu%s, trial leaves %d, applied",
+                d.info[0], d.info[1], d.parity.size(), d.trial[0], d.trial[1], d.trial[2], closed_left.size(),
+                explained_by_parity(closed_left) ? ", explained" : ", not explained", trial_left);
+    for (int v : applied(r)) std::printf(" %d", v);
+    std::printf("\n");
+    char what[160];
+    std::snprintf(what, sizeof(what), "%zu wrong parity bits: unexplained closed form, trial applied as specified",
+                  d.parity.size());
+    check(!explained_by_parity(closed_left) && trial_left <= azr::kSupportLimit && r.bch == 2 &&
+              applied(r) == d.trial && !r.explained && acceptance_matches(llr, r),
+          what);
+  }
+}
+
 // ============================================================================
 // Check limit over unconverged sectors
 // ============================================================================
@@ -2298,6 +2338,7 @@ int main(int argc, char **argv) {
     test_corners(rng);
     test_examples();
     test_displacing();
+    test_displacing_limits();
 
     // Backgrounds: converged at the waterfall, and unconverged after one iteration
     std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
