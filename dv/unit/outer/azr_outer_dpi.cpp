@@ -386,17 +386,21 @@ int azr_outer_displaced(int seed, int bias, int check_limit) {
   split_and_decode(r, rng, bias, check_limit, 0);
   bool trial_passes = false;
   bool closed_explained = false;
+  bool trial_ahead = false;
   for (const auto &c : result.ranked) {
     std::vector<int> pos(c.pos, c.pos + c.count);
     std::sort(pos.begin(), pos.end());
     if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
-        c.unsatisfied <= azr::kSupportLimit)
+        c.unsatisfied <= azr::kSupportLimit) {
       trial_passes = true;
+      if (!closed_explained) trial_ahead = true;
+    }
     if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
         c.unsatisfied > azr::kSupportLimit && c.explained)
       closed_explained = true;
   }
-  return trial_passes && closed_explained ? 1 : 0;
+  if (!trial_passes || !closed_explained) return 0;
+  return trial_ahead ? 2 : 1;
 }
 
 // Checks of a position in U of the last sector built

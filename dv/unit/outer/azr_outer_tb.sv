@@ -466,13 +466,18 @@ module azr_outer_tb;
   endtask
 
   // Wrong bits at the positions in placed and the trial's positions right
-  // at |LLR| 1, at the reset values. The wrong information bits are
-  // expected to be corrected.
-  task automatic run_displaced(int index);
+  // at |LLR| 1. The wrong information bits are expected to be corrected.
+  // At BCH_BIAS 0 the trial must rank ahead of the closed form (built 2).
+  task automatic run_displaced(int index, int bias = BIAS_RESET);
+    int built;
     azr_outer_place_clear();
     foreach (placed[i]) azr_outer_place(placed[i]);
     foreach (trial[i]) azr_outer_place_trial(trial[i]);
-    run_drawn(index, 22, azr_outer_displaced(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET), 1'b1);
+    built = azr_outer_displaced(int'(seed) * 100003 + index, bias, LIMIT_RESET);
+    if (built == 0 || (bias == 0 && built != 2))
+      fail($sformatf("sector %0d: displaced sector not built as intended", index));
+    expect_wrong_bits(1'b1);
+    drive_sector(index, 22, bias, LIMIT_RESET, 0, 1'b1);
   endtask
 
   // Three wrong bits, of which the closed form's pair is expected instead
@@ -865,6 +870,12 @@ module azr_outer_tb;
     placed = {2314, 3143, 33050, 33162, 33264, 33908, 34489, 35487, 35555};
     trial  = {4601, 15021, 17544};
     run_displaced(sectors + 31);
+
+    // The first again at BCH_BIAS 0, where the trial ranks ahead of the
+    // explained closed form
+    placed = {22825, 22999, 33106, 33375, 34034, 34437, 34971, 35237, 37070};
+    trial  = {2998, 18974, 28532};
+    run_displaced(sectors + 32, 0);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
