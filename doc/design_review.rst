@@ -278,10 +278,20 @@ this was reviewed in the same way. The findings and the rule that followed
    * - DR-34
      - medium
      - Two wrong bits at \|r\| 127 together with the 1,908 wrong parity bits of another codeword, five information bits away: a trial of three weak bits leaves no check unsatisfied and is applied, so five wrong bits are delivered.
-     - None. The word is closer to that other codeword, and a trial that passes the LDPC test is taken ahead of the closed form. Section 5.7 states that the closed form gives way to a passing trial.
+     - The word is closer to that other codeword. Section 5.7 now applies an explained closed form ahead of every trial (DR-36). Whether these 1,908 wrong parity bits leave the closed form explained was not run again.
      - No test holds this case (README, known issues). The sweeps with 16 to 64 wrong parity bits of ``make test-outer`` show that random wrong parity bits make no trial pass.
    * - DR-35
      - low
      - The specification stated that a weight-three correction leaving more than 24 checks is never applied, while a trial within a ``CHECK_LIMIT`` above 24 is applied.
      - Section 5.7 gives one test for every candidate: the count within ``CHECK_LIMIT``, or support and the count within SUPPORT_LIMIT.
      - ``make test-outer`` (directed trial accepted at ``CHECK_LIMIT`` 24 and rejected at 23)
+   * - DR-36
+     - high
+     - Two wrong information bits with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial with the same syndromes: the trial passes by support and leaves 24 checks, the right closed form leaves 28, and the trial is applied, so five wrong bits leave with OUT 1.
+     - A closed form whose left checks each lie on a parity position with another left check is explained, passes the LDPC test and is applied ahead of every trial (Section 5.7). A search still finds constructions with 7 or 8 wrong parity bits that leave a check of the closed form unexplained (README, known issues).
+     - ``make test-outer`` (sectors of the case and the search's constructions), ``make test-outer-unit`` (sectors 328 to 332), top cases ``closed_pair`` and ``small_closed_pair``, ``make test-outer-displace``
+   * - DR-37
+     - medium
+     - In the large build a run stopped in its first clocks ended up to 38 clocks after RUN_DRAIN, because a run of one iteration takes about 627 clocks from its take, 335 of them preload, drain and end pass, against a RUN_OVERHEAD of 300.
+     - RUN_OVERHEAD of the large build is 380, and RUN_DRAIN, STOP_BASE, YIELD_WAIT and RUN(c) are derived from it.
+     - Top case ``stop_drain`` (RUN0CLK against STOPCLK at the ports), assertions ``a_stopped_run_within_drain`` and ``a_run_within_take_budget`` of ``azr_ldpc``, ``make test-ldpc``

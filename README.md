@@ -70,8 +70,11 @@ samples per clock (2.88 Gb/s at 360 MHz) and the small build 4.
   candidate applied in the sector frame, the closed form (empty, single or
   pair) on its syndromes alone and a trial only when it leaves at most
   `CHECK_LIMIT` unsatisfied LDPC checks, or at most 24 when each of its
-  positions has three of its four checks unsatisfied, and an abandon that
-  turns an overrun victim into its status-only frame.
+  positions has three of its four checks unsatisfied, a scan of the 16
+  parity block columns that applies the closed form ahead of every trial
+  when each check it leaves lies on a parity position with another check
+  left, and an abandon that turns an overrun victim into its status-only
+  frame.
 * Output framer with sector frames (status, schedule and data beats) on
   TDEST 0 and LLR frames on TDEST 1, each in sequence order, interleaved
   beat by beat with sector-frame beats first, under backpressure, and a
@@ -139,9 +142,11 @@ beside the figure. The operating point is a user density of 1.75 with
 | BCH, weight 3 with a position among the 16 least reliable, LDPC parity bits right | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, with 1 to 6 wrong LDPC parity bits or one on a check of each wrong bit | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 300 corrected (known issue) | 95 % | `make test-outer` |
+| BCH, weight 2 with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial that passes by support, four constructed sectors | 4 of 4 corrected by the explained closed form, in the model, the outer decoder unit (also at `BCH_BIAS` 0) and at the ports in both builds | all | `make test-outer`, `make test-outer-unit`, `make top-vlt-large-closed_pair` |
+| Fewest wrong LDPC parity bits found by a search to make a trial displace a right closed form of weight 2 (2,000 random pairs, heuristic) | 7 with the trial ranked first, 8 with the closed form failing the LDPC test too (5 and 6 under the rule without the explanation) (known issue) | every pattern of weight two or less corrected | `make test-outer-displace` |
 | BCH, hopeless sectors delivered as corrected | 262 of 2,000 and 248 of 2,000 with 30 to 70 wrong bits, 138 of 1,000 with 300 to 3,000, every one by the closed form (known issue) | | `make test-outer` |
-| Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 not applied, 137 wrong closed forms applied, 0 false trials; 1,033 states of Le_det alone and 1,033 after a one-iteration run, 147 and 143 wrong closed forms, 0 false trials | 0 false trials | `make test-outer` |
-| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 208 right corrections applied, 0 not applied, 833 wrong closed forms, 0 false trials (6,597 states); 14.85 dB: 255 of 256 right corrections applied (one weight three with two wrong parity bits, 6 checks left), 730 wrong closed forms, 0 false trials (6,244 states); Le_det-alone and one-iteration states of every run: 2,187 wrong closed forms and 0 false trials in 16,602 | 0 false trials | `make test-outer-limit` |
+| Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 not applied, 137 wrong closed forms applied, 0 false trials, 97 states settled by an explained closed form (all right); 1,033 states of Le_det alone and 1,033 after a one-iteration run, 147 and 143 wrong closed forms, 0 false trials | 0 false trials | `make test-outer` |
+| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 208 right corrections applied, 0 not applied, 833 wrong closed forms, 0 false trials (6,597 states), 201 settled by an explained closed form (all right); 14.85 dB: 255 of 256 right corrections applied (one weight three with two wrong parity bits, 6 checks left), 730 wrong closed forms, 0 false trials (6,244 states), 249 settled by an explained closed form (all right); Le_det-alone and one-iteration states of every run: 2,187 wrong closed forms and 0 false trials in 16,602, none explained | 0 false trials | `make test-outer-limit` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
@@ -347,11 +352,21 @@ below.
   corrections of weight two or less with enough wrong parity bits or with
   checks shared with them, which the requirements rule out. No trial was
   applied falsely in these runs.
-* A pattern of weight two or less gives way to a trial that passes the LDPC
-  test. That takes a word within three information bits of another LDPC
-  codeword, about 1,900 wrong parity bits in a constructed case, which no
-  test holds. Wrong parity bits at random (up to 64 in `make test-outer`)
-  make no trial pass.
+* A right closed form of weight two can still give way to a false
+  weight-3 trial that passes the LDPC test by support, when wrong parity
+  bits both support the trial's positions and leave a check of the closed
+  form unexplained (one wrong parity bit with its other three checks
+  shared by three more). A search over 2,000 random pairs found such
+  constructions with 7 wrong parity bits when the trial ranks first and 8
+  when the closed form also fails the LDPC test, against 5 and 6 without
+  the explanation rule (`make test-outer-displace`, a heuristic search, so
+  these are upper bounds on the fewest). Two of them are directed cases of
+  `make test-outer`, which check that the model follows Section 5.7 there.
+  This misses the requirement that every pattern of weight two or less is
+  corrected, for such constructed words. Wrong parity bits at random (up to
+  64 in `make test-outer`) make no trial pass, and no sector of the
+  operating-point runs was settled wrongly (`make test-outer-limit`). A
+  single or empty closed form runs no trial and cannot be displaced.
 * Weight three with two checks of each wrong bit shared with wrong parity
   bits is corrected only within `CHECK_LIMIT` (0 of 300, `make test-outer`),
   because a trial's positions are supported only by checks in U. Such a
