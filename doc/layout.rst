@@ -254,7 +254,7 @@ Section 1.3.
 Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
 ==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
 ``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        223,250 0      27,556.0 +693.2   +51.2    +1245.2  +3.4     0   0        Pass   7.5
+``azr_outer``        307,987 0      37,892.4 +587.9   +58.3    +1247.5  +5.0     0   0        Pass   9.2
 ``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
 ``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
 ``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
@@ -275,13 +275,13 @@ ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
 three layouts ran at once on a machine loaded far past its eight cores, so
 the run times are long and vary from run to run. Recovery and removal from
 ``rst_n`` have positive slack in every unit that was routed. The worst
-removal slack is +70.2 ps in the window engine, +84.4 ps in the outer
+removal slack is +70.2 ps in the window engine, +51.6 ps in the outer
 decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
 flow log of the check nodes counts over 100,000 hold buffers inserted over
 its repairs, against 89,832 cells after synthesis.
 
-The outer decoder was laid out on the present RTL, in which the closed
-form stands in until a candidate passes the LDPC test, by
+The outer decoder was laid out on the present RTL, with the explanation
+scan of the closed form (Azumaya-RDC Microarchitecture, Section 6), by
 ``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
 out before the scheduling rework, and those whose RTL has changed since
 are listed in Section 3. The further figures of the window engine and the
@@ -293,24 +293,24 @@ Top module           Core area  Util. Recovery  Removal
                      (um^2)     (%)   (ps)      (ps)
 ==================== ========== ===== ========= ========
 ``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        46,005.1   59.9  +974.8    +84.4
+``azr_outer``        64,867.5   58.4  +922.3    +51.6
 ==================== ========== ===== ========= ========
 
-The outer decoder's own synthesis gives 172,125 cells and 19,205
-registers, with a worst slack of -334.1 ps before repair. The flow log
-counts 37,378 hold buffers inserted (31,020 in clock tree synthesis and
-6,358 in global routing), and the hook of Section 1.4 added no reset delay
-buffer. The worst setup path at WC (+693.2 ps) runs from the input
-``led_rsp_valid`` into an entry of the Le_det queue of the fetch stage
-(``u_fetch.u_led_fifo.mem``). The worst path between registers runs from
-the candidate counter of the lookups in the candidate selection into its
-check register (``u_select.lookup_cand_q`` to ``u_select.l1_check_q``,
-+699.6 ps). The worst hold path at BC (+3.4 ps) runs from the magnitude
-register of the read pass through one inverter into the first stage of
-the least-reliable position merge (``u_read.w1_mag_q`` to
-``u_lrp.r1_mag_q``), and its capture clock arrives 14 ps after the launch
-clock. Hold repair in global routing left every end at least the 10 ps
-margin (+10.0 ps), so detailed routing took most of it at this end. Where
+The outer decoder's own synthesis gives 244,860 cells and 25,023
+registers, with a worst slack of -205.6 ps before repair. Before the
+explanation scan it gave 172,125 cells and 19,205 registers, so the scan
+costs 72,735 cells (42 %) in synthesis and 84,737 cells after layout
+(223,250 before). The flow log counts 38,931 hold buffers inserted (37,159
+in clock tree synthesis and 1,772 in global routing), and the hook of
+Section 1.4 added no reset delay buffer. The worst setup path at WC
+(+587.9 ps) runs from the input ``led_rsp_valid`` into an entry of the
+Le_det queue of the fetch stage (``u_fetch.u_led_fifo.mem``), and the ten
+worst setup paths of the final report all start at that input. The worst
+hold path at BC (+5.0 ps) runs from the hard-decision register of the read
+pass into its next stage (``u_read.w1_hard_q`` to ``u_read.w2_hard_q``).
+The worst hold path at WC (+58.3 ps) is the same path, and the next one
+runs inside the explanation scan (``u_select.u_explain.closed_lane_q`` to
+``pick_lane_q``, +60.8 ps). Where
 synthesis has negative slack it adds a note to its results, which the unit
 synthesis script writes as a comment line, so the report check reads the
 results without an unparsed line.
@@ -602,10 +602,13 @@ of the larger units are given in Section 2.2. ``make pnr`` was not run as
 one call.
 
 The scheduler was laid out in both builds on the present RTL, with the
-RETCLK stamp and ERASED count of its sector table and its ``alloc_cancel``
-output, by ``make pnr-azr_sched NUM_CORES=2`` and
+large build's RUN_OVERHEAD of 380 clocks, by
+``make pnr-azr_sched NUM_CORES=2`` and
 ``make pnr-azr_sched PNR_BUILD=small NUM_CORES=2``, and its rows below are
-from those runs. The outer decoder was laid out on the present RTL as
+from those runs. The small build's constants did not change, and its unit
+synthesis wrote the same netlist byte for byte as from the RTL before the
+change, so its figures are those of the earlier layout except for the run
+time. The outer decoder was laid out on the present RTL as
 well, in the large build (Section 2.2). The other units were laid out on
 earlier RTL. The window engine, the detector dispatch, the LDPC control,
 the LDPC run queue, the output and the registers have changed in the
@@ -631,7 +634,7 @@ Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0  
 Le_det arrays       20,288     64,498   60       104,698    252,286    41.5  0     0        430
 Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
 Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
-Scheduler           14,967     22,243   0        3,124      4,989      62.6  0     0        86
+Scheduler           15,070     22,817   0        3,174      5,016      63.3  0     0        93
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
@@ -651,7 +654,7 @@ Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
 Le_det arrays       +43.7     +23.2     +919.0    +25.5     +1202.4   +183.4
 Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
 Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
-Scheduler           +494.5    +73.5     +925.6    +8.7      +1577.6   +35.9
+Scheduler           +368.2    +75.9     +874.4    +7.3      +1414.5   +37.8
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
@@ -671,7 +674,7 @@ Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      
 Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
 Le_ldpc arrays      19,096     94,845   +211.9    +16.8     +852.0    +6.1      +761.0    +103.3    726
 Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6    86
-Scheduler           14,980     22,482   +485.9    +73.4     +920.9    +9.4      +1573.8   +33.1     94
+Scheduler           14,980     22,482   +485.9    +73.4     +920.9    +9.4      +1573.8   +33.1     66
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
 The Le_det arrays were laid out in the large build only. No RTL change
@@ -680,7 +683,7 @@ described in Section 2.4. Most of the cells that layout added are hold
 buffers. The flow log of each ``make pnr-<unit>`` run
 counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
 in the registers, 54,098 in the sector buffer slice, 38,400 in the Le_det
-arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,132 in
+arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,609 in
 the scheduler (6,309 in the small build), summed over the repairs of clock
 tree synthesis, the hook of Section 1.4 and global routing. They sit on the
 paths from the unit's inputs and from ``rst_n`` (Section 1.4), and they are the main weakness of these results
@@ -779,7 +782,7 @@ Hold below the repair margin                    Hold is repaired with a margin o
                                                 global routing, and the flow repairs no timing
                                                 after detailed routing. At BC most units end
                                                 between +1.8 ps and +9.9 ps of hold, the outer
-                                                decoder at +3.4 ps (Sections 2.2 and 3). No end
+                                                decoder at +5.0 ps (Sections 2.2 and 3). No end
                                                 is negative, but these ends keep less margin
                                                 than the repair asked for.
 Hold margin of the Le_det arrays                The Le_det arrays repair hold with a margin of
