@@ -71,22 +71,24 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,421,703      1,999,533
-Registers (bits)                    526,888        345,322
-Area (um^2)                         1,626,708      1,122,916
+Cells, macros included              3,507,313      2,093,096
+Registers (bits)                    532,706        351,140
+Area (um^2)                         1,634,870      1,131,854
 Macros                              540            392
-Estimated worst slack (ps)          +17.4          +75.7
-Netlist worst slack (ps)            -2840          -2816
-Netlist total negative slack (ns)   -3,143         -2,557
-CPU time                            9.4 min        4.6 min
-Peak memory                         10,440 MB      5,650 MB
+Estimated worst slack (ps)          +3.7           +41.3
+Netlist worst slack (ps)            -2832          -2829
+Netlist total negative slack (ns)   -3,563         -2,270
+CPU time                            10.3 min       6.1 min
+Peak memory                         12,571 MB      7,278 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
-with two threads each (``JOBS=2``) and took 10.8 minutes of wall clock
-together. The forward-metric stores sit on the register-file macros, and
+with four threads each (``make synth-large JOBS=4`` and ``make synth-small
+JOBS=4``) and took about 5.6 and 3.2 minutes of wall clock. Most of the
+growth since the explanation scan was added to the outer decoder is that
+unit's own (Section 2.1). The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
 
@@ -115,27 +117,33 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,886     0        -287       18,299     0        -109
-Sector buffer     60,193     168      -1260      60,663     168      -1443
-Detector          1,924,554  64       -699       928,242    32       -496
-LDPC decoder      1,182,919  308      -2840      759,883    192      -2816
-Scheduler         14,512     0        -432       14,351     0        -310
-Outer decoder     171,651    0        -830       176,693    0        -602
-Output            19,554     0        +129       19,793     0        -111
-Registers         3,199      0        +166       3,102      0        -466
-Whole design      3,421,703  540      -2840      1,999,533  392      -2816
+Intake            25,750     0        -203       18,286     0        -175
+Sector buffer     60,075     168      -1462      60,678     168      -1593
+Detector          1,924,233  64       -777       936,582    32       -678
+LDPC decoder      1,188,629  308      -2832      763,563    192      -2829
+Scheduler         14,486     0        -486       14,425     0        -667
+Outer decoder     252,189    0        -774       257,879    0        -760
+Output            19,599     0        +407       19,978     0        -111
+Registers         3,135      0        -582       3,054      0        -608
+Whole design      3,507,313  540      -2832      2,093,096  392      -2829
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
 picoseconds. The LMS unit ``azr_lms`` is not kept as a module, so its cells
-count in the whole design only.
+count in the whole design only. The explanation scan adds about 81,000
+cells to the outer decoder in each build. The RTL of the LDPC decoder and
+of the large build's scheduler changed as well. The RTL of the other units
+did not change since the previous run of ``make synth``, yet their cells
+moved by up to 2 % (the large build's registers) and their worst netlist
+paths moved too. That run used two threads and this one four, and the
+cause was not traced.
 
 3. Critical paths
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 17.4 ps to spare and that of the small build
-75.7 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 3.7 ps to spare and that of the small build
+41.3 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -147,25 +155,24 @@ slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Register address into the read data of the     Registers        +17.4
+Large         Register address into the read data of the     Registers        +3.7
               register block (``paddr`` to ``prdata``)
-Large         Cancel tag of the scheduler's dispatch into    Detector         +24.2
-              the window buffer of an engine
-              (``u_sched/u_dispatch.cancel_tag_q`` to
-              ``u_winbuf.la_mem`` of engine 9)
-Large         Write-back stage into the change flag of the   LDPC decoder     +27.4
+Large         Write-back stage into the change flag of the   LDPC decoder     +10.2
               variable nodes (``u_writeback.write_stage``
               to ``u_vnu.update_change``)
-Small         State of the candidate selection into its      Outer decoder    +75.7
+Large         State of the candidate selection into its      Outer decoder    +17.7
               check register (``u_select.state_q`` to
               ``u_select.l1_check_q``)
-Small         Write-back stage into the change flag of the   LDPC decoder     +86.8
+Small         Candidate index of the selection into its      Outer decoder    +41.3
+              check register (``u_select.conf_index_q`` to
+              ``u_select.k1_check_q``)
+Small         Write-back stage into the change flag of the   LDPC decoder     +41.7
               variable nodes (``u_writeback.write_stage``
               to ``u_vnu.update_change``)
-Small         Write-back stage into the posterior update     LDPC decoder     +111.8
-              register of the variable nodes
-              (``u_writeback.write_stage`` to
-              ``u_vnu.post_update_q``)
+Small         Slot clock of an engine into the read          Detector         +45.7
+              position of its window buffer
+              (``u_slot.slot_clk`` to ``u_winbuf.rd_pos``
+              of engine 5)
 ============= ============================================== ================ ==========
 
 The worst netlist path of each unit is summarized in the following table
@@ -176,42 +183,44 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_intake/flag_q``                | ``u_intake/near_q``                | -287       |
+| Intake        | Large | ``u_lms.taps_q``                   | ``u_intake/u_fir.prod_q``          | -203       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_regs/cfg_q``                   | ``u_intake/dl_start_q``            | -109       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -175       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_intake/wr_valid_q``            | Row register of a sample bank      | -1260      |
-|               |       |                                    | macro (``u_samples``)              |            |
-+---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1443      |
+| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1462      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_slot.slot_clk`` of engine 3    | ``u_datapath.u_winbuf.rd_pos`` of  | -699       |
-|               |       |                                    | engine 3                           |            |
+| Sector buffer | Small | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1593      |
+|               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_slot.f_id`` of engine 4        | ``lel_ptr`` of engine 4            | -496       |
+| Detector      | Large | ``u_slot.slot_clk`` of engine 9    | ``u_datapath.u_winbuf.rd_pos`` of  | -777       |
+|               |       |                                    | engine 9                           |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2840      |
+| Detector      | Small | ``u_datapath.init_f_q`` of         | ``u_datapath.u_fwd.metric`` of     | -678       |
+|               |       | engine 6                           | engine 6                           |            |
++---------------+-------+------------------------------------+------------------------------------+------------+
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2832      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2816      |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2829      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_table.sect_q``         | ``u_sched/u_table.sect_q``         | -432       |
+| Scheduler     | Large | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -486       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -310       |
+| Scheduler     | Small | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -667       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -830       |
+| Outer decoder | Large | ``u_outer/u_select.u_explain``     | ``u_outer/u_select.u_explain``     | -774       |
+|               |       | ``.take_pos_q``                    | ``.closed_lane_q``                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -602       |
+| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -760       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_output/u_sector_beat.beat_q``  | ``u_output/out_q``                 | +129       |
+| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | +407       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -111       |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_used_q``      | -111       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | ``u_regs/counter_q``               | ``u_regs/counter_q``               | +166       |
+| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | -582       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``paddr``                          | ``u_regs/cfg_q``                   | -466       |
+| Registers     | Small | ``paddr``                          | ``u_regs/cfg_q``                   | -608       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
@@ -245,19 +254,19 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 17.4 ps to spare in the
-                                                large build and 75.7 ps in the small one by the
+Small margin of the estimate                    The latest path has 3.7 ps to spare in the large
+                                                build and 41.3 ps in the small one by the
                                                 estimate (Section 3). It runs from ``paddr`` to
                                                 ``prdata`` of the register block in the large
-                                                build and from the state of the outer decoder's
-                                                candidate selection into its check register in
+                                                build and from the candidate index of the outer
+                                                decoder's selection into its check register in
                                                 the small one. The register block was laid out
                                                 in both builds on the RTL before the scheduling
                                                 rework, so the large build's path has not been
                                                 timed after routing on the present RTL. The
                                                 outer decoder was laid out on the present RTL in
                                                 the large build, whose unit netlist the small
-                                                build's equals, with +693.2 ps of setup at WC
+                                                build's equals, with +587.9 ps of setup at WC
                                                 (Azumaya-RDC Layout Results, Section 2.2).
 Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
                                                 (``make synth``). Section 4.1 lists the arrays
