@@ -175,37 +175,40 @@ row names the small one.
 ------------------------
 
 The proofs of the synthesized netlists on the present RTL are given in the
-following table (``make equiv``, which runs ``make equiv-<unit>`` for every
-unit of ``EQ_UNITS``). Cells and registers are those that synthesis reports
-for the unit alone, and the open values are those of Section 1.1.
+following table (``make equiv JOBS=2``, which runs ``make equiv-<unit>``
+for every unit of ``EQ_UNITS``, two at a time). The outer decoder includes
+the explanation scan of the closed form, and the scheduler and the LDPC
+control the large build's RUN_OVERHEAD of 380 clocks. Cells and registers
+are those that synthesis reports for the unit alone, and the open values
+are those of Section 1.1.
 
 ===================== ========= ========== ========= ====== ============ ==========
 Unit                  Cells     Registers  Synthesis Open   Result       Proof
                                            time (s)  values              time (s)
 ===================== ========= ========== ========= ====== ============ ==========
-``azr_regs``          3,087     727        1         0      Equivalent   2
-``azr_intake``        24,440    5,450      4         0      Equivalent   20
-``azr_output``        19,304    6,301      3         2      Equivalent   7
-``azr_sched``         14,491    3,810      5         2      Equivalent   10
-``azr_buf_samples``   7,935     674        1         17     Equivalent   4
-``azr_buf_led``       24,718    2,774      3         21     Equivalent   11
-``azr_buf_lel``       23,578    1,622      3         21     Equivalent   11
-``azr_buf_data``      3,672     298        0         21     Equivalent   1
-``azr_lms``           17,892    5,396      4         2      Equivalent   17
-``azr_sector_buffer`` 59,943    5,368      8         77     Equivalent   30
-``azr_outer``         172,760   19,205     43        4      Equivalent   184
-``azr_det_engine``    116,340   19,920     20        3      Equivalent   90
-``azr_det_dispatch``  12,071    1,464      3         0      Equivalent   35
-``azr_ldpc_ctrl``     5,757     820        2         1      Equivalent   6
-``azr_ldpc_cnu``      81,707    13,573     12        0      Equivalent   37
-``azr_ldpc_endpass``  34,216    9,297      4         1      Equivalent   12
-``azr_ldpc_runs``     632       152        1         1      Equivalent   0
-``azr_ldpc_preload``  2,684     40         1         0      Equivalent   0
-``azr_ldpc_bch``      3,121     552        1         0      Equivalent   2
-``azr_ldpc_vnu``      98,554    19,721     15        0      Equivalent   51
-``azr_ldpc_cmem``     49,742    13,073     6         13     Equivalent   37
-``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   15
-``azr_ldpc_pmem``     391,240   46,288     94        9      Equivalent   209
+``azr_regs``          3,087     727        0         0      Equivalent   1
+``azr_intake``        24,440    5,450      3         0      Equivalent   17
+``azr_output``        19,304    6,301      3         2      Equivalent   6
+``azr_sched``         14,493    3,810      4         2      Equivalent   10
+``azr_buf_samples``   7,935     674        1         17     Equivalent   5
+``azr_buf_led``       24,718    2,774      2         21     Equivalent   10
+``azr_buf_lel``       23,578    1,622      3         21     Equivalent   9
+``azr_buf_data``      3,672     298        1         21     Equivalent   1
+``azr_lms``           17,892    5,396      3         2      Equivalent   17
+``azr_sector_buffer`` 59,943    5,368      8         77     Equivalent   24
+``azr_outer``         249,190   25,023     65        4      Equivalent   284
+``azr_det_engine``    116,340   19,920     17        3      Equivalent   95
+``azr_det_dispatch``  12,071    1,464      3         0      Equivalent   34
+``azr_ldpc_ctrl``     5,773     820        1         1      Equivalent   5
+``azr_ldpc_cnu``      81,707    13,573     11        0      Equivalent   36
+``azr_ldpc_endpass``  34,216    9,297      4         1      Equivalent   22
+``azr_ldpc_runs``     632       152        0         1      Equivalent   2
+``azr_ldpc_preload``  2,684     40         1         0      Equivalent   1
+``azr_ldpc_bch``      3,121     552        0         0      Equivalent   3
+``azr_ldpc_vnu``      98,554    19,721     14        0      Equivalent   59
+``azr_ldpc_cmem``     49,742    13,073     6         13     Equivalent   30
+``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   12
+``azr_ldpc_pmem``     391,240   46,288     79        9      Equivalent   192
 ===================== ========= ========== ========= ====== ============ ==========
 
 The cells of ``azr_buf_samples`` include its 48 sample macros (32
@@ -239,7 +242,9 @@ repair, and the proof takes its hints from the synthesis that was laid out
 them (Azumaya-RDC Layout Results, Sections 2.2 and 3).
 
 The outer decoder (large build) and the scheduler (both builds) were laid
-out on the present RTL, and their routed netlists were proved against it.
+out on the present RTL, and their routed netlists were proved against it
+(``make equiv-routed-azr_outer``, ``make equiv-routed-azr_sched`` and
+``make equiv-routed-azr_sched PNR_BUILD=small``).
 Every other routed netlist was proved against the RTL that it was laid out
 from. Of these units, the window engine, the detector dispatch, the LDPC
 control, the LDPC run queue, the output and the registers have changed in
@@ -250,9 +255,9 @@ against the present RTL.
 Unit                  Build Laid out on  Cells    Result       Proof
                                                                time (s)
 ===================== ===== ============ ======== ============ ==========
-``azr_outer``         Large Present RTL  223,250  Equivalent   194
-``azr_sched``         Large Present RTL  22,243   Equivalent   21
-``azr_sched``         Small Present RTL  22,482   Equivalent   14
+``azr_outer``         Large Present RTL  307,987  Equivalent   318
+``azr_sched``         Large Present RTL  22,817   Equivalent   12
+``azr_sched``         Small Present RTL  22,482   Equivalent   11
 ``azr_intake``        Large Earlier RTL  39,062   Equivalent   59
 ``azr_output``        Large Earlier RTL  47,487   Equivalent   24
 ``azr_regs``          Large Earlier RTL  4,327    Equivalent   10
@@ -321,13 +326,16 @@ Unit                  Control bits Synthesized netlist  Routed netlist
 ``azr_ldpc_pmem``     None         Left out             No layout
 ===================== ============ ==================== =======================
 
-Each run takes a few seconds, and the 19 runs took 7 s of wall clock
-together, one at a time. The control bits are those of the
-synthesized netlist. The scheduler's include ``alloc_cancel``. The other
-outputs that stay unknown are payloads and addresses whose valid is low:
-``smp_wr`` of the intake, the read data of every array of the sector
-buffer, the read addresses and write data of the outer decoder, the write
-word ``wr`` of the window engine, the records of the check nodes, the
+Each run takes a few seconds, and the 19 runs took about 4 s of wall clock
+together, two at a time (``make gls-reset JOBS=2``). The routed runs of the
+outer decoder and the scheduler were made by
+``make gls-reset-routed-azr_outer``, ``make gls-reset-routed-azr_sched``
+and ``make gls-reset-routed-azr_sched PNR_BUILD=small``. The control bits
+are those of the synthesized netlist. The scheduler's include ``alloc_cancel``.
+The other outputs that stay unknown are payloads and addresses whose valid
+is low: ``smp_wr`` of the intake, the read data of every array of the
+sector buffer, the read addresses and write data of the outer decoder, the
+write word ``wr`` of the window engine, the records of the check nodes, the
 words ``lel_wr``, ``dat_wr`` and ``decision_bits`` of the end pass (2,576
 bits), ``m_axis_tdata``, ``m_axis_tlast``, ``m_axis_tuser``,
 ``m_axis_tdest`` and ``set_free_tag`` of the output unit, and the three
@@ -353,14 +361,15 @@ frame instead of failing it, and its summary line reads as follows::
   summary: 1 corrected frames whose data differ from the data written,
   each a closed form applied without passing the LDPC test
 
-Every other clean or corrected sector gives back the data written. The RTL
-alone (``make top-sim-large-random``) passes with the same sector and
-summary lines, line for line.
+Every other clean or corrected sector gives back the data written. The
+explanation scan of the closed form is part of the outer decoder's netlist
+in this run. The RTL alone (``make top-sim-large-random``) passes with the
+same sector and summary lines, line for line.
 
 The cells are those that synthesis reports for one instance of the unit,
 with the macros among them, and the synthesis times are those of
 ``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
-so 3.35 million cells stand in for RTL. Every unit of the detector and of
+so 3.43 million cells stand in for RTL. Every unit of the detector and of
 the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
 only their instances and wiring, with the Le_det port and the port
 selection of the posterior memories in ``azr_ldpc``.
@@ -369,25 +378,25 @@ selection of the posterior memories in ``azr_ldpc``.
 Unit                  Instances   Cells        Synthesis
                                                time (s)
 ===================== =========== ============ ============
-``azr_regs``          1           3,087        1
-``azr_intake``        1           24,440       4
+``azr_regs``          1           3,087        0
+``azr_intake``        1           24,440       3
 ``azr_output``        1           19,304       3
-``azr_sched``         1           14,491       5
-``azr_lms``           1           17,892       4
+``azr_sched``         1           14,493       4
+``azr_lms``           1           17,892       3
 ``azr_sector_buffer`` 1           59,943       8
-``azr_outer``         1           172,760      43
-``azr_det_engine``    16          116,340      20
+``azr_outer``         1           249,190      65
+``azr_det_engine``    16          116,340      17
 ``azr_det_dispatch``  1           12,071       3
-``azr_ldpc_ctrl``     1           5,757        2
-``azr_ldpc_cnu``      1           81,707       12
+``azr_ldpc_ctrl``     1           5,773        1
+``azr_ldpc_cnu``      1           81,707       11
 ``azr_ldpc_endpass``  1           34,216       4
-``azr_ldpc_runs``     1           632          1
+``azr_ldpc_runs``     1           632          0
 ``azr_ldpc_preload``  1           2,684        1
-``azr_ldpc_bch``      1           3,121        1
-``azr_ldpc_vnu``      2           98,554       15
+``azr_ldpc_bch``      1           3,121        0
+``azr_ldpc_vnu``      2           98,554       14
 ``azr_ldpc_cmem``     1           49,742       6
 ``azr_ldpc_qstore``   1           6,379        2
-``azr_ldpc_pmem``     2           391,240      94
+``azr_ldpc_pmem``     2           391,240      79
 ===================== =========== ============ ============
 
 The figures of the run are given in the following table. The simulator
@@ -399,9 +408,9 @@ one process.
 Figure                             ``make gls-top``
 ================================== ==========================================
 Result                             Pass, 41,269 clocks
-Elaboration alone                  3 s wall, 2.4 GB
-Compile and run, wall time         392 s
-Compile and run, CPU time          475 s
+Elaboration alone                  4 s wall, 2.6 GB
+Compile and run, wall time         517 s
+Compile and run, CPU time          596 s
 Compile and run, peak memory       4.6 GB
 ================================== ==========================================
 
@@ -417,10 +426,11 @@ so the four-state simulator runs the case.
 ------------------------
 
 Three probe targets, with four runs, show that the checks can fail. They
-were run on the netlists of the present RTL. ``make equiv-probe`` changes
+were run on the netlists of the present RTL, with the explanation scan in
+the outer decoder. ``make equiv-probe`` changes
 the first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and
 passes only if the checker then exits with 1 (not equivalent). It did
-after 5 s, and named the changed cell as the suspect. ``make
+after 7 s, and named the changed cell as the suspect. ``make
 gls-reset-probe`` runs the reset bench of ``azr_regs`` with ``rst_n`` held
 high from time 0 and passes only if control outputs are then unknown. 461
 of the 463 control bits were unknown at each of the 17 checks. The two
@@ -431,11 +441,11 @@ netlist in place of its unit's RTL and the rest of the design RTL. It ends
 each run at the first error and passes only if the testbench reports a
 mismatch. The first run takes the changed ``azr_regs`` netlist of ``make
 equiv-probe``. The testbench reported a wrong ``PSLVERR`` on a register
-write in clock 5, and the run took 1 s. The second takes a copy of the
+write in clock 5, and the run took 2 s. The second takes a copy of the
 window engine's netlist, in which the cell that drives bit 0 of the sample
 read address (``smp_addr``) is made its complement, and which stands in
 for all 16 engines. The testbench reported sector 0 as failed where the
-model had it clean, and the run took 18 s. The case passes with the RTL
+model had it clean (OUT 2 against 0), and the run took 19 s. The case passes with the RTL
 alone and with every netlist (Section 2.4), so each of these mismatches
 comes from the changed netlist.
 
@@ -443,8 +453,8 @@ The same target was also run on the present RTL with the cell that drives
 bit 0 of the engine's extrinsic write word (``wr``) made its complement (an
 OAI22xp33 made an OA22x2), by ``make gls-top-probe-azr_det_engine
 GLS_PROBE_NET_azr_det_engine=wr[0]``. Sectors 0 to 3 were equal to the
-model, and the testbench reported sector 4 as failed where the model had
-it corrected (OUT 2 against 1). The run took 22 s.
+model, and the testbench reported sector 4 with another correction mask
+than the model's (``CORR``). The run took 27 s.
 
 The runs below were made on the netlists of the RTL before the scheduling
 rework and were not repeated. With ``GLS_CASE=smoke`` both probes of
