@@ -297,10 +297,10 @@ Top module           Core area  Util. Recovery  Removal
 ==================== ========== ===== ========= ========
 
 The outer decoder's own synthesis gives 244,860 cells and 25,023
-registers, with a worst slack of -205.6 ps before repair. Before the
-explanation scan it gave 172,125 cells and 19,205 registers, so the scan
-costs 72,735 cells (42 %) in synthesis and 84,737 cells after layout
-(223,250 before). The flow log counts 38,931 hold buffers inserted (37,159
+registers, with a worst slack of -205.6 ps before repair. Without the
+explanation scan the same synthesis gives 172,125 cells and 19,205
+registers, and the layout 223,250 cells, so the scan costs 72,735 cells
+(42 %) in synthesis and 84,737 after layout. The flow log counts 38,931 hold buffers inserted (37,159
 in clock tree synthesis and 1,772 in global routing), and the hook of
 Section 1.4 added no reset delay buffer. The worst setup path at WC
 (+587.9 ps) runs from the input ``led_rsp_valid`` into an entry of the

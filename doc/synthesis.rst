@@ -86,9 +86,7 @@ Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
 with four threads each (``make synth-large JOBS=4`` and ``make synth-small
-JOBS=4``) and took about 5.6 and 3.2 minutes of wall clock. Most of the
-growth since the explanation scan was added to the outer decoder is that
-unit's own (Section 2.1). The forward-metric stores sit on the register-file macros, and
+JOBS=4``) and took about 5.6 and 3.2 minutes of wall clock. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
 
@@ -130,13 +128,12 @@ Whole design      3,507,313  540      -2832      2,093,096  392      -2829
 
 L is the large build and S the small one, and slacks are netlist slacks in
 picoseconds. The LMS unit ``azr_lms`` is not kept as a module, so its cells
-count in the whole design only. The explanation scan adds about 81,000
-cells to the outer decoder in each build. The RTL of the LDPC decoder and
-of the large build's scheduler changed as well. The RTL of the other units
-did not change since the previous run of ``make synth``, yet their cells
-moved by up to 2 % (the large build's registers) and their worst netlist
-paths moved too. That run used two threads and this one four, and the
-cause was not traced.
+count in the whole design only. The explanation scan of the outer
+decoder accounts for about 81,000 of its cells in each build. The cells
+and worst netlist path of a unit whose RTL is unchanged can differ between
+runs of ``make synth`` by up to 2 % (the large build's registers between a
+run with ``JOBS=2`` and this one with ``JOBS=4``), and the cause was not
+traced, so smaller differences between runs carry no meaning.
 
 3. Critical paths
 =================
