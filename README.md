@@ -158,14 +158,14 @@ beside the figure. The operating point is a user density of 1.75 with
 | Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 24 of 26 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,421,703 cells, 540 macros, +17.4 ps estimated, -2,840 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 1,999,533 cells, 392 macros, +75.7 ps estimated, -2,816 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, large build, slow corner, 360 MHz | 3,507,313 cells, 540 macros, +3.7 ps estimated, -2,832 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 2,093,096 cells, 392 macros, +41.3 ps estimated, -2,829 ps before buffering | 360 MHz | `make synth` |
 | Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
-| Layout of one window engine, the outer decoder, the Le_det arrays of the sector buffer and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, worst hold +3.4 ps, outer decoder) | no negative slack | `make pnr-<unit>` |
+| Layout of one window engine, the outer decoder, the Le_det arrays of the sector buffer and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, Le_det arrays, worst hold +4.2 ps, window engine; outer decoder +587.9 ps and +5.0 ps) | no negative slack | `make pnr-<unit>` |
 | Layout of the LDPC variable nodes, check memory, Q store and posterior memory, large build | stopped before routing with negative setup and hold slack (worst -614 ps and -1,094 ps) | no negative slack | `make pnr-<unit>` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder (large build) and the scheduler (both builds) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
-| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.35 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
+| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.43 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
 | Mutants | 51 killed, 1 proved equivalent, 1 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
@@ -302,8 +302,9 @@ below.
   intake, output, registers, scheduler, detector dispatch and three array
   units of the sector buffer. The Le_det arrays pass with a hold margin of
   30 ps, because detailed routing took 14 ps from one end at the shared
-  10 ps margin. The outer decoder ends with +3.4 ps of hold at the BC
-  corner, below that margin, for the same reason. Its small-build netlist
+  10 ps margin. The outer decoder ends with +5.0 ps and the scheduler of
+  the large build with +7.3 ps of hold at the BC corner, below that
+  margin, for the same reason. Its small-build netlist
   is the same as the large build's and was not laid out again. Where a unit resets few registers, layout delays `rst_n`
   by a chain of buffers until removal is met, as it did for the LDPC end
   pass. Most cells that layout adds are hold buffers on unit inputs, for
@@ -320,9 +321,17 @@ below.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
-  check-store macros (`doc/synthesis.rst`). The estimate leaves 17.4 ps in
-  the large build, from `paddr` to `prdata`, and 75.7 ps in the small
-  build, in the candidate selection of the outer decoder.
+  check-store macros (`doc/synthesis.rst`). The estimate leaves 3.7 ps in
+  the large build, from `paddr` to `prdata`, and 41.3 ps in the small
+  build, in the candidate selection of the outer decoder. The register
+  block's RTL did not change, and the large build's margin fell from
+  17.4 ps between two runs, which were made with different thread counts.
+* The explanation scan of the outer decoder costs about 42 % of the unit
+  (244,860 cells against 172,125 in its own synthesis, 307,987 after
+  layout, `make pnr-azr_outer`), most of it in the 4,096-bit pending set
+  and the row selects and rotators of four circulants per clock. Reading
+  two circulants per clock would still end inside the score phase with
+  about half the selects, and was not done.
 * Mutant M34 survives its test and is not proved equivalent
   (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
   and M08 is waived. Every other row is killed. M18, M40, M48, M49, M51,
