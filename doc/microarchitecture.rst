@@ -1041,7 +1041,12 @@ above it in the large build and 80 in the small build. Unstopped runs take
 about 2 clocks more per iteration than ``ITER_CLOCKS``, so at a cap of 15
 taken under ``later_ok`` they end 374 clocks past their iterations, 6
 clocks within ``RUN(15)``. ``a_stopped_run_within_drain`` and
-``a_run_within_take_budget`` in ``azr_ldpc`` assert both bounds.
+``a_run_within_take_budget`` in ``azr_ldpc`` assert both bounds. The
+scheduler passes a stop to the decoder two clocks after STOPCLK, once the
+run is taken, and stamps RUN0CLK in the clock of ``run_done``. For a run
+taken no later than STOPCLK, RUN0CLK less STOPCLK is therefore at most the
+clocks from the take to ``run_done`` of a run stopped in the clock of its
+take.
 
 Those assertions leave out runs that another run keeps waiting. A run whose
 preload waits for the end pass of a stopped run ended 770 clocks after a
