@@ -151,11 +151,13 @@ beside the figure. The operating point is a user density of 1.75 with
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
 | Demand with check messages kept from run to run (model only), 14.80 dB | 2.32 passes, 15.8 iterations | within 2 and 16 | `make perf-sweep-carry` |
-| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 47 of 52 large (121 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
-| 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,333 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
-| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 36 of 39 large (41 more retired for buffer full), 6,868 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
+| 200 sectors at 14.79 dB, retired for budget (RSN 2 or 3) and decodable with the full budget | 46 of 48 large (117 more retired for buffer full), 4 of 4 small (192 more retired for buffer full) | 0 | `make test-long` |
+| 200 sectors at 14.79 dB, worst latency of sectors converging in their first global iteration | 6,253 clocks large (one such sector), none such in the small build | 1.5 sector times | `make test-long` |
+| 200 sectors at 14.89 dB (0.1 dB above), retired for budget and decodable with the full budget, worst first-iteration latency | 41 of 44 large (40 more retired for buffer full), 6,806 clocks over 39 such sectors; 4 of 4 small (112 more for buffer full), 13,405 clocks over 5 such sectors | 0, 1.5 sector times | `make test-long` |
 | Full load, early stop off, `BUDGET` 0xFFFF000F (`LATENCY_ALLOW` 0xFFFF, `POOL_SECTORS` 15), detector passes and LDPC iterations per sector time | 2.00 and 13.00 large, 2.00 and 14.12 small, over sectors 8 to 39 of 48 | 2 and 16 | `make test-throughput` |
-| Longest wait of a first run for a yielding later run | 855 clocks large, 1,580 small | 880, 1,610 (YIELD_WAIT) | `make test-ldpc` |
+| Longest wait of a first run for a yielding later run | 878 clocks large, 1,580 small | 960, 1,610 (YIELD_WAIT) | `make test-ldpc` |
+| Longest time from a stop to the stopped run's `run_done`, stops from the clock of the take to 450 clocks after it | 641 clocks large, 950 small | 670, 1,030 (RUN_DRAIN) | `make test-ldpc` |
+| First runs stopped at the ports, RUN0CLK after STOPCLK | at most 615 clocks over 3 stopped first runs large and 713 over 4 small | 670, 1,030 (RUN_DRAIN) | `make top-vlt-large-stop_drain`, `make top-vlt-small-small_stop_drain` |
 | Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 24 of 26 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,507,313 cells, 540 macros, +3.7 ps estimated, -2,832 ps before buffering | 360 MHz | `make synth` |
@@ -216,16 +218,16 @@ below.
   ahead of first-pass jobs that have slack, both changes of the
   specification.
 * The 200-sector budget target is missed in both builds. At 14.79 dB
-  with asperities in 10 % of the sectors, 52 sectors are retired for budget
-  (RSN 2 or 3), of which the model decodes 47 with the full budget, and 121
+  with asperities in 10 % of the sectors, 48 sectors are retired for budget
+  (RSN 2 or 3), of which the model decodes 46 with the full budget, and 117
   are retired for buffer full by the last-set rule, because the five
   result sets fill with sectors that wait in order behind hard ones. The
-  block used 2.00 passes and 9.49 LDPC iterations per sector time in steady
+  block used 2.00 passes and 9.65 LDPC iterations per sector time in steady
   state. The one sector that converged in its first global iteration left
-  6,333 clocks after its last word. At 14.89 dB, 0.1 dB above, as a check
-  of the scheduler alone, 39 are retired for budget, of which the model
-  decodes 36, and 41 for buffer full, so the check fails as well, while
-  the 39 first-iteration sectors left within 6,868 clocks. In the small
+  6,253 clocks after its last word. At 14.89 dB, 0.1 dB above, as a check
+  of the scheduler alone, 44 are retired for budget, of which the model
+  decodes 41, and 40 for buffer full, so the check fails as well, while
+  the 39 first-iteration sectors left within 6,806 clocks. In the small
   build 4 sectors are retired for budget at each SNR, all 4 decodable,
   and 192 and 112 for buffer full, with 2.00 and 1.99 passes and 14.04 and
   14.13 iterations per sector time. No sector converged in its first
