@@ -190,9 +190,10 @@ The block is not declared release 1.0. Four parts of the LDPC decoder are
 not laid out, six units changed by the scheduling rework were not laid out
 again, the full-load LDPC throughput and the 200-sector budget target are
 missed, failed sectors whose syndromes have an in-range closed form leave
-as corrected, weight-three correction is missed where wrong parity bits
-share two checks of each wrong bit, and one proof ends undecided, as listed
-below.
+as corrected, a right correction of two bits can still be displaced in
+words constructed with seven or more wrong parity bits, weight-three
+correction is missed where wrong parity bits share two checks of each
+wrong bit, and one proof ends undecided, as listed below.
 
 * No setting of the operating-point sweep meets the premise of the
   scheduling targets, that the mean demand at the 1e-2 crossing fits two
@@ -334,14 +335,41 @@ below.
   and the row selects and rotators of four circulants per clock. Reading
   two circulants per clock would still end inside the score phase with
   about half the selects, and was not done.
-* Mutant M34 survives its test and is not proved equivalent
-  (`dv/mutants/README.rst`, Section 8). M35 is proved equivalent with eqy
-  and M08 is waived. Every other row is killed. M18, M40, M48, M49, M51,
+* Mutants M34, M83 and M88 survive their tests and are not proved
+  equivalent (`dv/mutants/README.rst`, Section 8). M83 leaves the last
+  64-check chunk out of the explanation scan's result, and no sector of
+  the outer unit test leaves unexplained checks only there. M34 and M88
+  are taken to be equivalent by arguments that no tool has checked. The
+  scan's own faults M75 and M77 (a wrong shift, a threshold of three) are
+  caught only by the scan's assertion against its check-by-check
+  reference, not by the comparison with the model. M35 is proved
+  equivalent with eqy and M08 is waived. Every other row is killed. M18, M40, M48, M49, M51,
   M52 and M55 to M61 and M64 left the table because later changes removed
   their lines. No draw was made over the lines that the scheduling rework
   added or over the cancel notice of the LMS unit. The candidate choice of
   outer decoding has rows that were not drawn (M53, M54, M62, M63, M65 to
   M71), and so has the engine choice of the job dispatch (M72).
+* The bound of a stopped run is checked where the decoder sees it, by
+  `a_stopped_run_within_drain` and `a_run_within_take_budget` of
+  `azr_ldpc`, and at the ports only for first runs (RUN0CLK after STOPCLK),
+  because the end of a later run has no clock stamp. Both assertions leave
+  out a run held behind another run's preload, reads or end pass, on the
+  argument that a stop time never meets those arrangements, which was not
+  proved. Such a stopped run ended 770 clocks after its stop in the large
+  build and 1,079 in the small build in the LDPC unit test, past RUN_DRAIN.
+  The small build cannot stop a first run in its first iteration at the
+  ports, so `small_stop_drain` reaches a later iteration only. An unstopped
+  run whose end pass waits for the next run's preload takes 290 + 448
+  clocks at cap 1, more than RUN(1), and iterations take up to 292 clocks,
+  so RUN(15) has 6 clocks of margin. `doc/performance.rst`, Section 4,
+  still works from a first-run stop rule and overhead that the
+  specification no longer has.
+* `array_run` fails the testbench's latest bound on a stop ("RETCLK of a
+  sector not stopped, STOP_LAT after the first stop time due") at
+  `LATENCY_ALLOW` 7,520 on the present RTL, and at 7,440 before the large
+  build's RUN_OVERHEAD became 380. The case runs at 7,480, where it passes.
+  Whether the block or the testbench's bound (see the stop-bound item
+  above) is wrong there was not traced.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
   18 minutes and 92 CPU minutes on 8 cores shared with other runs, which
   gives about 46 minutes for all six targets on two cores, against the
