@@ -168,7 +168,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder (large build) and the scheduler (both builds) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.43 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
-| Mutants | 51 killed, 1 proved equivalent, 1 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
+| Mutants | 67 killed, 1 proved equivalent, 3 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
