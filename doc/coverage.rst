@@ -68,8 +68,8 @@ script fails when the cover points never hit differ from that list.
 
 The figures below were measured by ``make coverage`` in a clean-clone run of
 ``.ci/run`` on the present RTL, from every Verilator run of ``make
-test``. The totals are 97.9 % of the line points (1,962 of 2,004), 96.7 % of
-the branch points (2,809 of 2,904) and 24 of 26 cover points, the two never
+test``. The totals are 98.2 % of the line points (2,070 of 2,108), 96.9 % of
+the branch points (2,863 of 2,956) and 34 of 36 cover points, the two never
 hit being those listed in ``COV_KNOWN`` (``c_stale_response`` of the detector
 engine and ``c_abandon_waiting`` of the hand-off, README, known issues).
 
@@ -131,8 +131,8 @@ azr_fifo__Tz3_D4                         6 / 6         100.0   28 / 28       100
 azr_fifo__Tz4                            3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz4_D4                         3 / 3         100.0   14 / 14       100.0
 azr_fifo__Tz5_D4                         3 / 3         100.0   14 / 14       100.0
-azr_fir__S4_Tz1                          15 / 17       88.2    16 / 16       100.0
-azr_fir__S8_Tz1                          15 / 17       88.2    16 / 16       100.0
+azr_fir__S4_Tz1                          17 / 17       100.0   16 / 16       100.0
+azr_fir__S8_Tz1                          17 / 17       100.0   16 / 16       100.0
 azr_gf_exp__Tz18                         6 / 6         100.0   4 / 4         100.0
 azr_gf_exp__Tz5                          6 / 6         100.0   4 / 4         100.0
 azr_gf_inv__Tz19                         3 / 3         100.0   2 / 2         100.0
@@ -156,18 +156,19 @@ azr_ldpc_pmem__S1                        93 / 93       100.0   71 / 72       98.
 azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
 azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
 azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
-azr_ldpc_runs\_                          44 / 44       100.0   79 / 88       89.8
+azr_ldpc_runs\_                          44 / 44       100.0   80 / 88       90.9
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
 azr_ldpc_vnu                             60 / 60       100.0   40 / 40       100.0
 azr_ldpc_writeback                       20 / 20       100.0   32 / 32       100.0
 azr_ldpc_writeback__S1_BB6               20 / 20       100.0   32 / 32       100.0
 azr_lms                                  20 / 21       95.2    93 / 100      93.0
 azr_outer                                41 / 48       85.4    61 / 64       95.3
+azr_outer_explain                        104 / 104     100.0   52 / 52       100.0
 azr_outer_fetch__Tz1                     2 / 2         100.0   10 / 10       100.0
 azr_outer_fetch__Tz2                     1 / 2         50.0    9 / 10        90.0
 azr_outer_lrp                            46 / 46       100.0   28 / 28       100.0
 azr_outer_read\_                         50 / 52       96.2    52 / 52       100.0
-azr_outer_select\_                       91 / 94       96.8    129 / 132     97.7
+azr_outer_select\_                       91 / 94       96.8    130 / 132     98.5
 azr_outer_solve                          44 / 44       100.0   52 / 52       100.0
 azr_output                               42 / 42       100.0   84 / 84       100.0
 azr_output_beat                          38 / 38       100.0   20 / 20       100.0
@@ -218,12 +219,9 @@ azr_det_arb__N8_I3_Tz12_TBz13            100.0   83.3
 azr_det_arb__Tz11_TBz10                  100.0   83.3
 azr_det_arb__Tz12_TBz13                  100.0   83.3
 azr_fifo__Tz14_D10                       100.0   85.7
-azr_fir__S4_Tz1                          88.2    100.0
-azr_fir__S8_Tz1                          88.2    100.0
 azr_gf_log\_                             66.7    100.0
 azr_gf_log__Tz20                         66.7    100.0
 azr_gf_log__Tz7                          66.7    100.0
-azr_ldpc_runs\_                          100.0   89.8
 azr_outer                                85.4    95.3
 azr_outer_fetch__Tz2                     50.0    90.0
 azr_sched_handoff__S5                    88.9    87.5

@@ -292,6 +292,6 @@ this was reviewed in the same way. The findings and the rule that followed
      - ``make test-outer`` (sectors of the case and the search's constructions), ``make test-outer-unit`` (sectors 328 to 332), top cases ``closed_pair`` and ``small_closed_pair``, ``make test-outer-displace``
    * - DR-37
      - medium
-     - In the large build a run stopped in its first clocks ended up to 38 clocks after RUN_DRAIN, because a run of one iteration takes about 627 clocks from its take, 335 of them preload, drain and end pass, against a RUN_OVERHEAD of 300.
+     - In the large build a run stopped in its first clocks ended up to 38 clocks after RUN_DRAIN, because a run of one iteration takes about 627 clocks from its take, 335 of them preload, drain and end pass, against the RUN_OVERHEAD of 300 that the large build had then.
      - RUN_OVERHEAD of the large build is 380, and RUN_DRAIN, STOP_BASE, YIELD_WAIT and RUN(c) are derived from it.
      - Top case ``stop_drain`` (RUN0CLK against STOPCLK at the ports), assertions ``a_stopped_run_within_drain`` and ``a_run_within_take_budget`` of ``azr_ldpc``, ``make test-ldpc``

@@ -77,7 +77,7 @@ module azr_outer_select
     end
   end
 
-  // A settled closed form removes every trial
+  // A closed form with no trials removes every trial
   always_comb begin
     for (int k = 0; k < CANDS; k++) begin
       live[k] = table_q[k].valid && ((k == 0) || !table_q[0].no_trials);

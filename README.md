@@ -158,7 +158,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Longest wait of a first run for a yielding later run | 878 clocks large, 1,580 small | 960, 1,610 (YIELD_WAIT) | `make test-ldpc` |
 | Longest time from a stop to the stopped run's `run_done`, stops from the clock of the take to 450 clocks after it | 641 clocks large, 950 small | 670, 1,030 (RUN_DRAIN) | `make test-ldpc` |
 | First runs stopped at the ports, RUN0CLK after STOPCLK | at most 615 clocks over 3 stopped first runs large and 713 over 4 small | 670, 1,030 (RUN_DRAIN) | `make top-vlt-large-stop_drain`, `make top-vlt-small-small_stop_drain` |
-| Line and branch coverage of the RTL, cover points | 97.9 % and 96.7 %, 24 of 26 cover points (two never hit, listed) | 90 % | `make coverage` |
+| Line and branch coverage of the RTL, cover points | 98.2 % and 96.9 %, 34 of 36 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,507,313 cells, 540 macros, +3.7 ps estimated, -2,832 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,093,096 cells, 392 macros, +41.3 ps estimated, -2,829 ps before buffering | 360 MHz | `make synth` |
@@ -329,7 +329,7 @@ wrong bit, and one proof ends undecided, as listed below.
   build, in the candidate selection of the outer decoder. The register
   block's RTL did not change, and the large build's margin fell from
   17.4 ps between two runs, which were made with different thread counts.
-* The explanation scan of the outer decoder costs about 42 % of the unit
+* The explanation scan of the outer decoder adds about 42 % to the unit
   (244,860 cells against 172,125 in its own synthesis, 307,987 after
   layout, `make pnr-azr_outer`), most of it in the 4,096-bit pending set
   and the row selects and rotators of four circulants per clock. Reading
@@ -371,7 +371,7 @@ wrong bit, and one proof ends undecided, as listed below.
   Whether the block or the testbench's bound (see the stop-bound item
   above) is wrong there was not traced.
 * The suite does not fit the CI time aims. A clean-clone `.ci/run` took
-  18 minutes and 92 CPU minutes on 8 cores shared with other runs, which
+  18 minutes and 91 CPU minutes on 8 cores shared with other runs, which
   gives about 46 minutes for all six targets on two cores, against the
   requirements' 10 minutes for lint, test and elab and 30 minutes for all
   six (`dv/tests/README.rst`, Section 9). Verilator builds take about half
