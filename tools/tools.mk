@@ -36,6 +36,10 @@ SYN_UNIT_RUN = gatesyn tools/syn_unit.tcl
 PNR_OPENROAD = /usr/local/bin/laypnr
 TOOLS_PNR    = gatesyn laypnr
 
+# Router: timing repair on the routed and extracted unit, run by the flow
+# after detailed routing
+PNR_ROUTE_TCL = $(CURDIR)/tools/pnr_route.tcl
+
 # Simulator: load DPI functions from the shared library $(1), named without
 # its .so suffix
 SIM_DPI_LIB  = -sv_lib $(1)
