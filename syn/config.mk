@@ -103,6 +103,11 @@ ifeq ($(AZR_UNIT),azr_buf_led)
 export HOLD_SLACK_MARGIN  = 30
 endif
 
+# The stage after detailed routing does not keep the flow's own margins, so
+# its repair reads them under names of the unit's own
+export AZR_SETUP_MARGIN = $(SETUP_SLACK_MARGIN)
+export AZR_HOLD_MARGIN  = $(HOLD_SLACK_MARGIN)
+
 # Recovery and removal from rst_n are timed from clock tree synthesis on
 export PRE_CTS_TCL           = $(AZR_ROOT)/syn/pnr_reset.tcl
 export POST_CTS_TCL          = $(AZR_ROOT)/syn/pnr_hold.tcl

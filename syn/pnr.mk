@@ -29,8 +29,19 @@ pnr_results    = $(call pnr_dir,$(1))/results/asap7/$(1)_$(PNR_BUILD)/base
 pnr_reports    = $(call pnr_dir,$(1))/reports/asap7/$(1)_$(PNR_BUILD)/base
 
 .PHONY: pnr
-pnr: $(addprefix pnr-,$(PNR_UNITS))
-.NOTPARALLEL: pnr
+pnr:
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-$$unit || failed="$$failed $$unit"; \
+	done; \
+	echo "make pnr ($(PNR_BUILD) build):"; \
+	for unit in $(PNR_UNITS); do \
+	  case " $$failed " in \
+	    *" $$unit "*) echo "  FAIL $$unit" ;; \
+	    *)            echo "  pass $$unit" ;; \
+	  esac; \
+	done; \
+	test -z "$$failed" || { echo "make pnr: failing units:$$failed"; exit 1; }
 
 # Synthesis, then the stock flow from the written netlist. The flow is told
 # with -o that its own synthesis outputs are up to date, so it never runs
@@ -54,6 +65,7 @@ pnr-%:
 	  AZR_BUILD=$(PNR_BUILD) \
 	  SYNTH_NETLIST_FILES=$(call pnr_dir,$*)/synth/$*.v \
 	  OPENROAD_EXE=$(PNR_OPENROAD) \
+	  POST_DETAIL_ROUTE_TCL=$(PNR_ROUTE_TCL) \
 	  NUM_CORES=$(NUM_CORES) \
 	  -o $(call pnr_results,$*)/1_2_yosys.v \
 	  -o $(call pnr_results,$*)/1_2_yosys.sdc \
