@@ -31,7 +31,9 @@ are written to ``build/pnr-<unit>/`` and are never committed.
 ``make pnr`` is not part of CI. It lays out the units one after the other
 with ``NUM_CORES=2``, and ``make pnr-<unit>`` lays out one unit. A unit
 fails when synthesis or any stage of the flow stops, or when the report
-check of Section 1.3 fails.
+check of Section 1.3 fails. ``make pnr`` goes on to the next unit after a
+failure, prints a pass or fail line for every unit at the end, and fails
+when any unit failed.
 
 1.1 Settings
 ------------
@@ -54,6 +56,8 @@ Hold slack margin              10 ps
 Macro halo                     2 um by 2 um
 Stage hooks                    ``PRE_CTS_TCL`` (``syn/pnr_reset.tcl``),
                                ``POST_CTS_TCL`` (``syn/pnr_hold.tcl``),
+                               ``POST_DETAIL_ROUTE_TCL``
+                               (``tools/pnr_route.tcl``),
                                ``POST_FINAL_REPORT_TCL``
                                (``syn/pnr_report.tcl``)
 ============================== ============================================
@@ -144,6 +148,21 @@ hold repair stops at its default cap of buffers (20 % of the cells). After
 the reset delay, the hook runs hold repair again with a cap of 60 %,
 followed by detailed placement. Inside ``azr_top`` the registers that drive these inputs see the same tree, so
 most of these buffers guard against a launch earlier than the real one.
+
+1.5 Repair after routing
+------------------------
+
+The stock flow repairs setup and hold last on global routes. Detailed
+routing then changes the wires, and on the sample arrays it moved the worst
+hold slack at BC from the 10 ps margin to -3.5 ps (an input ``smp_wr`` into
+the address pin of a bank macro). After detailed routing the hook
+``tools/pnr_route.tcl`` therefore extracts the routed unit with the
+platform's extraction rules, repairs setup and hold to the same margins as
+the earlier repairs, routes the changed nets again and extracts once more.
+A round that does not gain is undone. The last routing pass writes the
+router's DRC report again, so the report check of Section 1.3 reads the
+DRC of the final wires. The hook uses a command of the router's own
+(``tools/README.rst``).
 
 2. Units
 ========
