@@ -7,6 +7,7 @@ rtl/azr_ldpc_shift.sv
 rtl/azr_ldpc_vnu.sv
 rtl/azr_ldpc_writeback.sv
 rtl/azr_ldpc_bch.sv
+rtl/azr_ldpc_qstore_slice.sv
 rtl/azr_ldpc_qstore.sv
 rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_cnu.sv
