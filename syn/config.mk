@@ -57,7 +57,7 @@ export PLACE_DENSITY    ?= 0.60
 # Units with macros leave room for the macro halos and the buffer trees on
 # their address and data pins.
 AZR_MACRO_UNITS := azr_sector_buffer azr_buf_samples azr_buf_led azr_buf_lel azr_buf_data \
-                   azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
+                   azr_ldpc_cmem azr_ldpc_qstore_slice azr_ldpc_pmem
 ifneq ($(filter $(AZR_MACRO_UNITS),$(AZR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif

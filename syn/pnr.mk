@@ -12,7 +12,7 @@ PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
 PNR_UNITS     += azr_det_engine azr_outer
 PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass \
                    azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch)
-PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem)
+PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore_slice azr_ldpc_pmem)
 PNR_UNITS     += azr_det_dispatch
 # Other array units of the sector buffer
 PNR_UNITS     += azr_buf_led azr_buf_lel azr_buf_data
