@@ -30,8 +30,11 @@ EQ_WALL_azr_outer ?= 3600
 
 # Units proved one by one, each synthesized alone from the build's file
 # list: those of make pnr, then the units of azr_top that no layout covers
-# yet and whose proofs end within the budget
-EQ_UNITS   ?= $(PNR_UNITS) azr_lms azr_sector_buffer
+# whole and whose proofs end within the budget. The large build lays out
+# the Q store by its slice, while the gate-level top case takes the netlist
+# of the whole store.
+EQ_UNITS   ?= $(PNR_UNITS) azr_lms azr_sector_buffer \
+              $(if $(filter large,$(EQ_BUILD)),azr_ldpc_qstore)
 
 # Routed netlists: the final netlist of each unit that make pnr has laid out
 # in this build folder
