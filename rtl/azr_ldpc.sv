@@ -267,49 +267,16 @@ module azr_ldpc
   );
 
   // ==========================================================================
-  // Le_det port
-  // ==========================================================================
-
-  // The preload goes first, so the lanes never wait for the end pass of the
-  // run they have left. The end pass of a stopped run goes first instead,
-  // because it bounds the stop time. A request that was not taken keeps the
-  // port, so the buffer sees a stable request.
-  logic    end_led_valid;
-  logic    end_led_ready;
-  led_rd_t end_led_rd;
-  logic    preload_led_valid;
-  logic    preload_led_ready;
-  led_rd_t preload_led_rd;
-  logic    hold_preload;
-  logic    hold_end;
-  logic    grant_preload;
-
-  assign grant_preload = hold_preload ||
-      (!hold_end && preload_led_valid && !(end_led_valid && end_stopped));
-
-  assign led_rd_valid = grant_preload ? preload_led_valid : end_led_valid;
-  assign led_rd = grant_preload ? preload_led_rd : end_led_rd;
-  assign end_led_ready = led_rd_ready && !grant_preload;
-  assign preload_led_ready = led_rd_ready && grant_preload;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_preload <= 1'b0;
-      hold_end     <= 1'b0;
-    end else begin
-      hold_preload <= grant_preload && preload_led_valid && !led_rd_ready;
-      hold_end     <= !grant_preload && end_led_valid && !led_rd_ready;
-    end
-  end
-
-  // ==========================================================================
   // Preload
   // ==========================================================================
 
-  logic              preload_wr_valid;
-  logic              preload_wr_memory;
-  logic [ COL_W-1:0] preload_wr_col;
-  logic [WORD_W-1:0] preload_wr_data;
+  logic                 preload_led_valid;
+  logic                 preload_led_ready;
+  led_rd_t              preload_led_rd;
+  logic                 preload_wr_valid;
+  logic                 preload_wr_memory;
+  logic    [ COL_W-1:0] preload_wr_col;
+  logic    [WORD_W-1:0] preload_wr_data;
 
   azr_ldpc_preload #(
       .led_rd_t(led_rd_t)
@@ -332,69 +299,96 @@ module azr_ldpc
   );
 
   // ==========================================================================
+  // Le_det port and posterior memory ports
+  // ==========================================================================
+
+  logic                                         end_led_valid;
+  logic                                         end_led_ready;
+  led_rd_t                                      end_led_rd;
+  logic                                         grant_preload;
+  logic                                         end_reserve_valid;
+  logic                                         end_rd_valid;
+  logic    [ COL_W-1:0]                         end_rd_col;
+  logic    [WORD_W-1:0]                         end_rd_data;
+  logic    [       1:0][ SLOTS-1:0][WORD_W-1:0] post_rd_data;
+  logic    [ SLOTS-1:0][WORD_W-1:0]             post_wr_data;
+  logic    [       1:0][ SLOTS-1:0]             mem_reserve_valid;
+  logic    [       1:0][ SLOTS-1:0][ COL_W-1:0] mem_reserve_col;
+  logic    [       1:0][ SLOTS-1:0]             mem_rd_valid;
+  logic    [       1:0][ SLOTS-1:0][ COL_W-1:0] mem_rd_col;
+  logic    [       1:0][ SLOTS-1:0]             mem_wr_valid;
+  logic    [       1:0][ SLOTS-1:0][ COL_W-1:0] mem_wr_col;
+  logic    [       1:0][ SLOTS-1:0][WORD_W-1:0] mem_wr_data;
+
+  azr_ldpc_ports #(
+      .led_rd_t      (led_rd_t),
+      .SLOTS         (SLOTS),
+      .BUFFER_ENTRIES(BUFFER_ENTRIES)
+  ) u_ports (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .preload_led_valid     (preload_led_valid),
+      .preload_led_ready     (preload_led_ready),
+      .preload_led_rd        (preload_led_rd),
+      .end_led_valid         (end_led_valid),
+      .end_led_ready         (end_led_ready),
+      .end_led_rd            (end_led_rd),
+      .end_stopped           (end_stopped),
+      .grant_preload         (grant_preload),
+      .led_rd_valid          (led_rd_valid),
+      .led_rd_ready          (led_rd_ready),
+      .led_rd                (led_rd),
+      .memory                (memory),
+      .schedule_reserve_valid(schedule_reserve_valid),
+      .schedule_reserve_col  (schedule_reserve_col),
+      .schedule_rd_valid     (schedule_rd_valid),
+      .schedule_rd_col       (schedule_rd_col),
+      .post_wr_memory        (post_wr_memory),
+      .post_wr_valid         (post_wr_valid),
+      .post_wr_col           (post_wr_col),
+      .post_wr_data          (post_wr_data),
+      .end_memory            (end_memory),
+      .end_reserve_valid     (end_reserve_valid),
+      .end_rd_valid          (end_rd_valid),
+      .end_rd_col            (end_rd_col),
+      .end_rd_data           (end_rd_data),
+      .preload_wr_memory     (preload_wr_memory),
+      .preload_wr_valid      (preload_wr_valid),
+      .preload_wr_col        (preload_wr_col),
+      .preload_wr_data       (preload_wr_data),
+      .mem_reserve_valid     (mem_reserve_valid),
+      .mem_reserve_col       (mem_reserve_col),
+      .mem_rd_valid          (mem_rd_valid),
+      .mem_rd_col            (mem_rd_col),
+      .mem_rd_data           ({post_rd_data[1][0], post_rd_data[0][0]}),
+      .mem_wr_valid          (mem_wr_valid),
+      .mem_wr_col            (mem_wr_col),
+      .mem_wr_data           (mem_wr_data),
+      .mem_buffer_used       (post_buffer_used),
+      .buffer_empty          (buffer_empty)
+  );
+
+  // ==========================================================================
   // Posterior memories
   // ==========================================================================
 
-  logic                                     end_reserve_valid;
-  logic                                     end_rd_valid;
-  logic [COL_W-1:0]                         end_rd_col;
-  logic [      1:0][ SLOTS-1:0][WORD_W-1:0] post_rd_data;
-  logic [SLOTS-1:0][WORD_W-1:0]             post_wr_data;
-
   for (genvar m = 0; m < 2; m++) begin : g_post
-    logic [SLOTS-1:0]             reserve_valid;
-    logic [SLOTS-1:0][ COL_W-1:0] reserve_col;
-    logic [SLOTS-1:0]             rd_valid;
-    logic [SLOTS-1:0][ COL_W-1:0] rd_col;
-    logic [SLOTS-1:0]             wr_valid;
-    logic [SLOTS-1:0][ COL_W-1:0] wr_col;
-    logic [SLOTS-1:0][WORD_W-1:0] wr_data;
-
-    // The lanes, the end pass and the preload each own a different memory, so
-    // the selections below never meet.
-    always_comb begin
-      reserve_valid = '0;
-      reserve_col   = schedule_reserve_col;
-      rd_valid      = '0;
-      rd_col        = schedule_rd_col;
-      if (int'(memory) == m) begin
-        reserve_valid = schedule_reserve_valid;
-        rd_valid = schedule_rd_valid;
-      end
-      if (int'(end_memory) == m && end_reserve_valid) begin
-        reserve_valid[0] = 1'b1;
-        reserve_col[0]   = end_rd_col;
-        rd_valid[0]      = end_rd_valid;
-        rd_col[0]        = end_rd_col;
-      end
-      wr_valid = (int'(post_wr_memory) == m) ? post_wr_valid : '0;
-      wr_col   = post_wr_col;
-      wr_data  = post_wr_data;
-      if (int'(preload_wr_memory) == m && preload_wr_valid) begin
-        wr_valid[0] = 1'b1;
-        wr_col[0]   = preload_wr_col;
-        wr_data[0]  = preload_wr_data;
-      end
-    end
-
     azr_ldpc_pmem #(
         .SLOTS(SLOTS),
         .BUFFER_ENTRIES(BUFFER_ENTRIES)
     ) u_pmem (
         .clk          (clk),
         .rst_n        (rst_n),
-        .reserve_valid(reserve_valid),
-        .reserve_col  (reserve_col),
-        .rd_valid     (rd_valid),
-        .rd_col       (rd_col),
+        .reserve_valid(mem_reserve_valid[m]),
+        .reserve_col  (mem_reserve_col[m]),
+        .rd_valid     (mem_rd_valid[m]),
+        .rd_col       (mem_rd_col[m]),
         .rd_data      (post_rd_data[m]),
-        .wr_valid     (wr_valid),
-        .wr_col       (wr_col),
-        .wr_data      (wr_data),
+        .wr_valid     (mem_wr_valid[m]),
+        .wr_col       (mem_wr_col[m]),
+        .wr_data      (mem_wr_data[m]),
         .buffer_used  (post_buffer_used[m])
     );
-
-    assign buffer_empty[m] = (post_buffer_used[m] == '0);
   end
 
   // ==========================================================================
@@ -530,7 +524,7 @@ module azr_ldpc
       .reserve_valid (end_reserve_valid),
       .rd_valid      (end_rd_valid),
       .rd_col        (end_rd_col),
-      .rd_data       (post_rd_data[end_memory][0]),
+      .rd_data       (end_rd_data),
       .led_rd_valid  (end_led_valid),
       .led_rd_ready  (end_led_ready),
       .led_rd        (end_led_rd),

@@ -26,6 +26,7 @@ GLS_CONTROL_azr_ldpc_runs := preload_start stop_request release_run end_start
 GLS_CONTROL_azr_ldpc_preload := done
 GLS_CONTROL_azr_ldpc_endpass := done
 GLS_CONTROL_azr_ldpc_bch := done
+GLS_CONTROL_azr_ldpc_ports := grant_preload buffer_empty
 GLS_CONTROL_azr_ldpc_cnu   := layer_done layer_unsatisfied
 
 # The LDPC variable nodes and stores have no output that the reset bench
@@ -86,8 +87,8 @@ gls-reset-probe: $(EQ_DIR)/azr_regs/in/net.v dv/gls/azr_gls_gen.py
 # name of its file in rtl/ (GLS_EXTRA_UNITS on the command line).
 GLS_OTHER_UNITS ?= azr_regs azr_intake azr_output azr_sched azr_lms azr_sector_buffer azr_outer
 GLS_DET_UNITS   ?= azr_det_engine azr_det_dispatch
-GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch \
-                   azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
+GLS_LDPC_UNITS  ?= azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass azr_ldpc_runs azr_ldpc_preload azr_ldpc_ports \
+                   azr_ldpc_bch azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
 GLS_EXTRA_UNITS ?=
 GLS_TOP_UNITS   ?= $(GLS_OTHER_UNITS) $(GLS_DET_UNITS) $(GLS_LDPC_UNITS) $(GLS_EXTRA_UNITS)
 # The smoke case missed two single-cell changes of the engine netlist that

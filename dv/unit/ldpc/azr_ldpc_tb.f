@@ -12,6 +12,7 @@ rtl/azr_ldpc_runs.sv
 rtl/azr_ldpc_cnu.sv
 rtl/azr_ldpc_cmem.sv
 rtl/azr_ldpc_pmem.sv
+rtl/azr_ldpc_ports.sv
 rtl/azr_ldpc_preload.sv
 rtl/azr_ldpc_endpass.sv
 rtl/azr_ldpc_ctrl.sv
