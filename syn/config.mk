@@ -81,6 +81,17 @@ ifeq ($(AZR_UNIT),azr_ldpc_preload)
 export CORE_UTILIZATION = 1.5
 endif
 
+# The LDPC port selection has 25,840 port bits on 1,290 um^2 of cells. At
+# the default pin spacing on one layer each way they would need a die of
+# about 700 um a side, so its pins go on two layers each way, one track
+# apart, on a die of about 300 um.
+ifeq ($(AZR_UNIT),azr_ldpc_ports)
+export CORE_UTILIZATION = 1.4
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
 # The detector's dispatch takes the Le_det writes of every engine, 12,207
 # port bits of the large build on 1,486 um^2 of cells, so its die is sized
 # for the pins and not for the cells.

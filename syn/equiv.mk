@@ -29,9 +29,9 @@ eq_wall     = $(or $(EQ_WALL_$(1)),$(EQ_WALL))
 EQ_WALL_azr_outer ?= 3600
 
 # Units proved one by one, each synthesized alone from the build's file
-# list: those of make pnr, then the units of azr_top that no layout covers
-# yet and whose proofs end within the budget
-EQ_UNITS   ?= $(PNR_UNITS) azr_lms azr_sector_buffer
+# list: those of make pnr, then the whole sector buffer, whose array units
+# make pnr lays out one by one
+EQ_UNITS   ?= $(PNR_UNITS) azr_sector_buffer
 
 # Routed netlists: the final netlist of each unit that make pnr has laid out
 # in this build folder

@@ -4,14 +4,14 @@
 
 # Units laid out by make pnr, in this order. Each is synthesized alone at
 # full size from the file list of PNR_BUILD.
-PNR_UNITS     ?= azr_intake azr_output azr_regs azr_buf_samples azr_sched
+PNR_UNITS     ?= azr_intake azr_lms azr_output azr_regs azr_buf_samples azr_sched
 
 # Parts of the detector, LDPC decoder and outer decoder (doc/layout.rst,
 # Section 2.1). The LDPC parts default to the two circulant slots of the
 # large build, so the small build leaves them out.
 PNR_UNITS     += azr_det_engine azr_outer
 PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_ctrl azr_ldpc_cnu azr_ldpc_endpass \
-                   azr_ldpc_runs azr_ldpc_preload azr_ldpc_bch)
+                   azr_ldpc_runs azr_ldpc_preload azr_ldpc_ports azr_ldpc_bch)
 PNR_UNITS     += $(if $(filter large,$(PNR_BUILD)),azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem)
 PNR_UNITS     += azr_det_dispatch
 # Other array units of the sector buffer
