@@ -71,8 +71,17 @@ endif
 ifeq ($(AZR_UNIT),azr_ldpc_endpass)
 export CORE_UTILIZATION = 19
 endif
+
+# The pins of the variable nodes go on two layers each way, one track
+# apart, so that their 21,531 port bits fit on a die of 277 um. On one layer
+# each way at the default spacing they needed a die of 772 um, whose clock
+# tree delayed every register by about 700 ps, more than hold repair could
+# make up on the paths from the inputs.
 ifeq ($(AZR_UNIT),azr_ldpc_vnu)
-export CORE_UTILIZATION = 2.5
+export CORE_UTILIZATION = 20
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
 # The preload passes each Le_det word to a posterior write port, so its 4,384
