@@ -78,10 +78,17 @@ endif
 # tree delayed every register by about 700 ps, more than hold repair could
 # make up on the paths from the inputs.
 ifeq ($(AZR_UNIT),azr_ldpc_vnu)
-export CORE_UTILIZATION = 20
-export IO_PLACER_H      = M4 M6
-export IO_PLACER_V      = M5 M7
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION     = 20
+export IO_PLACER_H          = M4 M6
+export IO_PLACER_V          = M5 M7
+export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
+
+# The clock tree is built of the strong buffers alone, with up to 64
+# registers a leaf, which takes two levels off the tree and about 5,000
+# buffers off hold repair.
+export CTS_BUF_LIST         = BUFx12f_ASAP7_75t_R BUFx16f_ASAP7_75t_R BUFx24_ASAP7_75t_R
+export CTS_CLUSTER_SIZE     = 64
+export CTS_CLUSTER_DIAMETER = 60
 endif
 
 # The preload passes each Le_det word to a posterior write port, so its 4,384
