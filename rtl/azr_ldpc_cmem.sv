@@ -55,7 +55,8 @@ module azr_ldpc_cmem
   // clock reaches the RAMs and registers only after the insertion delay of
   // the tree, so each of their pins would need a delay chain for hold. Taken
   // half a period later, the input stays put well past that clock, and the
-  // RAMs and registers still act on it at the same rising edge.
+  // RAMs and registers still act on it at the same rising edge. The paths
+  // that drive these inputs have half a period in exchange.
 
   logic [      SLOTS-1:0]               sign_rd_valid_fall;
   logic                                 sign_rd_iteration_parity_fall;
