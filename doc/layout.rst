@@ -176,6 +176,7 @@ Unit                Top module               Contents
 =================== ======================== ==================================================
 Intake              ``azr_intake``           Whole unit with its equalizer FIR (``azr_fir``)
 Output              ``azr_output``           Whole unit with ``azr_output_beat``
+LMS taps            ``azr_lms``              Whole unit
 Registers           ``azr_regs``             Whole unit
 Sector buffer slice ``azr_buf_samples``      The four sample arrays of the sector buffer, each
                                              of four sub-banks with its arbiter
@@ -210,200 +211,140 @@ large build instantiates. None of the three has a parameter that shrinks
 it without changing its function, because the code, the trellis and the
 lane count come from the package.
 
-=================== ======================== ==================================================
-Unit                Top module               Contents
-=================== ======================== ==================================================
-Window engine       ``azr_det_engine``       One of the 16 engines of the detector, with its
-                                             four fakeregfile_64x64 forward-metric stores
-Outer decoder       ``azr_outer``            Whole unit
-LDPC control        ``azr_ldpc_ctrl``        Layered schedule, interlocks and run control,
-                                             with the write-back queue
-                                             (``azr_ldpc_writeback``)
-LDPC check nodes    ``azr_ldpc_cnu``         The check-node units of one layer, for both
-                                             circulant slots
-LDPC end pass       ``azr_ldpc_endpass``     Extrinsic output and hard decisions
-Detector dispatch   ``azr_det_dispatch``     Job dispatch, ideal table (``azr_det_ideal``),
-                                             target sums, the three buffer port arbiters
-                                             (``azr_det_arb``) and response routing
-LDPC run queue      ``azr_ldpc_runs``        Run acceptance, memory assignment and end-pass
-                                             hand-off
-LDPC preload        ``azr_ldpc_preload``     Le_det load of the idle posterior memory
-LDPC syndromes      ``azr_ldpc_bch``         BCH syndromes s1 and s3 of the end pass
-LDPC variable nodes ``azr_ldpc_vnu``         Read path (memory select, lane shifter, Q) and
-                                             write-back path (new posterior, inverse lane
-                                             shifter) of one circulant slot
-LDPC check memory   ``azr_ldpc_cmem``        Sign RAMs and layer records, with 76
-                                             fakeram7_256x256 macros
-LDPC Q store        ``azr_ldpc_qstore``      Three Q buffers of each circulant slot, with 72
-                                             fakeram7_256x256 macros
-Posterior memory    ``azr_ldpc_pmem``        One of the two posterior memories, with its 80
-                                             fakeram7_256x256 bank macros and write buffer
-=================== ======================== ==================================================
+=================== ========================= ==================================================
+Unit                Top module                Contents
+=================== ========================= ==================================================
+Window engine       ``azr_det_engine``        One of the 16 engines of the detector, with its
+                                              four fakeregfile_64x64 forward-metric stores
+Outer decoder       ``azr_outer``             Whole unit
+LDPC control        ``azr_ldpc_ctrl``         Layered schedule, interlocks and run control,
+                                              with the write-back queue
+                                              (``azr_ldpc_writeback``)
+LDPC check nodes    ``azr_ldpc_cnu``          The check-node units of one layer, for both
+                                              circulant slots
+LDPC end pass       ``azr_ldpc_endpass``      Extrinsic output and hard decisions
+Detector dispatch   ``azr_det_dispatch``      Job dispatch, ideal table (``azr_det_ideal``),
+                                              target sums, the three buffer port arbiters
+                                              (``azr_det_arb``) and response routing
+LDPC run queue      ``azr_ldpc_runs``         Run acceptance, memory assignment and end-pass
+                                              hand-off
+LDPC preload        ``azr_ldpc_preload``      Le_det load of the idle posterior memory
+LDPC syndromes      ``azr_ldpc_bch``          BCH syndromes s1 and s3 of the end pass
+LDPC ports          ``azr_ldpc_ports``        Le_det port between the preload and the end pass,
+                                              and the port selection of the two posterior
+                                              memories
+LDPC variable nodes ``azr_ldpc_vnu``          Read path (memory select, lane shifter, Q) and
+                                              write-back path (new posterior, inverse lane
+                                              shifter) of one circulant slot
+LDPC check memory   ``azr_ldpc_cmem``         Sign RAMs and layer records, with 76
+                                              fakeram7_256x256 macros
+LDPC Q store slice  ``azr_ldpc_qstore_slice`` One of the twelve slices of the Q store, 256 bits
+                                              of each of its six buffers, with six
+                                              fakeram7_256x256 macros
+Posterior memory    ``azr_ldpc_pmem``         One of the two posterior memories, with its 80
+                                              fakeram7_256x256 bank macros and write buffer
+=================== ========================= ==================================================
 
 The window engine and the detector dispatch together hold all the logic of
 the detector, whose top module ``azr_detector`` only wires 16 engines to
-one dispatch. Of the LDPC decoder,
-the variable nodes, the stores and the posterior memory fail (Section 2.5).
-The lane shifters (``azr_ldpc_shift``) sit inside the variable nodes and
-are laid out with them, and ``azr_ldpc`` itself holds only the instances of
-its parts, the Le_det port and the port selection of the two posterior
-memories.
+one dispatch. The lane shifters (``azr_ldpc_shift``) sit inside the
+variable nodes and are laid out with them. The Q store is laid out by one
+of its twelve slices, which are the same module with the same parameters
+and share no logic, so one layout times every path of the store. The
+slices share their control inputs and the clock, and the fanout of these
+inputs to the twelve slices is timed only by the port budgets of the
+slice. ``azr_ldpc`` holds only the instances of its parts and its
+checkers, and ``azr_top`` holds only the instances of its units, two gates
+and wiring. These gates (``idle`` and ``events``) are in no layout.
 
-The variable nodes have 21,531 pins for 109,483 cells (synthesis of
-``make pnr-azr_ldpc_vnu``), so their die is sized for the pins (2.5 %
-utilization). The check memory, the Q store and the posterior memory are
-sized for their macros (40 %).
+The variable nodes have 21,531 pins, the ports 25,840, the dispatch 12,207
+and the preload 4,384, so their dies are sized for the pins. The check
+memory, the Q store slice and the posterior memory are sized for their
+macros.
 
 The LDPC parts default to the two circulant slots of the large build, so
 ``make pnr PNR_BUILD=small`` lays out only the window engine, the outer
-decoder and the detector dispatch of these parts. Of these, the detector
-dispatch was laid out in the small build, and the outer decoder on an
-earlier RTL (Section 2.2).
+decoder and the detector dispatch of these parts, and no part of the small
+build's LDPC decoder is laid out.
 
 2.2 Results of the large units
 ------------------------------
 
-The figures of each part, as printed by the report check of
-``make pnr-<module>``, are given in the following table. Slacks are in
-picoseconds, areas in square micrometres and run times in minutes of wall
-clock on the shared machine. Cells are counted after routing, as defined in
-Section 1.3.
+Every part was laid out on the present RTL by its own
+``make pnr-<module> NUM_CORES=2``, the command that ``make pnr`` runs for
+it, and every part but the posterior memory passed the report check with
+every net routed and no router DRC violation (Section 2.5). The figures, as printed by the report check, are given in the
+following table. Slacks are in picoseconds, areas in square micrometres
+and run times in seconds of the flow's wall clock on a shared machine.
+Cells are counted after routing, as defined in Section 1.3, and area is
+that of the logic cells without the macros.
 
-==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
-Top module           Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  DRC Unrouted Result Run
-==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
-``azr_det_engine``   167,755 4      21,538.1 +392.4   +56.8    +882.8   +4.2     0   0        Pass   32.2
-``azr_outer``        307,987 0      37,892.4 +587.9   +58.3    +1247.5  +5.0     0   0        Pass   9.2
-``azr_ldpc_ctrl``    7,276   0      910.7    +867.1   +67.8    +1152.6  +9.9     0   0        Pass   11.8
-``azr_ldpc_cnu``     202,928 0      21,291.0 +61.2    +75.7    +989.0   +8.3     0   0        Pass   44.9
-``azr_det_dispatch`` 48,096  0      4,451.0  +170.1   +67.0    +794.9   +9.2     0   0        Pass   44.7
-``azr_ldpc_endpass`` 85,310  0      9,764.4  +1052.1  +80.4    +1583.6  +9.7     0   0        Pass   14.0
-``azr_ldpc_runs``    929     0      123.9    +1115.4  +30.9    +1224.2  +9.9     0   0        Pass   6.5
-``azr_ldpc_preload`` 220     0      29.1     +1268.8  +42.3    +1300.5  +9.9     0   0        Pass   4.4
-``azr_ldpc_bch``     4,328   0      611.5    +1534.5  +45.9    +1795.2  +13.9    0   0        Pass   5.0
-``azr_ldpc_vnu``     109,483 0                                                                 Fail
-``azr_ldpc_cmem``    40,697  76                                                                Fail
-``azr_ldpc_qstore``  6,369   72                                                                Fail
-``azr_ldpc_pmem``    377,818 80                                                                Fail
-==================== ======= ====== ======== ======== ======== ======== ======== === ======== ====== =====
+========================= ======= ====== ======== ======== ======== ======== ======== ======== ======== =====
+Top module                Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  Recovery Removal  Run
+========================= ======= ====== ======== ======== ======== ======== ======== ======== ======== =====
+``azr_det_engine``        173,021 4      21,887.1 +471.5   +86.5    +926.3   +14.6    +1145.1  +82.6    966
+``azr_outer``             309,154 0      37,801.7 +587.9   +72.0    +1247.5  +12.0    +875.5   +85.9    1,949
+``azr_det_dispatch``      49,885  0      4,596.7  +94.7    +85.8    +758.7   +15.6    +488.6   +132.8   354
+``azr_ldpc_ctrl``         7,396   0      911.6    +760.3   +64.3    +1154.7  +15.3    +1670.8  +43.7    86
+``azr_ldpc_cnu``          203,110 0      21,648.0 +1.4     +81.8    +1007.5  +10.5    +1704.6  +86.4    1,223
+``azr_ldpc_endpass``      86,037  0      9,760.3  +1051.7  +87.7    +1583.5  +13.6    +1324.0  +57.5    336
+``azr_ldpc_runs``         982     0      129.9    +1114.0  +38.3    +1224.4  +10.1    +1905.1  +29.7    55
+``azr_ldpc_preload``      229     0      29.2     +1268.8  +49.7    +1300.5  +15.1    +1847.3  +24.3    75
+``azr_ldpc_bch``          4,328   0      611.5    +1534.5  +45.9    +1795.2  +13.9    +1837.0  +22.2    71
+``azr_ldpc_ports``        26,709  0      2,290.2  +660.4   +27.1    +985.6   +10.6    +1979.6  +12.2    275
+``azr_ldpc_vnu``          271,951 0      29,452.3 +45.9    +83.2    +1101.6  +10.1    +1807.8  +50.0    1,164
+``azr_ldpc_cmem``         100,423 76     13,028.8 +103.8   +82.1    +421.6   +15.2    +103.8   +227.5   802
+``azr_ldpc_qstore_slice`` 6,147   6      571.9    +1229.0  +113.0   +1599.2  +29.9    +1879.1  +38.5    97
+``azr_ldpc_pmem``         Fail    80
+========================= ======= ====== ======== ======== ======== ======== ======== ======== ======== =====
 
-Setup and hold are the worst slacks, and the total negative slack of each
-is zero wherever the worst slack is positive. Area is the area of the
-logic cells, without the macros. The window engine and the outer decoder
-ran with ``NUM_CORES=2``, the LDPC parts with ``NUM_CORES=1``, and two or
-three layouts ran at once on a machine loaded far past its eight cores, so
-the run times are long and vary from run to run. Recovery and removal from
-``rst_n`` have positive slack in every unit that was routed. The worst
-removal slack is +70.2 ps in the window engine, +51.6 ps in the outer
-decoder, +55.6 ps in the LDPC control and +70.7 ps in the check nodes. The
-flow log of the check nodes counts over 100,000 hold buffers inserted over
-its repairs, against 89,832 cells after synthesis.
+The total negative slack of setup and hold was zero at both corners in
+every part. The check nodes keep the least setup slack, +1.4 ps at WC.
+After detailed routing they had -43.2 ps on paths from the input
+``in_valid`` into the enables of the ``acc_m2`` registers, which the
+repair of Section 1.5 closed. The cores, utilizations and clock insertion
+delays of the parts are given in the following table. The insertion delay
+is the range over the registers and macros after clock tree synthesis at
+WC, as the flow log gives it.
 
-The outer decoder was laid out on the present RTL, with the explanation
-scan of the closed form (Azumaya-RDC Microarchitecture, Section 6), by
-``make pnr-azr_outer NUM_CORES=2``. The other parts of the table were laid
-out before the scheduling rework, and those whose RTL has changed since
-are listed in Section 3. The further figures of the window engine and the
-outer decoder, from the same summary lines, are given in the following
-table.
+========================= ========== ===== ===================
+Top module                Core area  Util. Insertion delay
+                          (um^2)     (%)   (ps)
+========================= ========== ===== ===================
+``azr_det_engine``        35,751.6   63.8  195 to 300
+``azr_outer``             64,867.5   58.3  314 to 331
+``azr_det_dispatch``      148,761.0  3.1   416 to 424
+``azr_ldpc_ctrl``         1,562.5    58.3  94 to 95
+``azr_ldpc_cnu``          98,009.7   22.1  445 to 451
+``azr_ldpc_endpass``      30,942.6   31.5  275 to 282
+``azr_ldpc_runs``         206.3      62.9  73 to 74
+``azr_ldpc_preload``      13,877.1   0.2   31 to 32
+``azr_ldpc_bch``          950.7      64.3  96 to 97
+``azr_ldpc_ports``        92,001.8   2.5   17
+``azr_ldpc_vnu``          74,438.9   39.6  340 to 355
+``azr_ldpc_cmem``         341,762.0  65.9  558 to 580
+``azr_ldpc_qstore_slice`` 42,040.6   41.2  114 to 257
+``azr_ldpc_pmem``                          Fail
+========================= ========== ===== ===================
 
-==================== ========== ===== ========= ========
-Top module           Core area  Util. Recovery  Removal
-                     (um^2)     (%)   (ps)      (ps)
-==================== ========== ===== ========= ========
-``azr_det_engine``   35,578.2   63.2  +1294.2   +70.2
-``azr_outer``        64,867.5   58.4  +922.3    +51.6
-==================== ========== ===== ========= ========
-
-The outer decoder's own synthesis gives 244,860 cells and 25,023
-registers, with a worst slack of -205.6 ps before repair. Without the
-explanation scan the same synthesis gives 172,125 cells and 19,205
-registers, and the layout 223,250 cells, so the scan costs 72,735 cells
-(42 %) in synthesis and 84,737 after layout. The flow log counts 38,931 hold buffers inserted (37,159
-in clock tree synthesis and 1,772 in global routing), and the hook of
-Section 1.4 added no reset delay buffer. The worst setup path at WC
-(+587.9 ps) runs from the input ``led_rsp_valid`` into an entry of the
-Le_det queue of the fetch stage (``u_fetch.u_led_fifo.mem``), and the ten
-worst setup paths of the final report all start at that input. The worst
-hold path at BC (+5.0 ps) runs from the hard-decision register of the read
-pass into its next stage (``u_read.w1_hard_q`` to ``u_read.w2_hard_q``).
-The worst hold path at WC (+58.3 ps) is the same path, and the next one
-runs inside the explanation scan (``u_select.u_explain.closed_lane_q`` to
-``pick_lane_q``, +60.8 ps). Where
-synthesis has negative slack it adds a note to its results, which the unit
-synthesis script writes as a comment line, so the report check reads the
-results without an unparsed line.
-
-The end pass, the run queue, the preload and the syndrome unit were laid
-out one at a time with ``NUM_CORES=2`` and the reset delay of Section 1.4,
-the end pass on the RTL of Section 2.3. Their removal slacks are +57.5 ps,
-+24.5 ps, +20.0 ps and +22.2 ps, and their recovery slacks +1,324.0 ps,
-+1,841.9 ps, +1,860.1 ps and +1,837.0 ps. The end pass got 17 reset delay
-buffers and the other three none. The flow log of the end pass counts
-34,665 hold buffers over its repairs, against 42,010 cells after
-synthesis. Its core utilization is 19 % (31.6 % after layout), which keeps
-the die of its first layout (about 176 um on a side) for the same 6,970
-pins on a smaller cell area.
+Most of the cells that layout adds are hold buffers on the paths from the
+unit's inputs (Section 1.4). The variable nodes carry 129,238 of them,
+more than the 109,483 cells of their synthesis. The repair of Section 1.5
+added 1,770 hold buffers in the check nodes, 1,562 in the window engine,
+1,167 in the outer decoder and fewer in the other parts.
 
 The preload passes each Le_det word to a posterior write port with only a
-sign extension. Synthesis puts a buffer (BUFx2) on each of the 2,560 bits
-of the write word, which layout removes, so 220 of its 2,697 synthesis
-cells remain. Its 4,384 pins set a core of 13,877 um^2 at 1.5 % utilization
-(``syn/config.mk``), 0.2 % after layout.
+sign extension. Synthesis puts a buffer on each of the 2,560 bits of the
+write word, which layout removes, so 229 of its 2,697 synthesis cells
+remain. The ports unit is almost all multiplexers from its inputs straight
+to its outputs, and its only registers are the two of the Le_det grant.
+Its slot-1 write words pass through it unchanged to both memories.
 
-The first layout of the end pass, on the RTL before Section 2.3, stopped in
-clock tree synthesis. Its flow log counts 11,700 ends that missed hold
-after the tree was built, with an insertion delay of about 297 ps. Only 46
-of them were removal checks, those of the registers that ``rst_n``
-resets. The others were data ends that the input ports loaded: the 2,560
-bits of the posterior register behind ``rd_data`` and the four 2,312-bit
-write queue entries, each loaded through the extrinsic arithmetic from
-``led_rsp_data``. Hold repair spent its
-buffer cap on these ends (11,544 buffers in the stage and 41,571 in the
-hook) and left the worst removal miss (-284.7 ps at ``tag_q``) as it was.
-The reset net was one port buffer driving the 46 registers, so the reset
-reached them about 110 ps after the clock edge at WC, while the clock
-reached them 299 ps after it. The die, sized for the pins, sets the long
-tree, and the few reset registers give the reset no tree of its own, so
-the reset misses removal by about the whole insertion delay in any unit
-built this way.
-
-The detector dispatch takes the Le_det write of every engine, so the large
-build's dispatch has 12,207 port bits on 1,486 um^2 of cells after
-synthesis. Its die is sized for the pins at 1 % utilization
-(``syn/config.mk``), a core of 148,490 um^2 of which its cells fill 3 %.
-Its registers spread over that die, and the clock tree has an insertion
-delay of 459 to 468 ps, so after clock tree synthesis 1,475 ends missed
-hold by up to 401 ps on paths from the inputs. The flow log counts 24,009
-hold buffers inserted (22,764 at clock tree synthesis and its hook, 1,245
-at global routing), against 9,871 cells after synthesis. The worst setup
-paths at WC run from the write requests of the engines through the
-round-robin choice and the select of the write word into the output
-register of the write arbiter. Removal from ``rst_n`` has +137.2 ps of
-slack and recovery +741.8 ps. No path needed a fix in the RTL.
-
-The detector dispatch was also laid out in the small build, by
-``make pnr-azr_det_dispatch PNR_BUILD=small NUM_CORES=2``, and passed the
-report check with the figures of the following table, with no router DRC
-violation and no unrouted net. The small build's dispatch has eight
-engines and 6,815 port bits, its clock tree has an insertion delay of 352
-to 359 ps, and the flow log counts 11,792 hold buffers inserted.
-
-==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
-Top module           Cells   Area     Setup WC Hold WC  Setup BC Hold BC  Removal  Util.   Run
-                             (um^2)                                                (%)
-==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
-``azr_det_dispatch`` 26,541  2,731.7  +606.7   +48.1    +971.3   +1.8     +59.5    2.5     29.3
-==================== ======= ======== ======== ======== ======== ======== ======== ======= ======
-
-The outer decoder takes no size from the build, and its small build was
-not laid out on the present RTL. Its unit synthesis, the first step of
-``make pnr-azr_outer PNR_BUILD=small`` run alone with the same command
-and one thread, writes the netlist of the large build byte for byte. On
-the earlier RTL, in which the closed form was taken on its syndromes
-alone, the same held, and the flow then wrote the same routed netlist in
-both builds. The figures of the large build are therefore expected to
-hold for the small build, but no layout of the small build checks this.
+The outer decoder takes no size from the build, and the small build's
+outer decoder, laid out by ``make pnr-azr_outer PNR_BUILD=small
+NUM_CORES=2``, gave the same figures. The detector dispatch of the small
+build has eight engines and 6,815 port bits, and its figures are given in
+Section 3.
 
 2.3 Timing fixes in the RTL
 ---------------------------
@@ -493,7 +434,7 @@ the wide response selects one of five arrays, where a narrow response
 selects one of twenty, so its path is the shortest of the response paths.
 Hold repair after global routing left every end at least 10 ps of margin
 (``HOLD_SLACK_MARGIN``), which detailed routing took away at this end,
-and the stock flow repairs no timing after detailed routing. A second run
+and the flow had no repair after detailed routing then (Section 1.5). A second run
 of the Le_det arrays at 45 % utilization missed hold at five ends, by up
 to 10.8 ps with a skew of 478 ps, so that setting was not kept. No change
 to the RTL was made, because the path has one cell and the miss comes
@@ -506,207 +447,137 @@ leave +43.7 ps of setup at WC.
 2.5 LDPC variable nodes, stores and posterior memory
 ----------------------------------------------------
 
-The layouts of the variable nodes, the check memory and the Q store ran
-with the hooks as they were before the reset delay of Section 1.4 was
-added, and none of them was run again with it. The posterior memory ran
-with the present hooks.
+These four parts failed in every earlier layout for one cause. Their dies
+were sized for their pins or macros, 711 um to 834 um a side at the
+settings of that time, and on such a die the clock tree took 690 ps to
+980 ps to reach the registers and macros. The port budgets of Section 1.2
+are measured from the ideal clock edge, so every input that reached a
+register or a macro pin missed hold by about the insertion delay, and hold
+repair ran into its buffer caps with tens of thousands of ends still
+failing. Every path from a register or macro to an output lost the same
+delay from its budget, and setup missed by up to 614 ps on the read data
+of the stores. Each part is now mended as follows, and none of the
+constraints of Section 1.2 changed.
 
-The layout of the variable nodes (``make pnr-azr_ldpc_vnu``) was stopped
-at the start of global routing, after clock tree synthesis had failed on
-hold. Its die of 772 um a side is sized for 21,531 pins, and the clock
-tree has an insertion delay of 691 ps to 753 ps, while every input is
-timed to arrive 50 ps after the ideal edge (Section 1.2). Every path from
-an input to a register therefore missed hold, by up to 733 ps. Setup had
-no failing end after placement. The hold repair of clock tree synthesis
-inserted 40,811 buffers up to its cap, and the hook of Section 1.4 a
-further 115,433, after which 7,148 ends still missed hold, the worst by
-397.1 ps. The hold cells also moved other cells, so the worst setup slack
-fell from +2.9 ps to -38.2 ps. The cells in the table of Section 2.2 are
-those of synthesis. Neither of the two remedies was tried: timing the
-ports against a clock that carries the insertion delay of the tree
-(Section 5), or splitting the slot into its read and write-back paths so
-that each half needs a die of half the side.
+* Variable nodes. The pins sit on two layers each way, M4 and M6 for the
+  horizontal edges and M5 and M7 for the vertical ones, one track apart
+  (``IO_PLACER_H``, ``IO_PLACER_V``, ``PLACE_PINS_ARGS``), so the die
+  shrinks from 772 um to 277 um a side at 20 % core utilization. The clock
+  tree is built from BUFx12f, BUFx16f and BUFx24 cells with clusters of up
+  to 64 registers within 60 um (``CTS_BUF_LIST``, ``CTS_CLUSTER_SIZE``,
+  ``CTS_CLUSTER_DIAMETER``), which gives six levels where the default gave
+  eight. After routing, the insertion delay is 282 ps to 338 ps at WC and
+  172 ps to 214 ps at BC. No RTL changed.
+* Check memory. The core is set to 65 % utilization, a die of 589 um a
+  side, and every input that reaches a RAM or a register is first taken
+  into a register on the falling edge (Azumaya-RDC Microarchitecture,
+  Section 8.8). An input then holds its value from half a period after the
+  edge, far past the insertion delay of 452 ps to 522 ps at WC after
+  routing, and the paths into these 4,900 registers have half a period at
+  the slow corner. The worst setup-type slack is now the recovery of the
+  falling-edge valid registers from ``rst_n`` (+103.8 ps), a half-period
+  path, and the worst data path is an output ``old_magnitude`` at
+  +239.5 ps.
+* Q store. The store is cut into twelve slices one macro wide (Section
+  2.1), each on a die of 209 um a side with six macros, where the tree
+  reaches the macros in 114 ps to 257 ps at WC. A layout of the whole
+  store at 65 % utilization, on a die of 561 um with the pins on two
+  layers each way, still had 614 ps to 1,035 ps of insertion delay, and
+  hold repair stopped at its cap with 17,206 ends failing. That layout
+  was stopped in clock tree synthesis and is not part of the flow.
+* Posterior memory. Not mended, and ``make pnr-azr_ldpc_pmem`` fails. Its last layout on
+  the present RTL, at 40 % utilization on a die of 834 um a side, was
+  stopped in the hold repair of clock tree synthesis with 45,476 ends
+  missing hold, the worst by 1,093.7 ps at a write-buffer register behind
+  an input, and setup at -613.9 ps on the outputs ``rd_data``. A trial
+  with falling-edge registers on its inputs and bank heads, as in the
+  check memory, at 65 % utilization was routed but failed: setup missed by
+  171.9 ps at WC at 2,243 ends, from the valid registers of the write
+  buffer into the falling-edge copies of the bank heads, the router's
+  report held violations, and extraction found 181 shorts. The RTL of that
+  trial was not taken into the design, because its tests were not
+  completed. The part is therefore listed in Section 5 with these figures.
 
-The first layout of the check memory (``make pnr-azr_ldpc_cmem``) was
-stopped during the setup repair of clock tree synthesis, at a worst setup
-slack of -620.7 ps at WC with 1,979 ends failing. Every failing end was an
-output ``old_magnitude`` or ``old_sign``. The path ran from the input
-``old_layer_parity`` through the selection of a bank of old records
-(4,352 bits) and the compare with ``old_index`` to the output, so it had
-only the budget of an input straight to an output (1,328 ps, Section 1.2),
-on a die of 739 um a side that is sized for its 76 macros. The cells in the
-table of Section 2.2 are those of its synthesis.
-
-The check memory now selects that bank one clock ahead, from the layer
-parity of the sign read (``sign_rd_layer_parity``), and registers the
-selected record. The read schedule gives the sign read one clock before
-the old messages of the same layer, and an assertion in ``azr_ldpc``
-checks that ``old_layer_parity`` equals the sign read's parity of the clock
-before. The inputs ``old_index`` and ``old_zero`` still reach the outputs
-in the same clock.
-
-The second layout, from the present RTL, was stopped at the start of
-global routing. Before repair in clock tree synthesis the worst setup
-slack was -630.3 ps against -1,035.1 ps in the first layout, and after
-repair -205.6 ps at 49 ends. The worst path then ran from the registered
-record (``old_rec_selected``) to an output ``old_magnitude``, because the
-clock tree has an insertion delay of 783 ps to 976 ps on this die and the
-output budget is measured from the ideal edge. Hold repair inserted 29,529
-buffers up to its cap and the hook of Section 1.4 a further 88,588, after
-which 17,660 ends still missed hold, the worst by 387.6 ps at the data pins
-of the record macros, and the worst setup slack was -221.9 ps.
-
-The layout of the Q store (``make pnr-azr_ldpc_qstore``) was stopped in
-clock tree synthesis. Setup repair left 6,144 ends at a worst slack of
--575.7 ps at WC, every one an output ``rd_data``, whose path runs from the
-clock of a macro through the selection of one of three buffers to the
-output within the output budget of 700 ps. Hold repair then found 18,624
-ends failing, with a worst hold slack of -761.6 ps at the data pins of the
-macros, whose clock arrives late on a die of 711 um a side (72 macros at
-40 % utilization). Registering ``rd_data`` would clear the setup paths but
-adds a clock to the read, so the read schedule in ``azr_ldpc_ctrl`` would
-have to issue the Q store read one clock earlier. This change was not
-made.
-
-The layout of the posterior memory (``make pnr-azr_ldpc_pmem``), on a die
-of 834 um a side, was stopped in the hold repair of clock tree synthesis.
-Setup repair had left 5,190 ends at a worst slack of -613.9 ps at WC,
-every one an output ``rd_data``, the worst from the bypass flag
-(``bypass_q``) through the selection of the bank or bypass word to the
-output. Hold repair inserted 117,534 buffers and left 45,476 ends failing,
-the worst by 1,093.7 ps at a write-buffer register behind an input. As in
-the Q store, a registered ``rd_data`` would need the read one clock
-earlier from the read schedule.
-
-The unit synthesis of the posterior memory, the first step of
-``make pnr-azr_ldpc_pmem`` run alone with the same command, was run on
-the RTL before and after the change to its write buffer described in
-Azumaya-RDC Microarchitecture, Section 8.5. The figures are given in the
-following table. Slacks are those of synthesis with ideal clocks, before
-any repair. The run times are of a machine loaded far past its eight
-cores, so the CPU time is the better guide.
-
-================================== ============ ============
-Figure                             Before       After
-================================== ============ ============
-Cells                              372,004      377,818
-Registers                          46,288       46,288
-Worst slack (ps)                   -445.4       +288.1
-Total negative slack (ps)          -66,286.2    0
-CPU time (s)                       199          136
-Wall time (s)                      523          206
-================================== ============ ============
-
-Later, on a machine less loaded, the synthesis step of
-``make pnr-azr_ldpc_pmem`` took 55 s of wall clock and 91 s of CPU time on
-the present RTL, with the cells, registers and slacks of the After column.
-Synthesis is not held up by one construct. Its own progress notes count
-the gates of the selection of a 2,560-bit buffer entry for each of the 8
-banks, of the 40,960 register bits of the write buffer and of the read
-bypass as 46 %, 16 % and 11 % before the change and 38 %, 19 % and 9 %
-after it. Before the change the worst path
-ran from ``reserve_col`` through the choice of the retiring entry to the
-address of a bank macro. Each bank's head now comes from registers alone,
-and a reservation only gates the write. The retirement and the bypass
-select their entry by an AND-OR of one-hot terms.
+The falling-edge registers of the check memory are an RTL change that
+keeps the ports' behaviour, and the LDPC unit tests and the top-level cases
+of both builds in both simulators passed with it.
 
 3. Results
 ==========
 
-Every unit of the first table of Section 2 was laid out by its own
-``make pnr-<unit> NUM_CORES=2`` run with the settings and constraints of
-Section 1, and every one passed the report check. The Le_det arrays
-passed at their second layout, with a wider hold margin (Section 2.4). The parts
-of the larger units are given in Section 2.2. ``make pnr`` was not run as
-one call.
-
-The scheduler was laid out in both builds on the present RTL, with the
-large build's RUN_OVERHEAD of 380 clocks, by
-``make pnr-azr_sched NUM_CORES=2`` and
-``make pnr-azr_sched PNR_BUILD=small NUM_CORES=2``, and its rows below are
-from those runs. The small build's constants did not change, and its unit
-synthesis wrote the same netlist byte for byte as from the RTL before the
-change, so its figures are those of the earlier layout except for the run
-time. The outer decoder was laid out on the present RTL as
-well, in the large build (Section 2.2). The other units were laid out on
-earlier RTL. The window engine, the detector dispatch, the LDPC control,
-the LDPC run queue, the output and the registers have changed in the
-scheduling rework since their layouts and were not laid out again, so
-their figures describe the RTL before that rework. The RTL of the intake, of the four array units of the
-sector buffer and of the other LDPC parts has not changed since their
-layouts, apart from the shared packages.
+Every unit of the first table of Section 2 was laid out on the present RTL
+by its own ``make pnr-<unit> NUM_CORES=2`` run with the settings and
+constraints of Section 1, and every one passed the report check. The
+parts of the larger units are given in Section 2.2. ``make pnr`` was not
+run as one call, so its run time was not measured, and the units were
+laid out two to four at a time on the shared machine.
 
 Size, routing and run time are given in the following table. Synthesis
 cells are those of the unit's own synthesis, and cells after layout include
-the buffers, clock tree and hold cells that layout added. Run time is the
-wall time of the stock flow alone on a shared machine. The unit's own
-synthesis reported under 10 s of CPU time for each unit.
+the buffers, clock tree and hold cells that layout added. Area is that of
+the logic cells and the macros. Run time is the wall time of the stock flow
+alone on a shared machine.
 
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 Unit                Synthesis  Cells    Macros   Area       Core area  Util. DRC   Unrouted Run time
                     cells                        (um^2)     (um^2)     (%)         nets     (s)
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
-Intake              28,674     39,062   0        4,927      8,094      60.9  0     0        306
-Output              22,456     47,487   0        5,286      6,574      80.4  0     0        477
-Registers           2,811      4,327    0        601        941        63.9  0     0        119
-Sector buffer slice 7,935      55,676   48       117,237    281,942    41.6  0     0        1,149
-Le_det arrays       20,288     64,498   60       104,698    252,286    41.5  0     0        430
-Le_ldpc arrays      19,096     94,845   40       121,140    285,970    42.4  0     0        1,940
-Data areas          3,124      12,828   20       15,256     35,966     42.4  0     0        333
-Scheduler           15,070     22,817   0        3,174      5,016      63.3  0     0        93
+Intake              28,678     39,217   0        4,902      8,094      60.6  0     0        161
+LMS taps            21,751     31,894   0        4,077      6,535      62.4  0     0        213
+Output              23,270     51,414   0        5,600      6,844      81.8  0     0        157
+Registers           2,795      4,451    0        613        952        64.4  0     0        72
+Sector buffer slice 7,935      50,376   48       116,718    281,942    41.4  0     0        462
+Le_det arrays       20,288     66,116   60       104,785    252,286    41.5  0     0        758
+Le_ldpc arrays      19,096     95,235   40       121,150    285,970    42.4  0     0        1,077
+Data areas          3,124      12,296   20       15,210     35,966     42.3  0     0        134
+Scheduler           15,070     23,056   0        3,169      5,016      63.2  0     0        127
 =================== ========== ======== ======== ========== ========== ===== ===== ======== ========
 
 The worst setup and hold slack (WNS) of both corners are given in the
 following table, in picoseconds, after routing and extraction. The total
 negative slack (TNS) was 0 for setup and hold at both corners in every
-unit. The recovery
-and removal slacks are the worst of the checks from ``rst_n`` over both
-corners.
+unit. The recovery and removal slacks are the worst of the checks from
+``rst_n`` over both corners.
 
 =================== ========= ========= ========= ========= ========= =========
 Unit                Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal
 =================== ========= ========= ========= ========= ========= =========
-Intake              +909.8    +74.6     +1217.1   +7.8      +1450.9   +33.9
-Output              +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8
-Registers           +391.1    +50.4     +881.7    +9.5      +1706.0   +19.1
-Sector buffer slice +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4
-Le_det arrays       +43.7     +23.2     +919.0    +25.5     +1202.4   +183.4
-Le_ldpc arrays      +211.9    +16.8     +852.0    +6.1      +761.0    +103.3
-Data areas          +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6
-Scheduler           +368.2    +75.9     +874.4    +7.3      +1414.5   +37.8
+Intake              +907.2    +76.5     +1212.4   +12.2     +1736.3   +45.1
+LMS taps            +550.7    +84.9     +1320.4   +13.3     +1482.5   +41.2
+Output              +1195.9   +82.8     +1645.3   +15.2     +1658.3   +67.3
+Registers           +455.9    +66.7     +910.9    +14.1     +1681.2   +36.1
+Sector buffer slice +309.3    +20.0     +1220.2   +12.5     +1047.8   +188.1
+Le_det arrays       +42.0     +37.1     +916.5    +32.4     +1202.1   +183.4
+Le_ldpc arrays      +210.3    +11.1     +851.8    +10.0     +761.1    +103.4
+Data areas          +335.7    +47.6     +861.8    +14.9     +1117.1   +87.8
+Scheduler           +368.2    +82.2     +874.4    +13.1     +1414.3   +37.8
 =================== ========= ========= ========= ========= ========= =========
 
 The small build was laid out by ``make pnr-<unit> PNR_BUILD=small
-NUM_CORES=2`` for the seven units of the following table, and every one
-passed the report check with no router DRC violation, no unrouted net and
-a TNS of 0. Slacks are in picoseconds. The output unit and the arrays of
-the sector buffer take no size from the build, so their netlists and
-figures equal those of the large build, except for the run time.
+NUM_CORES=2`` for the units of the following table, and every one passed
+the report check with no router DRC violation, no unrouted net and a TNS
+of 0. Slacks are in picoseconds. The output unit, the window engine, the
+outer decoder and the arrays of the sector buffer take no size from the
+build, so their figures equal those of the large build except for the run
+time, and they are not repeated. The LMS taps were not laid out in the
+small build.
 
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 Unit                Synthesis  Cells    Setup WC  Hold WC   Setup BC  Hold BC   Recovery  Removal   Run time
                     cells                                                                           (s)
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
-Intake              20,781     28,936   +950.8    +72.2     +1198.1   +7.9      +1703.4   +41.3     245
-Output              22,456     47,487   +1279.9   +71.2     +1670.4   +8.0      +1779.2   +41.8     272
-Registers           2,802      4,342    +516.6    +42.8     +931.6    +9.8      +1692.1   +34.0     103
-Sector buffer slice 7,935      55,676   +376.9    +23.7     +1085.3   +5.0      +1028.9   +302.4    693
-Le_ldpc arrays      19,096     94,845   +211.9    +16.8     +852.0    +6.1      +761.0    +103.3    726
-Data areas          3,124      12,828   +323.1    +31.8     +859.6    +9.2      +1281.6   +103.6    86
-Scheduler           14,980     22,482   +485.9    +73.4     +920.9    +9.4      +1573.8   +33.1     66
+Intake              20,784     29,521   +892.6    +81.5     +1238.6   +13.5     +1716.6   +39.8     143
+Registers           2,790      4,494    +452.5    +60.0     +909.9    +12.4     +1731.1   +39.7     57
+Scheduler           14,980     22,767   +485.9    +80.8     +920.9    +12.6     +1551.9   +42.4     109
+Detector dispatch   7,225      26,057   +511.3    +81.1     +966.1    +15.4     +1251.7   +73.7     142
 =================== ========== ======== ========= ========= ========= ========= ========= ========= ========
 
-The Le_det arrays were laid out in the large build only. No RTL change
-was made for these units, and the hold margin of the Le_det arrays is
-described in Section 2.4. Most of the cells that layout added are hold
-buffers. The flow log of each ``make pnr-<unit>`` run
-counts 7,962 of them inserted in the intake, 22,499 in the output unit, 878
-in the registers, 54,098 in the sector buffer slice, 38,400 in the Le_det
-arrays, 69,700 in the Le_ldpc arrays, 6,996 in the data areas and 6,609 in
-the scheduler (6,309 in the small build), summed over the repairs of clock
-tree synthesis, the hook of Section 1.4 and global routing. They sit on the
-paths from the unit's inputs and from ``rst_n`` (Section 1.4), and they are the main weakness of these results
-(Section 5).
+Most of the cells that layout added are hold buffers on the paths from the
+unit's inputs and from ``rst_n`` (Section 1.4), and they are the main
+weakness of these results (Section 5). Every unit and part ends with at
+least the 10 ps hold margin at BC, most of them after the repair of
+Section 1.5. The sector buffer slice is the unit whose hold failed before
+that repair (-4.3 ps at BC after detailed routing, +12.5 ps after it).
 
 4. Adding a unit
 ================
@@ -724,7 +595,9 @@ A unit is added to the layout as follows.
    50 % holds, gets its core utilization in ``syn/config.mk``, under a test
    of ``AZR_UNIT`` as ``azr_buf_samples`` and ``azr_ldpc_endpass`` have.
    The end pass and the preload were laid out with about ten pins to a
-   micrometre of core perimeter. Every other
+   micrometre of core perimeter. Where the die would then be large enough
+   to slow the clock tree, the pins go on two layers each way at one track
+   apart, as for the variable nodes and the ports. Every other
    setting and the SDC stay shared, and a macro that the RAM wrappers can
    place is already in ``AZR_MACROS``.
 4. The unit passes when ``make pnr-<module>`` ends without error, which
@@ -752,81 +625,51 @@ Hold buffers on the unit inputs                 Port delays are measured from th
                                                 from an input pays that delay as hold. Inside
                                                 ``azr_top`` the registers that drive these inputs
                                                 sit on the same tree, so most of these buffers
-                                                would not be needed there. Timing the ports
-                                                against a virtual clock that carries the
-                                                insertion delay of the tree was not tried.
+                                                would not be needed there. The variable nodes
+                                                carry 129,238 of them.
+Posterior memory fails                          ``make pnr-azr_ldpc_pmem`` fails, so ``make pnr``
+                                                fails. Best figures (Section 2.5): on the
+                                                present RTL, setup -613.9 ps and hold
+                                                -1,093.7 ps, stopped in clock tree synthesis.
+Half-period paths into the check memory         The falling-edge input registers of the check
+                                                memory give the paths into it half a period. At
+                                                the ports of the part the 700 ps input budget
+                                                fits, but the logic that drives these ports in
+                                                the LDPC control and the check nodes is timed
+                                                against a full period.
 Unit ports timed by budget only                 The paths between units are timed against the
                                                 port budgets of Section 1.2 on each side, never
-                                                whole. No layout of ``azr_top`` was made.
+                                                whole. No layout of ``azr_top`` was made. A path
+                                                from the variable nodes through the ports unit
+                                                into a posterior memory crosses three budgets.
 Units not laid out                              The detector and the LDPC decoder as whole units,
                                                 in both builds. Of the detector only one window
-                                                engine and the dispatch, and of the LDPC decoder
-                                                only the parts of Section 2.1, were laid out.
-                                                All parts but the dispatch were laid out in the
-                                                large build alone. The small build's outer
-                                                decoder was laid out on an earlier RTL only,
-                                                and its unit netlist on the present RTL equals
-                                                that of the large build byte for byte (Section
-                                                2.2). The Le_det
-                                                arrays of the sector buffer were not laid out in
-                                                the small build, and the whole sector buffer was
-                                                taken to global routing only (Section 2.4).
-Units laid out on earlier RTL                   The window engine, the detector dispatch, the
-                                                LDPC control, the LDPC run queue, the output and
-                                                the registers changed in the scheduling rework
-                                                and were not laid out again, so their layout
-                                                figures are those of the RTL before it. Only
-                                                the outer decoder (large build) and the
-                                                scheduler (both builds) were laid out on the
-                                                present RTL (Section 3).
-LDPC variable nodes fail hold                   Stopped after clock tree synthesis with 7,148
-                                                ends missing hold on a die sized for 21,531
-                                                pins (Section 2.5).
-LDPC check memory and Q store fail              Both layouts were stopped in clock tree
-                                                synthesis with negative setup and hold slack
-                                                (Section 2.5).
-LDPC posterior memory fails                     Stopped in clock tree synthesis with negative
-                                                setup and hold slack (Section 2.5).
-Dies sized for pins or macros                   On dies of 710 um to 830 um a side the clock
-                                                tree takes 690 ps to 980 ps (variable nodes
-                                                and check memory), which the port budgets of
-                                                Section 1.2 do not allow for, so every LDPC
-                                                part of Section 2.5 fails at its ports.
-Reset delay buffers                             The reset of the end pass passes through 17
-                                                buffers that the hook of Section 1.4 added.
-                                                Inside ``azr_top`` the reset of every unit comes
-                                                from one net, and its removal there is timed by
-                                                no layout.
-Hold below the repair margin                    Hold is repaired with a margin of 10 ps up to
-                                                global routing, and the flow repairs no timing
-                                                after detailed routing. At BC most units end
-                                                between +1.8 ps and +9.9 ps of hold, the outer
-                                                decoder at +5.0 ps (Sections 2.2 and 3). No end
-                                                is negative, but these ends keep less margin
-                                                than the repair asked for.
+                                                engine and the dispatch, of the LDPC decoder only
+                                                the parts of Section 2.1, and of the Q store one
+                                                slice were laid out. No LDPC part and no LMS
+                                                taps were laid out in the small build. The whole
+                                                sector buffer was taken to global routing only
+                                                (Section 2.4). The two gates of ``azr_top`` are
+                                                in no layout.
+Thin setup of the check nodes                   +1.4 ps at WC after the repair of Section 1.5,
+                                                from -43.2 ps after detailed routing, on paths
+                                                from ``in_valid`` (Section 2.2).
+Reset delay buffers                             The reset of some units passes through buffers
+                                                that the hook of Section 1.4 added. Inside
+                                                ``azr_top`` the reset of every unit comes from
+                                                one net, and its removal there is timed by no
+                                                layout.
 Hold margin of the Le_det arrays                The Le_det arrays repair hold with a margin of
                                                 30 ps instead of 10 ps, because detailed
                                                 routing took 14 ps from one end at their
                                                 first layout (Section 2.4).
-Clock skew of the sector buffer slice           The macros take the clock about 290 ps earlier
-                                                than the response registers behind them (clock
-                                                skew in the final report of
-                                                ``make pnr-azr_buf_samples``). Setup still has
-                                                377 ps to spare at WC. The final reports of the
-                                                other array units give 145 ps in the data
-                                                areas, 245 ps in the Le_det arrays and 358 ps
-                                                in the Le_ldpc arrays.
-Equivalence and gate-level simulation           The routed netlists of the outer decoder
-                                                (large build) and the scheduler (both builds)
-                                                are proved equal to the present RTL. Those of
-                                                the other units that pass their report check
-                                                were proved equal to the RTL that they were
-                                                laid out from (Azumaya-RDC Gate-Level Sign-Off,
-                                                Section 2.2).
+Clock skew of the array units                   The macros take the clock earlier than the
+                                                response registers behind them. The flow log
+                                                gives insertion delays of 482 ps to 808 ps in
+                                                the sample arrays, 413 ps to 697 ps in the
+                                                Le_det arrays, 390 ps to 772 ps in the Le_ldpc
+                                                arrays and 167 ps to 386 ps in the data areas.
 Run times                                       Measured on a machine shared with other layout
                                                 and simulation runs, so they vary from run to
                                                 run.
 =============================================== ==================================================
-
-``make pnr`` stops at the first unit that fails. ``make -k pnr`` lays out
-the remaining units as well.

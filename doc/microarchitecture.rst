@@ -905,11 +905,16 @@ azr_ldpc_writeback Write-back              Queue of finished layers, update pipe
                                            tags, write-buffer credit per memory
 azr_ldpc_pmem      Posterior memory        Banked RAM, write buffer with read bypass,
                                            two instances
+azr_ldpc_ports     Port selection          Le_det port between the preload and the end
+                                           pass, reserve, read and write ports of the two
+                                           posterior memories
 azr_ldpc_vnu       Variable nodes          Posterior select and shift, Q = L - R, new
                                            L = Q + R with saturation, inverse shift,
                                            one instance per circulant slot
 azr_ldpc_cnu,      Check nodes             min1, min2, index and signs of each check,
 azr_ldpc_cmem                              compressed check memory
+azr_ldpc_qstore    Q store                 Q of the three layers in flight, twelve slices
+                                           (``azr_ldpc_qstore_slice``) one macro wide
 azr_ldpc_endpass,  End pass                Le_ldpc = L - Le_det, hard decisions and
 azr_ldpc_bch                               syndromes of the word less the BCH coset
 ================== ======================= ==================================================
@@ -1141,6 +1146,28 @@ or on their way, which keeps one column a clock when the ports take every
 write. Only the stage register is loaded from the input ports, and no
 register of the queue is enabled through a ready input (Azumaya-RDC Layout
 Results, Section 2.3).
+
+8.8 Store inputs and slices
+---------------------------
+
+The check memory takes every input that reaches one of its RAMs or
+registers into a register on the falling edge first. An input may change
+50 ps after the rising edge, while the clock reaches the macros of a store
+only after the insertion delay of its tree, so each macro pin behind an
+input would otherwise need a delay chain for hold. The falling-edge copy
+holds the value from the middle of the clock on, and the RAMs and
+registers still act on it at the same rising edge, so the behaviour at the
+ports does not change. Paths into the store then have half a period, and
+an assertion compares each copy with its input at every rising edge.
+
+The Q store is built from twelve slices, each one macro wide, with its own
+copy of the read buffer register. Every path of the store lies inside one
+slice, so a slice is laid out on a die small enough for a short clock tree
+(Azumaya-RDC Layout Results, Section 2.5).
+
+The Le_det port and the port selection of the two posterior memories sit
+in ``azr_ldpc_ports``, so that ``azr_ldpc`` holds only instances, wiring
+and its checkers.
 
 9. Output
 =========

@@ -162,9 +162,9 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,507,313 cells, 540 macros, +3.7 ps estimated, -2,832 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,093,096 cells, 392 macros, +41.3 ps estimated, -2,829 ps before buffering | 360 MHz | `make synth` |
-| Layout of the intake, output, registers, scheduler, detector dispatch and the sample, Le_ldpc and data arrays of the sector buffer, both builds, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +170.1 ps, worst hold +1.8 ps) | no negative slack | `make pnr-<unit>` |
-| Layout of one window engine, the outer decoder, the Le_det arrays of the sector buffer and the LDPC control, check nodes, end pass, run queue, preload and syndrome unit, large build, 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +43.7 ps, Le_det arrays, worst hold +4.2 ps, window engine; outer decoder +587.9 ps and +5.0 ps) | no negative slack | `make pnr-<unit>` |
-| Layout of the LDPC variable nodes, check memory, Q store and posterior memory, large build | stopped before routing with negative setup and hold slack (worst -614 ps and -1,094 ps) | no negative slack | `make pnr-<unit>` |
+| Layout, large build, every unit and part of `make pnr` but the posterior memory (22 of 23: intake, LMS taps, output, registers, scheduler, four array units of the sector buffer, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload, ports, syndromes, variable nodes, check memory and one Q store slice), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +1.4 ps, LDPC check nodes; worst hold +10.0 ps, Le_ldpc arrays at BC) | no negative slack | `make pnr-<unit>` |
+| Layout of the LDPC posterior memory, large build | fails: stopped in clock tree synthesis with setup -613.9 ps and hold -1,093.7 ps on the present RTL (known issue) | no negative slack | `make pnr-azr_ldpc_pmem` |
+| Layout, small build: intake, output, registers, scheduler, window engine, detector dispatch, outer decoder and the four array units of the sector buffer | every net routed, 0 router DRC violations, no negative slack (worst hold +10.0 ps at BC) | no negative slack | `make pnr-<unit> PNR_BUILD=small` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder (large build) and the scheduler (both builds) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.43 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
@@ -172,23 +172,21 @@ beside the figure. The operating point is a user density of 1.75 with
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
-Of the layouts, those of the scheduler and the outer decoder are of the
-present RTL. The window engine, the detector dispatch, the LDPC control,
-the LDPC run queue, the output and the registers changed in the scheduling
-rework and with the extrinsic scales and were not laid out again, so their
-layout figures and routed proofs describe the RTL before these changes.
+Every layout of the table was run on the present RTL with the present
+layout flow, one unit at a time by the command that `make pnr` runs for it.
 `doc/synthesis.rst` gives the synthesis figures per unit,
 `doc/layout.rst` the layout figures per unit and `doc/coverage.rst` the
 coverage per file. The design is too large to lay out whole, so layout runs
-unit by unit at full size from one configuration and one SDC, and the
-sector buffer is laid out by its four array units (`doc/layout.rst`,
-Section 2).
+unit by unit at full size from one configuration and one SDC. The detector,
+the LDPC decoder and the outer decoder are laid out by their parts, the
+sector buffer by its four array units and the Q store by one of its twelve
+identical slices (`doc/layout.rst`, Section 2). `make pnr` lays out every
+unit, prints a pass or fail line for each and fails if any unit fails.
 
 ## Known issues
 
-The block is not declared release 1.0. Four parts of the LDPC decoder are
-not laid out, six units changed by the scheduling rework were not laid out
-again, the full-load LDPC throughput and the 200-sector budget target are
+The block is not declared release 1.0. The LDPC posterior memory fails
+its layout, so `make pnr` fails, the full-load LDPC throughput and the 200-sector budget target are
 missed, failed sectors whose syndromes have an in-range closed form leave
 as corrected, a right correction of two bits can still be displaced in
 words constructed with seven or more wrong parity bits, weight-three
@@ -288,39 +286,33 @@ wrong bit, and one proof ends undecided, as listed below.
   `stale_set` (cut sectors), as `dv/tests/README.rst` gives for each. The
   yield cases run at caps of 2 and 15 and with idle gaps, not at the reset
   caps at full line rate.
-* Layout covers every unit but four parts of the LDPC decoder
-  (`doc/layout.rst`). The variable nodes (`azr_ldpc_vnu`), the check
-  memory, the Q store and the posterior memory fail at their ports, each
-  on a die sized for its pins or macros, where the clock tree takes 690 ps
-  to 980 ps and the port budgets are measured from the ideal clock edge.
-  Their layouts were stopped in clock tree synthesis or at global routing
-  with negative setup and hold slack, after two attempts at the check
-  memory. Their worst setup and hold slacks when stopped were -38 ps and
-  -397 ps (variable nodes), -206 ps and -388 ps (check memory), -576 ps
-  and -762 ps (Q store) and -614 ps and -1,094 ps (posterior memory). Registering the read data of the stores would need the read
-  schedule to issue each read one clock earlier, and timing the ports
-  against a clock that carries the insertion delay of the tree would
-  change the SDC of every unit. Neither was done. The detector and the
-  LDPC decoder are laid out by their parts, and the small build covers the
-  intake, output, registers, scheduler, detector dispatch and three array
-  units of the sector buffer. The Le_det arrays pass with a hold margin of
-  30 ps, because detailed routing took 14 ps from one end at the shared
-  10 ps margin. The outer decoder ends with +5.0 ps and the scheduler of
-  the large build with +7.3 ps of hold at the BC corner, below that
-  margin, for the same reason. Its small-build netlist
-  is the same as the large build's and was not laid out again. Where a unit resets few registers, layout delays `rst_n`
-  by a chain of buffers until removal is met, as it did for the LDPC end
-  pass. Most cells that layout adds are hold buffers on unit inputs, for
-  the same reason as the failures above. Paths between units are timed
-  against port budgets only.
-* The window engine, the detector dispatch, the LDPC control, the LDPC run
-  queue, the output and the registers changed in the scheduling rework and
-  with the extrinsic scales, and were not laid out again. Their layout
-  figures and the proofs and reset runs of their routed netlists therefore
-  describe the RTL before these changes (`doc/layout.rst`, Section 3).
-  Synthesis, the equivalence and reset runs of every synthesized netlist and
-  `make gls-top` were repeated on the present RTL, and the scheduler and the
-  outer decoder were laid out again.
+* The LDPC posterior memory (`azr_ldpc_pmem`) fails its layout, so
+  `make pnr` ends with a failure after laying out every other unit. Its
+  die is sized for its 80 macros, its clock tree arrives hundreds of
+  picoseconds after the ideal edge from which the port budgets are
+  measured, and every input that reaches a register or macro misses hold
+  by about that delay. On the present RTL its layout was stopped in clock
+  tree synthesis with setup -613.9 ps and hold -1,093.7 ps. A trial with
+  falling-edge input registers, as the check memory now has, was routed
+  and failed with setup -171.9 ps, router violations and 181 shorts, and
+  its RTL was not taken in (`doc/layout.rst`, Section 2.5).
+* The check memory takes its inputs into falling-edge registers to meet
+  hold against its clock tree, so the paths into it have half a period.
+  The logic that drives them in the LDPC control and the check nodes is
+  timed against a full period by its own layout, so these paths are timed
+  whole by no layout. The Q store is laid out by one of its twelve slices,
+  and the fanout of its control inputs to the slices is timed only by the
+  slice's port budgets. The two gates of `azr_top` are in no layout, and
+  no LDPC part and no LMS taps were laid out in the small build.
+* Most cells that layout adds are hold buffers on unit inputs (129,238 in
+  the variable nodes, more than their synthesis cells), because the port
+  budgets are measured from the ideal clock edge while the registers see
+  the insertion delay of the unit's tree. Inside `azr_top` the registers
+  that drive these inputs sit on the same tree. Paths between units are
+  timed against port budgets only. The LDPC check nodes keep +1.4 ps of
+  setup at WC, which the repair after detailed routing reached from
+  -43.2 ps. Where a unit resets few registers, layout delays `rst_n` by a
+  chain of buffers until removal is met.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
