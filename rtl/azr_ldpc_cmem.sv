@@ -47,64 +47,6 @@ module azr_ldpc_cmem
   // iteration starts to read.
 
   // ==========================================================================
-  // Inputs on the falling edge
-  // ==========================================================================
-
-  // Every input that reaches a RAM or a register is taken on the falling
-  // edge first. An input may change 50 ps after the rising edge, while the
-  // clock reaches the RAMs and registers only after the insertion delay of
-  // the tree, so each of their pins would need a delay chain for hold. Taken
-  // half a period later, the input stays put well past that clock, and the
-  // RAMs and registers still act on it at the same rising edge. The paths
-  // that drive these inputs have half a period in exchange.
-
-  logic [      SLOTS-1:0]               sign_rd_valid_fall;
-  logic                                 sign_rd_iteration_parity_fall;
-  logic                                 sign_rd_layer_parity_fall;
-  logic [SIGN_ADDR_W-1:0]               sign_rd_addr_fall;
-  logic [      SLOTS-1:0]               sign_wr_valid_fall;
-  logic                                 sign_wr_iteration_parity_fall;
-  logic                                 sign_wr_layer_parity_fall;
-  logic [SIGN_ADDR_W-1:0]               sign_wr_addr_fall;
-  logic [      SLOTS-1:0][       Z-1:0] sign_wr_data_fall;
-  logic                                 record_wr_valid_fall;
-  logic                                 record_wr_iteration_parity_fall;
-  logic [            3:0]               record_wr_layer_fall;
-  logic [          Z-1:0][RECORD_W-1:0] record_wr_data_fall;
-  logic                                 record_load_valid_fall;
-  logic                                 record_load_iteration_parity_fall;
-  logic [            3:0]               record_load_layer_fall;
-
-  always_ff @(negedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sign_rd_valid_fall <= '0;
-      sign_wr_valid_fall <= '0;
-      record_wr_valid_fall <= 1'b0;
-      record_load_valid_fall <= 1'b0;
-    end else begin
-      sign_rd_valid_fall <= sign_rd_valid;
-      sign_wr_valid_fall <= sign_wr_valid;
-      record_wr_valid_fall <= record_wr_valid;
-      record_load_valid_fall <= record_load_valid;
-    end
-  end
-
-  always_ff @(negedge clk) begin
-    sign_rd_iteration_parity_fall <= sign_rd_iteration_parity;
-    sign_rd_layer_parity_fall <= sign_rd_layer_parity;
-    sign_rd_addr_fall <= sign_rd_addr;
-    sign_wr_iteration_parity_fall <= sign_wr_iteration_parity;
-    sign_wr_layer_parity_fall <= sign_wr_layer_parity;
-    sign_wr_addr_fall <= sign_wr_addr;
-    sign_wr_data_fall <= sign_wr_data;
-    record_wr_iteration_parity_fall <= record_wr_iteration_parity;
-    record_wr_layer_fall <= record_wr_layer;
-    record_wr_data_fall <= record_wr_data;
-    record_load_iteration_parity_fall <= record_load_iteration_parity;
-    record_load_layer_fall <= record_load_layer;
-  end
-
-  // ==========================================================================
   // Sign RAMs
   // ==========================================================================
 
@@ -121,8 +63,8 @@ module azr_ldpc_cmem
         logic ram_we;
         logic ram_re;
 
-        assign ram_we = sign_wr_valid_fall[s] && (int'(sign_wr_iteration_parity_fall) == ip) && (int'(sign_wr_layer_parity_fall) == lp);
-        assign ram_re = sign_rd_valid_fall[s] && (int'(sign_rd_iteration_parity_fall) == ip) && (int'(sign_rd_layer_parity_fall) == lp);
+        assign ram_we = sign_wr_valid[s] && (int'(sign_wr_iteration_parity) == ip) && (int'(sign_wr_layer_parity) == lp);
+        assign ram_re = sign_rd_valid[s] && (int'(sign_rd_iteration_parity) == ip) && (int'(sign_rd_layer_parity) == lp);
 
         azr_ram_sp #(
             .DEPTH(1 << SIGN_ADDR_W),
@@ -131,8 +73,8 @@ module azr_ldpc_cmem
             .clk  (clk),
             .en   (ram_we || ram_re),
             .we   (ram_we),
-            .addr (ram_we ? sign_wr_addr_fall : sign_rd_addr_fall),
-            .wdata(sign_wr_data_fall[s]),
+            .addr (ram_we ? sign_wr_addr : sign_rd_addr),
+            .wdata(sign_wr_data[s]),
             .rdata(sign_rdata[ip][lp][s])
         );
       end
@@ -143,9 +85,9 @@ module azr_ldpc_cmem
     if (!rst_n) begin
       sign_sel_iteration_parity <= 1'b0;
       sign_sel_layer_parity <= 1'b0;
-    end else if (|sign_rd_valid_fall) begin
-      sign_sel_iteration_parity <= sign_rd_iteration_parity_fall;
-      sign_sel_layer_parity <= sign_rd_layer_parity_fall;
+    end else if (|sign_rd_valid) begin
+      sign_sel_iteration_parity <= sign_rd_iteration_parity;
+      sign_sel_layer_parity <= sign_rd_layer_parity;
     end
   end
 
@@ -166,8 +108,8 @@ module azr_ldpc_cmem
       logic ram_we;
       logic ram_re;
 
-      assign ram_we = record_wr_valid_fall && (int'(record_wr_iteration_parity_fall) == ip) && (int'(record_wr_layer_fall[0]) == lp);
-      assign ram_re = record_load_valid_fall && (int'(record_load_iteration_parity_fall) == ip) && (int'(record_load_layer_fall[0]) == lp);
+      assign ram_we = record_wr_valid && (int'(record_wr_iteration_parity) == ip) && (int'(record_wr_layer[0]) == lp);
+      assign ram_re = record_load_valid && (int'(record_load_iteration_parity) == ip) && (int'(record_load_layer[0]) == lp);
 
       azr_ram_sp #(
           .DEPTH(REC_DEPTH),
@@ -176,8 +118,8 @@ module azr_ldpc_cmem
           .clk  (clk),
           .en   (ram_we || ram_re),
           .we   (ram_we),
-          .addr (ram_we ? record_wr_layer_fall[3:1] : record_load_layer_fall[3:1]),
-          .wdata(rec_word_t'(record_wr_data_fall)),
+          .addr (ram_we ? record_wr_layer[3:1] : record_load_layer[3:1]),
+          .wdata(rec_word_t'(record_wr_data)),
           .rdata(rec_rdata[ip][lp])
       );
     end
@@ -189,10 +131,10 @@ module azr_ldpc_cmem
       load_iteration_parity    <= 1'b0;
       load_layer_parity    <= 1'b0;
     end else begin
-      load_pending <= record_load_valid_fall;
-      if (record_load_valid_fall) begin
-        load_iteration_parity <= record_load_iteration_parity_fall;
-        load_layer_parity <= record_load_layer_fall[0];
+      load_pending <= record_load_valid;
+      if (record_load_valid) begin
+        load_iteration_parity <= record_load_iteration_parity;
+        load_layer_parity <= record_load_layer[0];
       end
     end
   end
@@ -214,10 +156,10 @@ module azr_ldpc_cmem
     if (load_pending) begin
       old_rec[load_layer_parity] <= load_rec;
     end
-    if (load_pending && (load_layer_parity == sign_rd_layer_parity_fall)) begin
+    if (load_pending && (load_layer_parity == sign_rd_layer_parity)) begin
       old_rec_selected <= load_rec;
     end else begin
-      old_rec_selected <= old_rec[sign_rd_layer_parity_fall];
+      old_rec_selected <= old_rec[sign_rd_layer_parity];
     end
   end
 
@@ -256,21 +198,6 @@ module azr_ldpc_cmem
       (record_wr_valid && record_load_valid) |-> ((record_wr_iteration_parity != record_load_iteration_parity) ||
                                           (record_wr_layer[0] != record_load_layer[0])))
   else $error("azr_ldpc_cmem: record RAM read and written in one clock");
-
-  // The inputs change only after a rising edge, so each falling-edge copy
-  // equals its input at every rising edge.
-  a_fall_copy :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      {sign_rd_valid_fall, sign_rd_iteration_parity_fall, sign_rd_layer_parity_fall, sign_rd_addr_fall,
-       sign_wr_valid_fall, sign_wr_iteration_parity_fall, sign_wr_layer_parity_fall, sign_wr_addr_fall,
-       sign_wr_data_fall, record_wr_valid_fall, record_wr_iteration_parity_fall, record_wr_layer_fall,
-       record_wr_data_fall, record_load_valid_fall, record_load_iteration_parity_fall,
-       record_load_layer_fall} ==
-      {sign_rd_valid, sign_rd_iteration_parity, sign_rd_layer_parity, sign_rd_addr,
-       sign_wr_valid, sign_wr_iteration_parity, sign_wr_layer_parity, sign_wr_addr,
-       sign_wr_data, record_wr_valid, record_wr_iteration_parity, record_wr_layer,
-       record_wr_data, record_load_valid, record_load_iteration_parity, record_load_layer})
-  else $error("azr_ldpc_cmem: input changed between a falling and a rising edge");
 
   a_sign_rd_range :
   assert property (@(posedge clk) disable iff (!rst_n) (|sign_rd_valid) |-> (int'(sign_rd_addr) < SIGN_DEPTH))

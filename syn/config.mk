@@ -62,13 +62,6 @@ ifneq ($(filter $(AZR_MACRO_UNITS),$(AZR_UNIT)),)
 export CORE_UTILIZATION = 40
 endif
 
-# The check memory's die is set by its 76 macros. It is packed densely to
-# keep the clock tree short, because the tree's insertion delay is taken from
-# the budget of every output.
-ifeq ($(AZR_UNIT),azr_ldpc_cmem)
-export CORE_UTILIZATION = 65
-endif
-
 # Parts of the LDPC decoder with a port on every lane need the perimeter of
 # a larger die for their pins, not the area for their cells. At 50 % the
 # pins of the check nodes need twice the perimeter that the die has.
