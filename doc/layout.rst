@@ -272,8 +272,9 @@ build's LDPC decoder is laid out.
 
 Every part was laid out on the present RTL by its own
 ``make pnr-<module> NUM_CORES=2``, the command that ``make pnr`` runs for
-it, and every part but the posterior memory passed the report check with
-every net routed and no router DRC violation (Section 2.5). The figures, as printed by the report check, are given in the
+it, and every part but the check memory and the posterior memory passed
+the report check with every net routed and no router DRC violation
+(Section 2.5). The figures, as printed by the report check, are given in the
 following table. Slacks are in picoseconds, areas in square micrometres
 and run times in seconds of the flow's wall clock on a shared machine.
 Cells are counted after routing, as defined in Section 1.3, and area is
@@ -457,7 +458,7 @@ repair ran into its buffer caps with tens of thousands of ends still
 failing. Every path from a register or macro to an output lost the same
 delay from its budget, and setup missed by up to 614 ps on the read data
 of the stores. Each part is now mended as follows, and none of the
-constraints of Section 1.2 changed.
+constraints of Section 1.2 changed. Two parts still fail.
 
 * Variable nodes. The pins sit on two layers each way, M4 and M6 for the
   horizontal edges and M5 and M7 for the vertical ones, one track apart
@@ -468,16 +469,19 @@ constraints of Section 1.2 changed.
   ``CTS_CLUSTER_DIAMETER``), which gives six levels where the default gave
   eight. After routing, the insertion delay is 282 ps to 338 ps at WC and
   172 ps to 214 ps at BC. No RTL changed.
-* Check memory. The core is set to 65 % utilization, a die of 589 um a
-  side, and every input that reaches a RAM or a register is first taken
-  into a register on the falling edge (Azumaya-RDC Microarchitecture,
-  Section 8.8). An input then holds its value from half a period after the
-  edge, far past the insertion delay of 452 ps to 522 ps at WC after
-  routing, and the paths into these 4,900 registers have half a period at
-  the slow corner. The worst setup-type slack is now the recovery of the
-  falling-edge valid registers from ``rst_n`` (+103.8 ps), a half-period
-  path, and the worst data path is an output ``old_magnitude`` at
-  +239.5 ps.
+* Check memory. Not mended, and ``make pnr-azr_ldpc_cmem`` fails. Its
+  layout on the present RTL, at 40 % utilization on a die of 739 um a
+  side, was stopped at the start of global routing with setup -221.9 ps on
+  the outputs ``old_magnitude`` and 17,660 ends missing hold, the worst by
+  387.6 ps at the data pins of the record macros. At 65 % utilization (a
+  die of 587 um) setup closed in clock tree synthesis, but hold still
+  missed by up to 695 ps at 32,659 ends. A version of the RTL that takes
+  every input into a register on the falling edge passed its own layout
+  (setup +103.8 ps at WC, hold +15.2 ps at BC, 100,423 cells at 65 %
+  utilization), but in ``make synth`` the whole large build grew by
+  111,417 cells and its estimate missed the clock by 15 ps, on a path from
+  the scheduler's cancel tag into a window engine's sample memory. That
+  RTL was therefore not kept.
 * Q store. The store is cut into twelve slices one macro wide (Section
   2.1), each on a die of 209 um a side with six macros, where the tree
   reaches the macros in 114 ps to 257 ps at WC. A layout of the whole
@@ -490,17 +494,13 @@ constraints of Section 1.2 changed.
   stopped in the hold repair of clock tree synthesis with 45,476 ends
   missing hold, the worst by 1,093.7 ps at a write-buffer register behind
   an input, and setup at -613.9 ps on the outputs ``rd_data``. A trial
-  with falling-edge registers on its inputs and bank heads, as in the
-  check memory, at 65 % utilization was routed but failed: setup missed by
+  with falling-edge registers on its inputs and bank heads, as tried for
+  the check memory, at 65 % utilization was routed but failed: setup missed by
   171.9 ps at WC at 2,243 ends, from the valid registers of the write
   buffer into the falling-edge copies of the bank heads, the router's
   report held violations, and extraction found 181 shorts. The RTL of that
   trial was not taken into the design, because its tests were not
   completed. The part is therefore listed in Section 5 with these figures.
-
-The falling-edge registers of the check memory are an RTL change that
-keeps the ports' behaviour, and the LDPC unit tests and the top-level cases
-of both builds in both simulators passed with it.
 
 3. Results
 ==========
@@ -627,16 +627,15 @@ Hold buffers on the unit inputs                 Port delays are measured from th
                                                 sit on the same tree, so most of these buffers
                                                 would not be needed there. The variable nodes
                                                 carry 129,238 of them.
-Posterior memory fails                          ``make pnr-azr_ldpc_pmem`` fails, so ``make pnr``
-                                                fails. Best figures (Section 2.5): on the
-                                                present RTL, setup -613.9 ps and hold
-                                                -1,093.7 ps, stopped in clock tree synthesis.
-Half-period paths into the check memory         The falling-edge input registers of the check
-                                                memory give the paths into it half a period. At
-                                                the ports of the part the 700 ps input budget
-                                                fits, but the logic that drives these ports in
-                                                the LDPC control and the check nodes is timed
-                                                against a full period.
+Check memory and posterior memory fail          ``make pnr-azr_ldpc_cmem`` and
+                                                ``make pnr-azr_ldpc_pmem`` fail, so
+                                                ``make pnr`` fails. Best figures on the present
+                                                RTL (Section 2.5): check memory setup -221.9 ps
+                                                and hold -387.6 ps, posterior memory setup
+                                                -613.9 ps and hold -1,093.7 ps, both stopped
+                                                before routing. Falling-edge input registers
+                                                passed the check memory's layout but broke the
+                                                synthesis estimate of ``make synth``.
 Unit ports timed by budget only                 The paths between units are timed against the
                                                 port budgets of Section 1.2 on each side, never
                                                 whole. No layout of ``azr_top`` was made. A path

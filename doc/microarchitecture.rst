@@ -1147,18 +1147,8 @@ write. Only the stage register is loaded from the input ports, and no
 register of the queue is enabled through a ready input (Azumaya-RDC Layout
 Results, Section 2.3).
 
-8.8 Store inputs and slices
----------------------------
-
-The check memory takes every input that reaches one of its RAMs or
-registers into a register on the falling edge first. An input may change
-50 ps after the rising edge, while the clock reaches the macros of a store
-only after the insertion delay of its tree, so each macro pin behind an
-input would otherwise need a delay chain for hold. The falling-edge copy
-holds the value from the middle of the clock on, and the RAMs and
-registers still act on it at the same rising edge, so the behaviour at the
-ports does not change. Paths into the store then have half a period, and
-an assertion compares each copy with its input at every rising edge.
+8.8 Q store slices and port selection
+-------------------------------------
 
 The Q store is built from twelve slices, each one macro wide, with its own
 copy of the read buffer register. Every path of the store lies inside one

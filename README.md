@@ -162,8 +162,8 @@ beside the figure. The operating point is a user density of 1.75 with
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
 | Synthesis, large build, slow corner, 360 MHz | 3,507,313 cells, 540 macros, +3.7 ps estimated, -2,832 ps before buffering | 360 MHz | `make synth` |
 | Synthesis, small build, slow corner, 360 MHz | 2,093,096 cells, 392 macros, +41.3 ps estimated, -2,829 ps before buffering | 360 MHz | `make synth` |
-| Layout, large build, every unit and part of `make pnr` but the posterior memory (22 of 23: intake, LMS taps, output, registers, scheduler, four array units of the sector buffer, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload, ports, syndromes, variable nodes, check memory and one Q store slice), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +1.4 ps, LDPC check nodes; worst hold +10.0 ps, Le_ldpc arrays at BC) | no negative slack | `make pnr-<unit>` |
-| Layout of the LDPC posterior memory, large build | fails: stopped in clock tree synthesis with setup -613.9 ps and hold -1,093.7 ps on the present RTL (known issue) | no negative slack | `make pnr-azr_ldpc_pmem` |
+| Layout, large build, every unit and part of `make pnr` but the check memory and the posterior memory (21 of 23: intake, LMS taps, output, registers, scheduler, four array units of the sector buffer, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload, ports, syndromes, variable nodes and one Q store slice), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +1.4 ps, LDPC check nodes; worst hold +10.0 ps, Le_ldpc arrays at BC) | no negative slack | `make pnr-<unit>` |
+| Layout of the LDPC check memory and posterior memory, large build | fail: stopped before routing, check memory setup -221.9 ps and hold -387.6 ps, posterior memory setup -613.9 ps and hold -1,093.7 ps (known issue) | no negative slack | `make pnr-azr_ldpc_cmem`, `make pnr-azr_ldpc_pmem` |
 | Layout, small build: intake, output, registers, scheduler, window engine, detector dispatch, outer decoder and the four array units of the sector buffer | every net routed, 0 router DRC violations, no negative slack (worst hold +10.0 ps at BC) | no negative slack | `make pnr-<unit> PNR_BUILD=small` |
 | Equivalence of unit netlists to their RTL, large build | synthesized: all 23 unit netlists proved equal on the present RTL, the LMS and the whole sector buffer among them; routed: the outer decoder (large build) and the scheduler (both builds) on the present RTL, the other units that passed layout on the RTL of their layouts | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset, large build | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 19 units that have a control output, the routed netlists of the outer decoder and the scheduler on the present RTL, and the other routed netlists on the RTL of their layouts | all known | `make gls-reset`, `make gls-reset-routed` |
@@ -185,8 +185,8 @@ unit, prints a pass or fail line for each and fails if any unit fails.
 
 ## Known issues
 
-The block is not declared release 1.0. The LDPC posterior memory fails
-its layout, so `make pnr` fails, the full-load LDPC throughput and the 200-sector budget target are
+The block is not declared release 1.0. The LDPC check memory and
+posterior memory fail their layouts, so `make pnr` fails, the full-load LDPC throughput and the 200-sector budget target are
 missed, failed sectors whose syndromes have an in-range closed form leave
 as corrected, a right correction of two bits can still be displaced in
 words constructed with seven or more wrong parity bits, weight-three
@@ -286,24 +286,23 @@ wrong bit, and one proof ends undecided, as listed below.
   `stale_set` (cut sectors), as `dv/tests/README.rst` gives for each. The
   yield cases run at caps of 2 and 15 and with idle gaps, not at the reset
   caps at full line rate.
-* The LDPC posterior memory (`azr_ldpc_pmem`) fails its layout, so
-  `make pnr` ends with a failure after laying out every other unit. Its
-  die is sized for its 80 macros, its clock tree arrives hundreds of
-  picoseconds after the ideal edge from which the port budgets are
-  measured, and every input that reaches a register or macro misses hold
-  by about that delay. On the present RTL its layout was stopped in clock
-  tree synthesis with setup -613.9 ps and hold -1,093.7 ps. A trial with
-  falling-edge input registers, as the check memory now has, was routed
-  and failed with setup -171.9 ps, router violations and 181 shorts, and
-  its RTL was not taken in (`doc/layout.rst`, Section 2.5).
-* The check memory takes its inputs into falling-edge registers to meet
-  hold against its clock tree, so the paths into it have half a period.
-  The logic that drives them in the LDPC control and the check nodes is
-  timed against a full period by its own layout, so these paths are timed
-  whole by no layout. The Q store is laid out by one of its twelve slices,
-  and the fanout of its control inputs to the slices is timed only by the
-  slice's port budgets. The two gates of `azr_top` are in no layout, and
-  no LDPC part and no LMS taps were laid out in the small build.
+* The LDPC check memory (`azr_ldpc_cmem`) and posterior memory
+  (`azr_ldpc_pmem`) fail their layouts, so `make pnr` ends with a failure
+  after laying out every other unit. Their dies are sized for their 76 and
+  80 macros, their clock trees arrive hundreds of picoseconds after the
+  ideal edge from which the port budgets are measured, and every input
+  that reaches a register or macro misses hold by about that delay. On the
+  present RTL the check memory stopped with setup -221.9 ps and hold
+  -387.6 ps, the posterior memory with setup -613.9 ps and hold
+  -1,093.7 ps. Taking every input of the check memory into a falling-edge
+  register passed its layout, but added 111,417 cells to the large build
+  in `make synth`, whose estimate then missed the clock by 15 ps, so that
+  RTL was not kept. The same change on the posterior memory failed its
+  layout (`doc/layout.rst`, Section 2.5).
+* The Q store is laid out by one of its twelve slices, and the fanout of
+  its control inputs to the slices is timed only by the slice's port
+  budgets. The two gates of `azr_top` are in no layout, and no LDPC part
+  and no LMS taps were laid out in the small build.
 * Most cells that layout adds are hold buffers on unit inputs (129,238 in
   the variable nodes, more than their synthesis cells), because the port
   budgets are measured from the ideal clock edge while the registers see
