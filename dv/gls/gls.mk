@@ -32,7 +32,7 @@ GLS_CONTROL_azr_ldpc_cnu   := layer_done layer_unsatisfied
 # The LDPC variable nodes and stores have no output that the reset bench
 # takes as control, only data that stays unknown until its first write, so
 # they are left out of the bench.
-GLS_NO_CONTROL := azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_pmem
+GLS_NO_CONTROL := azr_ldpc_vnu azr_ldpc_cmem azr_ldpc_qstore azr_ldpc_qstore_slice azr_ldpc_pmem
 GLS_UNITS      ?= $(filter-out $(GLS_NO_CONTROL),$(EQ_UNITS))
 
 # Folder, netlist, top module, label
@@ -55,7 +55,8 @@ gls-reset-%: $(EQ_DIR)/%/in/net.v dv/gls/azr_gls_gen.py
 	$(call gls_reset,$(GLS_DIR)/reset-$*,$<,$*,gls-reset synthesized)
 
 # Routed netlists of make pnr in this build folder
-gls-reset-routed: $(if $(EQ_ROUTED),$(addprefix gls-reset-routed-,$(EQ_ROUTED)),equiv-routed-none)
+GLS_ROUTED     = $(filter-out $(GLS_NO_CONTROL),$(EQ_ROUTED))
+gls-reset-routed: $(if $(GLS_ROUTED),$(addprefix gls-reset-routed-,$(GLS_ROUTED)),equiv-routed-none)
 
 gls-reset-routed-%: dv/gls/azr_gls_gen.py
 	$(call gls_reset,$(GLS_DIR)/reset-routed-$*,$(call routed_netlist,$*),$*,gls-reset routed)
