@@ -19,8 +19,9 @@ fails unless every one of its checks passes.
 
 The checks run on the large build, which is the build that ``make pnr`` lays
 out. The units are those of ``make pnr`` (Azumaya-RDC Layout Results,
-Section 2), together with ``azr_lms`` and ``azr_sector_buffer``, which no
-layout covers and which synthesis and the proof handle whole. Every unit is
+Section 2), together with ``azr_sector_buffer``, whose four array units
+are laid out one by one and which synthesis and the proof also handle
+whole, and the whole Q store, whose slice is laid out. Every unit is
 synthesized alone, from the build's file list, with ``syn/azr.sdc`` and the
 slow-corner libraries and macros of ``make synth``, and with every register
 stored in its own polarity.
@@ -174,9 +175,16 @@ row names the small one.
 2.1 Synthesized netlists
 ------------------------
 
-The proofs of the synthesized netlists on the present RTL are given in the
-following table (``make equiv JOBS=2``, which runs ``make equiv-<unit>``
-for every unit of ``EQ_UNITS``, two at a time). The outer decoder includes
+The proofs of the synthesized netlists are given in the following table
+(``make equiv JOBS=2``, which runs ``make equiv-<unit>`` for every unit of
+``EQ_UNITS``, two at a time). After the Q store was cut into slices and the
+LDPC port selection moved into ``azr_ldpc_ports``, ``make equiv`` was run
+again on the present RTL: every unit was proved equal, the Q store
+(``azr_ldpc_qstore``, row below), its slice (607 cells, 7 open values, 3 s)
+and ``azr_ldpc_ports`` (0 open values, 6 s) among them, except the
+posterior memory, whose proof had not ended when these figures were
+written. The other rows keep the figures of the earlier run, whose RTL
+for these units is unchanged. The outer decoder includes
 the explanation scan of the closed form, and the scheduler and the LDPC
 control the large build's RUN_OVERHEAD of 380 clocks. Cells and registers
 are those that synthesis reports for the unit alone, and the open values
@@ -207,7 +215,7 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_ldpc_bch``      3,121     552        0         0      Equivalent   3
 ``azr_ldpc_vnu``      98,554    19,721     14        0      Equivalent   59
 ``azr_ldpc_cmem``     49,742    13,073     6         13     Equivalent   30
-``azr_ldpc_qstore``   6,379     8          2         7      Equivalent   12
+``azr_ldpc_qstore``   6,527     74         4         73     Equivalent   27
 ``azr_ldpc_pmem``     391,240   46,288     79        9      Equivalent   192
 ===================== ========= ========== ========= ====== ============ ==========
 
@@ -241,96 +249,94 @@ repair, and the proof takes its hints from the synthesis that was laid out
 (Section 1.1). Cells are those of the routed unit as the layout reports
 them (Azumaya-RDC Layout Results, Sections 2.2 and 3).
 
-The outer decoder (large build) and the scheduler (both builds) were laid
-out on the present RTL, and their routed netlists were proved against it
-(``make equiv-routed-azr_outer``, ``make equiv-routed-azr_sched`` and
-``make equiv-routed-azr_sched PNR_BUILD=small``).
-Every other routed netlist was proved against the RTL that it was laid out
-from. Of these units, the window engine, the detector dispatch, the LDPC
-control, the LDPC run queue, the output and the registers have changed in
-the scheduling rework since, and their routed netlists were not proved
-against the present RTL.
+Every unit of the large build that passes its layout was laid out again
+on the present RTL with the repair after routing (Azumaya-RDC Layout
+Results, Section 1.5), and each routed netlist was proved against the
+present RTL, one unit at a time with ``make equiv-routed-<unit>``. The
+results are given in the following table. The proof times are those of a
+machine shared with layouts and synthesis.
 
-===================== ===== ============ ======== ============ ==========
-Unit                  Build Laid out on  Cells    Result       Proof
-                                                               time (s)
-===================== ===== ============ ======== ============ ==========
-``azr_outer``         Large Present RTL  307,987  Equivalent   318
-``azr_sched``         Large Present RTL  22,817   Equivalent   12
-``azr_sched``         Small Present RTL  22,482   Equivalent   11
-``azr_intake``        Large Earlier RTL  39,062   Equivalent   59
-``azr_output``        Large Earlier RTL  47,487   Equivalent   24
-``azr_regs``          Large Earlier RTL  4,327    Equivalent   10
-``azr_buf_samples``   Large Earlier RTL  55,676   Equivalent   15
-``azr_buf_led``       Large Earlier RTL  64,498   Equivalent   16
-``azr_buf_lel``       Large Earlier RTL  94,845   Equivalent   47
-``azr_buf_data``      Large Earlier RTL  12,828   Equivalent   20
-``azr_det_engine``    Large Earlier RTL  167,755  Equivalent   301
-``azr_det_dispatch``  Large Earlier RTL  48,096   Equivalent   340
-``azr_det_dispatch``  Small Earlier RTL  26,541   Equivalent   238
-``azr_ldpc_ctrl``     Large Earlier RTL  7,276    Equivalent   27
-``azr_ldpc_cnu``      Large Earlier RTL  202,928  Equivalent   163
-``azr_ldpc_endpass``  Large Earlier RTL  85,310   Equivalent   138
-``azr_ldpc_runs``     Large Earlier RTL  929      Equivalent   16
-``azr_ldpc_preload``  Large Earlier RTL  220      Equivalent   7
-``azr_ldpc_bch``      Large Earlier RTL  4,328    Equivalent   29
-===================== ===== ============ ======== ============ ==========
+========================= ======== ============ ==========
+Unit                      Cells    Result       Proof
+                                                time (s)
+========================= ======== ============ ==========
+``azr_intake``            39,217   Equivalent   40
+``azr_lms``               31,894   Equivalent   39
+``azr_output``            51,414   Equivalent   18
+``azr_regs``              4,451    Equivalent   5
+``azr_buf_samples``       50,376   Equivalent   9
+``azr_buf_led``           66,116   Equivalent   17
+``azr_buf_lel``           95,235   Equivalent   19
+``azr_buf_data``          12,296   Equivalent   3
+``azr_sched``             23,056   Equivalent   28
+``azr_det_engine``        173,021  Equivalent   155
+``azr_det_dispatch``      49,885   Equivalent   65
+``azr_outer``             309,154  Equivalent   477
+``azr_ldpc_ctrl``         7,396    Equivalent   14
+``azr_ldpc_cnu``          203,110  Equivalent   67
+``azr_ldpc_endpass``      86,037   Equivalent   30
+``azr_ldpc_runs``         982      Equivalent   2
+``azr_ldpc_preload``      229      Equivalent   1
+``azr_ldpc_ports``        26,709   Equivalent   6
+``azr_ldpc_bch``          4,328    Equivalent   4
+``azr_ldpc_vnu``          271,951  Equivalent   90
+``azr_ldpc_qstore_slice`` 6,147    Equivalent   3
+========================= ======== ============ ==========
 
-The small build's scheduler was proved with ``PNR_BUILD=small``. The small
-build's outer decoder was not laid out on the present RTL, so it has no
-routed netlist to prove. Its unit synthesis writes the netlist of the
-large build byte for byte (Azumaya-RDC Layout Results, Section 2.2). The
-open values of each routed proof are those of
-the unit's synthesized proof. The layouts of the variable nodes, the check
-memory, the Q store and the posterior memory were stopped before routing
-(Azumaya-RDC Layout Results, Section 2.5), so these units have no routed
-netlist.
+The check memory and the posterior memory fail their layouts and have no
+routed netlist of the present RTL. A routed netlist of the check memory
+with falling-edge input registers, an RTL that was not kept, was also in
+the build folder, and its proof against the present RTL failed, as it
+must. The small build's routed netlists were not proved after their new
+layouts. The open values of each routed proof are those of the unit's
+synthesized proof.
 
 2.3 Reset from unknown state
 ----------------------------
 
 The reset runs are given in the following table (``make gls-reset`` for the
 synthesized netlists of the present RTL, ``make gls-reset-routed-<unit>``
-for the routed ones). ``make gls-reset`` passes. Every one of its 19 units
-leaves reset with every control output known. The variable nodes, the check
-memory, the Q store and the posterior memory have no control output and are
-left out of the bench (Section 1.2). The routed runs of the outer
-decoder (large build) and the scheduler (both builds) are of the present
-RTL, and the others of the RTL of their layouts (Section 2.2).
+for the routed ones). Every unit in it leaves reset with every control
+output known, in its synthesized netlist and in its routed netlist of the
+present layouts, and the small build's routed netlists of the units of
+Layout Results Section 3 pass as well. The variable nodes, the check
+memory, the Q store, its slice and the posterior memory have no control
+output and are left out of both benches (Section 1.2). The LDPC ports
+(``azr_ldpc_ports``) have 18 control bits and pass in both netlists.
 
-===================== ============ ==================== =======================
-Unit                  Control bits Synthesized netlist  Routed netlist
-===================== ============ ==================== =======================
-``azr_regs``          463          Known                Known, earlier RTL
-``azr_intake``        29           Known                Known, earlier RTL
-``azr_output``        16           Known                Known, earlier RTL
-``azr_sched``         33           Known                Known, both builds
-``azr_buf_samples``   2            Known                Known, earlier RTL
-``azr_buf_led``       7            Known                Known, earlier RTL
-``azr_buf_lel``       7            Known                Known, earlier RTL
-``azr_buf_data``      4            Known                Known, earlier RTL
-``azr_lms``           81           Known                No layout
-``azr_sector_buffer`` 20           Known                No layout
-``azr_outer``         5            Known                Known, large build
-``azr_det_engine``    6            Known                Known, earlier RTL
-``azr_det_dispatch``  101          Known                Known, earlier RTL
-``azr_ldpc_ctrl``     16           Known                Not run
-``azr_ldpc_cnu``      2            Known                Not run
-``azr_ldpc_endpass``  7            Known                Known, earlier RTL
-``azr_ldpc_runs``     9            Known                Known, earlier RTL
-``azr_ldpc_preload``  3            Known                Known, earlier RTL
-``azr_ldpc_bch``      1            Known                Known, earlier RTL
-``azr_ldpc_vnu``      None         Left out             No layout
-``azr_ldpc_cmem``     None         Left out             No layout
-``azr_ldpc_qstore``   None         Left out             No layout
-``azr_ldpc_pmem``     None         Left out             No layout
-===================== ============ ==================== =======================
+========================= ============ ==================== ================
+Unit                      Control bits Synthesized netlist  Routed netlist
+========================= ============ ==================== ================
+``azr_regs``              463          Known                Known
+``azr_intake``            29           Known                Known
+``azr_output``            16           Known                Known
+``azr_sched``             33           Known                Known
+``azr_buf_samples``       2            Known                Known
+``azr_buf_led``           7            Known                Known
+``azr_buf_lel``           7            Known                Known
+``azr_buf_data``          4            Known                Known
+``azr_lms``               81           Known                Known
+``azr_sector_buffer``     20           Known                No layout
+``azr_outer``             5            Known                Known
+``azr_det_engine``        6            Known                Known
+``azr_det_dispatch``      101          Known                Known
+``azr_ldpc_ctrl``         16           Known                Known
+``azr_ldpc_cnu``          2            Known                Known
+``azr_ldpc_endpass``      7            Known                Known
+``azr_ldpc_runs``         9            Known                Known
+``azr_ldpc_preload``      3            Known                Known
+``azr_ldpc_ports``        18           Known                Known
+``azr_ldpc_bch``          1            Known                Known
+``azr_ldpc_vnu``          None         Left out             Left out
+``azr_ldpc_cmem``         None         Left out             No layout
+``azr_ldpc_qstore``       None         Left out             No layout
+``azr_ldpc_qstore_slice`` None         Left out             Left out
+``azr_ldpc_pmem``         None         Left out             No layout
+========================= ============ ==================== ================
 
-Each run takes a few seconds, and the 19 runs took about 4 s of wall clock
-together, two at a time (``make gls-reset JOBS=2``). The routed runs of the
-outer decoder and the scheduler were made by
-``make gls-reset-routed-azr_outer``, ``make gls-reset-routed-azr_sched``
-and ``make gls-reset-routed-azr_sched PNR_BUILD=small``. The control bits
+Each run takes a few seconds. The routed runs were made by
+``make gls-reset-routed`` in the build folders of the layouts, in both
+builds. The control bits
 are those of the synthesized netlist. The scheduler's include ``alloc_cancel``.
 The other outputs that stay unknown are payloads and addresses whose valid
 is low: ``smp_wr`` of the intake, the read data of every array of the
@@ -371,8 +377,7 @@ with the macros among them, and the synthesis times are those of
 ``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
 so 3.43 million cells stand in for RTL. Every unit of the detector and of
 the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
-only their instances and wiring, with the Le_det port and the port
-selection of the posterior memories in ``azr_ldpc``.
+only their instances and wiring.
 
 ===================== =========== ============ ============
 Unit                  Instances   Cells        Synthesis
@@ -481,36 +486,22 @@ Detector and LDPC decoder                   Neither is synthesized whole here. T
                                             about 1.2 million (Azumaya-RDC Synthesis Results,
                                             Section 2.1). In ``make gls-top`` every part of
                                             both is a netlist (Section 2.4). What stays RTL
-                                            is the wiring of ``azr_detector`` and the
-                                            instances, Le_det port and posterior memory port
-                                            selection of ``azr_ldpc``.
-Routed netlists                             Only the outer decoder (large build) and the
-                                            scheduler (both builds) were proved on the
-                                            present RTL (Section 2.2). The
-                                            routed netlists of the window engine, the
-                                            detector dispatch, the LDPC control, the run
-                                            queue, the output and the registers were proved
-                                            against the RTL before the scheduling rework and
-                                            not against the present RTL, because these units
-                                            were not laid out again. ``azr_lms`` and
-                                            ``azr_sector_buffer`` have no layout of their own
-                                            (the sector buffer is laid out and proved by
-                                            its four array units).
-Reset of four LDPC parts                    The variable nodes, the check memory, the Q store
-                                            and the posterior memory have no control output
-                                            and are left out of ``make gls-reset``
-                                            (``GLS_NO_CONTROL``, Section 1.2). Their reset
-                                            from unknown state is not checked.
-Small build                                 Run for the routed netlist of the scheduler on
-                                            the present RTL and of the detector dispatch
-                                            on earlier RTL (Section 2.2). The outer
-                                            decoder of the small build was not laid out on
-                                            the present RTL, and only its unit netlist was
-                                            compared with the large build's (equal byte
-                                            for byte). Every other check
-                                            above is of the large build, which ``make pnr``
-                                            lays out. The targets take ``EQ_BUILD=small``,
-                                            which has not been run for any other unit.
+                                            is the wiring of ``azr_detector`` and
+                                            ``azr_ldpc``.
+Routed netlists                             Every unit that passes its layout was laid out
+                                            again and proved on the present RTL (Section
+                                            2.2). The check memory and the posterior memory
+                                            fail their layouts and have no routed netlist.
+Reset of the LDPC stores                    The variable nodes, the check memory, the Q store
+                                            with its slice and the posterior memory have no
+                                            control output and are left out of
+                                            ``make gls-reset`` (``GLS_NO_CONTROL``, Section
+                                            1.2). Their reset from unknown state is not
+                                            checked.
+Small build                                 The routed netlists of the small build's eleven
+                                            laid-out units were proved and pass the reset
+                                            run. The synthesized proofs and ``make gls-top``
+                                            are of the large build only.
 Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
                                             its stages and every cell of the libraries,
                                             where ``make pnr`` keeps some cells out

@@ -71,22 +71,23 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,507,313      2,093,096
-Registers (bits)                    532,706        351,140
-Area (um^2)                         1,634,870      1,131,854
+Cells, macros included              3,433,861      2,089,349
+Registers (bits)                    531,224        351,173
+Area (um^2)                         1,628,490      1,131,426
 Macros                              540            392
-Estimated worst slack (ps)          +3.7           +41.3
-Netlist worst slack (ps)            -2832          -2829
-Netlist total negative slack (ns)   -3,563         -2,270
-CPU time                            10.3 min       6.1 min
-Peak memory                         12,571 MB      7,278 MB
+Estimated worst slack (ps)          +8.3           +3.9
+Netlist worst slack (ps)            -2774          -2317
+Netlist total negative slack (ns)   -3,897         -2,239
+CPU time                            22.4 min       14.2 min
+Peak memory                         12,320 MB      7,474 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
 unit had to be synthesized alone. The two builds ran one after the other
-with four threads each (``make synth-large JOBS=4`` and ``make synth-small
-JOBS=4``) and took about 5.6 and 3.2 minutes of wall clock. The forward-metric stores sit on the register-file macros, and
+with eight threads each (``make synth-large`` and ``make synth-small`` on
+eight cores) on a machine shared with equivalence proofs, and took about
+10 and 8 minutes of wall clock. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
 
@@ -115,15 +116,15 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,750     0        -203       18,286     0        -175
-Sector buffer     60,075     168      -1462      60,678     168      -1593
-Detector          1,924,233  64       -777       936,582    32       -678
-LDPC decoder      1,188,629  308      -2832      763,563    192      -2829
-Scheduler         14,486     0        -486       14,425     0        -667
-Outer decoder     252,189    0        -774       257,879    0        -760
-Output            19,599     0        +407       19,978     0        -111
-Registers         3,135      0        -582       3,054      0        -608
-Whole design      3,507,313  540      -2832      2,093,096  392      -2829
+Intake            25,768     0        -442       18,230     0        -115
+Sector buffer     60,080     168      -843       60,683     168      -1318
+Detector          1,851,356  64       -896       932,639    32       -620
+LDPC decoder      1,180,704  308      -2774      764,291    192      -2317
+Scheduler         14,333     0        -377       14,306     0        -375
+Outer decoder     260,231    0        -982       257,650    0        -803
+Output            19,575     0        +50        19,920     0        -19
+Registers         3,157      0        -411       3,059      0        -335
+Whole design      3,433,861  540      -2774      2,089,349  392      -2317
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
@@ -139,38 +140,33 @@ traced, so smaller differences between runs carry no meaning.
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 3.7 ps to spare and that of the small build
-41.3 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 8.3 ps to spare and that of the small build
+3.9 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
-The latest paths by the estimate are listed in the following table
-(``make synth``). Synthesis spends any time that a path has to spare on
-area, so every path of a build that meets the clock ends up close to zero
-slack, and the table shows which kinds of path are the first to miss.
+The latest path of each build by the estimate is given in the following
+table (``make synth``). Synthesis spends any time that a path has to spare
+on area, so every path of a build that meets the clock ends up close to
+zero slack, and the table shows which kinds of path are the first to miss.
 
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Register address into the read data of the     Registers        +3.7
-              register block (``paddr`` to ``prdata``)
-Large         Write-back stage into the change flag of the   LDPC decoder     +10.2
+Large         Candidate column of the read schedule into     LDPC decoder     +8.3
+              the read bypass of a posterior memory
+              (``u_ctrl.candidate_col`` to
+              ``u_pmem.bypass_data_q``)
+Small         Write-back stage into the change flag of the   LDPC decoder     +3.9
               variable nodes (``u_writeback.write_stage``
               to ``u_vnu.update_change``)
-Large         State of the candidate selection into its      Outer decoder    +17.7
-              check register (``u_select.state_q`` to
-              ``u_select.l1_check_q``)
-Small         Candidate index of the selection into its      Outer decoder    +41.3
-              check register (``u_select.conf_index_q`` to
-              ``u_select.k1_check_q``)
-Small         Write-back stage into the change flag of the   LDPC decoder     +41.7
-              variable nodes (``u_writeback.write_stage``
-              to ``u_vnu.update_change``)
-Small         Slot clock of an engine into the read          Detector         +45.7
-              position of its window buffer
-              (``u_slot.slot_clk`` to ``u_winbuf.rd_pos``
-              of engine 5)
 ============= ============================================== ================ ==========
+
+The estimate depends on the size of the whole design. With falling-edge
+input registers in the LDPC check memory (Azumaya-RDC Layout Results,
+Section 2.5) the large build grew by 111,417 cells and its latest path, from
+the scheduler's cancel tag into a window engine's sample memory, missed
+the clock by 15 ps, so that change was not kept.
 
 The worst netlist path of each unit is summarized in the following table
 (``make synth``), with the slack of the netlist timing. The ten worst
@@ -251,20 +247,16 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 3.7 ps to spare in the large
-                                                build and 41.3 ps in the small one by the
-                                                estimate (Section 3). It runs from ``paddr`` to
-                                                ``prdata`` of the register block in the large
-                                                build and from the candidate index of the outer
-                                                decoder's selection into its check register in
-                                                the small one. The register block was laid out
-                                                in both builds on the RTL before the scheduling
-                                                rework, so the large build's path has not been
-                                                timed after routing on the present RTL. The
-                                                outer decoder was laid out on the present RTL in
-                                                the large build, whose unit netlist the small
-                                                build's equals, with +587.9 ps of setup at WC
-                                                (Azumaya-RDC Layout Results, Section 2.2).
+Small margin of the estimate                    The latest path has 8.3 ps to spare in the large
+                                                build and 3.9 ps in the small one by the
+                                                estimate (Section 3), both in the LDPC decoder.
+                                                Both paths were timed after routing only by the
+                                                port budgets of the parts they cross, because
+                                                the LDPC decoder is laid out by its parts, and
+                                                the small build's LDPC parts were not laid out.
+                                                The estimate moves with the size of the whole
+                                                design, so a change elsewhere can take this
+                                                margin (Section 3).
 Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
                                                 (``make synth``). Section 4.1 lists the arrays
                                                 of an earlier listing of 34 with the assertion
