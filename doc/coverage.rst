@@ -142,7 +142,6 @@ azr_gf_log__Tz20                         6 / 9         66.7    4 / 4         100
 azr_gf_log__Tz7                          6 / 9         66.7    4 / 4         100.0
 azr_gf_pkg                               8 / 8         100.0   6 / 6         100.0
 azr_intake                               36 / 36       100.0   70 / 70       100.0
-azr_ldpc                                 4 / 4         100.0   28 / 28       100.0
 azr_ldpc_bch                             24 / 24       100.0   24 / 24       100.0
 azr_ldpc_cmem                            14 / 14       100.0   26 / 28       92.9
 azr_ldpc_cmem__S1_SB148                  14 / 14       100.0   26 / 28       92.9
@@ -153,9 +152,11 @@ azr_ldpc_ctrl__S1_BB6                    74 / 76       97.4    130 / 132     98.
 azr_ldpc_endpass\_                       22 / 22       100.0   70 / 76       92.1
 azr_ldpc_pmem                            93 / 93       100.0   71 / 72       98.6
 azr_ldpc_pmem__S1                        93 / 93       100.0   71 / 72       98.6
+azr_ldpc_ports__S1                       4 / 4         100.0   28 / 28       100.0
+azr_ldpc_ports__S2                       4 / 4         100.0   28 / 28       100.0
 azr_ldpc_preload\_                       8 / 8         100.0   20 / 20       100.0
-azr_ldpc_qstore                          8 / 8         100.0   12 / 12       100.0
-azr_ldpc_qstore__S1_D26                  8 / 8         100.0   12 / 12       100.0
+azr_ldpc_qstore_slice                    8 / 8         100.0   12 / 12       100.0
+azr_ldpc_qstore_slice__S1_D26            8 / 8         100.0   12 / 12       100.0
 azr_ldpc_runs\_                          44 / 44       100.0   80 / 88       90.9
 azr_ldpc_shift                           28 / 28       100.0   16 / 16       100.0
 azr_ldpc_vnu                             60 / 60       100.0   40 / 40       100.0
@@ -175,10 +176,10 @@ azr_output_beat                          38 / 38       100.0   20 / 20       100
 azr_output_llr\_                         12 / 12       100.0   12 / 12       100.0
 azr_ram_2p__We0                          2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D200_W100                    2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D20_W100                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D20_Wa00                     3 / 3         100.0   12 / 12       100.0
-azr_ram_sp__D20_Wc00                     2 / 2         100.0   8 / 8         100.0
+azr_ram_sp__D40_W100                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D40_Wa00                     3 / 3         100.0   12 / 12       100.0
-azr_ram_sp__D40_Wc00                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D81                          1 / 1         100.0   4 / 4         100.0
 azr_ram_sp__D8_W1100                     2 / 2         100.0   8 / 8         100.0
 azr_ram_sp__D91_W1c0                     1 / 1         100.0   4 / 4         100.0
