@@ -354,8 +354,11 @@ while jobs are held off.
 
 The ``random`` case (seed 7, eight sectors at 19.4 dB with backpressure on
 the output stream) was run on the present RTL with the synthesized netlists
-of the following table in place of their RTL (``make gls-top``, default
-units), and it passes. Every data beat and status beat of the eight
+of 20 units in place of their RTL (``make gls-top``, default units), and it
+passes (41,269 cycles, 879 s of wall clock, 4.5 GB). These are the units
+of the following table and the LDPC ports (``azr_ldpc_ports``). The table
+gives the figures of the run before the Q store was cut into slices and
+the port selection left ``azr_ldpc``, which were not counted again. Every data beat and status beat of the eight
 sectors is equal to the model. Sector 4 is retired for latency with its
 LDPC run unconverged (RSN 3), and the outer decoder delivers it as
 corrected (OUT 1, BCH 2) with the closed form, which stood in because no
@@ -375,7 +378,7 @@ same sector and summary lines, line for line.
 The cells are those that synthesis reports for one instance of the unit,
 with the macros among them, and the synthesis times are those of
 ``make equiv`` (Section 2.1). All instances of a unit run on one netlist,
-so 3.43 million cells stand in for RTL. Every unit of the detector and of
+so 3.43 million cells stood in for RTL in that run. Every unit of the detector and of
 the LDPC decoder is a netlist, and ``azr_detector`` and ``azr_ldpc`` keep
 only their instances and wiring.
 

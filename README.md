@@ -167,7 +167,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Layout, small build: intake, output, registers, scheduler, window engine, detector dispatch, outer decoder and the four array units of the sector buffer | every net routed, 0 router DRC violations, no negative slack (worst hold +10.0 ps at BC) | no negative slack | `make pnr-<unit> PNR_BUILD=small` |
 | Equivalence of unit netlists to their RTL | synthesized, large build: all 25 unit netlists proved equal on the present RTL, the LMS, the LDPC ports, the Q store and its slice and the whole sector buffer among them; routed: every unit that passes its layout, 21 in the large build and 11 in the small build, on the present RTL | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 20 large-build units that have a control output and in the routed netlists of 19 large-build and 11 small-build units, on the present RTL | all known | `make gls-reset`, `make gls-reset-routed` |
-| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 19 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them (3.43 million cells), with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
+| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 20 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them, with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
 | Mutants | 67 killed, 1 proved equivalent, 3 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
