@@ -419,9 +419,9 @@ the clock port, and every path from a port pays this insertion delay as
 hold (Section 1.4). At the end of global routing, hold repair had stopped
 with misses of up to 734 ps at WC on paths from the read ports, removal
 from ``rst_n`` missed by 572 ps, and setup missed by 42 ps on a path from
-the detector's write port to a Le_det macro. The flow repairs no timing
-after global routing, so a full layout would fail its report check, and
-the whole buffer was not laid out further.
+the detector's write port to a Le_det macro. The flow then had no repair
+after global routing (Section 1.5), so a full layout would have failed its
+report check, and the whole buffer was not laid out further.
 
 The four array units were laid out instead, each by its own
 ``make pnr-<unit> NUM_CORES=2``, and their cores are 190 um to 535 um on a
