@@ -72,16 +72,21 @@ ifeq ($(AZR_UNIT),azr_ldpc_endpass)
 export CORE_UTILIZATION = 19
 endif
 
-# The pins of the variable nodes go on two layers each way, one track
-# apart, so that their 21,531 port bits fit on a die of 277 um. On one layer
-# each way at the default spacing they needed a die of 772 um, whose clock
-# tree delayed every register by about 700 ps, more than hold repair could
-# make up on the paths from the inputs.
+# Units whose port bits would need a die several hundred micrometres wide at
+# the default pin spacing put their pins on two layers each way, one track
+# apart. The large die's clock tree delayed every register by about 700 ps
+# in the variable nodes, more than hold repair could make up on the paths
+# from the inputs.
+AZR_DENSE_PIN_UNITS := azr_ldpc_vnu azr_ldpc_ports
+ifneq ($(filter $(AZR_DENSE_PIN_UNITS),$(AZR_UNIT)),)
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
+# The 21,531 port bits of the variable nodes fit on a die of 277 um.
 ifeq ($(AZR_UNIT),azr_ldpc_vnu)
 export CORE_UTILIZATION     = 20
-export IO_PLACER_H          = M4 M6
-export IO_PLACER_V          = M5 M7
-export PLACE_PINS_ARGS      = -min_distance 1 -min_distance_in_tracks
 
 # The clock tree is built of the strong buffers alone, with up to 64
 # registers a leaf, which takes two levels off the tree and about 5,000
@@ -97,15 +102,10 @@ ifeq ($(AZR_UNIT),azr_ldpc_preload)
 export CORE_UTILIZATION = 1.5
 endif
 
-# The LDPC port selection has 25,840 port bits on 1,290 um^2 of cells. At
-# the default pin spacing on one layer each way they would need a die of
-# about 700 um a side, so its pins go on two layers each way, one track
-# apart, on a die of about 300 um.
+# The 25,840 port bits of the LDPC port selection, on 1,290 um^2 of cells,
+# fit on a die of about 300 um.
 ifeq ($(AZR_UNIT),azr_ldpc_ports)
 export CORE_UTILIZATION = 1.4
-export IO_PLACER_H      = M4 M6
-export IO_PLACER_V      = M5 M7
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
 # The detector's dispatch takes the Le_det writes of every engine, 12,207
