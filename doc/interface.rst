@@ -471,12 +471,18 @@ its unsatisfied count is at most ``CHECK_LIMIT``, or every one of its
 positions is supported and its unsatisfied count is at most SUPPORT_LIMIT
 (24).
 
-A check of a set is explained by parity when an LDPC parity position
-(33,024 to 37,119) on that check has at least one other of its four checks
-in the same set. The closed-form candidate is explained when every check
-that d with its positions flipped leaves unsatisfied is explained by parity
-in the set of those checks. An empty set of left checks is explained. An
-explained closed form passes the LDPC test.
+The left set R of the closed-form candidate is the set of checks that d
+with its positions flipped leaves unsatisfied. The explanation takes R
+through three passes over the 16 parity block columns, each pass in the
+order 129, 136, 142, 130, 137, 133, 140, 143, 131, 139, 135, 144, 132,
+141, 134, 138 (no two neighbours in this order, the last and the first
+included, have a block row in common). At each block column, every parity
+position of the column with at least two of its four checks in R is
+flipped: its four checks are toggled in R. Positions of one block column
+share no check, so they are flipped together, and the next block column
+sees R after those flips. The closed-form candidate is explained when R is
+empty after the three passes. An empty left set is explained. An explained
+closed form passes the LDPC test.
 
 An explained closed form is applied whatever its rank. Otherwise, in rank
 order, the first candidate that passes the LDPC test is applied. When none
@@ -490,18 +496,30 @@ The closed form is the only pattern of weight two or less with the word's
 syndromes. Wrong LDPC parity bits are not covered by the BCH code and keep
 their checks unsatisfied whatever candidate is applied, so the closed form
 does not need the LDPC test, and it is applied however many parity bits are
-wrong unless it is not explained and a trial passes the test. A right
-closed form leaves exactly the checks of the wrong parity bits, and each of
-them lies on a wrong parity bit with further checks left, unless other
-wrong parity bits share three of that bit's four checks. It is therefore
-explained, and a trial whose positions are supported only by the checks of
-wrong parity bits cannot displace it. A wrong closed form of a
-weight-three pattern leaves the checks of the wrong information bits, which
-are not explained, and it is set aside when the right trial passes the
-test, even when the closed form ranks first. An unconverged sector with many wrong
-information bits, in which no trial passes, is delivered with OUT 1 when
-its syndromes happen to be those of an in-range pattern of weight two or
-less.
+wrong unless it is not explained and a trial passes the test.
+
+A right closed form leaves exactly the checks of the wrong parity bits. A
+wrong parity bit with two or more of its checks in R is flipped when the
+explanation reaches its block column, and its flip puts back into R the
+checks that it shares with other wrong bits, so a wrong bit whose checks are
+cancelled by further wrong bits is flipped in a later column or pass. When R
+ends empty, it is exactly the set of checks of the parity positions flipped
+an odd number of times, so the closed form and those positions account for
+every unsatisfied check, and a trial whose positions are supported only by
+the checks of wrong parity bits cannot displace it. Three passes do not
+empty R for every arrangement of wrong parity bits, and a right closed form
+that stays unexplained can still be displaced by a trial that passes the
+test. A flip never enlarges R, and a block column flips at most half of R,
+so the passes flip at most 24 \|R\| positions.
+
+A wrong closed form of a weight-three pattern also leaves the checks of the
+wrong information bits. The passes empty such an R only when the five wrong
+information bits, the wrong parity bits and the flipped positions together
+form an LDPC codeword. Short of such a codeword the closed form is not
+explained, and it is set aside when the right trial passes the test, even
+when it ranks first. An unconverged sector with many wrong information bits,
+in which no trial passes, is delivered with OUT 1 when its syndromes happen
+to be those of an in-range pattern of weight two or less.
 
 5.8 Erasure detection
 ---------------------

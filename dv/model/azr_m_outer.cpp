@@ -5,6 +5,7 @@
 #include "azr_m_outer.h"
 
 #include <algorithm>
+#include <cstdint>
 #include <cstdlib>
 #include <iterator>
 #include <vector>
@@ -129,21 +130,45 @@ const std::vector<int> &ldpc_parity_on_check(int check) {
 }
 
 bool parity_explained(const std::vector<int> &set) {
+  static const bool order_checked = [] {
+    for (int j = 0; j < 16; ++j) {
+      const int a = kExplainOrder[j];
+      const int b = kExplainOrder[(j + 1) % 16];
+      for (int k = 0; k < 4; ++k)
+        for (int m = 0; m < 4; ++m)
+          if (azr_ldpc_col_layers[a][k] == azr_ldpc_col_layers[b][m]) fail("explanation order: neighbours share a row");
+    }
+    return true;
+  }();
+  (void)order_checked;
+  std::vector<uint8_t> left(kZ * AZR_LDPC_NUM_LAYERS, 0);
+  int size = 0;
   for (const int check : set) {
-    bool explained = false;
-    for (const int v : ldpc_parity_on_check(check)) {
-      int checks[4];
-      ldpc_position_checks(v, checks);
-      int in_set = 0;
-      for (int k = 0; k < 4; ++k) in_set += std::binary_search(set.begin(), set.end(), checks[k]);
-      if (in_set >= 2) {
-        explained = true;
-        break;
+    left[check] ^= 1;
+    size += left[check] ? 1 : -1;
+  }
+  for (int pass = 0; pass < kExplainPasses && size > 0; ++pass) {
+    for (const int block : kExplainOrder) {
+      // Positions of one block column share no check
+      std::vector<int> flips;
+      for (int v = kZ * block; v < kZ * (block + 1); ++v) {
+        int checks[4];
+        ldpc_position_checks(v, checks);
+        int in_set = 0;
+        for (int k = 0; k < 4; ++k) in_set += left[checks[k]];
+        if (in_set >= 2) flips.push_back(v);
+      }
+      for (const int v : flips) {
+        int checks[4];
+        ldpc_position_checks(v, checks);
+        for (int k = 0; k < 4; ++k) {
+          left[checks[k]] ^= 1;
+          size += left[checks[k]] ? 1 : -1;
+        }
       }
     }
-    if (!explained) return false;
   }
-  return true;
+  return size == 0;
 }
 
 namespace {

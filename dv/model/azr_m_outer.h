@@ -14,6 +14,11 @@ constexpr int kNoPos         = -1;
 constexpr int kPairTrial     = -1;   // source of the pair, empty and single candidates
 constexpr int kSupportLimit  = 24;   // unsatisfied checks up to which support admits a trial
 constexpr int kSupportChecks = 3;    // checks in U that support a position
+constexpr int kExplainPasses = 3;    // passes of the explanation over the parity block columns
+
+// Parity block columns in the explanation's order, no two consecutive ones
+// (the last and the first included) in a common block row
+constexpr int kExplainOrder[16] = {129, 136, 142, 130, 137, 133, 140, 143, 131, 139, 135, 144, 132, 141, 134, 138};
 
 // ============================================================================
 // GF(2^16) beyond gf_mul
@@ -44,7 +49,7 @@ struct OuterCandidate {
   int  unsatisfied    = 0;        // LDPC checks left in the corrected word
   bool syndromes_zero = false;    // s1 and s3 of the corrected word are zero
   bool supported      = false;    // every position has kSupportChecks checks in U
-  bool explained      = false;    // closed form whose left checks are all explained by parity
+  bool explained      = false;    // closed form whose left checks the explanation empties
   bool checked        = false;    // syndromes zero, and within the limit, supported within
                                   // kSupportLimit, or an explained closed form
   bool accepted       = false;    // checked, or the closed form when no candidate is checked
@@ -58,22 +63,23 @@ struct OuterResult {
   int  dropped     = 0;        // candidates dropped by the range, repeat and zero rules
   int  bch         = 0;        // 1 syndrome zero, 2 corrected, 3 uncorrectable
   bool standin     = false;    // closed form applied without passing the LDPC test
-  bool explained   = false;    // closed form applied ahead of the trials, explained by parity
+  bool explained   = false;    // closed form applied ahead of the trials, explained
   int  count       = 0;        // positions applied
   int  pos[3]      = {kNoPos, kNoPos, kNoPos};   // ascending
   std::vector<OuterCandidate> ranked;             // surviving candidates in rank order
 };
 
 // Decodes an unconverged sector from its kN reported LLRs. A closed form
-// whose left checks are all explained by parity is applied ahead of every
+// whose left checks the explanation empties is applied ahead of every
 // trial. Otherwise the first ranked candidate that zeroes both syndromes and
 // either leaves at most check_limit unsatisfied checks, or has all its
 // positions supported and leaves at most kSupportLimit, is applied. When
 // there is none, the closed form is applied.
 void outer_decode(const int *llr, int bias, int check_limit, OuterResult &out);
 
-// Whether every check of an ascending set lies on an LDPC parity position
-// that has at least one other of its four checks in the set
+// Whether the explanation of Section 5.7 empties a set of checks: passes
+// over the parity block columns that flip every parity position with two or
+// more of its four checks in the set
 bool parity_explained(const std::vector<int> &set);
 
 // Unsatisfied LDPC checks of a kN-bit word, ascending check indices
