@@ -657,11 +657,12 @@ Select             azr_outer_select       Reads of \|r\| at the roots, look-up o
                                           unsatisfied checks after the flips, support of
                                           each position, syndromes of the flipped
                                           positions, least (score, entry)
-Explanation        azr_outer_explain      Checks R left by the closed form, one parity
-                                          block column per clock: four rows of R rotated
-                                          into position order, parity positions with two
-                                          checks in R, their checks cleared from the
-                                          pending set, and a reduction of that set
+Explanation        azr_outer_explain      Checks R left by the closed form in 4,096 flops,
+                                          three passes of one parity block column per
+                                          clock: four rows of R rotated into position
+                                          order, parity positions with two checks in R
+                                          flipped, the rows written back, and a reduction
+                                          of R
 ================== ====================== ===================================================
 
 Every word of column c adds to U, for each circulant (r, s) of the column,
@@ -683,27 +684,34 @@ closed form retires first, so when its syndromes match but it does not
 pass, it is held as a stand-in and the first passing trial replaces it
 whatever their scores.
 
-The explanation scan (``azr_outer_explain``) decides whether the closed
-form is explained by parity, as defined in the Azumaya-RDC Interface
-Specification, Section 5.7. It starts in the clock after the closed form is
-collected. The set R of checks left by the closed form (U with the checks of
-its positions flipped) is never stored. Each of the four rows of a parity
-block column (129 to 144) is taken from U through a 16-to-1 multiplexer, and
-the closed form's check in that row, if any, is flipped by a decoder per
-position. The rows are rotated by their circulant shifts so that lane j
-holds the check of position j, and a position is marked when at least two
-of its four checks are in R. The marks are rotated back into each row and
-clear those checks from a pending set of 4,096 flops. A row of the pending
-set is loaded from R when the scan first reaches it, and every block row
-has at least one parity circulant. The 16 columns take 16 clocks through a
-four-stage pipeline, and the pending set is reduced to 64 chunk flags and
-then to the result, so the result is ready 23 clocks after the closed form
-is collected. The score phase cannot end sooner than 69 clocks after that
-clock, so the scan adds no clock to the outer decoding. The confirmation
-still waits for a result that is not ready, and the assertion
-``a_explain_ahead`` checks in simulation that it never has to. An explained
-closed form passes the LDPC test and settles the choice, and no trial that
-retires after it replaces it.
+The explanation scan (``azr_outer_explain``) decides whether the closed form
+is explained, as defined in the Azumaya-RDC Interface Specification, Section
+5.7. It starts in the clock after the closed form is collected and runs the
+three passes as 48 steps, one parity block column per clock in the order
+``EXPLAIN_ORDER`` of ``azr_outer_pkg``. The left set R is held in 4,096
+flops, one row of 256 checks per block row. A row is taken from U, with the
+closed form's check in it flipped by a decoder per position, the first time
+a step reaches it, and from the held set after that. Every block row has a
+parity circulant, so the first pass takes every row.
+
+Each step has two stages. The first reads the column's four rows through
+16-to-1 multiplexers and rotates them by their circulant shifts, so that
+lane j holds the check of position j. The second marks the positions with at
+least two of their four checks in R, flips those lanes in all four rows,
+rotates the rows back and writes them to the held set. The write of one step
+and the read of the next fall in the same clock. Neighbours in
+``EXPLAIN_ORDER`` have no block row in common, so the read never needs the
+write, and every step sees R after the flips of the one before, as the
+specification requires. The package order is checked at elaboration, and the
+assertion ``a_read_write_apart`` checks the rows in simulation.
+
+The held set is reduced to 64 chunk flags and then to the result, so the
+result is ready 54 clocks after the closed form is collected. The score
+phase cannot end sooner than 69 clocks after that clock, so the scan adds no
+clock to the outer decoding. The confirmation still waits for a result that
+is not ready, and the assertion ``a_explain_ahead`` checks in simulation
+that it never has to. An explained closed form passes the LDPC test and
+settles the choice, and no trial that retires after it replaces it.
 
 The read pass uses the syndrome unit of the LDPC end pass
 (``azr_ldpc_bch``), which adds the coset syndromes ``BCH_COSET_S1`` and

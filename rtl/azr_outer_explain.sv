@@ -20,13 +20,14 @@ module azr_outer_explain
     output logic             explained
 );
 
-  localparam int PARITY_COLS = BLOCK_COLS - INFO_COLS;
-  localparam int PCOL_W = $clog2(PARITY_COLS);
   localparam int CIRCS = 4;
   localparam int ROOTS = 2;
   localparam int LANE_W = $clog2(Z);
   localparam int CHUNK = 64;
   localparam int CHUNKS = CHECKS / CHUNK;
+  localparam int STEPS = EXPLAIN_PASSES * EXPLAIN_COLS;
+  localparam int STEP_W = $clog2(STEPS);
+  localparam int ORDER_W = $clog2(EXPLAIN_COLS);
 
   typedef logic [Z-1:0] row_bits_t;
   typedef logic [LANE_W-1:0] lane_t;
@@ -51,6 +52,29 @@ module azr_outer_explain
     end
     return result;
   endfunction
+
+  function automatic logic [COL_W-1:0] order_col(logic [ORDER_W-1:0] index);
+    return COL_W'(EXPLAIN_ORDER[index]);
+  endfunction
+
+  // Neighbours in the order share no block row
+  function automatic bit order_apart();
+    for (int j = 0; j < EXPLAIN_COLS; j++) begin
+      for (int a = 0; a < CIRCS; a++) begin
+        for (int b = 0; b < CIRCS; b++) begin
+          if (azr_ldpc_code_pkg::COL_LAYERS[EXPLAIN_ORDER[j]][a]
+              == azr_ldpc_code_pkg::COL_LAYERS[EXPLAIN_ORDER[(j+1)%EXPLAIN_COLS]][b]) begin
+            return 1'b0;
+          end
+        end
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  if (!order_apart()) begin : g_order_check
+    $error("azr_outer_explain: neighbours in EXPLAIN_ORDER share a block row");
+  end
 
   // ==========================================================================
   // Checks of the closed form
@@ -100,25 +124,31 @@ module azr_outer_explain
   end
 
   // ==========================================================================
-  // Parity column in hand
+  // Step in hand
   // ==========================================================================
 
-  logic              run_q;
-  logic [PCOL_W-1:0] col_q;
+  // Three passes of the 16 parity block columns in EXPLAIN_ORDER
+  logic               run_q;
+  logic [ STEP_W-1:0] step_q;
+  logic [ORDER_W-1:0] order_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      run_q <= 1'b0;
-      col_q <= '0;
+      run_q   <= 1'b0;
+      step_q  <= '0;
+      order_q <= '0;
     end else if (start || abort) begin
-      run_q <= 1'b0;
-      col_q <= '0;
+      run_q   <= 1'b0;
+      step_q  <= '0;
+      order_q <= '0;
     end else if (take_valid_q) begin
-      run_q <= 1'b1;
-      col_q <= '0;
+      run_q   <= 1'b1;
+      step_q  <= '0;
+      order_q <= '0;
     end else if (run_q) begin
-      run_q <= (int'(col_q) != PARITY_COLS - 1);
-      col_q <= col_q + 1'b1;
+      run_q   <= (int'(step_q) != STEPS - 1);
+      step_q  <= step_q + 1'b1;
+      order_q <= order_q + 1'b1;
     end
   end
 
@@ -140,13 +170,13 @@ module azr_outer_explain
       pick_last_q  <= 1'b0;
     end else begin
       pick_valid_q <= run_q;
-      pick_last_q  <= run_q && (int'(col_q) == PARITY_COLS - 1);
+      pick_last_q  <= run_q && (int'(step_q) == STEPS - 1);
     end
   end
 
   always_ff @(posedge clk) begin
     logic [COL_W-1:0] col;
-    col = COL_W'(INFO_COLS) + COL_W'(col_q);
+    col = order_col(order_q);
     for (int t = 0; t < CIRCS; t++) begin
       row_t row;
       row = circ_row(col, 2'(t));
@@ -170,122 +200,89 @@ module azr_outer_explain
   end
 
   // ==========================================================================
-  // Left checks of the column's rows
+  // Rows of R in position order
   // ==========================================================================
 
-  // R is U with the closed form's checks flipped. A check shared by both
-  // positions is flipped twice and stays as it is in U.
-  logic                  left_valid_q;
-  logic                  left_last_q;
-  row_t      [CIRCS-1:0] left_row_q;
-  lane_t     [CIRCS-1:0] left_shift_q;
-  row_bits_t [CIRCS-1:0] left_q;
+  // R is held row by row from the first visit on. Before it, a row is U
+  // with the closed form's checks flipped; a check shared by both positions
+  // is flipped twice and stays as it is in U. Every block row has a parity
+  // circulant, so the first pass visits them all.
+  check_set_t                  set_q;
+  logic       [BLOCK_ROWS-1:0] held_q;
+
+  logic                        lanes_valid_q;
+  logic                        lanes_last_q;
+  row_t       [     CIRCS-1:0] lanes_row_q;
+  lane_t      [     CIRCS-1:0] lanes_shift_q;
+  row_bits_t  [     CIRCS-1:0] lanes_q;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      left_valid_q <= 1'b0;
-      left_last_q  <= 1'b0;
+      lanes_valid_q <= 1'b0;
+      lanes_last_q  <= 1'b0;
     end else if (start || abort) begin
-      left_valid_q <= 1'b0;
-      left_last_q  <= 1'b0;
+      lanes_valid_q <= 1'b0;
+      lanes_last_q  <= 1'b0;
     end else begin
-      left_valid_q <= pick_valid_q;
-      left_last_q  <= pick_valid_q && pick_last_q;
+      lanes_valid_q <= pick_valid_q;
+      lanes_last_q  <= pick_valid_q && pick_last_q;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int t = 0; t < CIRCS; t++) begin
       row_bits_t bits;
-      bits = u_set[pick_row_q[t]];
-      for (int p = 0; p < ROOTS; p++) begin
-        bits = bits ^ (row_bits_t'(pick_flip_q[t][p]) << pick_lane_q[t][p]);
+      if (held_q[pick_row_q[t]]) begin
+        bits = set_q[pick_row_q[t]];
+      end else begin
+        bits = u_set[pick_row_q[t]];
+        for (int p = 0; p < ROOTS; p++) begin
+          bits = bits ^ (row_bits_t'(pick_flip_q[t][p]) << pick_lane_q[t][p]);
+        end
       end
-      left_q[t] <= bits;
+      lanes_q[t] <= rotate_up(bits, pick_shift_q[t]);
     end
-    left_row_q   <= pick_row_q;
-    left_shift_q <= pick_shift_q;
+    lanes_row_q   <= pick_row_q;
+    lanes_shift_q <= pick_shift_q;
   end
 
   // ==========================================================================
-  // Parity positions with two checks left
+  // Flips of the column's parity positions
   // ==========================================================================
 
-  logic                  mark_valid_q;
-  logic                  mark_last_q;
-  row_t      [CIRCS-1:0] mark_row_q;
-  lane_t     [CIRCS-1:0] mark_shift_q;
-  row_bits_t             mark_q;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mark_valid_q <= 1'b0;
-      mark_last_q  <= 1'b0;
-    end else if (start || abort) begin
-      mark_valid_q <= 1'b0;
-      mark_last_q  <= 1'b0;
-    end else begin
-      mark_valid_q <= left_valid_q;
-      mark_last_q  <= left_valid_q && left_last_q;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    row_bits_t [CIRCS-1:0] lanes;
-    for (int t = 0; t < CIRCS; t++) begin
-      lanes[t] = rotate_up(left_q[t], left_shift_q[t]);
-    end
-    mark_q <= (lanes[0] & (lanes[1] | lanes[2] | lanes[3])) | (lanes[1] & (lanes[2] | lanes[3]))
-        | (lanes[2] & lanes[3]);
-    mark_row_q <= left_row_q;
-    mark_shift_q <= left_shift_q;
-  end
-
-  // ==========================================================================
-  // Checks left and not yet explained
-  // ==========================================================================
-
-  // A row is loaded from R the first time a parity column reaches it. Marks
-  // of earlier columns only clear rows that those columns loaded, so a row
-  // is never loaded and cleared in one clock.
-  check_set_t                  pend_q;
-  logic       [BLOCK_ROWS-1:0] loaded_q;
-  logic       [BLOCK_ROWS-1:0] load_row;
-  row_bits_t  [BLOCK_ROWS-1:0] load_bits;
-  logic       [BLOCK_ROWS-1:0] clear_row;
-  row_bits_t  [BLOCK_ROWS-1:0] clear_bits;
+  // A position with two or more of its four checks in R is flipped, and the
+  // rows are written back. The next column's reads in the same clock are of
+  // other rows.
+  row_bits_t                  flip;
+  logic      [BLOCK_ROWS-1:0] write_row;
+  row_bits_t [BLOCK_ROWS-1:0] write_bits;
 
   always_comb begin
-    load_row   = '0;
-    load_bits  = '0;
-    clear_row  = '0;
-    clear_bits = '0;
+    flip = (lanes_q[0] & (lanes_q[1] | lanes_q[2] | lanes_q[3]))
+        | (lanes_q[1] & (lanes_q[2] | lanes_q[3])) | (lanes_q[2] & lanes_q[3]);
+    write_row = '0;
+    write_bits = '0;
     for (int t = 0; t < CIRCS; t++) begin
-      if (left_valid_q && !loaded_q[left_row_q[t]]) begin
-        load_row[left_row_q[t]]  = 1'b1;
-        load_bits[left_row_q[t]] = left_q[t];
-      end
-      if (mark_valid_q) begin
-        clear_row[mark_row_q[t]]  = 1'b1;
-        clear_bits[mark_row_q[t]] = rotate_down(mark_q, mark_shift_q[t]);
+      if (lanes_valid_q) begin
+        write_row[lanes_row_q[t]]  = 1'b1;
+        write_bits[lanes_row_q[t]] = rotate_down(lanes_q[t] ^ flip, lanes_shift_q[t]);
       end
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loaded_q <= '0;
+      held_q <= '0;
     end else if (start || abort || closed_valid) begin
-      loaded_q <= '0;
+      held_q <= '0;
     end else begin
-      loaded_q <= loaded_q | load_row;
+      held_q <= held_q | write_row;
     end
   end
 
   always_ff @(posedge clk) begin
     for (int r = 0; r < BLOCK_ROWS; r++) begin
-      if (load_row[r]) pend_q[r] <= load_bits[r];
-      else if (clear_row[r]) pend_q[r] <= pend_q[r] & ~clear_bits[r];
+      if (write_row[r]) set_q[r] <= write_bits[r];
     end
   end
 
@@ -293,37 +290,37 @@ module azr_outer_explain
   // Result
   // ==========================================================================
 
-  // The set is reduced to 64 chunk flags in the clock after its last write,
-  // and the flags to the result in the next.
-  logic [CHECKS-1:0] pend_flat;
+  // R is reduced to 64 chunk flags in the clock after its last write, and
+  // the flags to the result in the next.
+  logic [CHECKS-1:0] set_flat;
   logic [CHUNKS-1:0] chunk_left_q;
-  logic              pend_final_q;
+  logic              set_final_q;
   logic              chunk_final_q;
   logic              ready_q;
   logic              explained_q;
 
-  assign pend_flat = pend_q;
+  assign set_flat = set_q;
 
   always_ff @(posedge clk) begin
     for (int c = 0; c < CHUNKS; c++) begin
-      chunk_left_q[c] <= |pend_flat[c*CHUNK+:CHUNK];
+      chunk_left_q[c] <= |set_flat[c*CHUNK+:CHUNK];
     end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_final_q  <= 1'b0;
+      set_final_q   <= 1'b0;
       chunk_final_q <= 1'b0;
       ready_q       <= 1'b0;
       explained_q   <= 1'b0;
     end else if (start || abort || closed_valid) begin
-      pend_final_q  <= 1'b0;
+      set_final_q   <= 1'b0;
       chunk_final_q <= 1'b0;
       ready_q       <= 1'b0;
       explained_q   <= 1'b0;
     end else begin
-      pend_final_q  <= mark_valid_q && mark_last_q;
-      chunk_final_q <= pend_final_q;
+      set_final_q   <= lanes_valid_q && lanes_last_q;
+      chunk_final_q <= set_final_q;
       if (chunk_final_q) begin
         ready_q     <= 1'b1;
         explained_q <= (chunk_left_q == '0);
@@ -341,44 +338,45 @@ module azr_outer_explain
 `ifndef SYNTHESIS
   // Kept out of coverage, because these are checks and not design
   // verilator coverage_off
-  // Check by check from the definition, on U and the positions themselves
+  // Passes over check indices from the definition, on U and the positions
   function automatic logic reference_explained(check_set_t u, logic [ROOTS-1:0] on,
                                                pos_t [ROOTS-1:0] pos);
-    check_set_t left;
+    logic [CHECKS-1:0] left;
     left = u;
     for (int p = 0; p < ROOTS; p++) begin
       if (on[p]) begin
         for (int k = 0; k < CIRCS; k++) begin
           logic [COL_W-1:0] col;
           col = pos[p][POS_W-1-:COL_W];
-          left[circ_row(col, 2'(k))][lane_t'(pos[p][LANE_W-1:0]-circ_shift(col, 2'(k)))] ^= 1'b1;
+          left[Z*azr_ldpc_code_pkg::COL_LAYERS[col][k]
+              + (int'(pos[p][LANE_W-1:0]) - azr_ldpc_code_pkg::CIRC_SHIFT[azr_ldpc_code_pkg::COL_CIRC[col][k]]
+              + Z) % Z] ^= 1'b1;
         end
       end
     end
-    for (int r = 0; r < BLOCK_ROWS; r++) begin
-      for (int i = 0; i < Z; i++) begin
-        logic found;
-        if (!left[r][i]) continue;
-        found = 1'b0;
-        for (int b = INFO_COLS; b < BLOCK_COLS; b++) begin
-          for (int t = 0; t < CIRCS; t++) begin
-            if (int'(circ_row(COL_W'(b), 2'(t))) == r) begin
-              lane_t lane;
-              int    count;
-              lane  = lane_t'(i) + circ_shift(COL_W'(b), 2'(t));
-              count = 0;
-              for (int k = 0; k < CIRCS; k++) begin
-                count += int
-                    '(left[circ_row(COL_W'(b), 2'(k))][lane_t'(lane-circ_shift(COL_W'(b), 2'(k)))]);
-              end
-              if (count >= 2) found = 1'b1;
-            end
+    for (int pass = 0; pass < EXPLAIN_PASSES; pass++) begin
+      for (int j = 0; j < EXPLAIN_COLS; j++) begin
+        logic [ COL_W-1:0] col;
+        logic [CHECKS-1:0] toggles;
+        col = order_col(ORDER_W'(j));
+        toggles = '0;
+        for (int i = 0; i < Z; i++) begin
+          int checks[CIRCS];
+          int count;
+          count = 0;
+          for (int k = 0; k < CIRCS; k++) begin
+            checks[k] = Z * azr_ldpc_code_pkg::COL_LAYERS[col][k]
+                + (i - azr_ldpc_code_pkg::CIRC_SHIFT[azr_ldpc_code_pkg::COL_CIRC[col][k]] + Z) % Z;
+            count += int'(left[checks[k]]);
+          end
+          if (count >= 2) begin
+            for (int k = 0; k < CIRCS; k++) toggles[checks[k]] = 1'b1;
           end
         end
-        if (!found) return 1'b0;
+        left = left ^ toggles;
       end
     end
-    return 1'b1;
+    return left == '0;
   endfunction
 
   logic [ROOTS-1:0] check_on_q;
@@ -399,7 +397,7 @@ module azr_outer_explain
   assert property (@(posedge clk) disable iff (!rst_n) ready && !$past(
       ready
   ) |-> explained == reference_q)
-  else $error("azr_outer_explain: result differs from the check-by-check reference");
+  else $error("azr_outer_explain: result differs from the reference passes");
 
   // The code tables of circ_row and circ_shift have BLOCK_COLS columns, fewer
   // than a column field can name.
@@ -411,18 +409,23 @@ module azr_outer_explain
 
   a_closed_once :
   assert property (@(posedge clk) disable iff (!rst_n)
-      closed_valid |-> !take_valid_q && !run_q && !pick_valid_q && !left_valid_q && !mark_valid_q)
+      closed_valid |-> !take_valid_q && !run_q && !pick_valid_q && !lanes_valid_q)
   else $error("azr_outer_explain: closed form while a scan runs");
 
   a_scan_advance :
   assert property (@(posedge clk) disable iff (!rst_n)
       run_q && !start && !abort |=> pick_valid_q
-      && (run_q ? (col_q == $past(
-      col_q
+      && (run_q ? (step_q == $past(
+      step_q
   ) + 1'b1) : (int'($past(
-      col_q
-  )) == PARITY_COLS - 1)))
-  else $error("azr_outer_explain: scan skipped or repeated a column");
+      step_q
+  )) == STEPS - 1)))
+  else $error("azr_outer_explain: scan skipped or repeated a step");
+
+  a_order_step :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      run_q |-> int'(order_q) == int'(step_q) % EXPLAIN_COLS)
+  else $error("azr_outer_explain: column index out of step with the pass");
 
   a_scan_tail :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -436,12 +439,16 @@ module azr_outer_explain
       && (pick_row_q[1] != pick_row_q[3]) && (pick_row_q[2] != pick_row_q[3]))
   else $error("azr_outer_explain: two circulants of a parity column in one row");
 
-  a_load_clear_apart :
-  assert property (@(posedge clk) disable iff (!rst_n) (load_row & clear_row) == '0)
-  else $error("azr_outer_explain: row loaded and cleared in one clock");
+  // The read of a row never meets its write-back
+  a_read_write_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      pick_valid_q && lanes_valid_q |-> (write_row & (
+      (BLOCK_ROWS'(1) << pick_row_q[0]) | (BLOCK_ROWS'(1) << pick_row_q[1])
+      | (BLOCK_ROWS'(1) << pick_row_q[2]) | (BLOCK_ROWS'(1) << pick_row_q[3]))) == '0)
+  else $error("azr_outer_explain: a row read in the clock of its write-back");
 
-  a_rows_loaded :
-  assert property (@(posedge clk) disable iff (!rst_n) pend_final_q |-> loaded_q == '1)
+  a_rows_held :
+  assert property (@(posedge clk) disable iff (!rst_n) set_final_q |-> held_q == '1)
   else $error("azr_outer_explain: a block row holds no parity circulant");
 
   a_set_stable :
@@ -453,6 +460,11 @@ module azr_outer_explain
 
   c_not_explained :
   cover property (@(posedge clk) disable iff (!rst_n) ready && !$past(ready) && !explained);
+
+  // A flip in a later pass, where the first pass left a wrong bit behind
+  c_later_pass_flip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      lanes_valid_q && (held_q == '1) && (flip != '0) && (int'(step_q) > EXPLAIN_COLS + 2));
   // verilator coverage_on
 `endif
 

@@ -24,6 +24,30 @@ package azr_outer_pkg;
   localparam int SIDE_W = 12;
   localparam int LAST_POS = K_BITS - 1;  // 33,023
 
+  // Parity block columns in the order of the explanation passes. Neighbours,
+  // the last and the first included, have no block row in common, so a
+  // column's write-back never meets the next column's reads.
+  localparam int EXPLAIN_COLS = 16;
+  localparam int EXPLAIN_PASSES = 3;
+  localparam int EXPLAIN_ORDER[EXPLAIN_COLS] = '{
+      129,
+      136,
+      142,
+      130,
+      137,
+      133,
+      140,
+      143,
+      131,
+      139,
+      135,
+      144,
+      132,
+      141,
+      134,
+      138
+  };
+
   typedef logic [MAG_W-1:0] mag_t;
   typedef logic [CHECK_W-1:0] check_t;
   typedef logic [POS_W-1:0] pos_t;
