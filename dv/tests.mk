@@ -152,10 +152,10 @@ TOP_CASES_large := smoke random scales adapt_cut reset_mid truncation outer hard
                    stop_hard first_pass_stop overrun_victim overrun_waiting overrun_later overrun_run overrun_first \
                    overrun_new overrun_outer dr22_ready dr22_stall interleave line_rate_pair dr21 dr21_gap yield \
                    erased_cut array_run lms_victim overrun_erased shared_checks parity_bits pair_first \
-                   closed_pair stop_drain
+                   closed_pair stop_drain parity_chain
 TOP_CASES_small := small_smoke small_random small_scales small_hard_easy small_adapt small_line_rate small_wrong_cw \
                    small_overrun small_yield small_erased_cut small_lms_victim small_shared_checks \
-                   small_parity_bits small_pair_first small_closed_pair small_stop_drain
+                   small_parity_bits small_pair_first small_closed_pair small_stop_drain small_parity_chain
 
 # Cases that fail on the current design, listed as known issues in the test
 # plan. They run and report, but do not fail the target.
