@@ -775,6 +775,31 @@ int azr_outer_explained_over_trial() {
   return 0;
 }
 
+// Checks left by the wrong information bits' pattern on which no parity
+// position has a further left check, in the last sector built
+int azr_outer_lone_checks() {
+  std::set<int> left(unsatisfied_checks.begin(), unsatisfied_checks.end());
+  for (int v : wrong_info_bits) {
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    for (int c : checks)
+      if (!left.erase(c)) left.insert(c);
+  }
+  int lone = 0;
+  for (int c : left) {
+    bool shared = false;
+    for (int v : azr::ldpc_parity_on_check(c)) {
+      int checks[4];
+      azr::ldpc_position_checks(v, checks);
+      int in_left = 0;
+      for (int k : checks) in_left += static_cast<int>(left.count(k));
+      shared = shared || in_left >= 2;
+    }
+    lone += !shared;
+  }
+  return lone;
+}
+
 // Unsatisfied count of the candidate applied, or -1
 int azr_outer_left() {
   for (const auto &c : result.ranked)

@@ -68,6 +68,7 @@ module azr_outer_tb;
   import "DPI-C" function int azr_outer_standin();
   import "DPI-C" function int azr_outer_trial_over_closed();
   import "DPI-C" function int azr_outer_explained_over_trial();
+  import "DPI-C" function int azr_outer_lone_checks();
   import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -480,6 +481,15 @@ module azr_outer_tb;
     drive_sector(index, 22, bias, LIMIT_RESET, 0, 1'b1);
   endtask
 
+  // A displaced sector whose closed form leaves a check that no parity
+  // position with a further left check explains on its own
+  task automatic run_chained(int index, int bias = BIAS_RESET);
+    run_displaced(index, bias);
+    if (azr_outer_lone_checks() == 0) begin
+      fail($sformatf("sector %0d: every left check has a parity position with a further check left", index));
+    end
+  endtask
+
   // Three wrong bits, of which the closed form's pair is expected instead
   task automatic run_marked(int index);
     if (azr_outer_marked(int'(seed) * 100003 + index, BIAS_RESET, LIMIT_RESET) == 0) begin
@@ -876,6 +886,28 @@ module azr_outer_tb;
     placed = {22825, 22999, 33106, 33375, 34034, 34437, 34971, 35237, 37070};
     trial  = {2998, 18974, 28532};
     run_displaced(sectors + 32, 0);
+
+    // Two wrong information bits whose wrong parity bits cancel one
+    // another's checks, so that one left check lies on no parity position
+    // with a further check left. The passes of the explanation still empty
+    // the left set, and the explained closed form is applied over the
+    // supported trial. The first is the sector of the parity_chain case,
+    // also run at BCH_BIAS 0.
+    placed = {17409, 19068, 33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998};
+    trial  = {6681, 26760, 27064};
+    run_chained(sectors + 33);
+    placed = {10799, 29721, 33424, 33797, 34808, 35257, 35565, 35607, 35704, 36070, 36142};
+    trial  = {17322, 20982, 28504};
+    run_chained(sectors + 34);
+    placed = {17850, 23242, 33248, 33728, 33919, 34230, 34442, 34699, 35955, 36110, 36363};
+    trial  = {2426, 8091, 26896};
+    run_chained(sectors + 35);
+    placed = {11608, 27232, 33524, 33647, 33820, 34101, 34330, 34655, 34689, 35621};
+    trial  = {7168, 27053, 31438};
+    run_chained(sectors + 36);
+    placed = {17409, 19068, 33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998};
+    trial  = {6681, 26760, 27064};
+    run_chained(sectors + 37, 0);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
