@@ -187,6 +187,8 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
   decoded_limit = check_limit;
 }
 
+int displaced_sector(int seed, int bias, int check_limit, bool any_left);
+
 }  // namespace
 
 // ============================================================================
@@ -361,7 +363,17 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
 // information bits with more than SUPPORT_LIMIT left, explained by parity.
 void azr_outer_place_trial(int position) { placed_trial.push_back(position); }
 
-int azr_outer_displaced(int seed, int bias, int check_limit) {
+int azr_outer_displaced(int seed, int bias, int check_limit) { return displaced_sector(seed, bias, check_limit, false); }
+
+// As azr_outer_displaced, with the closed form explained whatever number of
+// checks it leaves
+int azr_outer_chained(int seed, int bias, int check_limit) { return displaced_sector(seed, bias, check_limit, true); }
+
+}  // extern "C"
+
+namespace {
+
+int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
@@ -396,12 +408,16 @@ int azr_outer_displaced(int seed, int bias, int check_limit) {
       if (!closed_explained) trial_ahead = true;
     }
     if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
-        c.unsatisfied > azr::kSupportLimit && c.explained)
+        (any_left || c.unsatisfied > azr::kSupportLimit) && c.explained)
       closed_explained = true;
   }
   if (!trial_passes || !closed_explained) return 0;
   return trial_ahead ? 2 : 1;
 }
+
+}  // namespace
+
+extern "C" {
 
 // Checks of a position in U of the last sector built
 int azr_outer_in_u(int position) { return checks_in_u(position); }

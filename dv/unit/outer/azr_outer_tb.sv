@@ -69,6 +69,11 @@ module azr_outer_tb;
   import "DPI-C" function int azr_outer_trial_over_closed();
   import "DPI-C" function int azr_outer_explained_over_trial();
   import "DPI-C" function int azr_outer_lone_checks();
+  import "DPI-C" function int azr_outer_chained(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -484,7 +489,15 @@ module azr_outer_tb;
   // A displaced sector whose closed form leaves a check that no parity
   // position with a further left check explains on its own
   task automatic run_chained(int index, int bias = BIAS_RESET);
-    run_displaced(index, bias);
+    int built;
+    azr_outer_place_clear();
+    foreach (placed[i]) azr_outer_place(placed[i]);
+    foreach (trial[i]) azr_outer_place_trial(trial[i]);
+    built = azr_outer_chained(int'(seed) * 100003 + index, bias, LIMIT_RESET);
+    if (built == 0 || (bias == 0 && built != 2))
+      fail($sformatf("sector %0d: chained sector not built as intended", index));
+    expect_wrong_bits(1'b1);
+    drive_sector(index, 22, bias, LIMIT_RESET, 0, 1'b1);
     if (azr_outer_lone_checks() == 0) begin
       fail($sformatf("sector %0d: every left check has a parity position with a further check left", index));
     end
@@ -890,24 +903,30 @@ module azr_outer_tb;
     // Two wrong information bits whose wrong parity bits cancel one
     // another's checks, so that one left check lies on no parity position
     // with a further check left. The passes of the explanation still empty
-    // the left set, and the explained closed form is applied over the
-    // supported trial. The first is the sector of the parity_chain case,
-    // also run at BCH_BIAS 0.
+    // the left set, in the first pass in 333, 336 and 337 and in the second
+    // in 334 and 335, and the explained closed form is applied over the
+    // supported trial. Sector 333 is the sector of the parity_chain case, and
+    // 338 repeats it at BCH_BIAS 0, where the trial ranks ahead. The closed
+    // form of 334 leaves 22 checks and passes by support, so 334 runs at
+    // BCH_BIAS 0 too.
     placed = {17409, 19068, 33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998};
     trial  = {6681, 26760, 27064};
     run_chained(sectors + 33);
-    placed = {10799, 29721, 33424, 33797, 34808, 35257, 35565, 35607, 35704, 36070, 36142};
-    trial  = {17322, 20982, 28504};
-    run_chained(sectors + 34);
-    placed = {17850, 23242, 33248, 33728, 33919, 34230, 34442, 34699, 35955, 36110, 36363};
-    trial  = {2426, 8091, 26896};
-    run_chained(sectors + 35);
+    placed = {12136, 13862, 33079, 33210, 33559, 35608, 35749, 36979, 37075};
+    trial  = {2726, 3970, 13075};
+    run_chained(sectors + 34, 0);
     placed = {11608, 27232, 33524, 33647, 33820, 34101, 34330, 34655, 34689, 35621};
     trial  = {7168, 27053, 31438};
+    run_chained(sectors + 35);
+    placed = {10799, 29721, 33424, 33797, 34808, 35257, 35565, 35607, 35704, 36070, 36142};
+    trial  = {17322, 20982, 28504};
     run_chained(sectors + 36);
+    placed = {17850, 23242, 33248, 33728, 33919, 34230, 34442, 34699, 35955, 36110, 36363};
+    trial  = {2426, 8091, 26896};
+    run_chained(sectors + 37);
     placed = {17409, 19068, 33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998};
     trial  = {6681, 26760, 27064};
-    run_chained(sectors + 37, 0);
+    run_chained(sectors + 38, 0);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
