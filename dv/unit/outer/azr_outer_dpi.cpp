@@ -187,7 +187,55 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
   decoded_limit = check_limit;
 }
 
-int displaced_sector(int seed, int bias, int check_limit, bool any_left);
+// Displaced sector: a valid codeword with the wrong bits added by
+// azr_outer_place inverted at weak magnitudes, and the trial positions
+// added by azr_outer_place_trial right at |LLR| 1, so they head the list.
+// Returns 1 when the model ranks a trial's candidate holding exactly the
+// trial positions with both syndromes zero, support and at most
+// SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
+// information bits, explained and with more than SUPPORT_LIMIT left unless
+// any_left is set. Returns 2 when the trial ranks ahead of the closed form.
+int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  random_codeword(rng);
+  sector_kind = 22;
+
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  strong_values(rng, r);
+  for (int v : placed) r[v] = -1 - pick(14);
+  for (int v : placed_trial) r[v] = 1;
+  apply_codeword(r, hd);
+
+  wrong_info_bits.clear();
+  for (int v : placed)
+    if (v < kInfo) wrong_info_bits.push_back(v);
+  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
+  std::vector<int> trial = placed_trial;
+  std::sort(trial.begin(), trial.end());
+  placed_trial.clear();
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  bool trial_passes = false;
+  bool closed_explained = false;
+  bool trial_ahead = false;
+  for (const auto &c : result.ranked) {
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
+        c.unsatisfied <= azr::kSupportLimit) {
+      trial_passes = true;
+      if (!closed_explained) trial_ahead = true;
+    }
+    if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
+        (any_left || c.unsatisfied > azr::kSupportLimit) && c.explained)
+      closed_explained = true;
+  }
+  if (!trial_passes || !closed_explained) return 0;
+  return trial_ahead ? 2 : 1;
+}
 
 }  // namespace
 
@@ -354,70 +402,16 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
   return static_cast<int>(unsatisfied_checks.size());
 }
 
-// Displaced sector: a valid codeword with the wrong bits added by
-// azr_outer_place inverted at weak magnitudes, and the trial positions
-// added by azr_outer_place_trial right at |LLR| 1, so they head the list.
-// Returns 1 when the model ranks a trial's candidate holding exactly the
-// trial positions with both syndromes zero, support and at most
-// SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
-// information bits with more than SUPPORT_LIMIT left, explained by parity.
+// Displaced and chained sectors, the trial's positions added one by one
 void azr_outer_place_trial(int position) { placed_trial.push_back(position); }
 
-int azr_outer_displaced(int seed, int bias, int check_limit) { return displaced_sector(seed, bias, check_limit, false); }
-
-// As azr_outer_displaced, with the closed form explained whatever number of
-// checks it leaves
-int azr_outer_chained(int seed, int bias, int check_limit) { return displaced_sector(seed, bias, check_limit, true); }
-
-}  // extern "C"
-
-namespace {
-
-int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
-  std::mt19937 rng(static_cast<unsigned>(seed));
-  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
-
-  random_codeword(rng);
-  sector_kind = 22;
-
-  std::vector<int> r;
-  std::vector<int> hd(kPositions);
-  strong_values(rng, r);
-  for (int v : placed) r[v] = -1 - pick(14);
-  for (int v : placed_trial) r[v] = 1;
-  apply_codeword(r, hd);
-
-  wrong_info_bits.clear();
-  for (int v : placed)
-    if (v < kInfo) wrong_info_bits.push_back(v);
-  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
-  std::vector<int> trial = placed_trial;
-  std::sort(trial.begin(), trial.end());
-  placed_trial.clear();
-
-  split_and_decode(r, rng, bias, check_limit, 0);
-  bool trial_passes = false;
-  bool closed_explained = false;
-  bool trial_ahead = false;
-  for (const auto &c : result.ranked) {
-    std::vector<int> pos(c.pos, c.pos + c.count);
-    std::sort(pos.begin(), pos.end());
-    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
-        c.unsatisfied <= azr::kSupportLimit) {
-      trial_passes = true;
-      if (!closed_explained) trial_ahead = true;
-    }
-    if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
-        (any_left || c.unsatisfied > azr::kSupportLimit) && c.explained)
-      closed_explained = true;
-  }
-  if (!trial_passes || !closed_explained) return 0;
-  return trial_ahead ? 2 : 1;
+int azr_outer_displaced(int seed, int bias, int check_limit) {
+  return displaced_sector(seed, bias, check_limit, false);
 }
 
-}  // namespace
-
-extern "C" {
+int azr_outer_chained(int seed, int bias, int check_limit) {
+  return displaced_sector(seed, bias, check_limit, true);
+}
 
 // Checks of a position in U of the last sector built
 int azr_outer_in_u(int position) { return checks_in_u(position); }
