@@ -187,6 +187,56 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
   decoded_limit = check_limit;
 }
 
+// Displaced sector: a valid codeword with the wrong bits added by
+// azr_outer_place inverted at weak magnitudes, and the trial positions
+// added by azr_outer_place_trial right at |LLR| 1, so they head the list.
+// Returns 1 when the model ranks a trial's candidate holding exactly the
+// trial positions with both syndromes zero, support and at most
+// SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
+// information bits, explained and with more than SUPPORT_LIMIT left unless
+// any_left is set. Returns 2 when the trial ranks ahead of the closed form.
+int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
+  std::mt19937 rng(static_cast<unsigned>(seed));
+  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+
+  random_codeword(rng);
+  sector_kind = 22;
+
+  std::vector<int> r;
+  std::vector<int> hd(kPositions);
+  strong_values(rng, r);
+  for (int v : placed) r[v] = -1 - pick(14);
+  for (int v : placed_trial) r[v] = 1;
+  apply_codeword(r, hd);
+
+  wrong_info_bits.clear();
+  for (int v : placed)
+    if (v < kInfo) wrong_info_bits.push_back(v);
+  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
+  std::vector<int> trial = placed_trial;
+  std::sort(trial.begin(), trial.end());
+  placed_trial.clear();
+
+  split_and_decode(r, rng, bias, check_limit, 0);
+  bool trial_passes = false;
+  bool closed_explained = false;
+  bool trial_ahead = false;
+  for (const auto &c : result.ranked) {
+    std::vector<int> pos(c.pos, c.pos + c.count);
+    std::sort(pos.begin(), pos.end());
+    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
+        c.unsatisfied <= azr::kSupportLimit) {
+      trial_passes = true;
+      if (!closed_explained) trial_ahead = true;
+    }
+    if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
+        (any_left || c.unsatisfied > azr::kSupportLimit) && c.explained)
+      closed_explained = true;
+  }
+  if (!trial_passes || !closed_explained) return 0;
+  return trial_ahead ? 2 : 1;
+}
+
 }  // namespace
 
 // ============================================================================
@@ -352,55 +402,15 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
   return static_cast<int>(unsatisfied_checks.size());
 }
 
-// Displaced sector: a valid codeword with the wrong bits added by
-// azr_outer_place inverted at weak magnitudes, and the trial positions
-// added by azr_outer_place_trial right at |LLR| 1, so they head the list.
-// Returns 1 when the model ranks a trial's candidate holding exactly the
-// trial positions with both syndromes zero, support and at most
-// SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
-// information bits with more than SUPPORT_LIMIT left, explained by parity.
+// Displaced and chained sectors, the trial's positions added one by one
 void azr_outer_place_trial(int position) { placed_trial.push_back(position); }
 
 int azr_outer_displaced(int seed, int bias, int check_limit) {
-  std::mt19937 rng(static_cast<unsigned>(seed));
-  auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
+  return displaced_sector(seed, bias, check_limit, false);
+}
 
-  random_codeword(rng);
-  sector_kind = 22;
-
-  std::vector<int> r;
-  std::vector<int> hd(kPositions);
-  strong_values(rng, r);
-  for (int v : placed) r[v] = -1 - pick(14);
-  for (int v : placed_trial) r[v] = 1;
-  apply_codeword(r, hd);
-
-  wrong_info_bits.clear();
-  for (int v : placed)
-    if (v < kInfo) wrong_info_bits.push_back(v);
-  std::sort(wrong_info_bits.begin(), wrong_info_bits.end());
-  std::vector<int> trial = placed_trial;
-  std::sort(trial.begin(), trial.end());
-  placed_trial.clear();
-
-  split_and_decode(r, rng, bias, check_limit, 0);
-  bool trial_passes = false;
-  bool closed_explained = false;
-  bool trial_ahead = false;
-  for (const auto &c : result.ranked) {
-    std::vector<int> pos(c.pos, c.pos + c.count);
-    std::sort(pos.begin(), pos.end());
-    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
-        c.unsatisfied <= azr::kSupportLimit) {
-      trial_passes = true;
-      if (!closed_explained) trial_ahead = true;
-    }
-    if (c.trial == azr::kPairTrial && pos == wrong_info_bits && c.syndromes_zero &&
-        c.unsatisfied > azr::kSupportLimit && c.explained)
-      closed_explained = true;
-  }
-  if (!trial_passes || !closed_explained) return 0;
-  return trial_ahead ? 2 : 1;
+int azr_outer_chained(int seed, int bias, int check_limit) {
+  return displaced_sector(seed, bias, check_limit, true);
 }
 
 // Checks of a position in U of the last sector built
@@ -773,6 +783,31 @@ int azr_outer_explained_over_trial() {
       return 1;
   }
   return 0;
+}
+
+// Checks left by the wrong information bits' pattern on which no parity
+// position has a further left check, in the last sector built
+int azr_outer_lone_checks() {
+  std::set<int> left(unsatisfied_checks.begin(), unsatisfied_checks.end());
+  for (int v : wrong_info_bits) {
+    int checks[4];
+    azr::ldpc_position_checks(v, checks);
+    for (int c : checks)
+      if (!left.erase(c)) left.insert(c);
+  }
+  int lone = 0;
+  for (int c : left) {
+    bool shared = false;
+    for (int v : azr::ldpc_parity_on_check(c)) {
+      int checks[4];
+      azr::ldpc_position_checks(v, checks);
+      int in_left = 0;
+      for (int k : checks) in_left += static_cast<int>(left.count(k));
+      shared = shared || in_left >= 2;
+    }
+    lone += !shared;
+  }
+  return lone;
 }
 
 // Unsatisfied count of the candidate applied, or -1
