@@ -413,7 +413,41 @@ position 0xFFFF, keeping SEQ, GI, ITERS, ERASED, LMSV and LMSSRC, with no
 LLR frame and no ``set_free``. The following table lists where an abandon in
 clock a takes effect.
 
-=============================================== =======================================
+=============================================== ==============================================
+Sector at clock a                               Effect
+=============================================== ==============================================
+Hand-off offered and taken in clock a           The outer decoder takes it as abandoned and
+                                                issues no read
+Outer decoder, read pass or candidate search    Reads and data-area writes stop, words in
+                                                flight are dropped, status-only request issued
+Outer decoder, decision or request waiting      Status-only request issued
+Request taken by the output in clock a          The output turns the request as it takes it
+Output, request queued, or frame selected and   Request turned, data-area reads stop, words
+its status beat not yet made                    already read are dropped
+Output, status beat on the bus in clock a or    No effect, the frame goes out whole
+before
+Sector not held by either unit                  No effect
+=============================================== ==============================================
+
+Neither unit issues a read or write of the set in any clock after clock a.
+A read or write may still be taken in clock a itself, and the words that
+answer reads taken up to clock a are dropped when they arrive.
+``a_abandon_no_read`` in ``azr_output`` and ``a_abandon_no_access`` in
+``azr_outer`` assert it.
+
+The scheduler chooses the victim in the marker clock from the presentations
+reported up to and including that clock, and ``azr_top`` raises
+``present_hold`` in that clock from the marker event. No status beat of a
+full frame is therefore presented for the first time in the clock after the
+marker, which is the clock in which the abandon of a victim held by the
+outer decoder or the output arrives (Section 4.3). That victim's status
+beat is not on the stream in that clock, so the abandon takes effect, and
+no read of its set is taken later than the clock after the marker clock
+m + PRESENT_LAG of the Interface Specification (Section 6.2), within its
+ABANDON_CLOCKS. A victim that still waits in the hand-off register is
+abandoned after the outer decoder has taken it, and the outer decoder's
+rows of the table then apply.
+
 The scheduler counts clocks in a 32-bit register that holds 1 at the first
 edge with ``rst_n`` high and rises by one at every edge. An entry stamps the
 clocks of the following table, each the clock whose edge writes the event
