@@ -30,9 +30,8 @@ Metric scale                 4 per nat    ``NP`` weights and offsets
 ``LDPC_SCALE``               8 (8/8)      ``SCALE`` [11:8]
 ============================ ============ =====================================
 
-The first cap is held at 8 by the stop-time bounds of the Interface
-Specification, Section 6.5, as Section 4.2 below shows. A first cap of 12
-would let more sectors converge in their first global iteration.
+The caps rest on the latency runs of Section 4. A first cap of 12 would
+let more sectors converge in their first global iteration.
 
 The operating SNR is 14.79 dB, as measured by ``make perf`` on 960 and 384
 sectors at the two points that bracket it (Section 6). The premise of the
@@ -105,68 +104,120 @@ within 1e-5 of the exact value.
 4. Latency bounds on the caps
 =============================
 
-4.1 Own path
-------------
+The caps are bounded by the latency rules of the Interface Specification,
+Section 6.5. This section reckons them with the constants of the table in
+its Section 6.4 and gives the measured runs that support the reset caps.
+Figures are those of the large build, with the small build's in parentheses, at
+the reset ``LATENCY_ALLOW`` of 6,960 clocks (13,920). L_O is the clock in
+which the last word of sector O is stored.
 
-A larger first cap lets more sectors converge in their first global
-iteration, but it lengthens the path of every such sector. The path after
-the last sample of a sector that converges in its first global iteration is
-given in the following table for the large build. The run starts from a
-preloaded posterior memory, so it has no first-touch stalls. The small build
-has twice the clocks in every step except the end pass and the beats, so
-the large build sets the bound.
-
-=========================================== ===================
-Step                                        Clocks
-=========================================== ===================
-Last segment job and backward drain         about 1,300
-LDPC run, CAP_FIRST iterations of 290       290 x CAP_FIRST
-End pass                                    145
-Status, schedule and data beats             260
-Total at CAP_FIRST 12                       about 5,185
-Allowance, 1.5 sector times                 6,960
-=========================================== ===================
-
-At ``CAP_FIRST`` 12 about 1,775 clocks are left for waiting. An older
-sector that is stopped in mid-run holds the LDPC for at most one iteration
-and its end pass (435 clocks), and its outer read pass and sector frame
-(about 776 clocks) come before the younger sector's frame. That leaves
-about 560 clocks for arbitration and the scheduler's own steps. At 13 the
-margin would be about 270 clocks, so the sector's own path bounds
-``CAP_FIRST`` at 12.
-
-4.2 Stop time of an older sector
+4.1 Stop time of an older sector
 --------------------------------
 
-The stop time that a candidate sets for an older sector charges a full first
-run, RF = 290 x ``CAP_FIRST`` + 300 clocks, for the candidate and for every
-older sector whose first run has not ended, the stopped sector included
-(Interface Specification, Section 6.5). For a sector O followed at line rate
-by a candidate Y, with ``LLR_MODE`` 0, the stop time that Y sets for O while
-both first runs are open is 9,100 - 2 x RF clocks after O's last word. O's
-first run starts about 1,450 clocks after its last word, at the end of its
-first pass and preload, so it has 7,650 - 2 x RF clocks for its iterations.
-That is 2,410 clocks (8 iterations) at ``CAP_FIRST`` 8, 1,830 clocks (6
-iterations) at 9 and 90 clocks at 12. Any first cap above 8 therefore cuts
-the first run of almost every sector at line rate, and ``CAP_FIRST`` is
-bounded at 8. The same reckoning with the small build's constants allows 9,
-so the large build sets the bound. The bound of Section 4.1 would allow
-12.
+A candidate Y sets for an older sector O the stop time T(O, Y) = A_Y -
+STOP_BASE - d x OUTER_CLOCKS, with A_Y = L_Y + ``LATENCY_ALLOW``. When full
+sectors follow O at line rate, the candidate d sequence numbers younger
+than O stores its last word d x SECTOR_BEATS clocks after L_O, so
+
+T(O, Y) = L_O + d x (SECTOR_BEATS - OUTER_CLOCKS) + ``LATENCY_ALLOW`` -
+STOP_BASE.
+
+SECTOR_BEATS is larger than OUTER_CLOCKS, so the next sector (d = 1) sets
+the earliest stop time, L_O + 9,610 clocks (4,640 - 800 + 6,960 - 1,190)
+in the large build and L_O + 20,850 (9,280 - 800 + 13,920 - 1,550) in the
+small build. Idle clocks between the sectors move it later. Neither cap
+enters T(O, Y), so the stop time bounds the total work of O before its
+stop, not either cap. After the stop, O's run ends within RUN_DRAIN, 670
+clocks (1,030).
+
+4.2 First cap
+-------------
+
+A larger first cap lets more sectors converge in their first global
+iteration, but it lengthens the path of every such sector, and Section 6.5
+of the specification holds a sector's frame to its deadline A_Y only when
+that path fits. The path is the sector's first pass, the first runs of
+older sectors ahead of its own, at most YIELD_WAIT for a yielding later
+run, its own run at ``CAP_FIRST`` with its end pass, the outer check and
+the frame, and a stop time cannot shorten it. The following table gives
+the parts that the constants bound at a first cap c, for a sector with no
+older first run ahead of its own whose first-pass jobs start when they
+become ready, the last of them at L_Y.
+
+=============================================== ================= =================
+Step after L_Y                                  Large             Small
+=============================================== ================= =================
+Last segment job, at most JOB_CLOCKS            1,700             1,700
+Wait for a yielding later run, YIELD_WAIT       960               1,610
+Own run with its end pass, RUN(c)               290 x c + 380     580 x c + 450
+Sector frame, FRAME_CLOCKS                      260               260
+Total                                           3,300 + 290 x c   4,020 + 580 x c
+``LATENCY_ALLOW`` at reset                      6,960             13,920
+=============================================== ================= =================
+
+A converged sector leaves the outer decoder two clocks after its hand-off
+(Azumaya-RDC Microarchitecture, Section 6), which the totals leave out. The
+total is 6,780 clocks at a first cap of 12 and 7,070 at 13 in the large
+build, so the constants allow a first cap of up to 12. In the small build
+they allow 17, above the largest value of the field, so the large build
+sets the bound. The reckoning leaves out what no constant bounds: the first
+runs of older sectors ahead of the sector's own, a wait of the last segment
+job for the dispatch, and a wait for the hand-off in sequence order.
+
+The following table gives the worst latency of the sectors that
+converged in their first global iteration, from the last sample beat to the
+last beat of the sector frame, in the runs of 200 sectors at full line rate
+of ``make test-long`` (Azumaya-RDC Top-Level Tests, Section 6), against 1.5
+sector times.
+
+========================== ======= ============================ ===========
+Run                        Build   Worst latency (clocks)       Target
+========================== ======= ============================ ===========
+``long200``, 14.79 dB      Large   6,253, one such sector       6,960
+``long200_hi``, 14.89 dB   Large   6,806 over 39 such sectors   6,960
+``small_long200``,         Small   none such                    13,920
+14.79 dB
+``small_long200_hi``,      Small   13,405 over 5 such sectors   13,920
+14.89 dB
+========================== ======= ============================ ===========
+
+At 14.89 dB the worst sector of the large build leaves 154 clocks before
+its target, less than one LDPC iteration of 290 to 292 clocks (``make
+test-ldpc``), so these runs show no margin for a larger first cap. The
+reckoning gives 5,620 clocks after L_Y at a first cap of 8, and L_Y lies
+INTAKE_DELAY, at most 39 clocks, after the last sample beat, so the
+measured 6,806 clocks exceed it by more than 1,100. Where those clocks go
+was not traced. The top-level cases ``line_rate``, ``small_line_rate``,
+``stop_pass``, ``stop_run`` and ``dr21`` of ``make test-top`` check at the
+reset caps that every first-iteration sector leaves within 1.5 sector times
+of its last sample and by A_Y (Azumaya-RDC Top-Level Tests, Section 3). No
+top-level case runs a first cap above 8. The reset ``CAP_FIRST`` of 8
+rests on these runs.
 
 4.3 Later cap
 -------------
 
-A hard sector followed by an easy one gets its second global iteration on
-the spare engines. Its second run starts at about 7,500 clocks after its
-last sample and must end with its end pass before the stop time of about
-10,400 clocks that the easy sector sets (Design Review, DR-16). That fits 9
-iterations of 290 clocks and the end pass, so ``CAP_LATER`` is bounded at 9.
-Both clock counts come from a hand trace and have not been checked against a
-cycle-level run, and the stop-time bounds of the Interface Specification,
-Section 6.5, cut the second run earlier while the candidate's own first run
-is still open. The limited schedule of the sweep gives each sector two
-global iterations, the first at ``CAP_FIRST`` and the second at
-``CAP_LATER``, so it is the most that a hard sector gets behind an easy one.
+A hard sector O followed by an easy sector gets its second global
+iteration on the spare engines, and the easy sector is a candidate until
+its hand-off. O is stopped within STOP_LAT (24 clocks) after the stop time
+of Section 4.1. A second run at a later cap c that takes no more than its
+budget RUN(c) therefore ends before the stop time when it starts by L_O +
+9,610 - RUN(c), which is L_O + 6,620 at a later cap of 9 and L_O + 5,750 at
+12. When that run starts depends on O's first pass, its first run and its
+second pass on the spare engines, which no constant bounds, so the
+constants do not fix the later cap. The top-level cases ``line_rate``,
+``small_line_rate`` and ``stop_hard`` of ``make test-top`` require O to converge or get a second global iteration
+with a whole pass and a run, and that run to reach ``CAP_LATER`` unless
+the sector behind O converged in its first global iteration, and
+``line_rate_pair`` requires it to reach ``CAP_LATER``, converge or yield
+when the sector behind O is not a candidate (Azumaya-RDC Top-Level Tests,
+Section 3). No run measures whether a second run at ``CAP_LATER`` 9 ends
+before the stop time of an easy sector. The later cap of 9 is chosen from
+the model, where it lowers the limited SFR against 8 (Section 5.4).
+
+The limited schedule of the sweep models a hard sector behind an easy one
+by its first two global iterations, the first at ``CAP_FIRST`` and the
+second at ``CAP_LATER``.
 
 5. Operating-point sweep
 ========================
@@ -277,8 +328,9 @@ converge in their first global iteration at 14.8 dB and raises it by half at
 14.85 dB. It also saves passes, at the cost of up to 1.4 more iterations per
 sector. A ``CAP_LATER`` of 12 was tried at 3 units per nat in
 the density sweep, where it halved the limited SFR at 14.8 dB (1.9e-1
-against 3.7e-1), but it does not fit behind an easy sector (Section 4), so
-it is not used.
+against 3.7e-1), but behind an easy sector a second run at 12 must start
+870 clocks earlier than one at 9 to end before the stop time (Section 4.3),
+so it is not used.
 
 5.4 Choice
 ----------
@@ -310,7 +362,8 @@ converge in their first global iteration, and the limited SFR is 2.0e-1. A
 ``CAP_LATER`` of 9 rather than 8 lowers the limited SFR by about a fifth at
 14.8 dB and by a third at 14.85 dB. A ``CAP_FIRST`` of 12 would raise the
 share converging in the first global iteration from 3 % to 19 % at 14.8 dB
-and from 10 % to 49 % at 14.85 dB, but Section 4.2 excludes it. The
+and from 10 % to 49 % at 14.85 dB, but the latency runs of Section 4.2
+show no margin for it. The
 histogram of global iterations of the chosen point at 14.8 dB is given in
 the following table.
 
@@ -480,15 +533,16 @@ iteration.
 7.3 First cap
 -------------
 
-By the hand trace of Section 4.3 the second run of a hard sector starts 290
-clocks later for every step of the first cap, while the stop time of the
-easy sector behind it stays. The later cap that fits therefore falls by one
-for each step, so ``CAP_FIRST`` + ``CAP_LATER`` is 17. A first cap above 8
-is excluded by the stop-time bounds of Section 4.2, so these figures show
-what the model reaches, not what the block delivers at line rate. The
-following table gives the figures at the crossing on the same 480 sectors
-per point at 14.7, 14.75, 14.8, 14.825 and 14.85 dB, or fewer where a
-setting stopped. Every bracketing point had 480. ``SCALE`` 0x0508 is
+The stop time that an easy sector sets for the hard sector before it does
+not depend on the caps (Section 4.1), and the hard sector's second run
+starts one iteration later for every step of the first cap that its first
+run uses. The set therefore pairs each first cap with a later cap one
+lower for each step above 8, so that ``CAP_FIRST`` + ``CAP_LATER`` is 17,
+the sum of the reset caps. No top-level case runs a first cap above 8
+(Section 4.2), so these figures show what the model reaches, not what the
+block delivers at line rate. The following table gives the figures at the
+crossing on the same 480 sectors per point at 14.7, 14.75, 14.8, 14.825
+and 14.85 dB, or fewer where a setting stopped. Every bracketing point had 480. ``SCALE`` 0x0508 is
 ``LDPC_SCALE`` 5/8 with ``DET_SCALE`` 8/8. The first row is an upper
 bound, and the failures are those of the two points that bracket the
 crossing.
