@@ -352,9 +352,7 @@ wrong bit, and one proof ends undecided, as listed below.
   ports, so `small_stop_drain` reaches a later iteration only. An unstopped
   run whose end pass waits for the next run's preload takes 290 + 448
   clocks at cap 1, more than RUN(1), and iterations take up to 292 clocks,
-  so RUN(15) has 6 clocks of margin. `doc/performance.rst`, Section 4,
-  still works from a first-run stop rule and overhead that the
-  specification no longer has.
+  so RUN(15) has 6 clocks of margin.
 * `array_run` fails the testbench's latest bound on a stop ("RETCLK of a
   sector not stopped, STOP_LAT after the first stop time due") at
   `LATENCY_ALLOW` 7,520 on the present RTL, and at 7,440 before the large
