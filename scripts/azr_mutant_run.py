@@ -214,12 +214,13 @@ def main():
         print("survivors listed as known issues:", " ".join(listed))
     killed = sum(1 for verdict in results.values() if verdict == "killed")
     proved = sum(1 for verdict in results.values() if verdict == "proved equivalent")
+    not_run = len(results) - killed - proved - len(survivors) - len(listed) - len(unknown)
     print(f"mutants: {killed} killed, {proved} proved equivalent, "
           f"{len(survivors) + len(listed)} survived "
           f"({len(listed)} listed), {len(unknown)} without a verdict, "
-          f"{len(results) - killed - proved - len(survivors) - len(listed) - len(unknown)} "
-          f"not run (line gone or no build)")
-    return 1 if survivors or unknown else 0
+          f"{not_run} not run (line gone or no build)")
+    # A row that no longer applies or builds is a fault of the table
+    return 1 if survivors or unknown or not_run else 0
 
 
 if __name__ == "__main__":
