@@ -3,6 +3,7 @@
 // ============================================================================
 
 #include <algorithm>
+#include <atomic>
 #include <chrono>
 #include <cstdio>
 #include <cstdlib>
@@ -373,11 +374,64 @@ std::vector<int> left_after(const std::vector<int> &u, const std::vector<int> &f
   return left;
 }
 
-// Section 5.7: every check of the set lies on a parity position that has
-// another of its checks in the set. Each parity position on the set counts
-// its checks in the set first, then every check looks for a position
-// counted at least twice.
-bool explained_by_parity(const std::vector<int> &set) {
+// Parity block columns of the explanation, in the order of Section 5.7
+constexpr int kOrder[16]  = {129, 136, 142, 130, 137, 133, 140, 143, 131, 139, 135, 144, 132, 141, 134, 138};
+constexpr int kPasses     = 3;
+constexpr int kFirstBlock = azr::kInfoCols;
+constexpr int kBlocks     = azr::kBlockCols - azr::kInfoCols;
+
+struct Explanation {
+  bool             explained = false;
+  std::vector<int> rest;                    // checks left in R after the passes, ascending
+  std::vector<int> flipped;                 // parity positions in the order flipped
+  std::vector<int> pass;                    // pass of each flip, 1 to kPasses
+  int              grew      = 0;           // flips that enlarged R
+  int              crowded   = 0;           // block columns that flipped more than half of R
+};
+
+// Section 5.7 from its text: R goes through kPasses passes over the parity
+// block columns in kOrder. At each column every position with two or more
+// of its four checks in R is flipped, after all of them are counted, so the
+// next column sees R after those flips.
+Explanation explain(const std::vector<int> &set, int passes = kPasses) {
+  std::vector<uint8_t> in_r(azr::kChecks, 0);
+  int size = 0;
+  for (int row : set) {
+    in_r[row] ^= 1;
+    size += in_r[row] ? 1 : -1;
+  }
+  Explanation e;
+  for (int pass = 1; pass <= passes; ++pass) {
+    for (int block : kOrder) {
+      std::vector<int> flips;
+      for (int v = azr::kZ * block; v < azr::kZ * (block + 1); ++v) {
+        int in = 0;
+        for (int row : code().checks[v]) in += in_r[row];
+        if (in >= 2) flips.push_back(v);
+      }
+      if (2 * static_cast<int>(flips.size()) > size) ++e.crowded;
+      for (int v : flips) {
+        const int before = size;
+        for (int row : code().checks[v]) {
+          in_r[row] ^= 1;
+          size += in_r[row] ? 1 : -1;
+        }
+        e.grew += size > before;
+        e.flipped.push_back(v);
+        e.pass.push_back(pass);
+      }
+    }
+  }
+  for (int row = 0; row < azr::kChecks; ++row)
+    if (in_r[row]) e.rest.push_back(row);
+  e.explained = e.rest.empty();
+  return e;
+}
+
+// The earlier rule, which Section 5.7 replaced: every check of the set lies
+// on a parity position with another of its checks in the set. The directed
+// cases use it only to show that they need the passes.
+bool explained_check_by_check(const std::vector<int> &set) {
   std::vector<int> in_set(kN - kK, 0);
   for (int row : set)
     for (int col : code().columns[row])
@@ -389,6 +443,11 @@ bool explained_by_parity(const std::vector<int> &set) {
   }
   return true;
 }
+
+// Flips that enlarged R or block columns that flipped more than half of it,
+// over every explanation recounted
+std::atomic<long> g_explain_runs{0};
+std::atomic<long> g_explain_breaks{0};
 
 // One candidate under the rule of Section 5.7, and under the rule before
 // explained closed forms were applied ahead of the trials
@@ -432,7 +491,12 @@ std::vector<Verdict> recount(const std::vector<uint8_t> &word, const OuterResult
     v.zero = c1 == 0 && c3 == 0;
     const std::vector<int> left = left_after(u, v.pos);
     v.left       = static_cast<int>(left.size());
-    v.explained  = v.closed && explained_by_parity(left);
+    if (v.closed) {
+      const Explanation e = explain(left);
+      v.explained = e.explained;
+      ++g_explain_runs;
+      g_explain_breaks += e.grew > 0 || e.crowded > 0 || static_cast<long>(e.flipped.size()) > 24L * v.left;
+    }
     v.passes_old = v.zero && (v.left <= limit || (v.supported && v.left <= azr::kSupportLimit));
     v.passes     = v.passes_old || (v.zero && v.explained);
     all.push_back(v);
@@ -939,6 +1003,10 @@ void test_targets(const std::vector<Background> &bgs, std::mt19937 &rng) {
               g_false_ahead, g_false_ahead - 1);
   std::printf("supported false trials ranked ahead of the right candidate: %ld\n", g_supported_ahead);
   std::printf("acceptance equals the recount on %ld of %ld sweep patterns\n", g_recount_agree, g_recounted);
+  std::printf("explanations recounted: %ld, with a flip that enlarged R, a block column flipping more than half "
+              "of R or more than 24 |R| flips: %ld\n",
+              g_explain_runs.load(), g_explain_breaks.load());
+  check(g_explain_runs > 0 && g_explain_breaks == 0, "no explanation enlarges R or flips more than Section 5.7 bounds");
   check(g_recounted > 0 && g_recount_agree == g_recounted, "acceptance equals the recount on every sweep pattern");
   check(g_supported_ahead == 0, "no supported false trial ranked ahead of the right candidate");
 }
@@ -1117,7 +1185,7 @@ bool acceptance_matches(const std::vector<int> &llr, const OuterResult &r, int l
     f.closed    = c.trial == azr::kPairTrial;
     f.supported = supported;
     f.left      = azr::ldpc_unsatisfied(w.data());
-    f.explained = f.closed && explained_by_parity(left);
+    f.explained = f.closed && explain(left).explained;
     f.checked   = f.zero && (f.left <= limit || (supported && f.left <= azr::kSupportLimit) || f.explained);
     if (f.left != static_cast<int>(left.size())) return false;
     full.push_back(f);
@@ -1739,7 +1807,7 @@ void test_displacing() {
                 closed_left.size(), trial_left);
     std::snprintf(what, sizeof(what), "displacing sector %zu: placement", n + 1);
     check(s1 == 0 && s3 == 0 && three && static_cast<int>(closed_left.size()) > azr::kSupportLimit &&
-              trial_left <= azr::kSupportLimit && explained_by_parity(closed_left),
+              trial_left <= azr::kSupportLimit && explain(closed_left).explained,
           what);
 
     // Outer decoder alone, the trial's positions the least reliable
@@ -1801,44 +1869,175 @@ void test_displacing() {
   std::printf("displacing sectors: %.2f s\n", seconds_since(t0));
 }
 
-// Wrong parity bits that the explained closed form does not stop, found by
-// make test-outer-displace. One parity bit has its three other checks
-// cancelled by three more, so its check is not explained. The trial is
-// applied as Section 5.7 specifies, and the sector leaves with five wrong
-// information bits. The check is that the model follows the rule.
-void test_displacing_limits() {
-  const Displacing limits[] = {
-      {{12136, 13862}, {33079, 33210, 33559, 35608, 35749, 36979, 37075}, {2726, 3970, 13075}},
-      {{17409, 19068}, {33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998}, {6681, 26760, 27064}},
-  };
-  for (const Displacing &d : limits) {
-    std::vector<int> wrong = d.info;
-    wrong.insert(wrong.end(), d.parity.begin(), d.parity.end());
-    const std::vector<int> closed_left = odd_checks(d.parity);
-    std::vector<int> all = wrong;
-    all.insert(all.end(), d.trial.begin(), d.trial.end());
-    const int trial_left = static_cast<int>(odd_checks(all).size());
-    Background b = coset_background(100);
-    for (int v : d.trial) b.mag[v] = 1;
-    Pattern p;
-    p.pos = wrong;
-    for (size_t i = 0; i < wrong.size(); ++i) p.mag.push_back(i < d.info.size() ? 127 : 20);
-    const std::vector<int> llr = word_llr(b, p);
-    OuterResult r;
-    azr::outer_decode(llr.data(), g_bias, g_limit, r);
-    std::printf("LIMIT OF THE RULE  pair %d %d at |LLR| 127 with %zu wrong parity bits, trial %d %d %d at |LLR| 1: "
-                "closed form leaves %zu%s, trial leaves %d, applied",
-                d.info[0], d.info[1], d.parity.size(), d.trial[0], d.trial[1], d.trial[2], closed_left.size(),
-                explained_by_parity(closed_left) ? ", explained" : ", not explained", trial_left);
-    for (int v : applied(r)) std::printf(" %d", v);
-    std::printf("\n");
-    char what[160];
-    std::snprintf(what, sizeof(what), "%zu wrong parity bits: unexplained closed form, trial applied as specified",
-                  d.parity.size());
-    check(!explained_by_parity(closed_left) && trial_left <= azr::kSupportLimit && r.bch == 2 &&
-              applied(r) == d.trial && !r.explained && acceptance_matches(llr, r),
-          what);
+// ============================================================================
+// Wrong parity bits that cancel checks of one another
+// ============================================================================
+
+// Order and block columns as Section 5.7 states them: kOrder holds every
+// parity block column once, neighbours (the last and the first included)
+// share no block row, and positions of one block column share no check.
+void test_explanation_rule() {
+  std::vector<int> sorted(kOrder, kOrder + 16);
+  std::sort(sorted.begin(), sorted.end());
+  bool permutation = true;
+  for (int k = 0; k < kBlocks; ++k) permutation = permutation && sorted[k] == kFirstBlock + k;
+  check(permutation, "explanation order holds every parity block column once");
+
+  bool apart = true;
+  for (int j = 0; j < 16; ++j) {
+    std::set<int> rows;
+    for (int block : {kOrder[j], kOrder[(j + 1) % 16]})
+      for (int i = 0; i < azr::kZ; ++i)
+        for (int row : code().checks[azr::kZ * block + i]) rows.insert(row / azr::kZ);
+    apart = apart && rows.size() == 8;
   }
+  check(apart, "neighbours in the explanation order share no block row");
+
+  bool disjoint = true;
+  for (int block = kFirstBlock; block < kFirstBlock + kBlocks; ++block) {
+    std::set<int> rows;
+    for (int i = 0; i < azr::kZ; ++i)
+      for (int row : code().checks[azr::kZ * block + i]) disjoint = disjoint && rows.insert(row).second;
+  }
+  check(disjoint, "positions of one parity block column share no check");
+
+  // The model's constants against the text
+  check(std::equal(kOrder, kOrder + 16, azr::kExplainOrder) && azr::kExplainPasses == kPasses,
+        "model's explanation order and passes equal Section 5.7");
+
+  // Empty left set
+  check(explain({}).explained && explain({}).flipped.empty(), "empty left set explained without flips");
+}
+
+// A right closed form of weight two and a weight-3 trial with its syndromes,
+// supported by wrong LDPC parity bits that also cancel checks of one another.
+// The trial heads the list at |LLR| 1 and ranks ahead of the pair at |LLR|
+// 100 or 127. Where the passes empty R the pair must be applied; where they
+// do not, the trial is applied as Section 5.7 specifies, which is a limit of
+// the rule.
+struct Mend {
+  const char      *name;
+  std::vector<int> info;       // ascending
+  std::vector<int> parity;
+  std::vector<int> trial;      // ascending
+  int              last_pass;  // pass of the last flip, 0 where three passes leave R nonempty
+  bool             earlier;    // explained by the earlier check-by-check rule
+};
+
+const Mend kMends[] = {
+    {"one bit with three checks cancelled, reached in pass 2",
+     {12136, 13862}, {33079, 33210, 33559, 35608, 35749, 36979, 37075}, {2726, 3970, 13075}, 2, false},
+    {"defect sector, one bit with three checks cancelled",
+     {17409, 19068}, {33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998}, {6681, 26760, 27064}, 1, false},
+};
+
+// Fewest checks of a wrong parity bit in R before the passes, the bit's
+// other checks being cancelled by further wrong parity bits
+int least_in_r(const std::vector<int> &parity) {
+  const std::vector<int> r = odd_checks(parity);
+  int least = 4;
+  for (int v : parity) {
+    int in = 0;
+    for (int row : code().checks[v]) in += std::binary_search(r.begin(), r.end(), row);
+    least = std::min(least, in);
+  }
+  return least;
+}
+
+void test_mends() {
+  auto t0 = std::chrono::steady_clock::now();
+  for (const Mend &m : kMends) {
+    char what[200];
+
+    // Placement from the code tables
+    std::vector<int> five = m.info;
+    five.insert(five.end(), m.trial.begin(), m.trial.end());
+    int s1 = 0;
+    int s3 = 0;
+    syndromes_of(five, s1, s3);
+    std::vector<int> wrong = m.info;
+    wrong.insert(wrong.end(), m.parity.begin(), m.parity.end());
+    const std::vector<int> u = odd_checks(wrong);
+    bool three = true;
+    for (int v : m.trial) {
+      int in_u = 0;
+      for (int row : code().checks[v]) in_u += std::binary_search(u.begin(), u.end(), row);
+      three = three && in_u >= azr::kSupportChecks;
+    }
+    const std::vector<int> closed_left = odd_checks(m.parity);
+    std::vector<int> all = wrong;
+    all.insert(all.end(), m.trial.begin(), m.trial.end());
+    const int trial_left = static_cast<int>(odd_checks(all).size());
+    const Explanation e = explain(closed_left);
+    const bool earlier = explained_check_by_check(closed_left);
+    const int last = e.pass.empty() ? 0 : e.pass.back();
+    std::printf("%s: pair %d %d, %zu parity bits (fewest %d of a bit's checks in R), trial %d %d %d: |U| %zu, "
+                "closed form leaves %zu, trial leaves %d; %zu flips, last in pass %d, %zu checks left%s\n",
+                m.name, m.info[0], m.info[1], m.parity.size(), least_in_r(m.parity), m.trial[0], m.trial[1],
+                m.trial[2], u.size(), closed_left.size(), trial_left, e.flipped.size(), last, e.rest.size(),
+                earlier ? ", explained by the earlier rule" : "");
+    std::snprintf(what, sizeof(what), "%s: placement", m.name);
+    check(s1 == 0 && s3 == 0 && three && static_cast<int>(closed_left.size()) > g_limit &&
+              trial_left <= azr::kSupportLimit && earlier == m.earlier &&
+              (m.last_pass ? e.explained && last == m.last_pass : !e.explained),
+          what);
+
+    // Outer decoder alone
+    const Background b = coset_background(100);
+    int right = 0;
+    int trial = 0;
+    int runs  = 0;
+    for (int magnitude : {100, 127}) {
+      for (int limit : {0, g_limit}) {
+        Background weak = b;
+        for (int v : m.trial) weak.mag[v] = 1;
+        Pattern p;
+        p.pos = wrong;
+        for (size_t i = 0; i < wrong.size(); ++i) p.mag.push_back(i < m.info.size() ? magnitude : 20);
+        const std::vector<int> llr = word_llr(weak, p);
+        OuterResult r;
+        azr::outer_decode(llr.data(), g_bias, limit, r);
+        const std::vector<Verdict> verdicts = recount(hard_word(llr), r, limit);
+        const std::vector<int> by_recount = applied_by(verdicts, &Verdict::accepted);
+        const bool first = !r.ranked.empty() && cand_positions(r, 0) == m.trial;
+        const bool ok = first && applied_by(verdicts, &Verdict::accepted_old) == m.trial &&
+                        acceptance_matches(llr, r, limit) && applied(r) == by_recount && r.bch == 2 &&
+                        (m.last_pass ? applied(r) == m.info && r.explained : applied(r) == m.trial && !r.explained);
+        ++runs;
+        right += ok;
+        trial += applied(r) == m.trial;
+        if (!ok)
+          std::printf("miss  %s, pair |LLR| %d, CHECK_LIMIT %d: trial first %d, BCH %d, %d corrected\n", m.name,
+                      magnitude, limit, first, r.bch, r.count);
+      }
+    }
+    if (m.last_pass) {
+      std::printf("%s: pair applied in %d of %d outer decodings\n", m.name, right, runs);
+      std::snprintf(what, sizeof(what), "%s: explained closed form applied ahead of the trial", m.name);
+      check(right == runs, what);
+    } else {
+      std::printf("LIMIT OF THE RULE  %s: three passes leave %zu checks of the right pair %d %d, trial %d %d %d "
+                  "applied in %d of %d outer decodings, sector leaves with five wrong information bits\n",
+                  m.name, e.rest.size(), m.info[0], m.info[1], m.trial[0], m.trial[1], m.trial[2], trial, runs);
+      std::snprintf(what, sizeof(what), "%s: unexplained closed form, trial applied as specified", m.name);
+      check(right == runs, what);
+      continue;
+    }
+
+    // Whole model, as the examples run it
+    const std::vector<Background> sectors = channel_sectors(24.0, 0x00001921u, g_bias, 2, 41, wrong);
+    for (size_t k = 0; k < sectors.size(); ++k) {
+      const Background &s = sectors[k];
+      const bool data = std::equal(s.data.begin(), s.data.end(), s.cw.begin());
+      std::printf("%s, sector %zu at 24 dB: OUT %d RSN %d BCH %d GI %d ITERS %d CORR", m.name, k, s.out, s.rsn, s.bch,
+                  s.gi, s.iters);
+      for (int q : s.corr) std::printf(" %d", q);
+      std::printf("%s, information word %s\n", s.converged ? ", converged" : "", data ? "right" : "wrong");
+      std::snprintf(what, sizeof(what), "%s: whole model leaves with OUT 1, BCH 2, the wrong bits in CORR", m.name);
+      check(!s.converged && s.out == 1 && s.bch == 2 && s.corr == m.info && data, what);
+    }
+  }
+  std::printf("wrong parity bits cancelling one another: %.2f s\n", seconds_since(t0));
 }
 
 // ============================================================================
@@ -2337,8 +2536,9 @@ int main(int argc, char **argv) {
     test_bm(rng);
     test_corners(rng);
     test_examples();
+    test_explanation_rule();
     test_displacing();
-    test_displacing_limits();
+    test_mends();
 
     // Backgrounds: converged at the waterfall, and unconverged after one iteration
     std::vector<Background> bgs = channel_sectors(19.4, 0x00008886u, g_bias, 4, 3);
