@@ -1909,26 +1909,42 @@ void test_explanation_rule() {
   check(explain({}).explained && explain({}).flipped.empty(), "empty left set explained without flips");
 }
 
-// A right closed form of weight two and a weight-3 trial with its syndromes,
-// supported by wrong LDPC parity bits that also cancel checks of one another.
-// The trial heads the list at |LLR| 1 and ranks ahead of the pair at |LLR|
-// 100 or 127. Where the passes empty R the pair must be applied; where they
-// do not, the trial is applied as Section 5.7 specifies, which is a limit of
-// the rule.
+// A right closed form of weight two with wrong LDPC parity bits that cancel
+// checks of one another. Where a weight-3 trial with the pair's syndromes is
+// given, the parity bits support it, it heads the list at |LLR| 1 and ranks
+// ahead of the pair at |LLR| 100 or 127. The chains hold a parity bit whose
+// three other checks are cancelled by bits that are themselves cancelled,
+// each level in a block column later in the order than the one above it, so
+// the root flips one pass after its children. Where the passes empty R the
+// pair must be applied. Where they do not, Section 5.7 applies a passing
+// trial, or the closed form when nothing passes, which is a limit of the rule.
 struct Mend {
   const char      *name;
   std::vector<int> info;       // ascending
   std::vector<int> parity;
-  std::vector<int> trial;      // ascending
+  std::vector<int> trial;      // ascending, or none
   int              last_pass;  // pass of the last flip, 0 where three passes leave R nonempty
   bool             earlier;    // explained by the earlier check-by-check rule
 };
 
 const Mend kMends[] = {
-    {"one bit with three checks cancelled, reached in pass 2",
+    {"three checks of one bit cancelled, reached in pass 2",
      {12136, 13862}, {33079, 33210, 33559, 35608, 35749, 36979, 37075}, {2726, 3970, 13075}, 2, false},
-    {"defect sector, one bit with three checks cancelled",
+    {"defect sector, three checks of one bit cancelled",
      {17409, 19068}, {33110, 34067, 34370, 34583, 34691, 35822, 36333, 36998}, {6681, 26760, 27064}, 1, false},
+    {"three checks of one bit cancelled, nine parity bits",
+     {5043, 25932}, {33663, 34136, 34634, 35120, 35398, 36394, 36526, 36905, 36920}, {2541, 23093, 30294}, 2, false},
+    {"two checks of one bit cancelled",
+     {760, 8737}, {33026, 33550, 33799, 34276, 35005, 36033, 36840, 36956}, {4932, 21398, 25423}, 1, true},
+    {"two checks of one bit cancelled, reached in pass 2",
+     {2314, 3143}, {33050, 33264, 33642, 33908, 34489, 34613, 35555, 36877}, {4601, 15021, 17544}, 2, true},
+    {"chain of three levels, root reached in pass 3",
+     {1000, 20000}, {33621, 34611, 34880, 35282, 35297, 35408, 35445, 35494, 36266, 36725}, {}, 3, false},
+    {"chain of four levels, root due in pass 4",
+     {1000, 20000},
+     {33143, 33286, 33364, 33460, 33665, 33743, 33883, 33912, 33941, 33955, 33958,
+      34036, 34119, 34514, 35386, 35637, 35639, 35890, 36066, 36297, 36744, 37044},
+     {}, 0, false},
 };
 
 // Fewest checks of a wrong parity bit in R before the passes, the bit's
@@ -1971,15 +1987,17 @@ void test_mends() {
     const Explanation e = explain(closed_left);
     const bool earlier = explained_check_by_check(closed_left);
     const int last = e.pass.empty() ? 0 : e.pass.back();
-    std::printf("%s: pair %d %d, %zu parity bits (fewest %d of a bit's checks in R), trial %d %d %d: |U| %zu, "
-                "closed form leaves %zu, trial leaves %d; %zu flips, last in pass %d, %zu checks left%s\n",
-                m.name, m.info[0], m.info[1], m.parity.size(), least_in_r(m.parity), m.trial[0], m.trial[1],
-                m.trial[2], u.size(), closed_left.size(), trial_left, e.flipped.size(), last, e.rest.size(),
+    const bool has_trial = !m.trial.empty();
+    std::printf("%s: pair %d %d, %zu parity bits (fewest %d of a bit's checks in R)", m.name, m.info[0], m.info[1],
+                m.parity.size(), least_in_r(m.parity));
+    if (has_trial) std::printf(", trial %d %d %d leaves %d", m.trial[0], m.trial[1], m.trial[2], trial_left);
+    std::printf(": |U| %zu, closed form leaves %zu; %zu flips, last in pass %d, %zu checks left%s\n", u.size(),
+                closed_left.size(), e.flipped.size(), last, e.rest.size(),
                 earlier ? ", explained by the earlier rule" : "");
     std::snprintf(what, sizeof(what), "%s: placement", m.name);
-    check(s1 == 0 && s3 == 0 && three && static_cast<int>(closed_left.size()) > g_limit &&
-              trial_left <= azr::kSupportLimit && earlier == m.earlier &&
-              (m.last_pass ? e.explained && last == m.last_pass : !e.explained),
+    check((!has_trial || (s1 == 0 && s3 == 0 && three && trial_left <= azr::kSupportLimit)) &&
+              static_cast<int>(closed_left.size()) > g_limit && earlier == m.earlier &&
+              (m.last_pass ? e.explained && last == m.last_pass : !e.explained && explain(closed_left, 4).explained),
           what);
 
     // Outer decoder alone
@@ -1999,10 +2017,12 @@ void test_mends() {
         azr::outer_decode(llr.data(), g_bias, limit, r);
         const std::vector<Verdict> verdicts = recount(hard_word(llr), r, limit);
         const std::vector<int> by_recount = applied_by(verdicts, &Verdict::accepted);
-        const bool first = !r.ranked.empty() && cand_positions(r, 0) == m.trial;
-        const bool ok = first && applied_by(verdicts, &Verdict::accepted_old) == m.trial &&
-                        acceptance_matches(llr, r, limit) && applied(r) == by_recount && r.bch == 2 &&
-                        (m.last_pass ? applied(r) == m.info && r.explained : applied(r) == m.trial && !r.explained);
+        const bool first = !has_trial || (!r.ranked.empty() && cand_positions(r, 0) == m.trial &&
+                                          applied_by(verdicts, &Verdict::accepted_old) == m.trial);
+        bool outcome = applied(r) == m.info && r.explained;
+        if (!m.last_pass && has_trial) outcome = applied(r) == m.trial && !r.explained;
+        if (!m.last_pass && !has_trial) outcome = applied(r) == m.info && !r.explained && r.standin;
+        const bool ok = first && acceptance_matches(llr, r, limit) && applied(r) == by_recount && r.bch == 2 && outcome;
         ++runs;
         right += ok;
         trial += applied(r) == m.trial;
@@ -2012,16 +2032,24 @@ void test_mends() {
       }
     }
     if (m.last_pass) {
-      std::printf("%s: pair applied in %d of %d outer decodings\n", m.name, right, runs);
-      std::snprintf(what, sizeof(what), "%s: explained closed form applied ahead of the trial", m.name);
+      std::printf("%s: explained pair applied in %d of %d outer decodings\n", m.name, right, runs);
+      std::snprintf(what, sizeof(what), "%s: explained closed form applied%s", m.name,
+                    has_trial ? " ahead of the trial" : "");
       check(right == runs, what);
-    } else {
+    } else if (has_trial) {
       std::printf("LIMIT OF THE RULE  %s: three passes leave %zu checks of the right pair %d %d, trial %d %d %d "
                   "applied in %d of %d outer decodings, sector leaves with five wrong information bits\n",
                   m.name, e.rest.size(), m.info[0], m.info[1], m.trial[0], m.trial[1], m.trial[2], trial, runs);
       std::snprintf(what, sizeof(what), "%s: unexplained closed form, trial applied as specified", m.name);
       check(right == runs, what);
       continue;
+    } else {
+      std::printf("LIMIT OF THE RULE  %s: three passes leave %zu checks of the right pair %d %d (a fourth pass "
+                  "empties R), the pair is applied only because no candidate passes the LDPC test, in %d of %d "
+                  "outer decodings; a trial passing the test would be applied ahead of it\n",
+                  m.name, e.rest.size(), m.info[0], m.info[1], right, runs);
+      std::snprintf(what, sizeof(what), "%s: unexplained closed form applied as the stand-in, as specified", m.name);
+      check(right == runs, what);
     }
 
     // Whole model, as the examples run it
