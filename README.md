@@ -143,10 +143,12 @@ beside the figure. The operating point is a user density of 1.75 with
 | BCH, weight 3 with a position among the 16 least reliable, with 1 to 6 wrong LDPC parity bits or one on a check of each wrong bit | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 300 corrected (known issue) | 95 % | `make test-outer` |
 | BCH, weight 2 with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial that passes by support, four constructed sectors | 4 of 4 corrected by the explained closed form, in the model, the outer decoder unit (also at `BCH_BIAS` 0) and at the ports in both builds | all | `make test-outer`, `make test-outer-unit`, `make top-vlt-large-closed_pair` |
+| BCH, weight 2 with 7 to 10 wrong LDPC parity bits that cancel checks of one another (one bit with two or three checks cancelled, a chain first flipped in pass 3), five of them under a supported weight-3 trial, six constructed sectors including the defect sector {17409, 19068} | 6 of 6 corrected by the explained closed form, in the outer decoder alone and in the whole model at 24 dB | all | `make test-outer` |
+| BCH, weight 2 with a four-level chain of 22 wrong LDPC parity bits that three passes of the explanation do not empty (limit of the rule) | closed form not explained, applied only because no candidate passes the LDPC test; no such chain found under a supported trial (limit of the rule, `dv/tests/README.rst`, Section 4) | every pattern of weight two or less corrected | `make test-outer` |
 | Fewest wrong LDPC parity bits found by a search to make a trial displace a right closed form of weight 2 (2,000 random pairs, heuristic) | 7 with the trial ranked first, 8 with the closed form failing the LDPC test too (5 and 6 under the rule without the explanation) (known issue) | every pattern of weight two or less corrected | `make test-outer-displace` |
 | BCH, hopeless sectors delivered as corrected | 262 of 2,000 and 248 of 2,000 with 30 to 70 wrong bits, 138 of 1,000 with 300 to 3,000, every one by the closed form (known issue) | | `make test-outer` |
 | Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 not applied, 137 wrong closed forms applied, 0 false trials, 97 states settled by an explained closed form (all right); 1,033 states of Le_det alone and 1,033 after a one-iteration run, 147 and 143 wrong closed forms, 0 false trials | 0 false trials | `make test-outer` |
-| Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 208 right corrections applied, 0 not applied, 833 wrong closed forms, 0 false trials (6,597 states), 201 settled by an explained closed form (all right); 14.85 dB: 255 of 256 right corrections applied (one weight three with two wrong parity bits, 6 checks left), 730 wrong closed forms, 0 false trials (6,244 states), 249 settled by an explained closed form (all right); Le_det-alone and one-iteration states of every run: 2,187 wrong closed forms and 0 false trials in 16,602, none explained | 0 false trials | `make test-outer-limit` |
+| Check limit 4, eight global iterations, own and another channel's front end, `OUTER_THREADS` 4 | 14.79 dB: 219 right corrections applied, 0 not applied, 748 wrong closed forms, 0 false trials (5,920 states), 209 settled by an explained closed form (all right); 14.85 dB: 279 of 280 right corrections applied (one weight three with two wrong parity bits, 6 checks left), 628 wrong closed forms, 0 false trials (5,529 states), 274 settled by an explained closed form (all right); Le_det-alone and one-iteration states of every run: 2,197 wrong closed forms and 0 false trials in 16,626, none explained | 0 false trials | `make test-outer-limit` |
 | Fixed-point model against floating point at SFR 1e-2, up to 8 global iterations | 0.04 dB (14.79 against 14.75 dB) | 0.3 dB | `make perf` |
 | Demand at the operating SNR, per sector | 2.45 passes, 18.8 LDPC iterations, 4 % converging in the first global iteration | within 2 and 16 | `make perf-sweep` |
 | Least demand at the 1e-2 crossing over first caps 8 to 12, scales 4/8 to 8/8, densities 1.0 to 1.75 at two jitter shares | 2.26 passes, 17.4 iterations (density 1.5, jitter 0.10) | within 2 and 16 | `make perf-sweep-caps`, `make perf-sweep-scales`, `make perf-sweep-density` |
