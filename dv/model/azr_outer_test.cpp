@@ -444,8 +444,8 @@ bool explained_check_by_check(const std::vector<int> &set) {
   return true;
 }
 
-// Flips that enlarged R or block columns that flipped more than half of it,
-// over every explanation recounted
+// Explanations recounted, and those in which a flip enlarged R, a block
+// column flipped more than half of it or the flips exceeded 24 |R|
 std::atomic<long> g_explain_runs{0};
 std::atomic<long> g_explain_breaks{0};
 
