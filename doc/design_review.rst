@@ -288,10 +288,15 @@ this was reviewed in the same way. The findings and the rule that followed
    * - DR-36
      - high
      - Two wrong information bits with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial with the same syndromes: the trial passes by support and leaves 24 checks, the right closed form leaves 28, and the trial is applied, so five wrong bits leave with OUT 1.
-     - A closed form whose left checks each lie on a parity position with another left check is explained, passes the LDPC test and is applied ahead of every trial (Section 5.7). A search still finds constructions with 7 or 8 wrong parity bits that leave a check of the closed form unexplained (README, known issues).
+     - An explained closed form passes the LDPC test and is applied ahead of every trial (Section 5.7). The explanation is that of DR-38.
      - ``make test-outer`` (sectors of the case and the search's constructions), ``make test-outer-unit`` (sectors 328 to 332), top cases ``closed_pair`` and ``small_closed_pair``, ``make test-outer-displace``
    * - DR-37
      - medium
      - In the large build a run stopped in its first clocks ended up to 38 clocks after RUN_DRAIN, because a run of one iteration takes about 627 clocks from its take, 335 of them preload, drain and end pass, against the RUN_OVERHEAD of 300 that the large build had then.
      - RUN_OVERHEAD of the large build is 380, and RUN_DRAIN, STOP_BASE, YIELD_WAIT and RUN(c) are derived from it.
      - Top case ``stop_drain`` (RUN0CLK against STOPCLK at the ports), assertions ``a_stopped_run_within_drain`` and ``a_run_within_take_budget`` of ``azr_ldpc``, ``make test-ldpc``
+   * - DR-38
+     - high
+     - Two wrong information bits with eight wrong LDPC parity bits, one of which has its other three checks cancelled by three more of them: the check-by-check explanation of DR-36 leaves that bit's one check unexplained, a weight-3 trial passes by support with 24 checks left, and five wrong bits leave with OUT 1 in both builds.
+     - The closed form is explained when three passes over the parity block columns, each flipping the parity positions with two or more of their checks left, empty its left checks (Section 5.7). A wrong bit whose checks are cancelled is flipped once the others have put them back. Three passes do not empty every arrangement, which is measured and listed (README, known issues).
+     - ``make test-outer`` (the sector and constructions with two or three cancelled checks and chains reached in later passes), ``make test-outer-unit`` (sectors 333 to 338), top cases ``parity_chain`` and ``small_parity_chain``, ``make test-outer-displace``
