@@ -144,6 +144,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | BCH, weight 3 with a position among the 16 least reliable, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 300 corrected (known issue) | 95 % | `make test-outer` |
 | BCH, weight 2 with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial that passes by support, four constructed sectors | 4 of 4 corrected by the explained closed form, in the model, the outer decoder unit (also at `BCH_BIAS` 0) and at the ports in both builds | all | `make test-outer`, `make test-outer-unit`, `make top-vlt-large-closed_pair` |
 | BCH, weight 2 with 7 to 10 wrong LDPC parity bits that cancel checks of one another (one bit with two or three checks cancelled, a chain first flipped in pass 3), five of them under a supported weight-3 trial, six constructed sectors including the defect sector {17409, 19068} | 6 of 6 corrected by the explained closed form, in the outer decoder alone and in the whole model at 24 dB | all | `make test-outer` |
+| BCH, the defect sector {17409, 19068} with its eight wrong LDPC parity bits and four more constructions whose wrong parity bits cancel checks of one another, under a supported weight-3 trial (outer unit sectors 333 to 338, also at `BCH_BIAS` 0), and the defect sector three times at the ports in both builds | every sector corrected by the explained closed form in both simulators; each failed on the RTL of the check-by-check rule with the trial in CORR | all | `make test-outer-unit`, `make top-vlt-large-parity_chain`, `make top-vlt-small-small_parity_chain` |
 | BCH, weight 2 with a four-level chain of 22 wrong LDPC parity bits that three passes of the explanation do not empty (limit of the rule) | closed form not explained, applied only because no candidate passes the LDPC test; no such chain found under a supported trial (limit of the rule, `dv/tests/README.rst`, Section 4) | every pattern of weight two or less corrected | `make test-outer` |
 | Fewest wrong LDPC parity bits found by a search to make a trial displace a right closed form of weight 2 (2,000 random pairs, heuristic) | 7 with the trial ranked first, 8 with the closed form failing the LDPC test too (5 and 6 under the rule without the explanation) (known issue) | every pattern of weight two or less corrected | `make test-outer-displace` |
 | BCH, hopeless sectors delivered as corrected | 262 of 2,000 and 248 of 2,000 with 30 to 70 wrong bits, 138 of 1,000 with 300 to 3,000, every one by the closed form (known issue) | | `make test-outer` |
