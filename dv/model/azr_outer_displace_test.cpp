@@ -30,6 +30,14 @@ constexpr int kNone    = 1 << 20;   // no construction found
 constexpr int kCombos  = 4096;      // single choices tried per layout
 constexpr int kLeafReach = 32;      // trial's count, without shared checks, beyond which no layout is tried
 constexpr int kHubReach  = 26;      // trial's count beyond which no cancellers are tried
+constexpr size_t kLibrarySets = 256;  // least library sets kept
+constexpr int kBases     = 64;      // supported layouts of a trial attacked for the passes
+constexpr int kGrowths   = 400;     // growths tried on each of them
+constexpr int kGrowthSlack = 8;     // trial's count beyond SUPPORT_LIMIT allowed while growing
+constexpr size_t kPending = 512;    // supported layouts kept of a trial
+constexpr int kLargest   = 20;
+constexpr double kLibraryShare   = 0.08;    // of the budget spent on the library
+constexpr double kLibrarySeconds = 120.0;      // parity bits beyond which no construction is kept
 
 double seconds_since(std::chrono::steady_clock::time_point t0) {
   return std::chrono::duration<double>(std::chrono::steady_clock::now() - t0).count();
@@ -90,9 +98,9 @@ struct Parity {
   int count() const { return size; }
 };
 
-// Section 5.7: every odd check lies on a parity position with a further odd
-// check. Parity positions count their odd checks first.
-bool explained(const Parity &p) {
+// Former rule: every odd check lies on a parity position with a further
+// odd check. Parity positions count their odd checks first.
+bool explained_old(const Parity &p) {
   std::vector<uint8_t> in_set(kN - kK, 0);
   for (int row = 0; row < kChecks; ++row)
     if (p.odd[row])
@@ -106,15 +114,124 @@ bool explained(const Parity &p) {
   return true;
 }
 
+// Block columns in the order of Section 5.7
+constexpr int kColumnOrder[16] = {129, 136, 142, 130, 137, 133, 140, 143, 131, 139, 135, 144, 132, 141, 134, 138};
+constexpr int kPasses          = 3;
+
+// Section 5.7 as written: three passes over the parity block columns, each
+// column flipping at once every position with two or more checks in R.
+// R is held as a list of rows, so the cost follows |R|, not the code size.
+class Explainer {
+ public:
+  Explainer() : in_r_(kChecks, 0), listed_(kChecks, 0), hits_(kN - kK, 0) {}
+
+  bool empties(const std::vector<int> &rows) {
+    size_ = 0;
+    list_.clear();
+    for (int row : rows) toggle(row);
+    for (int pass = 0; pass < kPasses && size_; ++pass)
+      for (int column : kColumnOrder) {
+        if (!size_) break;
+        column_step(column);
+      }
+    const bool empty = size_ == 0;
+    for (int row : list_) {
+      in_r_[row]   = 0;
+      listed_[row] = 0;
+    }
+    list_.clear();
+    return empty;
+  }
+
+ private:
+  void toggle(int row) {
+    in_r_[row] ^= 1;
+    size_ += in_r_[row] ? 1 : -1;
+    if (in_r_[row] && !listed_[row]) {
+      listed_[row] = 1;
+      list_.push_back(row);
+    }
+  }
+
+  void column_step(int column) {
+    touched_.clear();
+    for (int row : list_) {
+      if (!in_r_[row]) continue;
+      for (int q : code().parity[row]) {
+        if (q / azr::kZ != column) continue;
+        if (hits_[q - kK]++ == 0) touched_.push_back(q);
+      }
+    }
+
+    // Positions of one column share no check, so the flips commute
+    flips_.clear();
+    for (int q : touched_) {
+      if (hits_[q - kK] >= 2) flips_.push_back(q);
+      hits_[q - kK] = 0;
+    }
+    for (int q : flips_)
+      for (int row : code().checks[q]) toggle(row);
+
+    // Rows that left R come off the list
+    size_t keep = 0;
+    for (int row : list_) {
+      if (in_r_[row]) list_[keep++] = row;
+      else listed_[row] = 0;
+    }
+    list_.resize(keep);
+  }
+
+  std::vector<uint8_t> in_r_;
+  std::vector<uint8_t> listed_;
+  std::vector<uint8_t> hits_;
+  std::vector<int>     list_;
+  std::vector<int>     touched_;
+  std::vector<int>     flips_;
+  int                  size_ = 0;
+};
+
+bool explained_new(const std::vector<int> &rows) {
+  thread_local Explainer explainer;
+  return explainer.empties(rows);
+}
+
+std::vector<int> rows_of(const Parity &p) {
+  std::vector<int> rows;
+  for (int row = 0; row < kChecks; ++row)
+    if (p.odd[row]) rows.push_back(row);
+  return rows;
+}
+
+// Checks that an odd number of the positions touch
+std::vector<int> odd_rows(const std::vector<int> &positions) {
+  thread_local std::vector<uint8_t> odd(kChecks, 0);
+  std::vector<int> touched;
+  for (int v : positions)
+    for (int row : code().checks[v]) {
+      if (!odd[row]) touched.push_back(row);
+      odd[row] ^= 1;
+    }
+  std::vector<int> rows;
+  for (int row : touched) {
+    if (odd[row]) rows.push_back(row);
+    odd[row] = 0;
+  }
+  std::sort(rows.begin(), rows.end());
+  rows.erase(std::unique(rows.begin(), rows.end()), rows.end());
+  return rows;
+}
+
 struct Outcome {
   bool supported     = false;   // every trial position has three checks in U
   int  trial_left    = 0;
   int  closed_left   = 0;
   bool closed_passes = false;   // by count or support, explained aside
-  bool explained     = false;
+  bool explained_old = false;
+  bool explained_new = false;
 };
 
-Outcome judge(const std::vector<int> &info, const std::vector<int> &trial, const std::vector<int> &parity) {
+Outcome judge(const std::vector<int> &info, const std::vector<int> &trial, const std::vector<int> &parity,
+              int limit) {
   Outcome o;
   Parity closed;
   for (int v : parity) closed.flip(v);
@@ -136,8 +253,9 @@ Outcome judge(const std::vector<int> &info, const std::vector<int> &trial, const
   }
   o.trial_left    = left.count();
   o.closed_left   = closed.count();
-  o.closed_passes = o.closed_left <= 4 || (info_supported && o.closed_left <= azr::kSupportLimit);
-  o.explained     = explained(closed);
+  o.closed_passes = o.closed_left <= limit || (info_supported && o.closed_left <= azr::kSupportLimit);
+  o.explained_old = explained_old(closed);
+  o.explained_new = explained_new(rows_of(closed));
   return o;
 }
 
@@ -158,25 +276,149 @@ bool trial_passes(const std::vector<int> &info, const std::vector<int> &trial, c
   return left <= limit || (supported && left <= azr::kSupportLimit);
 }
 
-// ============================================================================
-// Search
-// ============================================================================
-
 // Fewest wrong parity bits found for one right pair, by goal
-enum Goal { kOldFirst, kOldFailing, kNewFirst, kNewFailing, kGoals };
+enum Goal { kNoneFirst, kNoneFailing, kOldFirst, kOldFailing, kNewFirst, kNewFailing, kGoals };
 const char *const kGoalName[kGoals] = {
-    "rule without explained closed forms, trial ranked first",
-    "rule without explained closed forms, closed form failing the LDPC test",
-    "rule of Section 5.7, trial ranked first",
-    "rule of Section 5.7, closed form failing the LDPC test",
+    "no explanation, trial ranked first",
+    "no explanation, closed form failing the LDPC test",
+    "former rule, trial ranked first",
+    "former rule, closed form failing the LDPC test",
+    "three passes of Section 5.7, trial ranked first",
+    "three passes of Section 5.7, closed form failing the LDPC test",
+};
+
+// Strategies that reach a construction
+enum Strategy { kSingles, kHub, kGrown, kJoined, kStrategies };
+const char *const kStrategyName[kStrategies] = {
+    "multi-hit bits and singles",
+    "singles with three cancellers",
+    "support grown until three passes fail",
+    "support joined by a shifted library set",
 };
 
 struct Found {
-  int              count = kNone;
+  int              count    = kNone;
+  int              strategy = kSingles;
   std::vector<int> info;
   std::vector<int> trial;
   std::vector<int> parity;
 };
+
+// ============================================================================
+// Sets that three passes leave
+// ============================================================================
+
+// A parity position moved by s within its circulant. The code is
+// quasi-cyclic and the passes go by block column, so a shifted set keeps
+// its outcome.
+int shifted(int v, int s) {
+  const int column = v / azr::kZ;
+  return column * azr::kZ + (v % azr::kZ + s + azr::kZ) % azr::kZ;
+}
+
+std::vector<int> shifted(const std::vector<int> &set, int s) {
+  std::vector<int> out;
+  for (int v : set) out.push_back(shifted(v, s));
+  return out;
+}
+
+bool contains(const std::vector<int> &set, int v) { return std::find(set.begin(), set.end(), v) != set.end(); }
+
+bool left_by_passes(const std::vector<int> &parity) { return !explained_new(odd_rows(parity)); }
+
+// Parity positions on a check of R, not already in the set
+std::vector<int> neighbours(const std::vector<int> &set, const std::vector<int> &rows) {
+  std::vector<int> out;
+  for (int row : rows)
+    for (int q : code().parity[row])
+      if (!contains(set, q)) out.push_back(q);
+  return out;
+}
+
+// Bits dropped in random order while the predicate holds
+template <typename Keep>
+void minimize(std::vector<int> &set, std::mt19937 &rng, Keep keep) {
+  bool shrunk = true;
+  while (shrunk) {
+    shrunk = false;
+    std::vector<int> order = set;
+    std::shuffle(order.begin(), order.end(), rng);
+    for (int v : order) {
+      std::vector<int> smaller;
+      for (int w : set)
+        if (w != v) smaller.push_back(w);
+      if (!smaller.empty() && keep(smaller)) {
+        set    = smaller;
+        shrunk = true;
+      }
+    }
+  }
+}
+
+// Clustered sets grown from one random parity bit, each new bit on a check
+// of R, until three passes fail to empty R, then minimized. Sets are kept
+// at their least shift, without repeats.
+struct Library {
+  std::vector<std::vector<int>> sets;
+  long grown  = 0;
+  long failed = 0;
+
+  static std::vector<int> canonical(const std::vector<int> &set) {
+    std::vector<int> best;
+    for (int s = 0; s < azr::kZ; ++s) {
+      std::vector<int> t = shifted(set, s);
+      std::sort(t.begin(), t.end());
+      if (best.empty() || t < best) best = t;
+    }
+    return best;
+  }
+
+  static bool grow(std::mt19937 &rng, std::vector<int> &set) {
+    set = {kK + static_cast<int>(rng() % (kN - kK))};
+    while (set.size() < 48) {
+      const std::vector<int> near = neighbours(set, odd_rows(set));
+      if (near.empty()) return false;
+      set.push_back(near[rng() % near.size()]);
+      if (left_by_passes(set)) {
+        minimize(set, rng, left_by_passes);
+        set = canonical(set);
+        return true;
+      }
+    }
+    return false;
+  }
+
+  void build(double seconds, int threads, unsigned seed) {
+    std::mutex lock;
+    const auto t0 = std::chrono::steady_clock::now();
+    auto worker = [&](int w) {
+      std::mt19937 rng(seed * 104729u + static_cast<unsigned>(w));
+      while (seconds_since(t0) < seconds) {
+        std::vector<int> set;
+        const bool left = grow(rng, set);
+        std::lock_guard<std::mutex> guard(lock);
+        ++grown;
+        if (!left) continue;
+        ++failed;
+        if (std::find(sets.begin(), sets.end(), set) == sets.end()) sets.push_back(set);
+      }
+    };
+    std::vector<std::thread> pool;
+    for (int w = 0; w < threads; ++w) pool.emplace_back(worker, w);
+    for (auto &th : pool) th.join();
+    std::sort(sets.begin(), sets.end(), [](const std::vector<int> &x, const std::vector<int> &y) {
+      return x.size() < y.size() || (x.size() == y.size() && x < y);
+    });
+    if (sets.size() > kLibrarySets) sets.resize(kLibrarySets);
+  }
+};
+
+Library library;
+std::chrono::steady_clock::time_point deadline;
+
+// ============================================================================
+// Search
+// ============================================================================
 
 struct Search {
   int              limit;
@@ -186,6 +428,11 @@ struct Search {
   std::vector<uint8_t> in_s;        // checks of the pair and the trial
   Found            best[kGoals];
   long             layouts = 0;
+  long             bases   = 0;     // supported layouts attacked for the passes
+  long             grown   = 0;     // growths and library joins tried
+  long             joined  = 0;
+  std::mt19937     rng;
+  std::vector<std::vector<int>> pending;   // supported layouts of this trial
 
   bool single(int v) const {
     int hits = 0;
@@ -193,25 +440,154 @@ struct Search {
     return hits == 1;
   }
 
-  // Judges a layout and keeps it where it beats a goal. Returns the
-  // trial's count.
-  int record(const std::vector<int> &parity) {
+  // Judges a layout and keeps it where it beats a goal. Returns whether
+  // the trial passes the LDPC test.
+  bool record(const std::vector<int> &parity, int strategy) {
     const int n = static_cast<int>(parity.size());
     int left = 0;
     const bool passes = trial_passes(info, trial, parity, limit, left);
     bool wanted = false;
     for (int g = 0; g < kGoals; ++g) wanted = wanted || n < best[g].count;
-    if (!passes || !wanted) return left;
-    const Outcome o = judge(info, trial, parity);
-    const bool reached[kGoals] = {true, !o.closed_passes, !o.explained, !o.explained && !o.closed_passes};
+    if (!passes || !wanted) return passes;
+    const Outcome o = judge(info, trial, parity, limit);
+    const bool reached[kGoals] = {true,
+                                  !o.closed_passes,
+                                  !o.explained_old,
+                                  !o.explained_old && !o.closed_passes,
+                                  !o.explained_new,
+                                  !o.explained_new && !o.closed_passes};
     for (int g = 0; g < kGoals; ++g) {
       if (!reached[g] || n >= best[g].count) continue;
-      best[g].count  = n;
-      best[g].info   = info;
-      best[g].trial  = trial;
-      best[g].parity = parity;
+      best[g].count    = n;
+      best[g].strategy = strategy;
+      best[g].info     = info;
+      best[g].trial    = trial;
+      best[g].parity   = parity;
     }
-    return left;
+    return passes;
+  }
+
+  // Three checks of every trial position in U
+  bool supports(const std::vector<int> &parity) const {
+    Parity u;
+    for (int v : parity) u.flip(v);
+    for (int v : info) u.flip(v);
+    for (int t : trial) {
+      int in_u = 0;
+      for (int row : code().checks[t]) in_u += u.odd[row];
+      if (in_u < azr::kSupportChecks) return false;
+    }
+    return true;
+  }
+
+  bool closed_fails(const std::vector<int> &parity) const {
+    const Outcome o = judge(info, trial, parity, limit);
+    return !o.closed_passes;
+  }
+
+  // A set that keeps the support and that three passes leave, minimized
+  // for the trial alone and again with the closed form failing
+  void finish(const std::vector<int> &start, int strategy) {
+    std::vector<int> set = start;
+    minimize(set, rng, [&](const std::vector<int> &v) { return supports(v) && left_by_passes(v); });
+    record(set, strategy);
+    std::vector<int> failing = start;
+    if (!closed_fails(failing)) return;
+    minimize(failing, rng,
+             [&](const std::vector<int> &v) { return supports(v) && left_by_passes(v) && closed_fails(v); });
+    record(failing, strategy);
+  }
+
+  int bound() const {
+    return std::min(kLargest, std::max(best[kNewFirst].count, best[kNewFailing].count) - 1);
+  }
+
+  // Bits added on checks of R, one at a time, until three passes fail.
+  // Half the picks take a position with two or more checks in R, which
+  // keeps R from growing, and a pick that takes the trial's count far past
+  // SUPPORT_LIMIT or drops its support is refused.
+  void grow_from(const std::vector<int> &base) {
+    for (int g = 0; g < kGrowths; ++g) {
+      if (std::chrono::steady_clock::now() > deadline) return;
+      std::vector<int> set = base;
+      int refused = 0;
+      while (static_cast<int>(set.size()) < bound() && refused < 16) {
+        const std::vector<int> rows = odd_rows(set);
+        std::vector<int> near = neighbours(set, rows);
+        if (near.empty()) break;
+        if (rng() & 1) {
+          std::sort(near.begin(), near.end());
+          std::vector<int> doubled;
+          for (size_t k = 1; k < near.size(); ++k)
+            if (near[k] == near[k - 1] && (doubled.empty() || doubled.back() != near[k])) doubled.push_back(near[k]);
+          if (!doubled.empty()) near = doubled;
+        }
+        set.push_back(near[rng() % near.size()]);
+        ++grown;
+        int left = 0;
+        trial_passes(info, trial, set, limit, left);
+        if (left > azr::kSupportLimit + kGrowthSlack || !supports(set)) {
+          set.pop_back();
+          ++refused;
+          continue;
+        }
+        if (left_by_passes(set)) {
+          finish(set, kGrown);
+          break;
+        }
+      }
+    }
+  }
+
+  // A library set shifted so that one of its bits falls on a bit of the
+  // layout, or one of its checks on a check of a trial position
+  void join_with(const std::vector<int> &base) {
+    std::vector<int> rows;
+    for (int t : trial)
+      for (int row : code().checks[t]) rows.push_back(row);
+    for (const auto &set : library.sets) {
+      if (std::chrono::steady_clock::now() > deadline) return;
+      if (static_cast<int>(set.size()) > bound()) break;
+      std::vector<int> shifts;
+      for (int b : set) {
+        for (int s : base)
+          if (s / azr::kZ == b / azr::kZ) shifts.push_back((s - b + azr::kZ) % azr::kZ);
+        for (int c : code().checks[b])
+          for (int row : rows)
+            if (row / azr::kZ == c / azr::kZ) shifts.push_back((row - c + azr::kZ) % azr::kZ);
+      }
+      std::sort(shifts.begin(), shifts.end());
+      shifts.erase(std::unique(shifts.begin(), shifts.end()), shifts.end());
+      for (int s : shifts) {
+        std::vector<int> joined_set = base;
+        for (int v : shifted(set, s))
+          if (!contains(joined_set, v)) joined_set.push_back(v);
+        ++joined;
+        if (supports(joined_set) && left_by_passes(joined_set)) finish(joined_set, kJoined);
+      }
+    }
+  }
+
+  // The smallest supported layouts of the trial, attacked for the passes
+  void attack() {
+    std::sort(pending.begin(), pending.end());
+    pending.erase(std::unique(pending.begin(), pending.end()), pending.end());
+    std::vector<std::pair<int, size_t>> order;
+    for (size_t k = 0; k < pending.size(); ++k) {
+      int left = 0;
+      trial_passes(info, trial, pending[k], limit, left);
+      order.emplace_back(left + 4 * static_cast<int>(pending[k].size()), k);
+    }
+    std::sort(order.begin(), order.end());
+    std::vector<std::vector<int>> sorted;
+    for (const auto &o : order) sorted.push_back(pending[o.second]);
+    pending = sorted;
+    for (size_t k = 0; k < pending.size() && k < static_cast<size_t>(kBases); ++k) {
+      if (static_cast<int>(pending[k].size()) >= bound()) continue;
+      ++bases;
+      grow_from(pending[k]);
+      join_with(pending[k]);
+    }
   }
 
   // Three cancelling parity bits on the other checks of a single, so that
@@ -244,7 +620,7 @@ struct Search {
           p.push_back(a);
           p.push_back(b);
           p.push_back(c);
-          record(p);
+          if (record(p, kHub) && pending.size() < kPending) pending.push_back(p);
           // A canceller on a needed check replaces the single there
           Parity cover;
           for (int v : info) cover.flip(v);
@@ -257,7 +633,7 @@ struct Search {
                 redundant = redundant || (in_s[row] && !cover.odd[row]);
             if (!redundant) trimmed.push_back(v);
           }
-          if (trimmed.size() < p.size()) record(trimmed);
+          if (trimmed.size() < p.size()) record(trimmed, kHub);
         }
       }
     }
@@ -294,8 +670,9 @@ struct Search {
       const int n = static_cast<int>(parity.size());
       bool wanted = false;
       for (int g = 0; g < kGoals; ++g) wanted = wanted || n < best[g].count;
-      if (work.count() <= azr::kSupportLimit && wanted) record(parity);
-      if (work.count() > kHubReach || n + 3 >= best[kNewFailing].count) return;
+      if (work.count() <= azr::kSupportLimit && wanted && record(parity, kSingles) && pending.size() < kPending)
+        pending.push_back(parity);
+      if (work.count() > kHubReach || n + 3 >= best[kOldFailing].count) return;
       for (int v : parity)
         if (single(v)) with_hub(parity, v, work);
       return;
@@ -319,7 +696,8 @@ struct Search {
       // shared with another wrong bit
       const int n = static_cast<int>(multi.size() + open.size());
       if (left.count() + 3 * static_cast<int>(open.size()) > kLeafReach) return;
-      if (n + 3 < best[kNewFailing].count || n < best[kOldFailing].count)
+      if (n + 3 < best[kOldFailing].count || n < best[kNoneFailing].count || n < best[kNewFirst].count ||
+          n < best[kNewFailing].count)
         materialize(multi, open);
       return;
     }
@@ -348,6 +726,7 @@ struct Search {
   }
 
   void run() {
+    rng.seed(static_cast<unsigned>(info[0] * 40009 + info[1]) ^ static_cast<unsigned>(trial[0] * 977 + trial[2]));
     in_s.assign(kChecks, 0);
     for (int v : info)
       for (int row : code().checks[v]) in_s[row] = 1;
@@ -371,6 +750,7 @@ struct Search {
       std::vector<int> open;
       cover(multi, open, u, left, 0);
     }
+    attack();
   }
 };
 
@@ -460,13 +840,60 @@ int main(int argc, char **argv) {
   azr::config_reset(cfg, false);
   const int limit = cfg.check_limit;
   const auto t0 = std::chrono::steady_clock::now();
+  deadline = t0 + std::chrono::duration_cast<std::chrono::steady_clock::duration>(std::chrono::duration<double>(budget));
   code();
+  int failures = 0;
 
   // Weight one and zero
   std::mt19937 rng(seed);
   const int alone = trials_without_pair(rng, 200, limit);
   std::printf("weight one and zero with 1 to 40 wrong parity bits: closed form applied in %d of 200, no trial run\n",
               alone);
+  if (alone != 200) ++failures;
+
+  // Library of sets that three passes leave
+  library.build(std::min(kLibraryShare * budget, kLibrarySeconds), threads, seed);
+  std::vector<long> sizes(49, 0);
+  for (const auto &set : library.sets) ++sizes[set.size()];
+  std::printf("library: %ld clustered sets grown, %ld left by three passes, %zu distinct minimal sets kept, sizes",
+              library.grown, library.failed, library.sets.size());
+  for (size_t n = 0; n < sizes.size(); ++n)
+    if (sizes[n]) std::printf(" %zu:%ld", n, sizes[n]);
+  std::printf("\n");
+
+  // The model's explanation against this one, on the library and on
+  // clustered and random sets
+  {
+    int agree = 0;
+    int total = 0;
+    int left  = 0;
+    std::mt19937 draw(seed + 17u);
+    std::vector<std::vector<int>> probes = library.sets;
+    for (int n = 0; n < 4000; ++n) {
+      std::vector<int> set = {kK + static_cast<int>(draw() % (kN - kK))};
+      const int size = 1 + n % 48;
+      while (static_cast<int>(set.size()) < size) {
+        std::vector<int> near = neighbours(set, odd_rows(set));
+        const bool clustered = n % 2 == 0 && !near.empty();
+        const int v = clustered ? near[draw() % near.size()] : kK + static_cast<int>(draw() % (kN - kK));
+        if (!contains(set, v)) set.push_back(v);
+      }
+      probes.push_back(set);
+    }
+    for (const auto &set : probes) {
+      const std::vector<int> rows = odd_rows(set);
+      const bool mine = explained_new(rows);
+      agree += mine == azr::parity_explained(rows);
+      left += !mine;
+      ++total;
+    }
+    std::printf("explanation against the model: %d of %d sets agree, %d of them left by three passes\n", agree, total,
+                left);
+    if (agree != total) {
+      std::printf("FAIL  the model's explanation differs from Section 5.7 on %d sets\n", total - agree);
+      ++failures;
+    }
+  }
 
   // Weight two: right pairs drawn at random, each searched over all its trials
   std::mutex lock;
@@ -475,12 +902,15 @@ int main(int argc, char **argv) {
   int done = 0;
   long layouts = 0;
   long trial_count = 0;
+  long bases = 0;
+  long grown = 0;
+  long joined = 0;
   auto worker = [&](int w) {
     std::mt19937 draw(seed * 7919u + static_cast<unsigned>(w));
     for (;;) {
       {
         std::lock_guard<std::mutex> guard(lock);
-        if (done >= draws || seconds_since(t0) > budget) return;
+        if (done >= draws || std::chrono::steady_clock::now() > deadline) return;
         ++done;
       }
       std::vector<int> pair;
@@ -491,7 +921,7 @@ int main(int argc, char **argv) {
       std::sort(pair.begin(), pair.end());
       const std::vector<std::vector<int>> trials = trials_of(pair);
       Found best[kGoals];
-      long mine = 0;
+      long mine[4] = {0, 0, 0, 0};
       for (const auto &t : trials) {
         Search s;
         s.limit = limit;
@@ -499,11 +929,17 @@ int main(int argc, char **argv) {
         s.trial = t;
         for (int g = 0; g < kGoals; ++g) s.best[g] = best[g];
         s.run();
-        mine += s.layouts;
+        mine[0] += s.layouts;
+        mine[1] += s.bases;
+        mine[2] += s.grown;
+        mine[3] += s.joined;
         for (int g = 0; g < kGoals; ++g) best[g] = s.best[g];
       }
       std::lock_guard<std::mutex> guard(lock);
-      layouts += mine;
+      layouts += mine[0];
+      bases += mine[1];
+      grown += mine[2];
+      joined += mine[3];
       trial_count += static_cast<long>(trials.size());
       for (int g = 0; g < kGoals; ++g) {
         histogram[g].push_back(best[g].count);
@@ -517,7 +953,8 @@ int main(int argc, char **argv) {
 
   std::printf("weight two: %zu right pairs, %ld trials, %ld layouts of single parity bits, CHECK_LIMIT %d, %.0f s\n",
               histogram[0].size(), trial_count, layouts, limit, seconds_since(t0));
-  int failures = 0;
+  std::printf("three passes: %ld supported layouts attacked, %ld bits added by growth, %ld library joins tried\n", bases,
+              grown, joined);
   for (int g = 0; g < kGoals; ++g) {
     std::vector<int> h = histogram[g];
     std::sort(h.begin(), h.end());
@@ -528,28 +965,27 @@ int main(int argc, char **argv) {
     if (none < static_cast<long>(h.size())) std::printf(", median of the others %d", h[(h.size() - none) / 2]);
     std::printf("\n");
     if (overall[g].count == kNone) continue;
+
+    // Decoded by the model, which must follow the three passes
     const Found &f = overall[g];
-    const Outcome o = judge(f.info, f.trial, f.parity);
+    const Outcome o = judge(f.info, f.trial, f.parity, limit);
     bool flag = false;
     const std::vector<int> applied = decode(f, limit, flag);
-    std::printf("  pair %d %d, trial %d %d %d, parity", f.info[0], f.info[1], f.trial[0], f.trial[1], f.trial[2]);
+    std::printf("  by %s: pair %d %d, trial %d %d %d, parity", kStrategyName[f.strategy], f.info[0], f.info[1],
+                f.trial[0], f.trial[1], f.trial[2]);
     for (int v : f.parity) std::printf(" %d", v);
-    std::printf("\n  trial leaves %d%s, closed form leaves %d%s%s; the decoder applies", o.trial_left,
-                o.supported ? " supported" : "", o.closed_left, o.closed_passes ? ", passing" : "",
-                o.explained ? ", explained" : "");
+    std::printf("\n  trial leaves %d%s, closed form leaves %d%s, %s by the former rule, %s by three passes; "
+                "the decoder applies",
+                o.trial_left, o.supported ? " supported" : "", o.closed_left, o.closed_passes ? ", passing" : "",
+                o.explained_old ? "explained" : "unexplained", o.explained_new ? "explained" : "unexplained");
     for (int v : applied) std::printf(" %d", v);
-    std::printf("\n");
-    const bool new_rule = g >= kNewFirst;
-    const bool displaced = applied == f.trial;
-    if (new_rule && !displaced) {
-      std::printf("FAIL  %s: the decoder does not apply the trial\n", kGoalName[g]);
-      ++failures;
-    }
-    if (!new_rule && o.explained && displaced) {
-      std::printf("FAIL  %s: the decoder applies the trial over an explained closed form\n", kGoalName[g]);
+    std::printf("%s\n", flag ? " as explained" : "");
+    const std::vector<int> expected = o.explained_new ? f.info : f.trial;
+    if (applied != expected || flag != o.explained_new) {
+      std::printf("FAIL  %s: the decoder does not follow the three passes\n", kGoalName[g]);
       ++failures;
     }
   }
   std::printf("displacement search: %.0f s, %d failed\n", seconds_since(t0), failures);
-  return failures || alone != 200 ? 1 : 0;
+  return failures ? 1 : 0;
 }
