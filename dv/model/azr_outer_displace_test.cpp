@@ -36,6 +36,9 @@ constexpr int kGrowths   = 400;     // growths tried on each of them
 constexpr int kGrowthSlack = 8;     // trial's count beyond SUPPORT_LIMIT allowed while growing
 constexpr size_t kPending = 512;    // supported layouts kept of a trial
 constexpr int kLargest   = 20;
+constexpr size_t kPlaceCandidates = 12;   // information positions of most checks in R tried as a trial
+constexpr int kPlaceAttempts = 8;         // choices of singles for every placed trial
+constexpr double kPlaceShare = 0.4;       // of the budget spent on placed trials
 constexpr double kLibraryShare   = 0.08;    // of the budget spent on the library
 constexpr double kLibrarySeconds = 120.0;      // parity bits beyond which no construction is kept
 
@@ -54,8 +57,9 @@ int element(int pos) { return azr::gf_pow_alpha(kLastExp - pos); }
 struct Code {
   std::vector<std::array<int, 4>> checks;
   std::vector<std::vector<int>>   parity;
+  std::vector<std::vector<int>>   info;
 
-  Code() : checks(kN), parity(kChecks) {
+  Code() : checks(kN), parity(kChecks), info(kChecks) {
     std::vector<int> filled(kN, 0);
     for (int layer = 0; layer < AZR_LDPC_NUM_LAYERS; ++layer) {
       const int first = azr_ldpc_layer_start[layer];
@@ -65,6 +69,7 @@ struct Code {
           const int col = azr::kZ * azr_ldpc_circ_col[circ] + (i + azr_ldpc_circ_shift[circ]) % azr::kZ;
           checks[col][filled[col]++] = row;
           if (col >= kK) parity[row].push_back(col);
+          else info[row].push_back(col);
         }
       }
     }
@@ -288,12 +293,13 @@ const char *const kGoalName[kGoals] = {
 };
 
 // Strategies that reach a construction
-enum Strategy { kSingles, kHub, kGrown, kJoined, kStrategies };
+enum Strategy { kSingles, kHub, kGrown, kJoined, kPlaced, kStrategies };
 const char *const kStrategyName[kStrategies] = {
     "multi-hit bits and singles",
     "singles with three cancellers",
     "support grown until three passes fail",
     "support joined by a shifted library set",
+    "trial placed on a shifted library set",
 };
 
 struct Found {
@@ -433,6 +439,7 @@ struct Search {
   long             joined  = 0;
   std::mt19937     rng;
   std::vector<std::vector<int>> pending;   // supported layouts of this trial
+  Found            nearest;                // least trial count with support and R left, in count
 
   bool single(int v) const {
     int hits = 0;
@@ -491,6 +498,15 @@ struct Search {
     std::vector<int> set = start;
     minimize(set, rng, [&](const std::vector<int> &v) { return supports(v) && left_by_passes(v); });
     record(set, strategy);
+    int left = 0;
+    trial_passes(info, trial, set, limit, left);
+    if (left < nearest.count) {
+      nearest.count    = left;
+      nearest.strategy = strategy;
+      nearest.info     = info;
+      nearest.trial    = trial;
+      nearest.parity   = set;
+    }
     std::vector<int> failing = start;
     if (!closed_fails(failing)) return;
     minimize(failing, rng,
@@ -754,6 +770,107 @@ struct Search {
   }
 };
 
+// ============================================================================
+// Trials placed on library sets
+// ============================================================================
+
+// A library set is shifted at random and the trial is chosen among the
+// information positions with the most checks in its R. The pair is what
+// has the trial's syndromes, and singles on the trial's other checks
+// complete the support.
+struct Placement {
+  int   limit;
+  long  placed = 0;   // shifted sets tried
+  long  triples = 0;  // trials with a pair in range
+  Found best[kGoals];
+  Found nearest;
+
+  void run(std::mt19937 &rng, std::chrono::steady_clock::time_point until) {
+    if (library.sets.empty()) return;
+    while (std::chrono::steady_clock::now() < until) {
+      const std::vector<int> &set = library.sets[rng() % library.sets.size()];
+      const std::vector<int> base = shifted(set, static_cast<int>(rng() % azr::kZ));
+      ++placed;
+      const std::vector<int> rows = odd_rows(base);
+      std::vector<int> hits(kK, 0);
+      std::vector<int> on;
+      for (int v : info_on(rows))
+        if (hits[v]++ == 0) on.push_back(v);
+      std::sort(on.begin(), on.end(), [&](int a, int b) { return hits[a] > hits[b] || (hits[a] == hits[b] && a < b); });
+      if (on.size() > kPlaceCandidates) on.resize(kPlaceCandidates);
+      for (size_t i = 0; i < on.size(); ++i)
+        for (size_t j = i + 1; j < on.size(); ++j)
+          for (size_t k = j + 1; k < on.size(); ++k) {
+            const int missing = 9 - std::min(3, hits[on[i]]) - std::min(3, hits[on[j]]) - std::min(3, hits[on[k]]);
+            if (static_cast<int>(base.size()) + missing >= bound()) continue;
+            place({on[i], on[j], on[k]}, base, rng);
+          }
+    }
+  }
+
+  int bound() const { return std::min(kLargest + 1, std::max(best[kNewFirst].count, best[kNewFailing].count)); }
+
+  // Information positions on the rows, once for every row
+  static std::vector<int> info_on(const std::vector<int> &rows) {
+    std::vector<int> out;
+    for (int row : rows)
+      for (int v : code().info[row]) out.push_back(v);
+    return out;
+  }
+
+  void place(std::vector<int> trial, const std::vector<int> &base, std::mt19937 &rng) {
+    const int s1 = element(trial[0]) ^ element(trial[1]) ^ element(trial[2]);
+    const int s3 = azr::gf_cube(element(trial[0])) ^ azr::gf_cube(element(trial[1])) ^ azr::gf_cube(element(trial[2]));
+    int roots[2];
+    if (s1 == 0 || azr::outer_solve(s1, s3, roots) != 2 || !roots[0] || !roots[1]) return;
+    std::vector<int> pair = {azr::outer_position(roots[0]), azr::outer_position(roots[1])};
+    if (pair[0] == kNoPos || pair[1] == kNoPos) return;
+    for (int p : pair)
+      if (contains(trial, p)) return;
+    std::sort(pair.begin(), pair.end());
+    std::sort(trial.begin(), trial.end());
+    ++triples;
+    Search s;
+    s.limit = limit;
+    s.info  = pair;
+    s.trial = trial;
+    s.rng.seed(rng());
+    for (int g = 0; g < kGoals; ++g) s.best[g] = best[g];
+
+    // Singles on the checks of U that the support still lacks, chosen at
+    // random among the parity positions of each check
+    for (int attempt = 0; attempt < kPlaceAttempts; ++attempt) {
+      std::vector<int> set = base;
+      for (int t : trial) {
+        const std::vector<int> u = odd_rows(joined(set, pair));
+        int in_u = 0;
+        std::vector<int> out;
+        for (int row : code().checks[t]) {
+          if (std::binary_search(u.begin(), u.end(), row)) ++in_u;
+          else out.push_back(row);
+        }
+        std::shuffle(out.begin(), out.end(), rng);
+        for (int k = 0; in_u + k < azr::kSupportChecks && k < static_cast<int>(out.size()); ++k) {
+          const std::vector<int> &q = code().parity[out[k]];
+          if (!q.empty()) set.push_back(q[rng() % q.size()]);
+        }
+      }
+      std::sort(set.begin(), set.end());
+      set.erase(std::unique(set.begin(), set.end()), set.end());
+      if (static_cast<int>(set.size()) >= bound()) continue;
+      if (s.supports(set) && left_by_passes(set)) s.finish(set, kPlaced);
+    }
+    for (int g = 0; g < kGoals; ++g) best[g] = s.best[g];
+    if (s.nearest.count < nearest.count) nearest = s.nearest;
+  }
+
+  static std::vector<int> joined(const std::vector<int> &a, const std::vector<int> &b) {
+    std::vector<int> out = a;
+    out.insert(out.end(), b.begin(), b.end());
+    return out;
+  }
+};
+
 // Trials of a right pair: every list entry x whose quadratic has two roots
 // in range, as distinct ascending triples
 std::vector<std::vector<int>> trials_of(const std::vector<int> &pair) {
@@ -840,7 +957,11 @@ int main(int argc, char **argv) {
   azr::config_reset(cfg, false);
   const int limit = cfg.check_limit;
   const auto t0 = std::chrono::steady_clock::now();
-  deadline = t0 + std::chrono::duration_cast<std::chrono::steady_clock::duration>(std::chrono::duration<double>(budget));
+  auto after = [&](double seconds) {
+    return t0 + std::chrono::duration_cast<std::chrono::steady_clock::duration>(std::chrono::duration<double>(seconds));
+  };
+  const auto end = after(budget);
+  deadline       = after(budget * (1.0 - kPlaceShare));
   code();
   int failures = 0;
 
@@ -859,6 +980,11 @@ int main(int argc, char **argv) {
               library.grown, library.failed, library.sets.size());
   for (size_t n = 0; n < sizes.size(); ++n)
     if (sizes[n]) std::printf(" %zu:%ld", n, sizes[n]);
+  std::vector<long> spans(4 * 48 + 1, 0);
+  for (const auto &set : library.sets) ++spans[odd_rows(set).size()];
+  std::printf(", |R|");
+  for (size_t n = 0; n < spans.size(); ++n)
+    if (spans[n]) std::printf(" %zu:%ld", n, spans[n]);
   std::printf("\n");
 
   // The model's explanation against this one, on the library and on
@@ -905,6 +1031,7 @@ int main(int argc, char **argv) {
   long bases = 0;
   long grown = 0;
   long joined = 0;
+  Found nearest;
   auto worker = [&](int w) {
     std::mt19937 draw(seed * 7919u + static_cast<unsigned>(w));
     for (;;) {
@@ -921,6 +1048,7 @@ int main(int argc, char **argv) {
       std::sort(pair.begin(), pair.end());
       const std::vector<std::vector<int>> trials = trials_of(pair);
       Found best[kGoals];
+      Found near;
       long mine[4] = {0, 0, 0, 0};
       for (const auto &t : trials) {
         Search s;
@@ -934,8 +1062,10 @@ int main(int argc, char **argv) {
         mine[2] += s.grown;
         mine[3] += s.joined;
         for (int g = 0; g < kGoals; ++g) best[g] = s.best[g];
+        if (s.nearest.count < near.count) near = s.nearest;
       }
       std::lock_guard<std::mutex> guard(lock);
+      if (near.count < nearest.count) nearest = near;
       layouts += mine[0];
       bases += mine[1];
       grown += mine[2];
@@ -953,8 +1083,39 @@ int main(int argc, char **argv) {
 
   std::printf("weight two: %zu right pairs, %ld trials, %ld layouts of single parity bits, CHECK_LIMIT %d, %.0f s\n",
               histogram[0].size(), trial_count, layouts, limit, seconds_since(t0));
+
+  // Trials placed on library sets, with the pairs that they imply
+  {
+    std::vector<Placement> placements(threads);
+    std::vector<std::thread> placers;
+    for (int w = 0; w < threads; ++w)
+      placers.emplace_back([&, w] {
+        std::mt19937 draw(seed * 65537u + static_cast<unsigned>(w));
+        placements[w].limit = limit;
+        placements[w].run(draw, end);
+      });
+    for (auto &th : placers) th.join();
+    long placed = 0;
+    long triples = 0;
+    for (const auto &p : placements) {
+      placed += p.placed;
+      triples += p.triples;
+      for (int g = 0; g < kGoals; ++g)
+        if (p.best[g].count < overall[g].count) overall[g] = p.best[g];
+      if (p.nearest.count < nearest.count) nearest = p.nearest;
+    }
+    std::printf("placed trials: %ld shifted library sets, %ld trials with a pair in range, %.0f s\n", placed, triples,
+                seconds_since(t0));
+  }
   std::printf("three passes: %ld supported layouts attacked, %ld bits added by growth, %ld library joins tried\n", bases,
               grown, joined);
+  if (nearest.count == kNone) {
+    std::printf("nearest: no supported layout that three passes leave\n");
+  } else {
+    std::printf("nearest: trial leaves %d checks (SUPPORT_LIMIT %d) with its positions supported and R left by three "
+                "passes, %zu parity bits, by %s\n",
+                nearest.count, azr::kSupportLimit, nearest.parity.size(), kStrategyName[nearest.strategy]);
+  }
   for (int g = 0; g < kGoals; ++g) {
     std::vector<int> h = histogram[g];
     std::sort(h.begin(), h.end());
