@@ -118,9 +118,11 @@ test-outer-limit: $(BUILD)/model/azr_outer_test
 	exit $$status
 
 # Fewest wrong LDPC parity bits that let a trial displace a right closed
-# form of two wrong bits, searched over random pairs, outside CI for its run
-# time. The search is a heuristic, so its figures bound the minimum from
-# above.
+# form of two wrong bits, judged by the three passes of the explanation and
+# by the former rule for comparison. It searches random pairs and trials
+# placed on parity sets that three passes leave, and stays outside CI for
+# its run time. The search is a heuristic, so its figures bound the minimum
+# from above.
 OUTER_DISPLACE_DRAWS   ?= 2000
 OUTER_DISPLACE_SECONDS ?= 1800
 

@@ -143,7 +143,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | BCH, weight 3 with a position among the 16 least reliable, with 1 to 6 wrong LDPC parity bits or one on a check of each wrong bit | 600 of 600 corrected | 95 % | `make test-outer` |
 | BCH, weight 3 with a position among the 16 least reliable, two checks of each wrong bit shared with wrong LDPC parity bits | 0 of 300 corrected (known issue) | 95 % | `make test-outer` |
 | BCH, weight 2 with seven wrong LDPC parity bits on three checks of each position of a weight-3 trial that passes by support, four constructed sectors | 4 of 4 corrected by the explained closed form, in the model, the outer decoder unit (also at `BCH_BIAS` 0) and at the ports in both builds | all | `make test-outer`, `make test-outer-unit`, `make top-vlt-large-closed_pair` |
-| Fewest wrong LDPC parity bits found by a search to make a trial displace a right closed form of weight 2 (2,000 random pairs, heuristic) | 7 with the trial ranked first, 8 with the closed form failing the LDPC test too (5 and 6 under the rule without the explanation) (known issue) | every pattern of weight two or less corrected | `make test-outer-displace` |
+| Fewest wrong LDPC parity bits found by a search to make a trial displace a right closed form of weight 2 (heuristic, 1,500 s: 98 random pairs and 632,029 trials placed on parity sets that three passes leave) | none found under the three passes of Section 5.7 (nearest: a supported trial leaving 34 checks over 13 wrong parity bits), 8 with the trial ranked first and 8 with the closed form failing the LDPC test too under the former rule, 5 and 7 without the explanation (known issue) | every pattern of weight two or less corrected | `make test-outer-displace` |
 | BCH, hopeless sectors delivered as corrected | 262 of 2,000 and 248 of 2,000 with 30 to 70 wrong bits, 138 of 1,000 with 300 to 3,000, every one by the closed form (known issue) | | `make test-outer` |
 | Check limit 4, 1,000 unconverged sectors at 14.79 dB, two global iterations | 1,300 states, 102 right corrections applied, 0 not applied, 137 wrong closed forms applied, 0 false trials, 97 states settled by an explained closed form (all right); 1,033 states of Le_det alone and 1,033 after a one-iteration run, 147 and 143 wrong closed forms, 0 false trials | 0 false trials | `make test-outer` |
 | Check limit 4, eight global iterations, own and another channel's front end | 14.79 dB: 208 right corrections applied, 0 not applied, 833 wrong closed forms, 0 false trials (6,597 states), 201 settled by an explained closed form (all right); 14.85 dB: 255 of 256 right corrections applied (one weight three with two wrong parity bits, 6 checks left), 730 wrong closed forms, 0 false trials (6,244 states), 249 settled by an explained closed form (all right); Le_det-alone and one-iteration states of every run: 2,187 wrong closed forms and 0 false trials in 16,602, none explained | 0 false trials | `make test-outer-limit` |
@@ -188,8 +188,8 @@ unit, prints a pass or fail line for each and fails if any unit fails.
 The block is not declared release 1.0. The LDPC check memory and
 posterior memory fail their layouts, so `make pnr` fails, the full-load LDPC throughput and the 200-sector budget target are
 missed, failed sectors whose syndromes have an in-range closed form leave
-as corrected, a right correction of two bits can still be displaced in
-words constructed with seven or more wrong parity bits, weight-three
+as corrected, a right correction of two bits is not shown to be safe from
+displacement by constructed wrong parity bits, weight-three
 correction is missed where wrong parity bits share two checks of each
 wrong bit, and one proof ends undecided, as listed below.
 
@@ -384,19 +384,24 @@ wrong bit, and one proof ends undecided, as listed below.
   applied falsely in these runs.
 * A right closed form of weight two can still give way to a false
   weight-3 trial that passes the LDPC test by support, when wrong parity
-  bits both support the trial's positions and leave a check of the closed
-  form unexplained (one wrong parity bit with its other three checks
-  shared by three more). A search over 2,000 random pairs found such
-  constructions with 7 wrong parity bits when the trial ranks first and 8
-  when the closed form also fails the LDPC test, against 5 and 6 without
-  the explanation rule (`make test-outer-displace`, a heuristic search, so
-  these are upper bounds on the fewest). Two of them are directed cases of
-  `make test-outer`, which check that the model follows Section 5.7 there.
-  This misses the requirement that every pattern of weight two or less is
-  corrected, for such constructed words. Wrong parity bits at random (up to
-  64 in `make test-outer`) make no trial pass, and no sector of the
-  operating-point runs was settled wrongly (`make test-outer-limit`). A
-  single or empty closed form runs no trial and cannot be displaced.
+  bits both support the trial's positions and form a set that the three
+  passes of Section 5.7 do not empty. Such sets exist (minimal ones of 6
+  to 12 bits were found), but their left sets are large. The search of
+  `make test-outer-displace` (1,500 s on 4 threads, 98 random pairs with
+  every trial, growth and library joins on 1,318 supported layouts, and
+  632,029 trials placed on 22,720 shifted sets that three passes leave)
+  found no construction under the three passes. Its nearest was a
+  supported trial over 13 wrong parity bits that still left 34 checks,
+  against SUPPORT_LIMIT 24. The same run found 8 wrong parity bits under
+  the former rule, with the trial ranked first and with the closed form
+  failing the LDPC test too (an earlier run over 2,000 pairs found 7 and
+  8), and 5 and 7 without the explanation. The search is a heuristic, so
+  none found does not prove that none exists, and the requirement that
+  every pattern of weight two or less is corrected stays open for such
+  constructed words. Wrong parity bits at random (up to 64 in `make
+  test-outer`) make no trial pass, and no sector of the operating-point
+  runs was settled wrongly (`make test-outer-limit`). A single or empty
+  closed form runs no trial and cannot be displaced.
 * Weight three with two checks of each wrong bit shared with wrong parity
   bits is corrected only within `CHECK_LIMIT` (0 of 300, `make test-outer`),
   because a trial's positions are supported only by checks in U. Such a
