@@ -323,12 +323,13 @@ wrong bit, and one proof ends undecided, as listed below.
   decoder, and it moves with the size of the whole design: with
   falling-edge input registers in the check memory the large build missed
   by 15 ps on a path in the detector.
-* The explanation scan of the outer decoder adds about 42 % to the unit
-  (244,860 cells against 172,125 in its own synthesis, 307,987 after
-  layout, `make pnr-azr_outer`), most of it in the 4,096-bit pending set
-  and the row selects and rotators of four circulants per clock. Reading
-  two circulants per clock would still end inside the score phase with
-  about half the selects, and was not done.
+* The explanation scan of the outer decoder adds about 40 % to the unit
+  (240,515 cells against 172,125 in its own synthesis, 303,332 after
+  layout, `make pnr-azr_outer`), most of it in the 4,096-bit left set and
+  the row selects and rotators of four circulants per clock. Its three
+  passes take 54 of the 69 clocks that the score phase leaves, so a
+  fourth pass would lengthen the outer decoding of every unconverged
+  sector.
 * Mutants M34, M77, M83, M88, M92, M93, M94 and M98 survive their tests
   and are not proved equivalent (`dv/mutants/README.rst`, Section 8),
   more than the two waivers that the mutant rule allows. M34 and M88 are
