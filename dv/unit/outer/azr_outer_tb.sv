@@ -928,6 +928,23 @@ module azr_outer_tb;
     trial  = {6681, 26760, 27064};
     run_chained(sectors + 38, 0);
 
+    // Two wrong information bits and wrong parity bits whose left set only
+    // the third pass empties (339, 340 and 343), or only flips of parity
+    // positions with exactly two checks in R empty (341 and 342). The last
+    // flip of 343 is at column 138 of the third pass, the last step. The
+    // information bits share no check with the parity bits.
+    placed = {5000, 25000, 33255, 33353, 33732, 34025, 34360, 35784, 35842, 36286};
+    run_placed(sectors + 39, 28, 4);
+    placed = {7000, 30000, 33300, 34490, 34518, 34759, 35686, 36082, 36482, 37091};
+    run_placed(sectors + 40, 28, 4);
+    placed = {5000, 25000, 33866, 34717, 35039, 35084, 35412, 35552};
+    run_placed(sectors + 41, 20, 4);
+    placed = {7000, 30000, 33222, 34571, 35393, 36226, 36389, 36685, 37039};
+    run_placed(sectors + 42, 24, 4);
+    placed = {9000, 21000, 33086, 33642, 33757, 34153, 34157, 34287, 34326, 34345, 34460, 34526,
+              34965, 35333, 35615, 36044, 36119, 36196, 36319, 36411, 36931, 37061};
+    run_placed(sectors + 43, 58, 4);
+
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
     for (int k = 0; k < sectors; k++) begin
