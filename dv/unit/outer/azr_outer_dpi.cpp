@@ -194,8 +194,10 @@ void split_and_decode(const std::vector<int> &r, std::mt19937 &rng, int bias, in
 // trial positions with both syndromes zero, support and at most
 // SUPPORT_LIMIT checks left, and the closed form holding exactly the wrong
 // information bits, explained and with more than SUPPORT_LIMIT left unless
-// any_left is set. Returns 2 when the trial ranks ahead of the closed form.
-int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
+// any_left is set. With by_limit set, a trial's candidate that leaves at
+// most check_limit checks passes without support. Returns 2 when the trial
+// ranks ahead of the closed form.
+int displaced_sector(int seed, int bias, int check_limit, bool any_left, bool by_limit) {
   std::mt19937 rng(static_cast<unsigned>(seed));
   auto pick = [&](int n) { return static_cast<int>(rng() % static_cast<unsigned>(n)); };
 
@@ -224,8 +226,8 @@ int displaced_sector(int seed, int bias, int check_limit, bool any_left) {
   for (const auto &c : result.ranked) {
     std::vector<int> pos(c.pos, c.pos + c.count);
     std::sort(pos.begin(), pos.end());
-    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero && c.supported &&
-        c.unsatisfied <= azr::kSupportLimit) {
+    if (c.trial != azr::kPairTrial && pos == trial && c.syndromes_zero &&
+        ((c.supported && c.unsatisfied <= azr::kSupportLimit) || (by_limit && c.unsatisfied <= check_limit))) {
       trial_passes = true;
       if (!closed_explained) trial_ahead = true;
     }
@@ -406,11 +408,16 @@ int azr_outer_placed(int seed, int bias, int check_limit) {
 void azr_outer_place_trial(int position) { placed_trial.push_back(position); }
 
 int azr_outer_displaced(int seed, int bias, int check_limit) {
-  return displaced_sector(seed, bias, check_limit, false);
+  return displaced_sector(seed, bias, check_limit, false, false);
 }
 
 int azr_outer_chained(int seed, int bias, int check_limit) {
-  return displaced_sector(seed, bias, check_limit, true);
+  return displaced_sector(seed, bias, check_limit, true, false);
+}
+
+// As azr_outer_chained, with the trial passing by the check limit
+int azr_outer_chained_limit(int seed, int bias, int check_limit) {
+  return displaced_sector(seed, bias, check_limit, true, true);
 }
 
 // Checks of a position in U of the last sector built

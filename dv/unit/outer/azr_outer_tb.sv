@@ -74,6 +74,11 @@ module azr_outer_tb;
     input int bias,
     input int check_limit
   );
+  import "DPI-C" function int azr_outer_chained_limit(
+    input int seed,
+    input int bias,
+    input int check_limit
+  );
   import "DPI-C" function int azr_outer_left();
   import "DPI-C" function int azr_outer_led(input int v);
   import "DPI-C" function int azr_outer_lel(input int v);
@@ -501,6 +506,18 @@ module azr_outer_tb;
     if (azr_outer_lone_checks() == 0) begin
       fail($sformatf("sector %0d: every left check has a parity position with a further check left", index));
     end
+  endtask
+
+  // A chained sector at BCH_BIAS 0 and CHECK_LIMIT 255, where the trial
+  // passes by the check limit and ranks ahead of the explained closed form
+  task automatic run_chained_limit(int index);
+    azr_outer_place_clear();
+    foreach (placed[i]) azr_outer_place(placed[i]);
+    foreach (trial[i]) azr_outer_place_trial(trial[i]);
+    if (azr_outer_chained_limit(int'(seed) * 100003 + index, 0, 255) != 2)
+      fail($sformatf("sector %0d: chained sector not built as intended", index));
+    expect_wrong_bits(1'b1);
+    drive_sector(index, 22, 0, 255, 0, 1'b1);
   endtask
 
   // Three wrong bits, of which the closed form's pair is expected instead
@@ -944,6 +961,14 @@ module azr_outer_tb;
     placed = {9000, 21000, 33086, 33642, 33757, 34153, 34157, 34287, 34326, 34345, 34460, 34526,
               34965, 35333, 35615, 36044, 36119, 36196, 36319, 36411, 36931, 37061};
     run_placed(sectors + 43, 58, 4);
+
+    // Sector 333 with the wrong parity bits of 339 added, at BCH_BIAS 0 and
+    // CHECK_LIMIT 255. Its left set needs the third pass, and the trial,
+    // which passes by the limit, ranks ahead, so two passes apply the trial.
+    placed = {17409, 19068, 33110, 33255, 33353, 33732, 34025, 34067, 34360, 34370, 34583, 34691,
+              35784, 35822, 35842, 36286, 36333, 36998};
+    trial  = {6681, 26760, 27064};
+    run_chained_limit(sectors + 44);
 
     // Reset between sectors now and then, so that every kind of sector also
     // comes first after a reset
