@@ -208,7 +208,7 @@ test-vlt: $(foreach b,$(BUILDS),test-top-vlt-$(b)) $(UNIT_VLT_RUNS)
 MUTANT_UNITS ?= buffer detector intake ldpc outer output regs sched top
 
 # Survivors without a killing test or a proof, listed as known issues
-MUTANT_KNOWN ?= M34 M83 M88 M94 M98
+MUTANT_KNOWN ?= M34 M83 M88 M98
 
 MUTANT_DIR   := $(BUILD)/mutants
 MUTANT_IDS   := $(shell awk -F '\t' -v units=" $(MUTANT_UNITS) " \

@@ -168,7 +168,7 @@ beside the figure. The operating point is a user density of 1.75 with
 | Equivalence of unit netlists to their RTL | synthesized, large build: all 25 unit netlists proved equal on the present RTL, the LMS, the LDPC ports, the Q store and its slice and the whole sector buffer among them; routed: every unit that passes its layout, 21 in the large build and 11 in the small build, on the present RTL | equal | `make equiv`, `make equiv-routed` |
 | Unit netlists from unknown state through reset | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 20 large-build units that have a control output and in the routed netlists of 19 large-build and 11 small-build units, on the present RTL | all known | `make gls-reset`, `make gls-reset-routed` |
 | Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 20 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them, with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
-| Mutants (partial: no run of the whole table on the present RTL; the outer scan rows M73 to M88 and M91 to M98 by their own targets on it, M77, M83, M92 to M94 and M98 again after outer unit sectors 339 to 343) | 73 killed, 1 proved equivalent, 5 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`, Section 7) | | `make mutants`, `make mutant-<ID>` |
+| Mutants (partial: no run of the whole table on the present RTL; the outer scan rows M73 to M88 and M91 to M98 by their own targets on it, M77, M83, M92 to M94 and M98 again after outer unit sectors 339 to 344) | 74 killed, 1 proved equivalent, 4 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`, Section 7) | | `make mutants`, `make mutant-<ID>` |
 
 The synthesis rows, the proofs and reset runs of the synthesized netlists
 and the top-level case with unit netlists were measured on the present RTL.
@@ -326,20 +326,19 @@ wrong bit, and one proof ends undecided, as listed below.
   and the row selects and rotators of four circulants per clock. Reading
   two circulants per clock would still end inside the score phase with
   about half the selects, and was not done.
-* Mutants M34, M83, M88, M94 and M98 survive their tests and are not
-  proved equivalent (`dv/mutants/README.rst`, Section 8), more than the
-  two waivers that the mutant rule allows. M34 and M88 are taken to be
-  equivalent by arguments that no tool has checked. The other three are
+* Mutants M34, M83, M88 and M98 survive their tests and are not proved
+  equivalent (`dv/mutants/README.rst`, Section 8), more than the two
+  waivers that the mutant rule allows. M34 and M88 are taken to be
+  equivalent by arguments that no tool has checked. The other two are
   faults of the explanation scan that no sector of the outer unit test
-  reaches. M94 (two passes in the package) needs a third-pass chain in a
-  sector whose trial passes the LDPC test, and the trial of the displaced
-  sector 333 already leaves the 24 checks that support allows. M83 and M98
-  (checks in the last chunk, or at the end of each 64-check chunk, left
-  out of the result) need a wrong bit pattern whose left checks after the
-  passes all lie there, which the search that found outer unit sectors
-  339 to 343 did not find. Every other fault of the scan is killed by its
-  own assertions, and every one but M77, M92 and M93, which were not run
-  that way, also with those blanked, by the comparison with the model or
+  reaches. M83 and M98 (checks in the last chunk, or at the end of each
+  64-check chunk, left out of the result) need a wrong bit pattern whose
+  left checks after the passes all lie there, which the search that found
+  outer unit sectors 339 to 343 did not find. Every other fault of the
+  scan is killed, M94 by the comparison with the model in sector 344 and
+  the others by the scan's own assertions. Every one of those but M77,
+  M92 and M93, which were not run that way, is also killed with the
+  assertions blanked, by the comparison with the model or
   an assertion of the outer select. M35 is proved
   equivalent with eqy and M08 is waived. Every other row is killed. M18, M40, M48, M49, M51,
   M52 and M55 to M61 and M64 left the table because later changes removed
