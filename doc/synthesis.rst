@@ -71,23 +71,24 @@ CPU time and peak memory are those that synthesis reports for its own run.
 =================================== ============== ==============
 Figure (``make synth``)             Large          Small
 =================================== ============== ==============
-Cells, macros included              3,433,861      2,089,349
-Registers (bits)                    531,224        351,173
-Area (um^2)                         1,628,490      1,131,426
+Cells, macros included              3,470,782      2,076,402
+Registers (bits)                    532,471        350,870
+Area (um^2)                         1,633,456      1,130,893
 Macros                              540            392
-Estimated worst slack (ps)          +8.3           +3.9
-Netlist worst slack (ps)            -2774          -2317
-Netlist total negative slack (ns)   -3,897         -2,239
-CPU time                            22.4 min       14.2 min
-Peak memory                         12,320 MB      7,474 MB
+Estimated worst slack (ps)          +20.6          +21.1
+Netlist worst slack (ps)            -2719          -2674
+Netlist total negative slack (ns)   -3,769         -2,635
+CPU time                            15.9 min       9.9 min
+Peak memory                         12,384 MB      7,642 MB
 =================================== ============== ==============
 
 Both builds meet the clock by the estimate, so no path fails at 360 MHz
 (Section 3). A full-size run is therefore feasible on this machine, and no
-unit had to be synthesized alone. The two builds ran one after the other
-with eight threads each (``make synth-large`` and ``make synth-small`` on
-eight cores) on a machine shared with equivalence proofs, and took about
-10 and 8 minutes of wall clock. The forward-metric stores sit on the register-file macros, and
+unit had to be synthesized alone. The figures are of the runs after the
+outer decoder's explanation scan changed. The two builds ran one after the
+other with eight threads each (``make synth-large`` and ``make
+synth-small`` on eight cores), each beside a layout of the outer decoder on
+the shared machine, and took 15 and 7 minutes of wall clock. The forward-metric stores sit on the register-file macros, and
 the LDPC decoder's second posterior memory adds 80 fakeram7_256x256 macros
 to the large build.
 
@@ -116,32 +117,34 @@ endpoint.
 ================= ========== ======== ========== ========== ======== ==========
 Unit              Cells L    Macros L Slack L    Cells S    Macros S Slack S
 ================= ========== ======== ========== ========== ======== ==========
-Intake            25,768     0        -442       18,230     0        -115
-Sector buffer     60,080     168      -843       60,683     168      -1318
-Detector          1,851,356  64       -896       932,639    32       -620
-LDPC decoder      1,180,704  308      -2774      764,291    192      -2317
-Scheduler         14,333     0        -377       14,306     0        -375
-Outer decoder     260,231    0        -982       257,650    0        -803
-Output            19,575     0        +50        19,920     0        -19
-Registers         3,157      0        -411       3,059      0        -335
-Whole design      3,433,861  540      -2774      2,089,349  392      -2317
+Intake            25,833     0        +4         18,250     0        -184
+Sector buffer     60,085     168      -1694      60,502     168      -1359
+Detector          1,896,543  64       -769       933,129    32       -692
+LDPC decoder      1,181,511  308      -2719      755,007    192      -2674
+Scheduler         14,382     0        -692       14,382     0        -735
+Outer decoder     251,007    0        -686       253,307    0        -819
+Output            19,566     0        +232       19,952     0        -56
+Registers         3,065      0        -122       3,105      0        -541
+Whole design      3,470,782  540      -2719      2,076,402  392      -2674
 ================= ========== ======== ========== ========== ======== ==========
 
 L is the large build and S the small one, and slacks are netlist slacks in
 picoseconds. The LMS unit ``azr_lms`` is not kept as a module, so its cells
 count in the whole design only. The explanation scan of the outer
-decoder accounts for about 81,000 of its cells in each build. The cells
-and worst netlist path of a unit whose RTL is unchanged can differ between
-runs of ``make synth`` by up to 2 % (the large build's registers between a
-run with ``JOBS=2`` and this one with ``JOBS=4``), and the cause was not
-traced, so smaller differences between runs carry no meaning.
+decoder was not counted apart from the rest of the unit in these runs. The
+cells and worst netlist path of a unit whose RTL is unchanged can differ
+between runs of ``make synth`` by up to 2 % (the large build's registers
+between a run with ``JOBS=2`` and one with ``JOBS=4``), and the cause was
+not traced, so smaller differences between runs carry no meaning. In these
+runs the detector of the large build grew by 2.4 % and the worst netlist
+slack of several unchanged units moved by hundreds of picoseconds.
 
 3. Critical paths
 =================
 
 No path fails at 360 MHz by the estimate in either build. The latest
-path of the large build has 8.3 ps to spare and that of the small build
-3.9 ps. The negative netlist slacks of Section 2 are timed without the
+path of the large build has 20.6 ps to spare and that of the small build
+21.1 ps. The negative netlist slacks of Section 2 are timed without the
 buffers that layout adds, and they are listed by unit at the end of this
 section.
 
@@ -153,13 +156,13 @@ zero slack, and the table shows which kinds of path are the first to miss.
 ============= ============================================== ================ ==========
 Build         Path                                           Unit             Slack (ps)
 ============= ============================================== ================ ==========
-Large         Candidate column of the read schedule into     LDPC decoder     +8.3
-              the read bypass of a posterior memory
-              (``u_ctrl.candidate_col`` to
-              ``u_pmem.bypass_data_q``)
-Small         Write-back stage into the change flag of the   LDPC decoder     +3.9
-              variable nodes (``u_writeback.write_stage``
-              to ``u_vnu.update_change``)
+Large         Datapath register into the forward metric of   Detector         +20.6
+              window engine 3 (``u_datapath.init_f_q`` to
+              ``u_datapath.u_fwd.metric``)
+Small         Datapath register into the acquisition         Detector         +21.1
+              forward metric of window engine 2
+              (``u_datapath.tag_q`` to
+              ``u_datapath.u_acq_fwd.metric``)
 ============= ============================================== ================ ==========
 
 The estimate depends on the size of the whole design. With falling-edge
@@ -176,51 +179,48 @@ endpoints of every unit, with one path each, are written to
 +---------------+-------+------------------------------------+------------------------------------+------------+
 | Unit          | Build | Start                              | End                                | Slack (ps) |
 +===============+=======+====================================+====================================+============+
-| Intake        | Large | ``u_lms.taps_q``                   | ``u_intake/u_fir.prod_q``          | -203       |
+| Intake        | Large | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | +4         |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -175       |
+| Intake        | Small | ``u_intake/u_fir.hist``            | ``u_intake/u_fir.prod_q``          | -184       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1462      |
+| Sector buffer | Large | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1694      |
 |               |       |                                    | (``u_samples``)                    |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Sector buffer | Small | ``u_intake/wr_addr_q``             | Address of a sample bank macro     | -1593      |
-|               |       |                                    | (``u_samples``)                    |            |
+| Sector buffer | Small | ``u_ldpc/u_endpass.issue_col``     | Row register of a Le_det bank      | -1359      |
+|               |       |                                    | (``u_led``)                        |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Large | ``u_slot.slot_clk`` of engine 9    | ``u_datapath.u_winbuf.rd_pos`` of  | -777       |
-|               |       |                                    | engine 9                           |            |
+| Detector      | Large | ``u_slot.f_id`` of engine 13       | ``lel_ptr`` of engine 13           | -769       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Detector      | Small | ``u_datapath.init_f_q`` of         | ``u_datapath.u_fwd.metric`` of     | -678       |
-|               |       | engine 6                           | engine 6                           |            |
+| Detector      | Small | ``u_ldpc/u_endpass.count``         | ``lel_pending`` of engine 6        | -692       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2832      |
+| LDPC decoder  | Large | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2719      |
 |               |       |                                    | macro (``u_cmem``)                 |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Row register of a check-store      | -2829      |
-|               |       |                                    | macro (``u_cmem``)                 |            |
+| LDPC decoder  | Small | ``u_ldpc/u_cnu.layer_done``        | Address of a check-store macro     | -2674      |
+|               |       |                                    | (``u_cmem``)                       |            |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Large | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -486       |
+| Scheduler     | Large | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -692       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Scheduler     | Small | ``u_sched/u_table.decided_q``      | ``u_sched/u_table.decided_q``      | -667       |
+| Scheduler     | Small | ``u_sched/u_table.now_q``          | ``u_sched/u_table.now_q``          | -735       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Large | ``u_outer/u_select.u_explain``     | ``u_outer/u_select.u_explain``     | -774       |
-|               |       | ``.take_pos_q``                    | ``.closed_lane_q``                 |            |
+| Outer decoder | Large | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -686       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -760       |
+| Outer decoder | Small | ``u_outer/u_select.conf_index_q``  | ``u_outer/u_select.k1_check_q``    | -819       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Large | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | +407       |
+| Output        | Large | ``u_output/u_sector_beat.beat_q``  | ``u_output/u_llr.lel_used_q``      | +232       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/u_llr.lel_used_q``      | -111       |
+| Output        | Small | ``u_ldpc/u_endpass.count``         | ``u_output/drop_q``                | -56        |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Large | ``u_sched/events_q``               | ``u_regs/counter_q``               | -582       |
+| Registers     | Large | ``paddr``                          | ``u_regs/cfg_q``                   | -122       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
-| Registers     | Small | ``paddr``                          | ``u_regs/cfg_q``                   | -608       |
+| Registers     | Small | ``u_sched/events_q``               | ``u_regs/counter_q``               | -541       |
 +---------------+-------+------------------------------------+------------------------------------+------------+
 
 The netlist slacks are lower than the estimate because wide nets have no
 buffers yet. The worst of them in both builds starts at the layer-done
 flag of the LDPC check-node unit, which drives the address and row
 registers of every check-store macro, and the sector buffer's worst paths
-drive the address or row registers of tens of sample macros.
+drive the address or row registers of tens of sample or Le_det macros.
 Their logic depth is short, and the buffer trees that layout inserts on
 them are part of the estimate.
 
@@ -247,14 +247,16 @@ Layout (``make pnr``) unit by unit              The design is laid out unit by u
 Reset timing after placement only               ``rst_n`` is a false path before placement
                                                 (Section 1.1). Layout times recovery and removal
                                                 from clock tree synthesis on.
-Small margin of the estimate                    The latest path has 8.3 ps to spare in the large
-                                                build and 3.9 ps in the small one by the
-                                                estimate (Section 3), both in the LDPC decoder.
-                                                Both paths were timed after routing only by the
-                                                port budgets of the parts they cross, because
-                                                the LDPC decoder is laid out by its parts, and
-                                                the small build's LDPC parts were not laid out.
-                                                The estimate moves with the size of the whole
+Small margin of the estimate                    The latest path has 20.6 ps to spare in the
+                                                large build and 21.1 ps in the small one by the
+                                                estimate (Section 3), both inside a window
+                                                engine of the detector. The window engine met
+                                                setup with +471.5 ps at WC in its own layout
+                                                (Azumaya-RDC Layout Results, Section 2.2). In
+                                                the run before the outer decoder's present
+                                                explanation scan the latest paths were in the
+                                                LDPC decoder, with 8.3 ps and 3.9 ps. The
+                                                estimate moves with the size of the whole
                                                 design, so a change elsewhere can take this
                                                 margin (Section 3).
 Reads that can pass the end of an array         Synthesis warns of 38 such reads in each build
