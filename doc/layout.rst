@@ -274,8 +274,13 @@ Every part was laid out on the present RTL by its own
 ``make pnr-<module> NUM_CORES=2``, the command that ``make pnr`` runs for
 it, and every part but the check memory and the posterior memory passed
 the report check with every net routed and no router DRC violation
-(Section 2.5). The figures, as printed by the report check, are given in the
-following table. Slacks are in picoseconds, areas in square micrometres
+(Section 2.5). The outer decoder was laid out again after its explanation
+scan changed (``azr_outer_explain`` and three constants of
+``azr_outer_pkg``), as one new layout by ``make pnr-azr_outer
+NUM_CORES=3``, and its rows below are of that run. Its unit synthesis
+gave 240,515 cells, and its layout took 1,224 s where that of the earlier
+scan took 1,949 s. The figures, as printed by the report check, are given
+in the following table. Slacks are in picoseconds, areas in square micrometres
 and run times in seconds of the flow's wall clock on a shared machine.
 Cells are counted after routing, as defined in Section 1.3, and area is
 that of the logic cells without the macros.
@@ -284,7 +289,7 @@ that of the logic cells without the macros.
 Top module                Cells   Macros Area     Setup WC Hold WC  Setup BC Hold BC  Recovery Removal  Run
 ========================= ======= ====== ======== ======== ======== ======== ======== ======== ======== =====
 ``azr_det_engine``        173,021 4      21,887.1 +471.5   +86.5    +926.3   +14.6    +1145.1  +82.6    966
-``azr_outer``             309,154 0      37,801.7 +587.9   +72.0    +1247.5  +12.0    +875.5   +85.9    1,949
+``azr_outer``             303,332 0      37,425.7 +593.3   +74.7    +1248.2  +11.5    +703.8   +93.6    1,224
 ``azr_det_dispatch``      49,885  0      4,596.7  +94.7    +85.8    +758.7   +15.6    +488.6   +132.8   354
 ``azr_ldpc_ctrl``         7,396   0      911.6    +760.3   +64.3    +1154.7  +15.3    +1670.8  +43.7    86
 ``azr_ldpc_cnu``          203,110 0      21,648.0 +1.4     +81.8    +1007.5  +10.5    +1704.6  +86.4    1,223
@@ -313,7 +318,7 @@ Top module                Core area  Util. Insertion delay
                           (um^2)     (%)   (ps)
 ========================= ========== ===== ===================
 ``azr_det_engine``        35,751.6   63.8  195 to 300
-``azr_outer``             64,867.5   58.3  314 to 331
+``azr_outer``             63,812.8   58.6  330 to 336
 ``azr_det_dispatch``      148,761.0  3.1   416 to 424
 ``azr_ldpc_ctrl``         1,562.5    58.3  94 to 95
 ``azr_ldpc_cnu``          98,009.7   22.1  445 to 451
@@ -331,8 +336,10 @@ Top module                Core area  Util. Insertion delay
 Most of the cells that layout adds are hold buffers on the paths from the
 unit's inputs (Section 1.4). The variable nodes carry 129,238 of them,
 more than the 109,483 cells of their synthesis. The repair of Section 1.5
-added 1,770 hold buffers in the check nodes, 1,562 in the window engine,
-1,167 in the outer decoder and fewer in the other parts.
+added 1,770 hold buffers in the check nodes, 1,562 in the window engine
+and fewer in the other parts, 249 of them in the present layout of the
+outer decoder. The outer decoder's hold at BC ends 1.5 ps above the 10 ps
+margin.
 
 The preload passes each Le_det word to a posterior write port with only a
 sign extension. Synthesis puts a buffer on each of the 2,560 bits of the
@@ -341,9 +348,13 @@ remain. The ports unit is almost all multiplexers from its inputs straight
 to its outputs, and its only registers are the two of the Le_det grant.
 Its slot-1 write words pass through it unchanged to both memories.
 
-The outer decoder takes no size from the build, and the small build's
-outer decoder, laid out by ``make pnr-azr_outer PNR_BUILD=small
-NUM_CORES=2``, gave the same figures. The detector dispatch of the small
+The outer decoder takes no size from the build. After its explanation
+scan changed, the small build's outer decoder was laid out by ``make
+pnr-azr_outer PNR_BUILD=small NUM_CORES=3``. Its unit synthesis wrote a
+netlist equal byte for byte to that of the large build, and its layout
+passed the report check with the same figures as the large build's row
+above and the same final netlist, byte for byte, in 858 s of flow run
+time. The detector dispatch of the small
 build has eight engines and 6,815 port bits, and its figures are given in
 Section 3.
 
