@@ -184,8 +184,12 @@ again on the present RTL: every unit was proved equal, the Q store
 and ``azr_ldpc_ports`` (0 open values, 6 s) among them, except the
 posterior memory, whose proof had not ended when these figures were
 written. The other rows keep the figures of the earlier run, whose RTL
-for these units is unchanged. The outer decoder includes
-the explanation scan of the closed form, and the scheduler and the LDPC
+for these units is unchanged. The outer decoder's explanation scan has
+since changed (``azr_outer_explain`` and three constants of
+``azr_outer_pkg``), and its row is of ``make equiv-azr_outer``, run again
+on that RTL alone. No other unit was proved again, because no other RTL
+changed. The outer decoder includes the explanation scan of the closed
+form, and the scheduler and the LDPC
 control the large build's RUN_OVERHEAD of 380 clocks. Cells and registers
 are those that synthesis reports for the unit alone, and the open values
 are those of Section 1.1.
@@ -204,7 +208,7 @@ Unit                  Cells     Registers  Synthesis Open   Result       Proof
 ``azr_buf_data``      3,672     298        1         21     Equivalent   1
 ``azr_lms``           17,892    5,396      3         2      Equivalent   17
 ``azr_sector_buffer`` 59,943    5,368      8         77     Equivalent   24
-``azr_outer``         249,190   25,023     65        4      Equivalent   284
+``azr_outer``         246,768   24,720     171       4      Equivalent   413
 ``azr_det_engine``    116,340   19,920     17        3      Equivalent   95
 ``azr_det_dispatch``  12,071    1,464      3         0      Equivalent   34
 ``azr_ldpc_ctrl``     5,773     820        1         1      Equivalent   5
@@ -271,7 +275,7 @@ Unit                      Cells    Result       Proof
 ``azr_sched``             23,056   Equivalent   28
 ``azr_det_engine``        173,021  Equivalent   155
 ``azr_det_dispatch``      49,885   Equivalent   65
-``azr_outer``             309,154  Equivalent   477
+``azr_outer``             303,332  Equivalent   408
 ``azr_ldpc_ctrl``         7,396    Equivalent   14
 ``azr_ldpc_cnu``          203,110  Equivalent   67
 ``azr_ldpc_endpass``      86,037   Equivalent   30
@@ -291,6 +295,16 @@ must. The small build's routed netlists were not proved after their new
 layouts. The open values of each routed proof are those of the unit's
 synthesized proof.
 
+The outer decoder's row is of ``make equiv-routed-azr_outer``, run on its
+layout after the explanation scan changed, with the stages that the
+laid-out synthesis kept. The proof had 4 open values in the reference and
+took 408 s of its 3,600 s budget. The other rows were not run again,
+because neither their RTL nor their layouts changed. The small build's outer decoder,
+whose routed netlist is equal byte for byte to the large build's
+(Azumaya-RDC Layout Results, Section 2.2), was proved against the small
+build's RTL by ``make equiv-routed-azr_outer PNR_BUILD=small``, with 4
+open values, in 390 s.
+
 2.3 Reset from unknown state
 ----------------------------
 
@@ -303,6 +317,14 @@ Layout Results Section 3 pass as well. The variable nodes, the check
 memory, the Q store, its slice and the posterior memory have no control
 output and are left out of both benches (Section 1.2). The LDPC ports
 (``azr_ldpc_ports``) have 18 control bits and pass in both netlists.
+
+After the outer decoder's explanation scan changed, ``make gls-reset`` was
+run again in full on the synthesized netlists of all 20 units of the
+table, and every one passed with the control bits of the table. The outer
+decoder's routed netlist of that change passed ``make
+gls-reset-routed-azr_outer`` in both builds, with its 5 control bits known
+and 97 other output bits unknown. The routed runs of the other units were
+not repeated, because their layouts did not change.
 
 ========================= ============ ==================== ================
 Unit                      Control bits Synthesized netlist  Routed netlist
@@ -353,9 +375,12 @@ while jobs are held off.
 ------------------
 
 The ``random`` case (seed 7, eight sectors at 19.4 dB with backpressure on
-the output stream) was run on the present RTL with the synthesized netlists
-of 20 units in place of their RTL (``make gls-top``, default units), and it
-passes (41,269 cycles, 879 s of wall clock, 4.5 GB). These are the units
+the output stream) was run with the synthesized netlists of 20 units in
+place of their RTL (``make gls-top``, default units), and it passes (41,269
+cycles, 879 s of wall clock, 4.5 GB). That run took the outer decoder's
+netlist of the explanation scan before the present one, and it was not run
+again after the scan changed, so the present outer decoder has not been
+simulated in ``azr_top`` at gate level (Section 3). These are the units
 of the following table and the LDPC ports (``azr_ldpc_ports``). The table
 gives the figures of the run before the Q store was cut into slices and
 the port selection left ``azr_ldpc``, which were not counted again. Every data beat and status beat of the eight
@@ -371,8 +396,8 @@ frame instead of failing it, and its summary line reads as follows::
   each a closed form applied without passing the LDPC test
 
 Every other clean or corrected sector gives back the data written. The
-explanation scan of the closed form is part of the outer decoder's netlist
-in this run. The RTL alone (``make top-sim-large-random``) passes with the
+earlier explanation scan of the closed form is part of the outer
+decoder's netlist in this run. The RTL alone (``make top-sim-large-random``) passes with the
 same sector and summary lines, line for line.
 
 The cells are those that synthesis reports for one instance of the unit,
@@ -434,8 +459,10 @@ so the four-state simulator runs the case.
 ------------------------
 
 Three probe targets, with four runs, show that the checks can fail. They
-were run on the netlists of the present RTL, with the explanation scan in
-the outer decoder. ``make equiv-probe`` changes
+were run before the outer decoder's present explanation scan and were not
+run again after it. They change only the netlists of ``azr_regs`` and the
+window engine, whose RTL is unchanged, and ``make gls-top-probe`` ran the
+earlier outer decoder as RTL. ``make equiv-probe`` changes
 the first NOR2 cell of the ``azr_regs`` netlist into an OR2 in a copy and
 passes only if the checker then exits with 1 (not equivalent). It did
 after 7 s, and named the changed cell as the suspect. ``make
@@ -457,7 +484,7 @@ model had it clean (OUT 2 against 0), and the run took 19 s. The case passes wit
 alone and with every netlist (Section 2.4), so each of these mismatches
 comes from the changed netlist.
 
-The same target was also run on the present RTL with the cell that drives
+The same target was also run, on the same RTL, with the cell that drives
 bit 0 of the engine's extrinsic write word (``wr``) made its complement (an
 OAI22xp33 made an OA22x2), by ``make gls-top-probe-azr_det_engine
 GLS_PROBE_NET_azr_det_engine=wr[0]``. Sectors 0 to 3 were equal to the
@@ -505,6 +532,18 @@ Small build                                 The routed netlists of the small bui
                                             laid-out units were proved and pass the reset
                                             run. The synthesized proofs and ``make gls-top``
                                             are of the large build only.
+Outer decoder after the scan change         ``make equiv-azr_outer``,
+                                            ``make equiv-routed-azr_outer``, ``make
+                                            gls-reset`` and ``make
+                                            gls-reset-routed-azr_outer`` were run on the
+                                            present explanation scan. ``make gls-top``,
+                                            ``make gls-top-probe``, ``make gls-top-vlt``,
+                                            ``make equiv-probe`` and ``make
+                                            gls-reset-probe`` were not run again, so the
+                                            top-level case with unit netlists and the
+                                            probes are of the earlier scan. The present
+                                            outer decoder has not run in ``azr_top`` as a
+                                            netlist.
 Netlists of ``make equiv`` and ``make pnr`` ``make equiv`` synthesizes each unit itself, with
                                             its stages and every cell of the libraries,
                                             where ``make pnr`` keeps some cells out
