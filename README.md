@@ -160,18 +160,21 @@ beside the figure. The operating point is a user density of 1.75 with
 | First runs stopped at the ports, RUN0CLK after STOPCLK | at most 615 clocks over 3 stopped first runs large and 713 over 4 small | 670, 1,030 (RUN_DRAIN) | `make top-vlt-large-stop_drain`, `make top-vlt-small-small_stop_drain` |
 | Line and branch coverage of the RTL, cover points | 98.2 % and 96.9 %, 34 of 36 cover points (two never hit, listed) | 90 % | `make coverage` |
 | Proofs | FIFO, arbiter, response timing, framer order and frame lengths per TDEST, the pipelined stop time with its job gate and the engine choice of the detector dispatch unbounded; scheduler ownership of arrays, sets, offered, started and cancelled jobs, the overrun victim and the last-set rule unbounded at 2 sample arrays and 3 result sets; run ownership bounded at 8 clocks; segment mask of a cut pass undecided (known issue) | | `make formal` |
-| Synthesis, large build, slow corner, 360 MHz | 3,433,861 cells, 540 macros, +8.3 ps estimated, -2,774 ps before buffering | 360 MHz | `make synth` |
-| Synthesis, small build, slow corner, 360 MHz | 2,089,349 cells, 392 macros, +3.9 ps estimated, -2,317 ps before buffering | 360 MHz | `make synth` |
-| Layout, large build, every unit and part of `make pnr` but the check memory and the posterior memory (21 of 23: intake, LMS taps, output, registers, scheduler, four array units of the sector buffer, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload, ports, syndromes, variable nodes and one Q store slice), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +1.4 ps, LDPC check nodes; worst hold +10.0 ps, Le_ldpc arrays at BC) | no negative slack | `make pnr-<unit>` |
+| Synthesis, large build, slow corner, 360 MHz | 3,470,782 cells, 540 macros, +20.6 ps estimated, -2,719 ps before buffering | 360 MHz | `make synth` |
+| Synthesis, small build, slow corner, 360 MHz | 2,076,402 cells, 392 macros, +21.1 ps estimated, -2,674 ps before buffering | 360 MHz | `make synth` |
+| Layout, large build, every unit and part of `make pnr` but the check memory and the posterior memory (21 of 23: intake, LMS taps, output, registers, scheduler, four array units of the sector buffer, window engine, detector dispatch, outer decoder, LDPC control, check nodes, end pass, run queue, preload, ports, syndromes, variable nodes and one Q store slice), 360 MHz, WC and BC corners | every net routed, 0 router DRC violations, no negative setup, hold, recovery or removal slack (worst setup +1.4 ps, LDPC check nodes; worst hold +10.0 ps, Le_ldpc arrays at BC); the outer decoder laid out again after its explanation scan changed, setup +593.3 ps at WC and hold +11.5 ps at BC | no negative slack | `make pnr-<unit>` |
 | Layout of the LDPC check memory and posterior memory, large build | fail: stopped before routing, check memory setup -221.9 ps and hold -387.6 ps, posterior memory setup -613.9 ps and hold -1,093.7 ps (known issue) | no negative slack | `make pnr-azr_ldpc_cmem`, `make pnr-azr_ldpc_pmem` |
-| Layout, small build: intake, output, registers, scheduler, window engine, detector dispatch, outer decoder and the four array units of the sector buffer | every net routed, 0 router DRC violations, no negative slack (worst hold +10.0 ps at BC) | no negative slack | `make pnr-<unit> PNR_BUILD=small` |
-| Equivalence of unit netlists to their RTL | synthesized, large build: all 25 unit netlists proved equal on the present RTL, the LMS, the LDPC ports, the Q store and its slice and the whole sector buffer among them; routed: every unit that passes its layout, 21 in the large build and 11 in the small build, on the present RTL | equal | `make equiv`, `make equiv-routed` |
-| Unit netlists from unknown state through reset | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 20 large-build units that have a control output and in the routed netlists of 19 large-build and 11 small-build units, on the present RTL | all known | `make gls-reset`, `make gls-reset-routed` |
-| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 20 synthesized unit netlists of the present RTL in `azr_top`, every unit of the detector and the LDPC decoder and the LMS among them, with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
+| Layout, small build: intake, output, registers, scheduler, window engine, detector dispatch, outer decoder (laid out again after its explanation scan changed, figures and final netlist equal to the large build's) and the four array units of the sector buffer | every net routed, 0 router DRC violations, no negative slack (worst hold +10.0 ps at BC) | no negative slack | `make pnr-<unit> PNR_BUILD=small` |
+| Equivalence of unit netlists to their RTL | synthesized, large build: all 25 unit netlists proved equal on the present RTL, the LMS, the LDPC ports, the Q store and its slice and the whole sector buffer among them, the outer decoder proved again after its explanation scan changed; routed: every unit that passes its layout, 21 in the large build and 11 in the small build, on the present RTL, the outer decoder of both builds proved again on its new layout | equal | `make equiv`, `make equiv-routed` |
+| Unit netlists from unknown state through reset | every control output known in reset and the 16 clocks after it, in the synthesized netlists of the 20 large-build units that have a control output and in the routed netlists of 19 large-build and 11 small-build units, on the present RTL, the synthesized netlists and the outer decoder's routed netlists of both builds run again after its explanation scan changed | all known | `make gls-reset`, `make gls-reset-routed` |
+| Top-level case with unit netlists | `random` (seed 7, eight sectors) bit-exact with 20 synthesized unit netlists in `azr_top`, the outer decoder's of its explanation scan before the present one (not run again since), every unit of the detector and the LDPC decoder and the LMS among them, with one corrected frame whose closed form stood in | bit-exact | `make gls-top` |
 | Mutants | 67 killed, 1 proved equivalent, 3 surviving, 1 waived, 18 removed (`dv/mutants/README.rst`) | | `make mutants`, `make mutant-<ID>` |
 
-The synthesis rows, the proofs and reset runs of the synthesized netlists
-and the top-level case with unit netlists were measured on the present RTL.
+The synthesis rows, the proofs and reset runs of the synthesized netlists,
+and the outer decoder's layouts, routed proofs and routed reset runs were
+measured on the present RTL. The top-level case with unit netlists was not
+run again after the outer decoder's explanation scan changed, so it holds
+the earlier scan.
 Every layout of the table was run on the present RTL with the present
 layout flow, one unit at a time by the command that `make pnr` runs for it.
 `doc/synthesis.rst` gives the synthesis figures per unit,
@@ -315,14 +318,14 @@ wrong bit, and one proof ends undecided, as listed below.
 * Synthesis of the whole design meets 360 MHz by its estimate of the
   layout only, and the netlist before buffering has negative slack on
   wide-fan-out nets, worst from the LDPC check-node unit to the
-  check-store macros (`doc/synthesis.rst`). The estimate leaves 8.3 ps in
-  the large build and 3.9 ps in the small build, both in the LDPC
-  decoder, and it moves with the size of the whole design: with
+  check-store macros (`doc/synthesis.rst`). The estimate leaves 20.6 ps in
+  the large build and 21.1 ps in the small build, both inside a window
+  engine, and it moves with the size of the whole design. With
   falling-edge input registers in the check memory the large build missed
   by 15 ps on a path in the detector.
-* The explanation scan of the outer decoder adds about 42 % to the unit
-  (244,860 cells against 172,125 in its own synthesis, 307,987 after
-  layout, `make pnr-azr_outer`), most of it in the 4,096-bit pending set
+* The explanation scan of the outer decoder adds about 40 % to the unit
+  (240,515 cells against 172,125 without it in its own synthesis, 303,332
+  after layout, `make pnr-azr_outer`), most of it in the 4,096-bit left set
   and the row selects and rotators of four circulants per clock. Reading
   two circulants per clock would still end inside the score phase with
   about half the selects, and was not done.
